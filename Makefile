@@ -1,0 +1,47 @@
+# Fleecy-OoO build and test
+
+BUILD ?= build
+VERILATOR ?= verilator
+JOBS ?= 4
+
+RTL_FILES := $(shell sed -e 's/\#.*//' rtl/fl_backend.f)
+
+# Simulation flags shared by every testbench
+SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -j $(JOBS) -Irtl
+SIM_RUN_FLAGS := +verilator+rand+reset+2
+
+# Build a Verilator testbench: $(call verilate,NAME,TOP,SOURCES,EXTRA_FLAGS)
+define verilate
+	@mkdir -p $(BUILD)/$(1)
+	$(VERILATOR) $(SIM_FLAGS) $(4) --top-module $(2) --Mdir $(BUILD)/$(1) -o V$(1) $(3) > $(BUILD)/$(1)/build.log 2>&1 \
+		|| (tail -40 $(BUILD)/$(1)/build.log; exit 1)
+endef
+
+UNIT_TESTS :=
+TOP_TESTS :=
+
+.PHONY: all lint test elab synth pnr model clean
+all: lint test elab
+
+include $(wildcard dv/unit/*/*.mk)
+include $(wildcard dv/tests/*.mk)
+include $(wildcard dv/tb/*.mk)
+include $(wildcard dv/murphi/*.mk)
+include $(wildcard syn/*.mk)
+
+test: $(UNIT_TESTS) $(TOP_TESTS)
+	@echo "test: all $(words $(UNIT_TESTS) $(TOP_TESTS)) test targets passed"
+
+# Verilator and slang on the shipped build
+lint:
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint_waivers.vlt $(RTL_FILES) --top-module fl_backend
+	slang --top fl_backend -Irtl $(RTL_FILES)
+
+# Yosys structural checks on the whole design
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,215 @@
+Fleecy-OoO microarchitecture
+============================
+
+Fleecy-OoO splits its 352 physical registers into four subsets of 88 and gives each of its four clusters the right
+to write exactly one of them. This is the register write and read specialization (WSRS) of "Register Write
+Specialization Register Read Specialization: A Path to Complexity-Effective Wide-Issue Superscalar Processors"
+(Seznec, Toullec and Rochecouste), sections 2 and 3. A physical register number is ``{subset, index}``. Cluster c
+writes only subset c. Its first operand is read from the two subsets whose bit 1 equals bit 1 of c, and its second
+operand from the two subsets whose bit 0 equals bit 0 of c. The subsets of a micro-op's sources therefore choose its
+cluster, and a source that is absent leaves that cluster bit free.
+
+Because of this, each register cell has only the three write ports of its own cluster, each wakeup operand compares
+against six tags instead of twelve, and each bypass lane chooses among the results of two clusters instead of four.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - Decode and crack
+     - ``fl_decode``, ``fl_decoder``, ``fl_decode_queue``
+     - eight decoders, AMO and SC cracking, the decode queue with producer distances
+   * - Steering
+     - ``fl_steer``
+     - subset-bit vectors, in-group chains, operand swap, cluster choice and group cut
+   * - Rename
+     - ``fl_rename``, ``fl_freelist`` (four)
+     - exact-count pick, expand and merge, map table, busy table, retirement map
+   * - Reorder buffer
+     - ``fl_rob``, ``fl_rob_status``, ``fl_rob_payload``
+     - 224 entries, 8-wide allocation and commit, trace
+   * - Scheduler
+     - ``fl_sched`` (four), ``fl_wakeup``
+     - 28 entries, wakeup, select of two ALU and one memory micro-op, read lanes
+   * - Register file
+     - ``fl_regfile_subset`` (four), ``fl_regfile_copy``
+     - two copies of 88 by 64 bits per subset, four reads and three writes each
+   * - Execute
+     - ``fl_cluster`` (four), ``fl_alu``, ``fl_bru``, ``fl_bypass``
+     - register read, bypass, two ALUs, branch unit, address generation
+   * - Multiply and divide
+     - ``fl_muldiv`` (two)
+     - a 3-stage multiplier and an iterative divider per cluster pair
+   * - Top
+     - ``fl_backend``
+     - wiring only
+
+The load-store unit, branch recovery and the CSR and trap unit are described below as designed. They are not built
+yet, and the README lists them.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - D
+     - decode the bundle in the cycle it is taken, crack, write up to 16 micro-ops to the decode queue
+   * - S
+     - take up to 8 micro-ops, choose clusters, cut the group, count the registers needed per subset
+   * - R
+     - pick registers from the free-list windows, read and update the map table, allocate the ROB
+   * - DS
+     - write the schedulers and the ROB
+   * - IS
+     - wakeup and select, read-lane allocation, tag broadcast
+   * - RR
+     - register-file and scheduler payload read
+   * - EX
+     - bypass, ALU, branch resolution, address generation
+   * - WB
+     - register-file write, ROB completion
+   * - C1, C2
+     - commit decision, then release of registers, retirement map update and trace
+
+Register read, ALU with bypass, and wakeup-select each own a full stage of 2.6 ns. The multiplier takes three EX
+stages.
+
+Decode
+------
+
+Each decoder turns one 32-bit word into one or two micro-ops. An AMO or SC becomes a data part, which reads rs2, and
+an address part, which reads rs1 and writes rd. The data part goes first, so the instruction's destination sits on
+its last micro-op. LR is a single micro-op. An x0 source is dropped and reads as zero, and an x0 destination
+allocates nothing.
+
+Decode fixes the form of every micro-op. A micro-op with no register source has form NONE, with one it has form
+ONE, and with two it is COMMUTE when the operation is commutative (add, and, or, xor, xnor, addw, mul, mulh, mulhu,
+mulw, min, max, minu, maxu, beq, bne) and FIXED otherwise.
+
+The decode queue holds 32 micro-ops. When a micro-op is written, each of its sources records the distance to the
+nearest of the seven preceding micro-ops that writes the same architectural register, or zero when none does. This
+moves every register-number comparison out of steering and rename.
+
+Steering
+--------
+
+Steering keeps two 31-bit vectors, B1 and B0, with bits 1 and 0 of the subset each architectural register maps to.
+A source's subset bit is its in-group producer's cluster bit when the producer distance points inside the group,
+and the vector bit otherwise. Bit 1 of the cluster is fixed by the source on the first-operand lanes, and bit 0 by
+the source on the second-operand lanes. A free bit takes the slot's drawn value.
+
+The two bits are chosen independently, so the in-group logic is two chains of eight 1-bit muxes. Before a group
+arrives, every slot has drawn its form (which lane a single source uses, and whether a commutative pair is swapped)
+and a free value for each cluster bit. The draws come from an LFSR biased toward the less used half, measured by the
+micro-ops steered to each cluster in the current window of 128 and by scheduler occupancy. A non-commutative pair,
+and a commutative pair whose sources sit in one subset, have exactly one legal cluster.
+
+Steering exchanges the source fields when it swaps, so from then on src1 is the source read on the first-operand
+lanes and src2 the one read on the second-operand lanes, and ``swap`` tells execute to exchange the values back.
+
+A group ends after the first micro-op that needs a checkpoint (every branch and jump) and before a micro-op that
+would be the fifth in the group for one cluster, so a scheduler takes at most four writes per cycle.
+
+Rename and free lists
+---------------------
+
+Each subset has a circular free list in eight banks by position. The ring has the subset size rounded up to a
+multiple of 8 slots, so eight consecutive entries always fall in eight different banks, also at the ring's end. Each
+list keeps a registered window of the eight entries at its head. A group that needs n registers of subset i takes
+exactly the first n entries of list i's window, each writer taking the entry at its rank among the group's writers
+of that subset. The head moves by n and the window is read again at the new head in the same cycle. A group whose
+need exceeds a list's count waits in R.
+
+The map table holds 31 entries of 9 bits. A source whose producer is inside the group takes the producer's new
+register, and every other source reads the map table. Rename also keeps a busy bit per physical register, set at
+allocation and cleared when the register's tag is broadcast, and gives the scheduler each source's readiness with a
+bypass of the tags broadcast in the same cycle.
+
+Commit releases each committed micro-op's previous mapping to the tail of the list of that register's own subset and
+writes the retirement map. Each list also has a committed head that advances with every committed writer of its
+subset. The entries between the committed head and the head are exactly the registers in flight, so a flush sets
+the head back to the committed head and the map table to the retirement map, without walking the ROB.
+
+After reset, x_r maps to subset r mod 4. Subsets 1 to 3 hold eight registers at indices 0 to 7 and subset 0 holds
+seven at indices 0 to 6. A subset holds at most 31 architectural mappings, so once the ROB drains every list has at
+least ``SUBSET_SIZE - 31`` free registers, which is at least 9 and enough for any group. Rename can stall for
+registers but always resumes.
+
+Reorder buffer
+--------------
+
+The ROB has 224 entries in eight banks, entry i in bank i mod 8. Status bits (valid, complete, exception, ordering
+flags) sit in flops, and the payload (PC, word, destinations and cause) sits in RAM behind the RAM wrapper, written
+once at allocation. Rename moves the tail in R, and the entries are written in DS.
+
+Commit takes the longest run of completed entries from the head, up to eight per cycle. It stops after an entry that
+traps, and an entry that must be the oldest to execute (CSR access, AMO, LR, SC, FENCE, xRET, WFI, SFENCE.VMA)
+commits only as the first of its group. The trace gives one record per instruction, so a cracked instruction counts
+once in minstret.
+
+Scheduler
+---------
+
+Each cluster's scheduler holds 28 entries. An operand on the first-operand lanes of cluster c compares its tag with
+the three result tags (ALU 0, ALU 1, load) of cluster c and of cluster c xor 1, and one on the second-operand lanes
+with those of c and c xor 2. The neighbor's tags pass through a register before they reach the comparators, so a
+neighbor's dependent issues one cycle later than an own-cluster dependent.
+
+Select picks up to two ALU micro-ops and one memory micro-op, oldest first. Branches, jumps and CSR accesses go only
+to ALU 0, multiplies and divides only to ALU 1. A micro-op that must be the oldest issues only at the ROB head. The
+cluster has four read lanes, two per operand, given to the selected micro-ops in age order, and a micro-op that finds
+no lane for a source is withdrawn in that cycle before its tag is broadcast. A single-cycle result broadcasts its tag
+at select, so a dependent in the same cluster issues in the next cycle. An entry is freed at issue, and the payload
+is read in RR.
+
+The multiplier of a cluster pair accepts one micro-op per cycle, and the two clusters of the pair take turns on even
+and odd cycles. The multiply's tag is broadcast on the ALU 1 tag two cycles after its select, and ALU 1 selects
+nothing in that cycle, which keeps ALU 1's write port free for the product. The divider takes one divide at a time
+under the same alternation. When it is done, it tells the owning scheduler, which keeps ALU 1 free in that cycle and
+broadcasts the divide's tag, and the quotient arrives two cycles later.
+
+Register file and bypass
+------------------------
+
+A subset is two copies of 88 by 64 bits. Copy A serves the first-operand lanes of the two clusters that read the
+subset and copy B their second-operand lanes, so each copy has four read ports. Each copy has three write ports,
+the ALU 0, ALU 1 and load results of the subset's own cluster. The copy is a latch array. Each row is written through
+a gated enable from the clock-gate wrapper, with the write data taken from the result flops, so no bit cell carries a
+hold mux.
+
+A producer that executes in cycle p writes the register file in p+1. Its value reaches an own-cluster dependent in
+p+1 through the first bypass stage and in p+2 through the second, and reaches the neighbor in p+2 through the
+neighbor's copy of the second stage. From p+2 on the register file has it, so the register file may return either
+value in the cycle it is written.
+
+Branch resolution and recovery
+------------------------------
+
+The branch unit on ALU 0 computes the actual next PC of every branch and jump, compares it with the predicted one and
+reports the result. Every micro-op carries a branch mask with one bit per live checkpoint. A correct branch frees its
+checkpoint and clears its bit everywhere. For a mispredict resolved in EX in cycle t, the recovery unit picks the
+oldest mispredict, redirects the front end in t+1, kills every micro-op whose mask has the branch's bit, and restores
+the map table, the steering vectors and the free-list heads and windows from the checkpoint at the end of t+1. The
+front end answers in t+2, so the first correct-path micro-op reaches R in t+4. This recovery path is not built yet.
+
+Load-store unit
+---------------
+
+The load-store unit is designed in the load-store ordering chapter, whose rules were model-checked before any of
+its RTL is written. It is not built yet.
+
+CSRs, traps and interrupts
+--------------------------
+
+The CSR unit holds the M and S trap registers, delegation, the counters and satp. A CSR access issues on ALU 0 only
+at the ROB head, reads in EX and writes at commit. Exceptions are recorded in the ROB and taken at commit, and
+interrupts are taken at commit as the interface specification gives. This unit is not built yet, so a trap stops
+the block.

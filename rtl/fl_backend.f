@@ -1,0 +1,26 @@
+# Fleecy-OoO shipped build, package first
+rtl/fl_pkg.sv
+rtl/fl_ram_1r1w.sv
+rtl/fl_clock_gate.sv
+rtl/fl_decoder.sv
+rtl/fl_decode_queue.sv
+rtl/fl_decode.sv
+rtl/fl_steer_bias.sv
+rtl/fl_steer.sv
+rtl/fl_freelist.sv
+rtl/fl_map_table.sv
+rtl/fl_rename.sv
+rtl/fl_rob_status.sv
+rtl/fl_rob_payload.sv
+rtl/fl_rob.sv
+rtl/fl_wakeup.sv
+rtl/fl_sched_select.sv
+rtl/fl_sched.sv
+rtl/fl_regfile_copy.sv
+rtl/fl_regfile_subset.sv
+rtl/fl_alu.sv
+rtl/fl_bru.sv
+rtl/fl_bypass.sv
+rtl/fl_cluster.sv
+rtl/fl_muldiv.sv
+rtl/fl_backend.sv
