@@ -15,7 +15,7 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2
 define verilate
 	@mkdir -p $(BUILD)/$(1)
 	$(VERILATOR) $(SIM_FLAGS) $(4) --top-module $(2) --Mdir $(BUILD)/$(1) -o V$(1) $(3) > $(BUILD)/$(1)/build.log 2>&1 \
-		|| (tail -40 $(BUILD)/$(1)/build.log; exit 1)
+		|| (tail -40 $(BUILD)/$(1)/build.log; echo "verilate: build failed"; exit 1)
 endef
 
 UNIT_TESTS :=

@@ -389,6 +389,46 @@ a commit record always appears in an earlier cycle than that commit record, so t
 the last write to ``prd`` before the commit. A physical register is written only by a cluster whose number equals
 its subset, and ``prd.subset`` of a commit record equals ``cluster`` for every instruction that writes ``rd``.
 
+Architectural behavior
+----------------------
+
+The block implements the unprivileged and privileged RISC-V specifications for RV64IMA, Zicsr, Zba and Zbb with
+M, S and U modes and no floating point. Where those specifications leave a choice, the block and its reference model
+make the ones below. The CSR numbers and fields are listed in ``include/fl_csr.h``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Behavior
+   * - Misaligned load or store
+     - split into two accesses, no trap
+   * - Misaligned LR
+     - load address misaligned trap (cause 4)
+   * - Misaligned SC or AMO
+     - store address misaligned trap (cause 6)
+   * - WFI
+     - illegal in U mode, and in S mode while mstatus.TW is set; otherwise it waits at the head of the reorder
+       buffer until an interrupt is pending in mip and enabled in mie, then retires. The wait changes no
+       architectural state, so the reference model retires it at once.
+   * - FENCE.I
+     - retires and redirects fetch to the next instruction
+   * - mstatus.MPP written with 2
+     - keeps its old value
+   * - mtvec and stvec
+     - direct and vectored modes, bit 1 reads 0
+   * - satp
+     - modes 0 (bare), 8 (Sv39) and 9 (Sv48) are accepted, and a write of another mode is ignored
+   * - misa
+     - RV64 with A, C, I, M, S and U, read-only
+   * - mtval and stval
+     - the PC for EBREAK and fetch faults, the instruction word for illegal instructions, the faulting address for
+       misaligned, access and page faults, and 0 otherwise
+   * - mcycle and minstret
+     - mcycle counts clock cycles and minstret counts retired instructions, so a cracked instruction counts once
+   * - time and the performance counters
+     - time raises an illegal-instruction trap, and mhpmcounter3 to 31 read as zero
+
 Reset
 -----
 

@@ -54,7 +54,7 @@
 #define FL_IRQ_SEI        (1ull << 9)
 #define FL_IRQ_MEI        (1ull << 11)
 
-/* misa of the hart: RV64 with A, I, M, S and U */
-#define FL_MISA_VALUE     ((2ull << 62) | (1ull << 0) | (1ull << 8) | (1ull << 12) | (1ull << 18) | (1ull << 20))
+/* misa of the hart: RV64 with A, C, I, M, S and U */
+#define FL_MISA_VALUE     ((2ull << 62) | (1ull << 0) | (1ull << 2) | (1ull << 8) | (1ull << 12) | (1ull << 18) | (1ull << 20))
 
 #endif

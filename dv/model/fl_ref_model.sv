@@ -117,12 +117,15 @@ package fl_ref_pkg;
   // RV64 with A, C, I, M, S and U
   localparam u64_t MISA_VALUE = 64'h8000_0000_0014_1105;
 
-  // Retired instruction. Store data sits in the low bytes and store_mask has
-  // one bit per byte counted upward from store_addr, so an access that
-  // crosses a doubleword is still one record.
+  // Retired instruction. insn holds the bits in memory (16 for a compressed
+  // instruction) and expanded the word the back end decodes, which is insn
+  // itself for a reserved compressed encoding. Store data sits in the low
+  // bytes and store_mask has one bit per byte counted upward from
+  // store_addr, so an access that crosses a doubleword is still one record.
   typedef struct packed {
     u64_t pc;
     u32_t insn;
+    u32_t expanded;
     logic compressed;
     logic [4:0] rd;
     u64_t rd_value;
@@ -167,10 +170,10 @@ package fl_ref_pkg;
 
   // Expand a compressed instruction, zero for a reserved encoding
   function automatic u32_t expand_rvc(logic [15:0] c);
-    logic [4:0] rd;
-    logic [4:0] rs2;
-    logic [4:0] rdp;
-    logic [4:0] rs2p;
+    logic [ 4:0] rd;
+    logic [ 4:0] rs2;
+    logic [ 4:0] rdp;
+    logic [ 4:0] rs2p;
     logic [11:0] imm6;
     logic [11:0] shamt;
     logic [11:0] off_w;
@@ -179,6 +182,10 @@ package fl_ref_pkg;
     logic [11:0] addi16sp;
     logic [12:0] off_b;
     logic [20:0] off_j;
+    logic [ 4:0] quadrant_funct3;
+    logic [ 2:0] alu_funct;
+    quadrant_funct3 = {c[1:0], c[15:13]};
+    alu_funct = {c[12], c[6:5]};
     rd = c[11:7];
     rs2 = c[6:2];
     rdp = {2'b01, c[9:7]};
@@ -191,10 +198,10 @@ package fl_ref_pkg;
     addi16sp = {{3{c[12]}}, c[4:3], c[5], c[2], c[6], 4'b0000};
     off_b = {{5{c[12]}}, c[6:5], c[2], c[11:10], c[4:3], 1'b0};
     off_j = {{10{c[12]}}, c[8], c[10:9], c[6], c[7], c[2], c[11], c[5:3], 1'b0};
-    case ({c[1:0], c[15:13]})
-      5'b00_000: return (addi4spn == 0) ? 32'd0 : enc_i(addi4spn, 5'd2, 3'b000, rdp, OPC_OP_IMM);
-      5'b00_010: return enc_i(off_w, rdp, 3'b010, rdp, OPC_LOAD);
-      5'b00_011: return enc_i(off_d, rdp, 3'b011, rdp, OPC_LOAD);
+    case (quadrant_funct3)
+      5'b00_000: return (addi4spn == 0) ? 32'd0 : enc_i(addi4spn, 5'd2, 3'b000, rs2p, OPC_OP_IMM);
+      5'b00_010: return enc_i(off_w, rdp, 3'b010, rs2p, OPC_LOAD);
+      5'b00_011: return enc_i(off_d, rdp, 3'b011, rs2p, OPC_LOAD);
       5'b00_110: return enc_s(off_w, rs2p, rdp, 3'b010, OPC_STORE);
       5'b00_111: return enc_s(off_d, rs2p, rdp, 3'b011, OPC_STORE);
       5'b01_000: return enc_i(imm6, rd, 3'b000, rd, OPC_OP_IMM);
@@ -212,13 +219,13 @@ package fl_ref_pkg;
           2'b01: return enc_i(shamt | 12'h400, rdp, 3'b101, rdp, OPC_OP_IMM);
           2'b10: return enc_i(imm6, rdp, 3'b111, rdp, OPC_OP_IMM);
           default: begin
-            case ({c[12], c[6:5]})
-              3'b000: return enc_r(7'b0100000, rs2p, rdp, 3'b000, rdp, OPC_OP);
-              3'b001: return enc_r(7'b0000000, rs2p, rdp, 3'b100, rdp, OPC_OP);
-              3'b010: return enc_r(7'b0000000, rs2p, rdp, 3'b110, rdp, OPC_OP);
-              3'b011: return enc_r(7'b0000000, rs2p, rdp, 3'b111, rdp, OPC_OP);
-              3'b100: return enc_r(7'b0100000, rs2p, rdp, 3'b000, rdp, OPC_OP32);
-              3'b101: return enc_r(7'b0000000, rs2p, rdp, 3'b000, rdp, OPC_OP32);
+            case (alu_funct)
+              3'b000:  return enc_r(7'b0100000, rs2p, rdp, 3'b000, rdp, OPC_OP);
+              3'b001:  return enc_r(7'b0000000, rs2p, rdp, 3'b100, rdp, OPC_OP);
+              3'b010:  return enc_r(7'b0000000, rs2p, rdp, 3'b110, rdp, OPC_OP);
+              3'b011:  return enc_r(7'b0000000, rs2p, rdp, 3'b111, rdp, OPC_OP);
+              3'b100:  return enc_r(7'b0100000, rs2p, rdp, 3'b000, rdp, OPC_OP32);
+              3'b101:  return enc_r(7'b0000000, rs2p, rdp, 3'b000, rdp, OPC_OP32);
               default: return 32'd0;
             endcase
           end
@@ -247,7 +254,7 @@ package fl_ref_pkg;
       end
       5'b10_110: return enc_s({4'd0, c[8:7], c[12:9], 2'b00}, rs2, 5'd2, 3'b010, OPC_STORE);
       5'b10_111: return enc_s({3'd0, c[9:7], c[12:10], 3'b000}, rs2, 5'd2, 3'b011, OPC_STORE);
-      default: return 32'd0;
+      default:   return 32'd0;
     endcase
   endfunction
 
@@ -292,13 +299,13 @@ package fl_ref_pkg;
     logic overflow;
     overflow = (a == 64'h8000_0000_0000_0000) && (b == '1);
     case (funct3)
-      3'b000: return a * b;
-      3'b001: product = {{64{a[63]}}, a} * {{64{b[63]}}, b};
-      3'b010: product = {{64{a[63]}}, a} * {64'd0, b};
-      3'b011: product = {64'd0, a} * {64'd0, b};
-      3'b100: return (b == 0) ? '1 : overflow ? a : u64_t'($signed(a) / $signed(b));
-      3'b101: return (b == 0) ? '1 : a / b;
-      3'b110: return (b == 0) ? a : overflow ? '0 : u64_t'($signed(a) % $signed(b));
+      3'b000:  return a * b;
+      3'b001:  product = {{64{a[63]}}, a} * {{64{b[63]}}, b};
+      3'b010:  product = {{64{a[63]}}, a} * {64'd0, b};
+      3'b011:  product = {64'd0, a} * {64'd0, b};
+      3'b100:  return (b == 0) ? '1 : overflow ? a : u64_t'($signed(a) / $signed(b));
+      3'b101:  return (b == 0) ? '1 : a / b;
+      3'b110:  return (b == 0) ? a : overflow ? '0 : u64_t'($signed(a) % $signed(b));
       default: return (b == 0) ? a : a % b;
     endcase
     return product[127:64];
@@ -342,7 +349,7 @@ package fl_ref_pkg;
       5'b10000: return ($signed(memory) < $signed(operand)) ? memory : operand;
       5'b10100: return ($signed(memory) > $signed(operand)) ? memory : operand;
       5'b11000: return (memory < operand) ? memory : operand;
-      default: return (memory > operand) ? memory : operand;
+      default:  return (memory > operand) ? memory : operand;
     endcase
   endfunction
 
@@ -382,10 +389,10 @@ package fl_ref_pkg;
     // Doublewords keyed by address divided by 8
     protected u64_t mem[u64_t];
 
-    // LR reservation
+    // LR reservation on an aligned doubleword. The data cache holds it, so
+    // traps and xRET leave it alone.
     protected bit resv_valid;
-    protected u64_t resv_addr;
-    protected int unsigned resv_size;
+    protected u64_t resv_word;
 
     // Fault armed for the next step
     protected bit fault_armed;
@@ -398,6 +405,7 @@ package fl_ref_pkg;
     protected u64_t exc_cause;
     protected u64_t exc_tval;
     protected u32_t raw;
+    protected u32_t decoded;
     protected bit is_compressed;
     protected u64_t next_pc;
     protected logic [4:0] wb_rd;
@@ -486,7 +494,9 @@ package fl_ref_pkg;
       if (fd == 0) $fatal(1, "cannot open image %s", path);
       index = '0;
       entry = '0;
-      while ($fgets(line, fd) > 0) begin
+      while ($fgets(
+          line, fd
+      ) > 0) begin
         if (line.len() > 1 && line.substr(0, 1) == "//") begin
           if ($sscanf(line, "// entry %h", value) == 1) entry = value;
         end else if (line.len() > 0 && line[0] == "@") begin
@@ -556,7 +566,8 @@ package fl_ref_pkg;
       updated = (mstatus & ~MSTATUS_WRITE_MASK) | (value & MSTATUS_WRITE_MASK);
 
       // Keep MPP when the reserved level 2 is written
-      if (updated[MSTATUS_MPP_LO+:2] == 2'b10) updated[MSTATUS_MPP_LO+:2] = mstatus[MSTATUS_MPP_LO+:2];
+      if (updated[MSTATUS_MPP_LO+:2] == 2'b10)
+        updated[MSTATUS_MPP_LO+:2] = mstatus[MSTATUS_MPP_LO+:2];
       mstatus = updated;
     endfunction
 
@@ -652,13 +663,11 @@ package fl_ref_pkg;
 
     // Trap entry, with delegation for anything taken below M mode
     protected function void enter_trap(u64_t cause, u64_t tval);
-      bit is_interrupt;
-      bit delegated;
+      bit   is_interrupt;
+      bit   delegated;
       u64_t vector;
       is_interrupt = cause[63];
-      delegated = (priv != LEVEL_M) &&
-          (is_interrupt ? mideleg[cause[5:0]] : medeleg[cause[5:0]]);
-      resv_valid = 0;
+      delegated = (priv != LEVEL_M) && (is_interrupt ? mideleg[cause[5:0]] : medeleg[cause[5:0]]);
 
       if (delegated) begin
         sepc = pc;
@@ -733,9 +742,9 @@ package fl_ref_pkg;
 
     protected function void queue_store(u64_t addr, int unsigned size, u64_t data);
       st_valid = 1;
-      st_addr = addr;
-      st_size = size;
-      st_data = (size == 8) ? data : data & ((64'd1 << (size * 8)) - 1);
+      st_addr  = addr;
+      st_size  = size;
+      st_data  = (size == 8) ? data : data & ((64'd1 << (size * 8)) - 1);
     endfunction
 
     // Raise the armed fault if it matches this access
@@ -753,9 +762,11 @@ package fl_ref_pkg;
     protected function void exec_op(u32_t insn, u64_t a, u64_t b);
       logic [4:0] rd;
       logic [5:0] sh;
+      logic [9:0] funct;
       rd = insn[11:7];
       sh = b[5:0];
-      case ({insn[31:25], insn[14:12]})
+      funct = {insn[31:25], insn[14:12]};
+      case (funct)
         {7'b0000000, 3'b000} : write_rd(rd, a + b);
         {7'b0100000, 3'b000} : write_rd(rd, a - b);
         {7'b0000000, 3'b001} : write_rd(rd, a << sh);
@@ -789,17 +800,28 @@ package fl_ref_pkg;
       logic [4:0] rd;
       logic [4:0] sh;
       u64_t a_uw;
+      logic [9:0] funct;
       rd = insn[11:7];
       sh = b[4:0];
       a_uw = {32'd0, a[31:0]};
-      case ({insn[31:25], insn[14:12]})
+      funct = {insn[31:25], insn[14:12]};
+      case (funct)
         {7'b0000000, 3'b000} : write_rd(rd, sext32(a[31:0] + b[31:0]));
         {7'b0100000, 3'b000} : write_rd(rd, sext32(a[31:0] - b[31:0]));
         {7'b0000000, 3'b001} : write_rd(rd, sext32(a[31:0] << sh));
         {7'b0000000, 3'b101} : write_rd(rd, sext32(a[31:0] >> sh));
         {7'b0100000, 3'b101} : write_rd(rd, sext32($signed(a[31:0]) >>> sh));
-        {7'b0000001, 3'b000}, {7'b0000001, 3'b100}, {7'b0000001, 3'b101}, {7'b0000001, 3'b110},
-            {7'b0000001, 3'b111} :
+        {
+          7'b0000001, 3'b000
+        }, {
+          7'b0000001, 3'b100
+        }, {
+          7'b0000001, 3'b101
+        }, {
+          7'b0000001, 3'b110
+        }, {
+          7'b0000001, 3'b111
+        } :
         write_rd(rd, muldiv_word(insn[14:12], a, b));
         {7'b0000100, 3'b000} : write_rd(rd, a_uw + b);
         {7'b0010000, 3'b010} : write_rd(rd, (a_uw << 1) + b);
@@ -807,7 +829,9 @@ package fl_ref_pkg;
         {7'b0010000, 3'b110} : write_rd(rd, (a_uw << 3) + b);
         {7'b0110000, 3'b001} : write_rd(rd, rotate_left_word(a, sh));
         {7'b0110000, 3'b101} : write_rd(rd, rotate_left_word(a, 5'(6'd32 - {1'b0, sh})));
-        {7'b0000100, 3'b100} : begin
+        {
+          7'b0000100, 3'b100
+        } : begin
           if (insn[24:20] == 0) write_rd(rd, {48'd0, a[15:0]});
           else illegal();
         end
@@ -820,9 +844,9 @@ package fl_ref_pkg;
       logic [4:0] rd;
       u64_t imm;
       logic [5:0] sh;
-      rd = insn[11:7];
+      rd  = insn[11:7];
       imm = {{52{insn[31]}}, insn[31:20]};
-      sh = insn[25:20];
+      sh  = insn[25:20];
       case (insn[14:12])
         3'b000: write_rd(rd, a + imm);
         3'b010: write_rd(rd, u64_t'($signed(a) < $signed(imm)));
@@ -872,7 +896,7 @@ package fl_ref_pkg;
       rd = insn[11:7];
       sh = insn[24:20];
       case (insn[14:12])
-        3'b000: write_rd(rd, sext32(a[31:0] + {{20{insn[31]}}, insn[31:20]}));
+        3'b000:  write_rd(rd, sext32(a[31:0] + {{20{insn[31]}}, insn[31:20]}));
         3'b001: begin
           if (insn[31:25] == 7'b0000000) write_rd(rd, sext32(a[31:0] << sh));
           else if (insn[31:26] == 6'b000010) write_rd(rd, {32'd0, a[31:0]} << insn[25:20]);
@@ -922,11 +946,10 @@ package fl_ref_pkg;
         5'b00010: begin
           write_rd(insn[11:7], sext_bytes(read_mem(a, size), size));
           resv_valid = 1;
-          resv_addr = a;
-          resv_size = size;
+          resv_word  = a >> 3;
         end
         5'b00011: begin
-          if (resv_valid && resv_addr == a && resv_size == size) begin
+          if (resv_valid && resv_word == a >> 3) begin
             queue_store(a, size, b);
             write_rd(insn[11:7], 64'd0);
           end else begin
@@ -950,7 +973,7 @@ package fl_ref_pkg;
       u64_t old;
       bit writes;
       funct3 = insn[14:12];
-      addr = insn[31:20];
+      addr   = insn[31:20];
       if (funct3 == 3'b000) begin
         if (insn == 32'h0000_0073) raise(EXC_ECALL_U + u64_t'(priv), '0);
         else if (insn == 32'h0010_0073) raise(EXC_BREAKPOINT, pc);
@@ -962,7 +985,6 @@ package fl_ref_pkg;
             mstatus[MSTATUS_MPIE] = 1'b1;
             mstatus[MSTATUS_MPP_LO+:2] = LEVEL_U;
             if (priv != LEVEL_M) mstatus[MSTATUS_MPRV] = 1'b0;
-            resv_valid = 0;
             next_pc = mepc;
           end
         end else if (insn == 32'h1020_0073) begin
@@ -973,7 +995,6 @@ package fl_ref_pkg;
             mstatus[MSTATUS_SPIE] = 1'b1;
             mstatus[MSTATUS_SPP] = 1'b0;
             mstatus[MSTATUS_MPRV] = 1'b0;
-            resv_valid = 0;
             next_pc = sepc;
           end
         end else if (insn == 32'h1050_0073) begin
@@ -992,7 +1013,7 @@ package fl_ref_pkg;
 
       // CSR read, then write unless the form only reads
       operand = funct3[2] ? u64_t'(insn[19:15]) : a;
-      writes = (funct3[1:0] == 2'b01) || (insn[19:15] != 0);
+      writes  = (funct3[1:0] == 2'b01) || (insn[19:15] != 0);
       if (!csr_allowed(addr, writes)) begin
         illegal();
         return;
@@ -1000,8 +1021,8 @@ package fl_ref_pkg;
       old = csr_read(addr);
       if (writes) begin
         case (funct3[1:0])
-          2'b01: csr_write(addr, operand);
-          2'b10: csr_write(addr, old | operand);
+          2'b01:   csr_write(addr, operand);
+          2'b10:   csr_write(addr, old | operand);
           default: csr_write(addr, old & ~operand);
         endcase
       end
@@ -1091,7 +1112,7 @@ package fl_ref_pkg;
         OPC_OP32: exec_op32(insn, a, b);
         OPC_AMO: exec_amo(insn, a, b);
         OPC_SYSTEM: exec_system(insn, a);
-        OPC_MISC_MEM: if (funct3 != 3'b000) illegal();
+        OPC_MISC_MEM: if (funct3 != 3'b000 && funct3 != 3'b001) illegal();
         default: illegal();
       endcase
     endfunction
@@ -1110,6 +1131,7 @@ package fl_ref_pkg;
       cycle_written = 0;
       instret_written = 0;
       raw = '0;
+      decoded = '0;
       is_compressed = 0;
 
       // Fetch and expand
@@ -1120,23 +1142,26 @@ package fl_ref_pkg;
         is_compressed = (half[1:0] != 2'b11);
         if (is_compressed) begin
           raw = {16'd0, half[15:0]};
+          decoded = expand_rvc(half[15:0]);
+          if (decoded == 0) decoded = raw;
           next_pc = pc + 64'd2;
-          execute(expand_rvc(half[15:0]));
         end else begin
           fetched = read_mem(pc, 4);
           raw = fetched[31:0];
+          decoded = raw;
           next_pc = pc + 64'd4;
-          execute(raw);
         end
+        execute(decoded);
       end
       fault_armed = 0;
       rec.insn = raw;
+      rec.expanded = decoded;
       rec.compressed = is_compressed;
 
       if (exc) begin
-        rec.trap = 1;
+        rec.trap  = 1;
         rec.cause = exc_cause;
-        rec.tval = exc_tval;
+        rec.tval  = exc_tval;
         enter_trap(exc_cause, exc_tval);
       end else begin
         if (wb_rd != 0) begin
@@ -1148,8 +1173,7 @@ package fl_ref_pkg;
         // A committed store ends an overlapping reservation
         if (st_valid) begin
           write_mem(st_addr, st_size, st_data);
-          if (resv_valid && st_addr < resv_addr + u64_t'(resv_size) &&
-              resv_addr < st_addr + u64_t'(st_size))
+          if (st_addr >> 3 == resv_word || (st_addr + u64_t'(st_size) - 64'd1) >> 3 == resv_word)
             resv_valid = 0;
           rec.store = 1;
           rec.store_addr = st_addr;

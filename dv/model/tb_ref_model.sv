@@ -1,5 +1,7 @@
 // Reference model self-test
 
+// Each case reads only the commit-record fields it checks.
+/* verilator lint_off UNUSEDSIGNAL */
 module tb_ref_model;
   import fl_ref_pkg::*;
 
@@ -24,15 +26,65 @@ module tb_ref_model;
   endfunction
 
   function automatic string describe(fl_commit_t rec);
-    return $sformatf("pc %h word %h rd x%0d = %h trap %0d cause %h store %0d %h %h %h next %h",
-                     rec.pc, rec.insn, rec.rd, rec.rd_value, rec.trap, rec.cause, rec.store,
-                     rec.store_addr, rec.store_data, rec.store_mask, rec.next_pc);
+    return $sformatf(
+        {
+          "pc %h word %h (compressed %0d) rd x%0d = %h trap %0d cause %h tval %h ",
+          "store %0d %h %h %h next %h"
+        },
+        rec.pc,
+        rec.insn,
+        rec.compressed,
+        rec.rd,
+        rec.rd_value,
+        rec.trap,
+        rec.cause,
+        rec.tval,
+        rec.store,
+        rec.store_addr,
+        rec.store_data,
+        rec.store_mask,
+        rec.next_pc
+    );
   endfunction
+
+  // Encodings with no instruction, compressed ones in the low half
+  u32_t reserved_words[] = '{
+      32'h0000_0000,  // c.unimp
+      32'h0000_2000,  // c.fld
+      32'h0000_8000,  // Q0 funct3 4
+      32'h0000_A000,  // c.fsd
+      32'h0000_6101,  // c.addi16sp, zero immediate
+      32'h0000_6081,  // c.lui, zero immediate
+      32'h0000_2001,  // c.addiw x0
+      32'h0000_9C41,  // misc-alu funct 1_10
+      32'h0000_2002,  // c.fldsp
+      32'h0000_4002,  // c.lwsp x0
+      32'h0000_8002,  // c.jr x0
+      32'h0000_7003,  // load funct3 7
+      32'h0000_4023,  // store funct3 4
+      32'h0000_2063,  // branch funct3 2
+      32'h0000_1067,  // jalr funct3 1
+      32'h0400_0033,  // OP funct7 2
+      32'h6030_1013,  // OP-IMM unary 0x603
+      32'h0400_1013,  // slli, shamt 64
+      32'h0200_101B,  // slliw, shamt 32
+      32'h0000_201B,  // OP-IMM-32 funct3 2
+      32'h0000_303B,  // OP-32 funct3 3
+      32'h0810_403B,  // zext.h, rs2 1
+      32'h6B90_5013,  // rev8 neighbour
+      32'h2880_5013,  // orc.b neighbour
+      32'h1010_202F,  // lr.w, rs2 1
+      32'h0000_102F,  // AMO funct3 1
+      32'h2800_202F,  // AMO funct5 5
+      32'h0000_4073,  // SYSTEM funct3 4
+      32'h7B20_0073,  // dret
+      32'h0000_005B  // custom-2
+  };
 
   // Compare the model against a golden trace, line by line
   task automatic run_golden(string hex_path, string trace_path);
     int fd;
-    int fields;
+    bit has_store;
     int count;
     string line;
     u64_t pc;
@@ -49,10 +101,13 @@ module tb_ref_model;
     fd = $fopen(trace_path, "r");
     if (fd == 0) $fatal(1, "cannot open trace %s", trace_path);
     count = 0;
-    while ($fgets(line, fd) > 0 && errors == 0) begin
-      fields = $sscanf(line, "%h %h %d %h %h %h %d", pc, word, rd, value, store_addr, store_data,
-                       store_bytes);
-      if (fields < 4) continue;
+    while (errors == 0) begin
+      if ($fgets(line, fd) == 0) break;
+
+      // Read the store fields separately, because a short line makes $sscanf return -1
+      if ($sscanf(line, "%h %h %d %h", pc, word, rd, value) != 4) continue;
+      has_store = ($sscanf(line, "%h %h %d %h %h %h %d", pc, word, rd, value, store_addr,
+                           store_data, store_bytes) == 7);
       rec = model.step();
       count++;
       is_last = (word == 64'h73);
@@ -62,7 +117,8 @@ module tb_ref_model;
       check("destination", u64_t'(rec.rd), u64_t'(rd));
       if (rd != 0) check("destination value", rec.rd_value, value);
       check("trap", u64_t'(rec.trap), u64_t'(is_last));
-      if (fields == 7) begin
+      if (is_last) check("exit cause", rec.cause, EXC_ECALL_U + 64'd3);
+      if (has_store) begin
         check("store", u64_t'(rec.store), 64'd1);
         check("store address", rec.store_addr, store_addr);
         check("store data", rec.store_data, store_data);
@@ -104,7 +160,7 @@ module tb_ref_model;
 
   // Place one instruction at the PC and execute it
   function automatic fl_commit_t exec_word(u32_t word);
-    model.write_mem(model.pc, 4, word);
+    model.write_mem(model.pc, 4, u64_t'(word));
     return model.step();
   endfunction
 
@@ -128,8 +184,7 @@ module tb_ref_model;
     check({what, ": cause"}, rec.cause, cause);
     check({what, ": tval"}, rec.tval, tval);
     check({what, ": privilege"}, u64_t'(model.priv), u64_t'(level));
-    check({what, ": cause CSR"}, model.csr_peek(level == LEVEL_M ? CSR_MCAUSE : CSR_SCAUSE),
-          cause);
+    check({what, ": cause CSR"}, model.csr_peek(level == LEVEL_M ? CSR_MCAUSE : CSR_SCAUSE), cause);
     check({what, ": epc"}, model.csr_peek(level == LEVEL_M ? CSR_MEPC : CSR_SEPC), rec.pc);
     check({what, ": tval CSR"}, model.csr_peek(level == LEVEL_M ? CSR_MTVAL : CSR_STVAL), tval);
   endfunction
@@ -140,7 +195,7 @@ module tb_ref_model;
     int expected[6] = '{IRQ_MEI, IRQ_MSI, IRQ_MTI, IRQ_SEI, IRQ_SSI, IRQ_STI};
     fresh(LEVEL_M);
     model.csr_poke(CSR_MIE, 64'hAAA);
-    model.csr_poke(CSR_MIP, 64'h222);
+    model.csr_poke(CSR_MIP, 64'h22);
     model.set_irq_lines(1, 1, 1, 1);
     check("no interrupt with mstatus.MIE clear", u64_t'(model.take_interrupt(rec)), 64'd0);
 
@@ -265,9 +320,11 @@ module tb_ref_model;
     rec = exec_word(enc_r(7'b0001000, 5'd0, 5'd6, 3'b010, 5'd7, OPC_AMO));
     check_trap("misaligned lr.w", rec, EXC_LOAD_MISALIGNED, DATA + 5, LEVEL_M);
 
-    // SC succeeds only on a matching live reservation
+    // SC succeeds while the reservation covers its doubleword
     fresh(LEVEL_M);
     model.set_reg(6, DATA);
+    model.set_reg(9, DATA + 4);
+    model.set_reg(10, DATA + 8);
     model.set_reg(5, 64'h1234);
     model.write_mem(DATA, 8, 64'h8000_0000_0000_0001);
     rec = exec_word(enc_r(7'b0001100, 5'd5, 5'd6, 3'b011, 5'd7, OPC_AMO));
@@ -275,23 +332,33 @@ module tb_ref_model;
     check("failed sc stores nothing", u64_t'(rec.store), 64'd0);
     rec = exec_word(enc_r(7'b0001000, 5'd0, 5'd6, 3'b011, 5'd8, OPC_AMO));
     check("lr.d value", model.get_reg(8), 64'h8000_0000_0000_0001);
-    rec = exec_word(enc_r(7'b0001100, 5'd5, 5'd6, 3'b010, 5'd7, OPC_AMO));
-    check("sc.w after lr.d", model.get_reg(7), 64'd1);
-    rec = exec_word(enc_r(7'b0001000, 5'd0, 5'd6, 3'b011, 5'd8, OPC_AMO));
-    rec = exec_word(enc_r(7'b0001100, 5'd5, 5'd6, 3'b011, 5'd7, OPC_AMO));
-    check("sc.d after lr.d", model.get_reg(7), 64'd0);
-    check("sc.d stored", model.read_mem(DATA, 8), 64'h1234);
+    rec = exec_word(enc_r(7'b0001100, 5'd5, 5'd9, 3'b010, 5'd7, OPC_AMO));
+    check("sc.w in the reserved doubleword", model.get_reg(7), 64'd0);
+    check("sc.w stored", model.read_mem(DATA, 8), 64'h0000_1234_0000_0001);
+    check("sc.w store mask", u64_t'(rec.store_mask), 64'hF);
+    rec = exec_word(enc_r(7'b0001100, 5'd5, 5'd9, 3'b010, 5'd7, OPC_AMO));
+    check("second sc.w", model.get_reg(7), 64'd1);
     rec = exec_word(enc_r(7'b0001000, 5'd0, 5'd6, 3'b010, 5'd8, OPC_AMO));
     rec = exec_word(enc_s(12'd2, 5'd5, 5'd6, 3'b000, OPC_STORE));
     rec = exec_word(enc_r(7'b0001100, 5'd5, 5'd6, 3'b010, 5'd7, OPC_AMO));
-    check("sc.w after an overlapping store", model.get_reg(7), 64'd1);
+    check("sc.w after a store to the doubleword", model.get_reg(7), 64'd1);
     rec = exec_word(enc_r(7'b0001000, 5'd0, 5'd6, 3'b010, 5'd8, OPC_AMO));
-    rec = exec_word(enc_s(12'd4, 5'd5, 5'd6, 3'b010, OPC_STORE));
+    rec = exec_word(enc_s(12'd0, 5'd5, 5'd10, 3'b010, OPC_STORE));
     rec = exec_word(enc_r(7'b0001100, 5'd5, 5'd6, 3'b010, 5'd7, OPC_AMO));
-    check("sc.w after a disjoint store", model.get_reg(7), 64'd0);
+    check("sc.w after a store to the next doubleword", model.get_reg(7), 64'd0);
+    rec = exec_word(enc_r(7'b0001000, 5'd0, 5'd6, 3'b010, 5'd8, OPC_AMO));
+    rec = exec_word(enc_r(7'b0001100, 5'd5, 5'd10, 3'b010, 5'd7, OPC_AMO));
+    check("sc.w to another doubleword", model.get_reg(7), 64'd1);
+    model.set_reg(9, DATA + 5);
+    rec = exec_word(enc_r(7'b0001000, 5'd0, 5'd6, 3'b011, 5'd8, OPC_AMO));
+    rec = exec_word(enc_s(12'd0, 5'd5, 5'd9, 3'b011, OPC_STORE));
+    check("crossing store ends the reservation", u64_t'(model.reservation_valid()), 64'd0);
+    rec = exec_word(enc_r(7'b0001000, 5'd0, 5'd10, 3'b011, 5'd8, OPC_AMO));
+    rec = exec_word(enc_s(12'd0, 5'd5, 5'd9, 3'b011, OPC_STORE));
+    check("crossing store ends the next reservation", u64_t'(model.reservation_valid()), 64'd0);
     rec = exec_word(enc_r(7'b0001000, 5'd0, 5'd6, 3'b011, 5'd8, OPC_AMO));
     rec = exec_word(32'h0000_0073);
-    check("reservation after a trap", u64_t'(model.reservation_valid()), 64'd0);
+    check("reservation kept over a trap", u64_t'(model.reservation_valid()), 64'd1);
 
     // AMO min on words compares signed 32-bit values
     fresh(LEVEL_M);
@@ -314,7 +381,7 @@ module tb_ref_model;
     // Read-only and missing CSRs
     fresh(LEVEL_M);
     word = csr_insn(CSR_MHARTID, 3'b001, 5'd5, 5'd0);
-    rec = exec_word(word);
+    rec  = exec_word(word);
     check_trap("write mhartid", rec, EXC_ILLEGAL, u64_t'(word), LEVEL_M);
     model.pc = CODE;
     model.set_reg(7, 64'h77);
@@ -323,18 +390,18 @@ module tb_ref_model;
     rec = exec_word(csr_insn(CSR_MISA, 3'b010, 5'd0, 5'd7));
     check("misa", model.get_reg(7), MISA_VALUE);
     word = csr_insn(12'hC01, 3'b010, 5'd0, 5'd7);
-    rec = exec_word(word);
+    rec  = exec_word(word);
     check_trap("read time", rec, EXC_ILLEGAL, u64_t'(word), LEVEL_M);
 
     // Privilege of the CSR address
     fresh(LEVEL_U);
     word = csr_insn(CSR_MSTATUS, 3'b010, 5'd0, 5'd7);
-    rec = exec_word(word);
+    rec  = exec_word(word);
     check_trap("mstatus from U", rec, EXC_ILLEGAL, u64_t'(word), LEVEL_M);
     check("mstatus.MPP from U", model.csr_peek(CSR_MSTATUS) & 64'h1800, 64'h0);
     fresh(LEVEL_S);
     word = csr_insn(CSR_MSCRATCH, 3'b010, 5'd0, 5'd7);
-    rec = exec_word(word);
+    rec  = exec_word(word);
     check_trap("mscratch from S", rec, EXC_ILLEGAL, u64_t'(word), LEVEL_M);
     fresh(LEVEL_S);
     model.set_reg(5, 64'hFFFF_FFFF_FFFF_FFFF);
@@ -342,13 +409,13 @@ module tb_ref_model;
     check("sstatus write from S", model.csr_peek(CSR_MSTATUS), 64'h0000_000A_000C_0122);
     model.csr_poke(CSR_MSTATUS, 64'h10_0000);
     word = csr_insn(CSR_SATP, 3'b010, 5'd0, 5'd7);
-    rec = exec_word(word);
+    rec  = exec_word(word);
     check_trap("satp under TVM", rec, EXC_ILLEGAL, u64_t'(word), LEVEL_M);
 
     // Counter enables
     fresh(LEVEL_U);
     word = csr_insn(CSR_CYCLE, 3'b010, 5'd0, 5'd7);
-    rec = exec_word(word);
+    rec  = exec_word(word);
     check_trap("cycle from U, disabled", rec, EXC_ILLEGAL, u64_t'(word), LEVEL_M);
     fresh(LEVEL_U);
     model.csr_poke(CSR_MCOUNTEREN, 64'h5);
@@ -358,7 +425,7 @@ module tb_ref_model;
     check("instret from U", model.get_reg(7), 64'd100);
     check("minstret counts", model.csr_peek(CSR_MINSTRET), 64'd101);
     word = csr_insn(CSR_CYCLE, 3'b010, 5'd0, 5'd7);
-    rec = exec_word(word);
+    rec  = exec_word(word);
     check_trap("cycle from U, S disabled", rec, EXC_ILLEGAL, u64_t'(word), LEVEL_M);
     fresh(LEVEL_M);
     model.set_reg(5, 64'd500);
@@ -382,7 +449,7 @@ module tb_ref_model;
     rec = exec_word(csr_insn(CSR_MHARTID, 3'b011, 5'd0, 5'd7));
     check("csrrc x0 on a read-only CSR", u64_t'(rec.trap), 64'd0);
     word = csr_insn(CSR_MHARTID, 3'b111, 5'd1, 5'd7);
-    rec = exec_word(word);
+    rec  = exec_word(word);
     check_trap("csrrci on a read-only CSR", rec, EXC_ILLEGAL, u64_t'(word), LEVEL_M);
 
     // ECALL per level and EBREAK
@@ -401,10 +468,19 @@ module tb_ref_model;
     model.write_mem(CODE, 2, 64'h9002);
     rec = model.step();
     check_trap("c.ebreak", rec, EXC_BREAKPOINT, CODE, LEVEL_M);
+    check("c.ebreak expanded", u64_t'(rec.expanded), 64'h0010_0073);
+
+    // FENCE and FENCE.I do nothing else
+    fresh(LEVEL_U);
+    rec = exec_word(32'h0FF0_000F);
+    check("fence", u64_t'(rec.trap), 64'd0);
+    rec = exec_word(32'h0000_100F);
+    check("fence.i", u64_t'(rec.trap), 64'd0);
+    check("pc after fences", model.pc, CODE + 8);
 
     // MRET and SRET restore the stacked state
     fresh(LEVEL_M);
-    model.csr_poke(CSR_MSTATUS, 64'h0000_0000_0002_08A2);
+    model.csr_poke(CSR_MSTATUS, 64'h0000_0000_0002_09A2);
     model.csr_poke(CSR_MEPC, 64'h4001);
     rec = exec_word(32'h3020_0073);
     check("mret target", rec.next_pc, 64'h4000);
@@ -418,7 +494,7 @@ module tb_ref_model;
     rec = exec_word(32'h1020_0073);
     check("second sret level", u64_t'(model.priv), u64_t'(LEVEL_U));
     word = 32'h1020_0073;
-    rec = exec_word(word);
+    rec  = exec_word(word);
     check_trap("sret from U", rec, EXC_ILLEGAL, u64_t'(word), LEVEL_M);
     fresh(LEVEL_S);
     model.csr_poke(CSR_MSTATUS, 64'h40_0000);
@@ -462,38 +538,10 @@ module tb_ref_model;
     end
   endfunction
 
-  // Encodings with no instruction, compressed ones in the low half
-  u32_t reserved_words[] = '{
-      32'h0000_0000,  // c.unimp
-      32'h0000_6000,  // c.ld rd', 0(rd') is fine, c.flw space is not: funct3 3 in Q0 is c.ld
-      32'h0000_2000,  // c.fld
-      32'h0000_8000,  // reserved Q0 funct3 4
-      32'h0000_6101,  // c.addi16sp with zero immediate
-      32'h0000_6081,  // c.lui with zero immediate
-      32'h0000_2001,  // c.addiw x0
-      32'h0000_9C41,  // reserved misc-alu encoding
-      32'h0000_4002,  // c.lwsp x0
-      32'h0000_8002,  // c.jr x0
-      32'h0000_100F,  // fence.i, Zifencei is not implemented
-      32'h0000_7003,  // load funct3 7
-      32'h0000_4023,  // store funct3 4
-      32'h0000_2063,  // branch funct3 2
-      32'h0000_1067,  // jalr funct3 1
-      32'h0200_4033,  // OP funct7 1 is div: legal, so change funct7
-      32'h6010_1013,  // clz form with rs2 field 1 is ctz, but funct 0x610 is not
-      32'h0400_1013,  // slli with shamt bit above 63
-      32'h0200_101B,  // slliw with shamt bit 5
-      32'h0000_4073,  // SYSTEM funct3 4
-      32'h7B20_0073,  // dret
-      32'h0800_302F,  // amoswap funct3 3 with funct5 bad: 0x01 is swap, so use lr with rs2
-      32'h0000_506F & 32'h0,  // placeholder for an all-zero word already covered
-      32'h0000_303B   // OP-32 funct3 3
-  };
-
   initial begin
     string hex_path;
     string trace_path;
-    model = new();
+    model  = new();
     checks = 0;
     errors = 0;
     if (!$value$plusargs("name=%s", name)) name = "refmodel";
@@ -517,3 +565,4 @@ module tb_ref_model;
   end
 
 endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -40,7 +40,7 @@ def instruction(rng):
     if roll < 0.94:
         return f"{rng.choice(SHIFT32)} {rd}, {rs1}, {rng.randrange(32)}"
     if roll < 0.97:
-        return f"lui {rd}, {rng.randrange(1 << 20)}"
+        return f"{rng.choice(('lui', 'auipc'))} {rd}, {rng.randrange(1 << 20)}"
     return f"li {rd}, {value(rng)}"
 
 

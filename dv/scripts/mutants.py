@@ -1,0 +1,189 @@
+#!/usr/bin/env python3
+"""Planted RTL faults: draw lines into the table, or run the table."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
+
+# Unit test that answers for each RTL file, by file name prefix
+UNIT_TESTS = [
+    ("fl_decode", "test-decode"),
+    ("fl_decoder", "test-decode"),
+    ("fl_steer", "test-steer"),
+    ("fl_freelist", "test-rename"),
+    ("fl_map_table", "test-rename"),
+    ("fl_rename", "test-rename"),
+    ("fl_rob", "test-rob"),
+    ("fl_ram_1r1w", "test-rob"),
+    ("fl_wakeup", "test-sched"),
+    ("fl_sched", "test-sched"),
+    ("fl_alu", "test-alu"),
+    ("fl_bru", "test-cluster"),
+    ("fl_bypass", "test-cluster"),
+    ("fl_cluster", "test-cluster"),
+    ("fl_regfile", "test-cluster"),
+    ("fl_mul", "test-muldiv"),
+    ("fl_div", "test-muldiv"),
+]
+
+# Fault operators, tried in this order on a drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?!\s*[^;]*;\s*$)", "<"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<![-])-(?![-:>])", "+"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<![|&])&(?![&])", "|"),
+    (r"(?<![|&])\|(?![|])", "&"),
+    (r"\^", "|"),
+    (r"~", ""),
+    (r"if \(", "if (!"),
+]
+
+CONTROL = re.compile(r"\bif\b|\bcase\b|==|!=|&&|\|\||valid|ready|_nxt|state|count|head|tail")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|parameter|localparam|typedef|assert|assume|cover|"
+                  r"property|endproperty|\)|\(|end|begin|else\s*begin|default|genvar|for\b|function|endfunction|"
+                  r"logic|wire|reg|int\b)")
+
+
+def unit_test(path):
+    name = os.path.basename(path)
+    for prefix, test in UNIT_TESTS:
+        if name.startswith(prefix):
+            return test
+    return None
+
+
+def candidates(files):
+    control, data = [], []
+    for path in files:
+        in_assertions = False
+        with open(path) as handle:
+            for number, text in enumerate(handle, 1):
+                if re.search(r"\bassert\b|\bproperty\b", text):
+                    in_assertions = True
+                if in_assertions or SKIP.match(text) or not text.strip():
+                    continue
+                if not any(re.search(pattern, text) for pattern, _ in OPERATORS):
+                    continue
+                (control if CONTROL.search(text) else data).append(f"{path}:{number}")
+    return control, data
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        match = re.search(pattern, text)
+        if match:
+            return text[:match.start()] + replacement + text[match.end():]
+    return None
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def draw(count):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    files = [path for path in sorted(os.listdir("rtl")) if path.endswith(".sv")]
+    files = [os.path.join("rtl", path) for path in files if unit_test(path)]
+    control, data = candidates(files)
+    picks = []
+    for pool, kind in ((control, "control"), (data, "data")):
+        pool = [place for place in pool if tuple(place.rsplit(":", 1)) not in taken]
+        drawn = subprocess.run(["shuf", "-n", str(count // 2)], input="\n".join(pool), capture_output=True,
+                               text=True, check=True).stdout.split()
+        picks += [(place, kind) for place in drawn]
+    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    for place, kind in picks:
+        path, number = place.rsplit(":", 1)
+        old = open(path).read().splitlines()[int(number) - 1].strip()
+        rows.append({"id": next_id, "file": path, "line": number, "kind": kind, "old": old, "new": mutate(old),
+                     "test": unit_test(path), "waiver": ""})
+        next_id += 1
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"mutants: drew {len(picks)} lines into {TABLE}")
+
+
+def run(build, only):
+    rows = read_table()
+    if not rows:
+        print("mutants: the table is empty")
+        return 1
+    killed = survived = waived = 0
+    for row in rows:
+        if only and row["test"] not in only:
+            print(f"mutant {row['id']}: {row['test']} is not in this run's list, not run")
+            continue
+        work = os.path.join(build, "mutants", row["id"])
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+        path = os.path.join(work, row["file"])
+        lines = open(path).read().split("\n")
+        index = int(row["line"]) - 1
+        if lines[index].strip() != row["old"]:
+            print(f"mutant {row['id']}: line {row['file']}:{row['line']} has changed, the row must be redrawn")
+            return 1
+        lines[index] = lines[index].replace(row["old"], row["new"])
+        open(path, "w").write("\n".join(lines))
+        print(f"mutant {row['id']}: {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}' "
+              f"against {row['test']}", flush=True)
+        try:
+            result = subprocess.run(["make", "-C", work, row["test"], "BUILD=build", "JOBS=2"],
+                                    capture_output=True, text=True, timeout=900)
+        except subprocess.TimeoutExpired:
+            print(f"mutant {row['id']}: timed out, which is not a kill")
+            survived += 1
+            continue
+        if "verilate: build failed" in result.stdout + result.stderr:
+            print(f"mutant {row['id']}: does not build, so the row must leave the table")
+            survived += 1
+        elif result.returncode != 0:
+            killed += 1
+            print(f"mutant {row['id']}: killed")
+        elif row["waiver"]:
+            waived += 1
+            print(f"mutant {row['id']}: survived, waived ({row['waiver']})")
+        else:
+            survived += 1
+            print(f"mutant {row['id']}: survived")
+        shutil.rmtree(work, ignore_errors=True)
+    print(f"mutants: {killed} passed, {survived} failed")
+    return 0 if survived == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("command", choices=["draw", "run"])
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--tests", default="", help="space-separated unit test targets to run")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.count)
+        return 0
+    return run(args.build, args.tests.split())
+
+
+if __name__ == "__main__":
+    sys.exit(main())
