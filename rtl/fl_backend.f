@@ -22,5 +22,7 @@ rtl/fl_alu.sv
 rtl/fl_bru.sv
 rtl/fl_bypass.sv
 rtl/fl_cluster.sv
+rtl/fl_mul.sv
+rtl/fl_div.sv
 rtl/fl_muldiv.sv
 rtl/fl_backend.sv
