@@ -1,0 +1,7 @@
+# Synthesis runs with the OpenROAD flow
+
+.PHONY: synth synth-steer
+synth: synth-steer
+
+synth-steer:
+	sh syn/steer/run.sh
