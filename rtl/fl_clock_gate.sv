@@ -1,0 +1,24 @@
+// Clock-gate wrapper
+
+module fl_clock_gate (
+    input  logic clk,
+    input  logic i_enable,
+    output logic o_clk
+);
+
+  logic enable_latched;
+
+  // Hold the enable while the clock is high
+  always_latch begin
+    if (!clk) begin
+      enable_latched = i_enable;
+    end
+  end
+
+  assign o_clk = clk & enable_latched;
+
+  // Check the enable at the opening edge
+  assert property (@(posedge clk) !$isunknown(enable_latched))
+  else $error("clock gate enable unknown at the clock edge");
+
+endmodule

@@ -1,0 +1,81 @@
+// Register-file copy
+
+module fl_regfile_copy
+  import fl_pkg::*;
+#(
+    parameter int SUBSET_SIZE = SUBSET_SIZE_DEFAULT,
+    parameter int WRITE_PORTS = RESULTS_PER_CLUSTER,
+    parameter int READ_PORTS  = READ_LANES
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic  [WRITE_PORTS-1:0]                 i_write_valid,
+    input  logic  [WRITE_PORTS-1:0][PREG_IDX_W-1:0] i_write_index,
+    input  xlen_t [WRITE_PORTS-1:0]                 i_write_data,
+    input  logic  [ READ_PORTS-1:0][PREG_IDX_W-1:0] i_read_index,
+    output xlen_t [ READ_PORTS-1:0]                 o_read_data
+);
+
+  logic  write_clk;
+  xlen_t row_value [SUBSET_SIZE];
+
+  // Write rows in the low phase
+  // The write ports are result flops launched at the rising edge, so the row enables
+  // settle in the high phase and the rows open in the low phase. Each row is a plain
+  // transparent latch whose data are stable until it closes at the next rising edge.
+  assign write_clk = ~clk;
+
+  for (genvar r = 0; r < SUBSET_SIZE; r++) begin : g_row
+    logic  [WRITE_PORTS-1:0] port_hit;
+    logic                    row_clk;
+    xlen_t                   row_data;
+    xlen_t                   value;
+
+    // Decode the row
+    always_comb begin
+      row_data = '0;
+      for (int k = 0; k < WRITE_PORTS; k++) begin
+        port_hit[k] = i_write_valid[k] && (i_write_index[k] == PREG_IDX_W'(r));
+        row_data |= {XLEN{port_hit[k]}} & i_write_data[k];
+      end
+    end
+
+    fl_clock_gate u_gate (
+        .clk     (write_clk),
+        .i_enable(|port_hit),
+        .o_clk   (row_clk)
+    );
+
+    // Hold the row
+    always_latch begin
+      if (row_clk) begin
+        value = row_data;
+      end
+    end
+
+    assign row_value[r] = value;
+  end
+
+  // Read by index
+  always_comb begin
+    for (int p = 0; p < READ_PORTS; p++) begin
+      o_read_data[p] = '0;
+      if (int'(i_read_index[p]) < SUBSET_SIZE) begin
+        o_read_data[p] = row_value[i_read_index[p]];
+      end
+    end
+  end
+
+  // Check write indexes and collisions
+  for (genvar k = 0; k < WRITE_PORTS; k++) begin : g_write_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        i_write_valid[k] |-> int'(i_write_index[k]) < SUBSET_SIZE)
+    else $error("write port %0d index %0d outside the copy", k, i_write_index[k]);
+    for (genvar m = k + 1; m < WRITE_PORTS; m++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_n)
+          i_write_valid[k] && i_write_valid[m] |-> i_write_index[k] != i_write_index[m])
+      else $error("write ports %0d and %0d collide on row %0d", k, m, i_write_index[k]);
+    end
+  end
+
+endmodule
