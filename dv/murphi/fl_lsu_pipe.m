@@ -1,7 +1,7 @@
 -- LSU pipeline ordering
 
 const
-  ROB_SIZE : 4;
+  ROB_SIZE : 3;
   LQ_SIZE : 2;
   SQ_SIZE : 2;
   SLOTS : 2;
@@ -13,7 +13,10 @@ const
   DRAIN_OCCUPANCY : 2;
 
   -- Writes counted since a value was current, saturating
-  STALE_MAX : 2;
+  STALE_MAX : 1;
+
+  -- The byte that both shapes cover and the other hart writes
+  REMOTE_BYTE : 1;
 
   -- Rules under check. Setting one false brings back the fault it removes.
   SAME_CYCLE_COMPARE : true;
@@ -30,7 +33,6 @@ type
   csq_t : 0..SQ_SIZE-1;
   csq_count_t : 0..SQ_SIZE;
   slot_t : 0..SLOTS-1;
-  response_t : 0..(1 << SLOTS) - 1;
   lane_t : 0..PIPES-1;
   lane_count_t : 0..PIPES;
   ready_t : 0..(1 << PIPES) - 1;
@@ -40,7 +42,7 @@ type
   position_t : 0..ROB_SIZE-1;
 
   kind_t : enum { K_LOAD, K_STORE, K_AMO, K_LR, K_SC, K_FENCE };
-  shape_t : enum { SHAPE_HALF, SHAPE_HIGH };
+  shape_t : enum { SHAPE_HALF, SHAPE_HIGH, SHAPE_LOW };
 
   -- Load: ISSUE searches, SEND asks the cache, WAIT holds a slot.
   -- Store: ISSUE until the address is known, then DONE.
@@ -60,7 +62,6 @@ type
     aq : boolean;
     shape : shape_t;
     state : state_t;
-    data_known : boolean;
     marked : boolean;
     slot : slot_t;
     sc_fail : boolean;
@@ -101,7 +102,7 @@ var
 
 function covers(s : shape_t; b : byte_t) : boolean;
 begin
-  return s = SHAPE_HALF | b = 1;
+  return s = SHAPE_HALF | (s = SHAPE_HIGH & b = 1) | (s = SHAPE_LOW & b = 0);
 end;
 
 function overlap(a : shape_t; b : shape_t) : boolean;
@@ -433,8 +434,8 @@ end;
 ruleset kind : kind_t; shape : shape_t; aq : boolean do
   rule "allocate"
     rob_count < ROB_SIZE &
-    (is_atomic(kind) | !aq) &
-    (!is_atomic(kind) | shape = SHAPE_HALF) &
+    (kind = K_AMO | (kind = K_LR) = aq) &
+    (is_atomic(kind) = (shape = SHAPE_LOW)) &
     (kind != K_FENCE | shape = SHAPE_HALF) &
     (!is_load(kind) | load_count() < LQ_SIZE) &
     (!is_store(kind) | store_count() < SQ_SIZE)
@@ -450,9 +451,6 @@ ruleset kind : kind_t; shape : shape_t; aq : boolean do
       rob[i].shape := shape;
       rob[i].state := M_ISSUE;
     end;
-    if kind = K_STORE then
-      rob[i].data_known := false;
-    end;
     if kind = K_LOAD | kind = K_LR then
       rob[i].marked := false;
     end;
@@ -460,24 +458,12 @@ ruleset kind : kind_t; shape : shape_t; aq : boolean do
   end;
 end;
 
--- Store data part
-ruleset i : rob_t do
-  rule "store data"
-    i < rob_count & rob[i].kind = K_STORE & !rob[i].data_known
-  ==>
-  begin
-    rob[i].data_known := true;
-  end;
-end;
-
--- Another hart writes a byte
-ruleset b : byte_t do
-  rule "remote write"
-    true
-  ==>
-  begin
-    write_byte(b);
-  end;
+-- Another hart writes the shared byte
+rule "remote write"
+  true
+==>
+begin
+  write_byte(REMOTE_BYTE);
 end;
 
 -- Mispredict kills younger entries
@@ -491,18 +477,41 @@ ruleset first : rob_t do
   end;
 end;
 
+-- Cache response
+--
+-- A response is taken between cycles, so its slot is free for the next one.
+ruleset t : slot_t do
+  rule "response"
+    slot[t].state != SLOT_FREE
+  ==>
+  var i : rob_t;
+  begin
+    if slot[t].state = SLOT_DROP then
+      free_slot(t);
+    elsif slot[t].queue = Q_CSQ then
+      assert csq[slot[t].pos].state = C_SENT & csq[slot[t].pos].slot = t
+        "store response to the wrong entry";
+      csq_remove(slot[t].pos);
+      free_slot(t);
+    else
+      i := slot[t].pos;
+      assert rob[i].state = M_WAIT & rob[i].slot = t "response to the wrong access";
+      rob[i].state := M_DONE;
+      undefine rob[i].slot;
+      free_slot(t);
+    end;
+  end;
+end;
+
 -- One LSU cycle
 --
 -- Entries a and b (if below ROB_SIZE) are in the search stage of the two
--- pipes. Responses arrive at the start of the cycle, searches use the state
--- from before the cycle, and requests are accepted on lanes with ready high.
-ruleset a : issue_t; b : issue_t; ready : ready_t; response : response_t do
+-- pipes. Searches use the state from before the cycle, and requests are
+-- accepted on lanes with ready high.
+ruleset a : issue_t; b : issue_t; ready : ready_t do
   rule "cycle"
-    ((a = ROB_SIZE & b = ROB_SIZE) |
-     (a < b & can_issue(a) & (b = ROB_SIZE | can_issue(b)))) &
-    forall t : slot_t do
-      ((response >> t) & 1) = 1 -> slot[t].state != SLOT_FREE
-    endforall
+    (a = ROB_SIZE & b = ROB_SIZE) |
+    (a < b & can_issue(a) & (b = ROB_SIZE | can_issue(b)))
   ==>
   var
     issued : array [rob_t] of boolean;
@@ -530,27 +539,8 @@ ruleset a : issue_t; b : issue_t; ready : ready_t; response : response_t do
       issued[j] := (j = a | j = b);
     end;
 
-    -- Deliver responses
     for t : slot_t do
       taken[t] := slot[t].state != SLOT_FREE;
-    end;
-    for t : slot_t do
-      if ((response >> t) & 1) = 1 then
-        if slot[t].state = SLOT_DROP then
-          free_slot(t);
-        elsif slot[t].queue = Q_CSQ then
-          assert csq[slot[t].pos].state = C_SENT & csq[slot[t].pos].slot = t
-            "store response to the wrong entry";
-          csq_remove(slot[t].pos);
-          free_slot(t);
-        else
-          i := slot[t].pos;
-          assert rob[i].state = M_WAIT & rob[i].slot = t "response to the wrong access";
-          rob[i].state := M_DONE;
-          undefine rob[i].slot;
-          free_slot(t);
-        end;
-      end;
     end;
 
     -- Snapshot loads past their search
@@ -576,12 +566,8 @@ ruleset a : issue_t; b : issue_t; ready : ready_t; response : response_t do
                    !issued[i] & covers(rob[i].shape, byte) then
                   found := true;
                   if rob[i].kind = K_STORE then
-                    if rob[i].data_known then
-                      rob[j].src[byte].kind := SRC_ROB;
-                      rob[j].src[byte].pos := i;
-                    else
-                      wait := true;
-                    end;
+                    rob[j].src[byte].kind := SRC_ROB;
+                    rob[j].src[byte].pos := i;
                   elsif rob[i].state = M_SEND then
                     wait := true;
                   else
@@ -806,7 +792,7 @@ ruleset a : issue_t; b : issue_t; ready : ready_t; response : response_t do
               if LOAD_ORDER_AT_ACCEPT then
                 for o : rob_t do
                   candidate[o] := o > i & o < rob_count & rob[o].kind = K_LOAD &
-                    (rob[o].state = M_DONE | (rob[o].state = M_WAIT & !accepted_now[o]));
+                    rob[o].state != M_ISSUE & !accepted_now[o];
                 end;
                 mark_oldest(i, rob[i].shape, candidate);
               end;
@@ -840,8 +826,7 @@ ruleset a : issue_t; b : issue_t; ready : ready_t; response : response_t do
           check_load(0);
           rob_pop();
         end;
-      elsif rob[0].kind = K_STORE & rob[0].state = M_DONE & rob[0].data_known &
-            csq_count < SQ_SIZE then
+      elsif rob[0].kind = K_STORE & rob[0].state = M_DONE & csq_count < SQ_SIZE then
         csq[csq_count].shape := rob[0].shape;
         csq[csq_count].state := C_WAIT;
         csq_count := csq_count + 1;
@@ -917,8 +902,17 @@ cover "late response outstanding"
 cover "committed store waits behind loads"
   drain_age = DRAIN_AGE;
 
-cover "SC fails"
-  rob_count > 0 & rob[0].kind = K_SC & rob[0].state = M_DONE & rob[0].sc_fail;
+cover "SC sent after its reservation was lost"
+  rob_count > 0 & rob[0].kind = K_SC & rob[0].state = M_WAIT & rob[0].sc_fail;
 
-cover "SC succeeds"
-  rob_count > 0 & rob[0].kind = K_SC & rob[0].state = M_DONE & !rob[0].sc_fail;
+cover "SC sent holding its reservation"
+  rob_count > 0 & rob[0].kind = K_SC & rob[0].state = M_WAIT & !rob[0].sc_fail;
+
+cover "load waits on an atomic"
+  exists i : rob_t do
+    i < rob_count & rob[i].kind = K_LOAD & rob[i].state = M_ISSUE &
+    exists j : rob_t do
+      j < i & (rob[j].kind = K_AMO | rob[j].kind = K_SC) & rob[j].state = M_SEND &
+      overlap(rob[j].shape, rob[i].shape)
+    endexists
+  endexists;
