@@ -247,7 +247,8 @@ Every request that the cache takes gets exactly one response, stores included. A
 request and may arrive on any of the four response lanes, any number of cycles after the request, in any order
 relative to other responses. There is no ready on the response lanes, so the block takes up to four responses in
 every cycle. A tag is outstanding from the cycle its request is taken until its response arrives, and the block
-never has two requests outstanding with one tag.
+can use it again from the cycle after the response. The block never has two requests outstanding with one tag, and
+never offers two requests with one tag in one cycle.
 
 .. list-table:: ``dc_resp_t``
    :header-rows: 1
@@ -285,7 +286,7 @@ the reservation.
 
 When requests meet on one address, the cache performs them in the order in which it takes them, and among requests
 taken in one cycle in lane order, lane 0 first. The block relies on this order only between stores, AMOs, LR and SC,
-which it sends in program order. The order of loads against each other and against stores at the cache is free,
+which it sends in program order, and it never offers two stores to overlapping bytes in one cycle. The order of loads against each other and against stores at the cache is free,
 because the block resolves load ordering itself (see the load-store chapter of the microarchitecture description).
 
 DTLB port
