@@ -20,18 +20,27 @@ endef
 
 UNIT_TESTS :=
 TOP_TESTS :=
+FORMAL_TESTS :=
 
-.PHONY: all lint test elab synth pnr model clean
+.PHONY: all lint test elab synth pnr model formal mutants clean
 all: lint test elab
 
 include $(wildcard dv/unit/*/*.mk)
 include $(wildcard dv/tests/*.mk)
 include $(wildcard dv/tb/*.mk)
 include $(wildcard dv/murphi/*.mk)
-include $(wildcard syn/*.mk)
+include $(wildcard dv/formal/*.mk)
+include syn/synth.mk
 
 test: $(UNIT_TESTS) $(TOP_TESTS)
 	@echo "test: all $(words $(UNIT_TESTS) $(TOP_TESTS)) test targets passed"
+
+formal: $(FORMAL_TESTS)
+	@echo "formal: all $(words $(FORMAL_TESTS)) proofs passed"
+
+# Planted faults, each applied to a copy of the tree and run against its test
+mutants:
+	python3 dv/scripts/mutants.py run --build $(BUILD)
 
 # Verilator and slang on the shipped build
 lint:
