@@ -1,0 +1,583 @@
+// Cluster scheduler
+
+module fl_sched
+  import fl_pkg::*;
+#(
+    parameter cluster_t CLUSTER_ID  = '0,
+    parameter int       SCHED_DEPTH = SCHED_DEPTH_DEFAULT
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    i_dispatch_valid,
+    input  logic          [       RENAME_WIDTH-1:0] i_dispatch_slot_valid,
+    input  uop_t          [       RENAME_WIDTH-1:0] i_dispatch_uop,
+    output logic          [                    1:0] o_freed,
+    output logic          [      SCHED_COUNT_W-1:0] o_occupancy,
+    output wakeup_t       [          ALU_PORTS-1:0] o_wakeup,
+    input  wakeup_t       [RESULTS_PER_CLUSTER-1:0] i_wakeup_lane1,
+    input  wakeup_t       [RESULTS_PER_CLUSTER-1:0] i_wakeup_lane2,
+    input  wakeup_t                                 i_load_wakeup,
+    output issue_t        [RESULTS_PER_CLUSTER-1:0] o_issue,
+    input  rob_id_t                                 i_rob_head,
+    input  logic                                    i_mul_slot,
+    input  logic                                    i_div_busy,
+    output logic                                    o_div_issue,
+    input  wakeup_t                                 i_div_done,
+    input  branch_bcast_t                           i_branch,
+    input  logic                                    i_flush
+);
+
+  localparam int WRITE_PORTS = CLUSTER_GROUP_LIMIT;
+  localparam int PORTS = RESULTS_PER_CLUSTER;
+  localparam int PAIRS = SCHED_DEPTH * (SCHED_DEPTH - 1) / 2;
+  localparam int PORT_W = $clog2(WRITE_PORTS);
+  localparam int SLOT_COUNT_W = $clog2(RENAME_WIDTH + 1);
+  localparam int ENTRY_COUNT_W = $clog2(SCHED_DEPTH + 1);
+  localparam int FREED_SUM_W = SCHED_COUNT_W + 1;
+  localparam int FREED_MAX = 3;
+  localparam int MUL_DELAY = 2;
+
+  // Port classes of an entry
+  typedef struct packed {
+    logic alu;
+    logic alu0_only;
+    logic mul;
+    logic div;
+    logic mem;
+  } port_class_t;
+
+  // Multiply on its way to the ALU 1 broadcast
+  typedef struct packed {
+    logic   reserve;
+    logic   live;
+    logic   rd_valid;
+    preg_t  tag;
+    bmask_t bmask;
+  } mul_tag_t;
+
+  typedef logic [SCHED_DEPTH-1:0] entry_vector_t;
+
+  function automatic port_class_t class_of(input uop_class_e cls);
+    port_class_t port_class;
+    port_class.alu = (cls == UC_ALU);
+    port_class.alu0_only = (cls == UC_BRANCH) || (cls == UC_JUMP) || (cls == UC_CSR);
+    port_class.mul = (cls == UC_MUL);
+    port_class.div = (cls == UC_DIV);
+    port_class.mem = (cls == UC_LOAD) || (cls == UC_STORE) || (cls == UC_AMO) || (cls == UC_LR) ||
+        (cls == UC_SC) || (cls == UC_STDATA);
+    return port_class;
+  endfunction
+
+  // Keep the fields that execute needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic issue_t payload_of(input uop_t uop);
+    issue_t payload;
+    payload = '0;
+    payload.valid = 1'b1;
+    payload.cls = uop.cls;
+    payload.op = uop.op;
+    payload.mem_size = uop.mem_size;
+    payload.mem_unsigned = uop.mem_unsigned;
+    payload.swap = uop.swap;
+    payload.use_imm = uop.use_imm;
+    payload.imm = uop.imm;
+    payload.pc = uop.pc;
+    payload.pred_npc = uop.pred_npc;
+    payload.compressed = uop.compressed;
+    payload.src1_valid = uop.src1_valid;
+    payload.psrc1 = uop.psrc1;
+    payload.src2_valid = uop.src2_valid;
+    payload.psrc2 = uop.psrc2;
+    payload.rd_valid = uop.rd_valid;
+    payload.prd = uop.prd;
+    payload.rob_id = uop.rob_id;
+    payload.bmask = uop.bmask;
+    payload.ckpt = uop.ckpt;
+    payload.lq_id = uop.lq_id;
+    payload.sq_id = uop.sq_id;
+    return payload;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Entry state
+  entry_vector_t entry_valid_r;
+  entry_vector_t entry_valid_nxt;
+  entry_vector_t src1_ready_r;
+  entry_vector_t src1_ready_nxt;
+  entry_vector_t src2_ready_r;
+  entry_vector_t src2_ready_nxt;
+  entry_vector_t oldest_only_r;
+  entry_vector_t oldest_only_nxt;
+  port_class_t [SCHED_DEPTH-1:0] class_r;
+  port_class_t [SCHED_DEPTH-1:0] class_nxt;
+  issue_t [SCHED_DEPTH-1:0] payload_r;
+  issue_t [SCHED_DEPTH-1:0] payload_nxt;
+  logic [PAIRS-1:0] older_r;
+  logic [PAIRS-1:0] older_nxt;
+  entry_vector_t [SCHED_DEPTH-1:0] older;
+
+  // Pipeline state
+  wakeup_t [RESULTS_PER_CLUSTER-1:0] neighbor1_r;
+  wakeup_t [RESULTS_PER_CLUSTER-1:0] neighbor2_r;
+  mul_tag_t [MUL_DELAY-1:0] mul_tag_r;
+  mul_tag_t [MUL_DELAY-1:0] mul_tag_nxt;
+  entry_vector_t [PORTS-1:0] issue_grant_r;
+  logic [PORTS-1:0] issue_src1_lane_r;
+  logic [PORTS-1:0] issue_src2_lane_r;
+  logic [SCHED_COUNT_W-1:0] freed_backlog_r;
+  logic [SCHED_COUNT_W-1:0] freed_backlog_nxt;
+  logic [SCHED_COUNT_W-1:0] occupancy_r;
+  logic [SCHED_COUNT_W-1:0] occupancy_nxt;
+
+  // Dispatch
+  logic [RENAME_WIDTH-1:0] slot_take;
+  logic [WRITE_PORTS-1:0] port_valid;
+  logic [WRITE_PORTS-1:0] port_killed;
+  logic [WRITE_PORTS-1:0] port_write;
+  uop_t [WRITE_PORTS-1:0] port_uop;
+  preg_t [WRITE_PORTS-1:0] port_src1;
+  preg_t [WRITE_PORTS-1:0] port_src2;
+  logic [WRITE_PORTS-1:0] port_match1;
+  logic [WRITE_PORTS-1:0] port_match2;
+  entry_vector_t entry_write;
+  logic [SCHED_DEPTH-1:0][PORT_W-1:0] entry_port;
+
+  // Wakeup, kill and select
+  wakeup_t [RESULTS_PER_CLUSTER-1:0] own_tag;
+  preg_t [SCHED_DEPTH-1:0] entry_src1;
+  preg_t [SCHED_DEPTH-1:0] entry_src2;
+  entry_vector_t entry_match1;
+  entry_vector_t entry_match2;
+  logic drop_all;
+  logic kill_valid;
+  bmask_t clear_mask;
+  entry_vector_t entry_kill;
+  entry_vector_t entry_drop;
+  entry_vector_t entry_eligible;
+  entry_vector_t entry_src1_valid;
+  entry_vector_t entry_src2_valid;
+  entry_vector_t entry_rd_valid;
+  entry_vector_t entry_alu;
+  entry_vector_t entry_mul;
+  entry_vector_t entry_div;
+  entry_vector_t request_alu0;
+  entry_vector_t request_alu1;
+  entry_vector_t request_mem;
+  logic alu1_reserved;
+  entry_vector_t [PORTS-1:0] pick;
+  logic [PORTS-1:0] fire;
+  entry_vector_t [PORTS-1:0] grant;
+  logic [PORTS-1:0] grant_src1_lane;
+  logic [PORTS-1:0] grant_src2_lane;
+  entry_vector_t issued;
+  preg_t [PORTS-1:0] pick_prd;
+  bmask_t [PORTS-1:0] pick_bmask;
+  logic mul_live;
+  issue_t [PORTS-1:0] issue_payload;
+
+  // Freed and occupancy counts
+  logic [1:0] issued_count;
+  logic [ENTRY_COUNT_W-1:0] killed_count;
+  logic [ENTRY_COUNT_W-1:0] survivor_count;
+  logic [PORT_W:0] port_killed_count;
+  logic [PORT_W:0] port_write_count;
+  logic [FREED_SUM_W-1:0] freed_sum;
+
+  // Compact own slots onto the write ports
+  always_comb begin
+    logic [SLOT_COUNT_W-1:0] slot_rank;
+    slot_rank  = '0;
+    port_valid = '0;
+    port_uop   = '0;
+    for (int j = 0; j < RENAME_WIDTH; j++) begin
+      slot_take[j] = i_dispatch_valid && i_dispatch_slot_valid[j] &&
+          (i_dispatch_uop[j].cluster == CLUSTER_ID) && (i_dispatch_uop[j].cls != UC_SYSTEM);
+      for (int k = 0; k < WRITE_PORTS; k++) begin
+        if (slot_take[j] && slot_rank == SLOT_COUNT_W'(k)) begin
+          port_valid[k] = 1'b1;
+          port_uop[k]   = i_dispatch_uop[j];
+        end
+      end
+      slot_rank = slot_rank + SLOT_COUNT_W'(slot_take[j]);
+    end
+  end
+
+  // Decode the branch broadcast
+  // Reset drops everything like a flush, so no port issues or frees during reset.
+  always_comb begin
+    drop_all   = i_flush || !rst_n;
+    kill_valid = i_branch.valid && i_branch.kill;
+    clear_mask = '0;
+    if (i_branch.valid && !i_branch.kill) begin
+      clear_mask[i_branch.id] = 1'b1;
+    end
+  end
+
+  // Drop killed incoming micro-ops
+  always_comb begin
+    for (int k = 0; k < WRITE_PORTS; k++) begin
+      port_killed[k] = port_valid[k] && kill_valid && port_uop[k].bmask[i_branch.id];
+      port_write[k]  = port_valid[k] && !port_killed[k] && !drop_all;
+      port_src1[k]   = port_uop[k].psrc1;
+      port_src2[k]   = port_uop[k].psrc2;
+    end
+  end
+
+  // Place the ports in free entries, lowest first
+  always_comb begin
+    logic [ENTRY_COUNT_W-1:0] free_rank;
+    free_rank   = '0;
+    entry_write = '0;
+    entry_port  = '0;
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      for (int k = 0; k < WRITE_PORTS; k++) begin
+        if (!entry_valid_r[i] && free_rank == ENTRY_COUNT_W'(k) && port_write[k]) begin
+          entry_write[i] = 1'b1;
+          entry_port[i]  = PORT_W'(k);
+        end
+      end
+      free_rank = free_rank + ENTRY_COUNT_W'(!entry_valid_r[i]);
+    end
+  end
+
+  // Expand the age matrix
+  always_comb begin
+    int pair;
+    pair  = 0;
+    older = '0;
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      for (int j = i + 1; j < SCHED_DEPTH; j++) begin
+        older[i][j] = older_r[pair];
+        older[j][i] = !older_r[pair];
+        pair++;
+      end
+    end
+  end
+
+  // Gather entry fields
+  always_comb begin
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      entry_src1[i] = payload_r[i].psrc1;
+      entry_src2[i] = payload_r[i].psrc2;
+      entry_src1_valid[i] = payload_r[i].src1_valid;
+      entry_src2_valid[i] = payload_r[i].src2_valid;
+      entry_rd_valid[i] = payload_r[i].rd_valid;
+      entry_alu[i] = class_r[i].alu;
+      entry_mul[i] = class_r[i].mul;
+      entry_div[i] = class_r[i].div;
+    end
+  end
+
+  // Own tags in their broadcast cycle
+  always_comb begin
+    own_tag[PORT_ALU0] = o_wakeup[PORT_ALU0];
+    own_tag[PORT_ALU1] = o_wakeup[PORT_ALU1];
+    own_tag[PORT_LOAD] = i_load_wakeup;
+  end
+
+  // Compare the entries
+  fl_wakeup #(
+      .CLUSTER_ID(CLUSTER_ID),
+      .ENTRIES   (SCHED_DEPTH)
+  ) u_wakeup_entry (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .i_src1  (entry_src1),
+      .i_src2  (entry_src2),
+      .i_own   (own_tag),
+      .i_lane1 (neighbor1_r),
+      .i_lane2 (neighbor2_r),
+      .o_match1(entry_match1),
+      .o_match2(entry_match2)
+  );
+
+  // Compare the micro-ops being written
+  fl_wakeup #(
+      .CLUSTER_ID(CLUSTER_ID),
+      .ENTRIES   (WRITE_PORTS)
+  ) u_wakeup_dispatch (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .i_src1  (port_src1),
+      .i_src2  (port_src2),
+      .i_own   (own_tag),
+      .i_lane1 (neighbor1_r),
+      .i_lane2 (neighbor2_r),
+      .o_match1(port_match1),
+      .o_match2(port_match2)
+  );
+
+  // Build the requests
+  always_comb begin
+    alu1_reserved = mul_tag_r[MUL_DELAY-1].reserve || i_div_done.valid;
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      entry_kill[i] = entry_valid_r[i] && kill_valid && payload_r[i].bmask[i_branch.id];
+      entry_drop[i] = drop_all || entry_kill[i];
+      entry_eligible[i] = entry_valid_r[i] && src1_ready_r[i] && src2_ready_r[i] &&
+          !entry_drop[i] && (!oldest_only_r[i] || payload_r[i].rob_id == i_rob_head);
+      request_alu0[i] = entry_eligible[i] && (class_r[i].alu || class_r[i].alu0_only);
+      request_alu1[i] = entry_eligible[i] && !alu1_reserved &&
+          (class_r[i].alu || (class_r[i].mul && i_mul_slot) ||
+           (class_r[i].div && i_mul_slot && !i_div_busy));
+      request_mem[i] = entry_eligible[i] && class_r[i].mem;
+    end
+  end
+
+  fl_sched_select #(
+      .SCHED_DEPTH(SCHED_DEPTH)
+  ) u_select (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_older       (older),
+      .i_request_alu0(request_alu0),
+      .i_request_alu1(request_alu1),
+      .i_request_mem (request_mem),
+      .i_src1_valid  (entry_src1_valid),
+      .i_src2_valid  (entry_src2_valid),
+      .o_pick        (pick),
+      .o_fire        (fire),
+      .o_src1_lane   (grant_src1_lane),
+      .o_src2_lane   (grant_src2_lane)
+  );
+
+  // Read the picked destinations
+  // The tag mux follows the pick so that it runs beside the lane check, and the
+  // withdraw only gates the valid bits.
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      grant[p] = pick[p] & {SCHED_DEPTH{fire[p]}};
+      pick_prd[p] = '0;
+      pick_bmask[p] = '0;
+      for (int i = 0; i < SCHED_DEPTH; i++) begin
+        pick_prd[p]   = pick_prd[p] | (payload_r[i].prd & {$bits(preg_t) {pick[p][i]}});
+        pick_bmask[p] = pick_bmask[p] | (payload_r[i].bmask & {$bits(bmask_t) {pick[p][i]}});
+      end
+    end
+    issued = grant[PORT_ALU0] | grant[PORT_ALU1] | grant[PORT_LOAD];
+  end
+
+  // Broadcast tags
+  // A killed multiply keeps its ALU 1 reservation, because the multiplier may still
+  // drive the write port, but a divider result may then take the broadcast.
+  always_comb begin
+    mul_live = mul_tag_r[MUL_DELAY-1].live && !drop_all &&
+        !(kill_valid && mul_tag_r[MUL_DELAY-1].bmask[i_branch.id]);
+    o_wakeup[PORT_ALU0].valid = |(grant[PORT_ALU0] & entry_rd_valid);
+    o_wakeup[PORT_ALU0].tag = pick_prd[PORT_ALU0];
+    if (mul_live) begin
+      o_wakeup[PORT_ALU1].valid = mul_tag_r[MUL_DELAY-1].rd_valid;
+      o_wakeup[PORT_ALU1].tag   = mul_tag_r[MUL_DELAY-1].tag;
+    end else if (i_div_done.valid) begin
+      o_wakeup[PORT_ALU1].valid = !drop_all;
+      o_wakeup[PORT_ALU1].tag   = i_div_done.tag;
+    end else begin
+      o_wakeup[PORT_ALU1].valid = |(grant[PORT_ALU1] & entry_alu & entry_rd_valid);
+      o_wakeup[PORT_ALU1].tag   = pick_prd[PORT_ALU1];
+    end
+    o_div_issue = |(grant[PORT_ALU1] & entry_div);
+  end
+
+  // Delay multiply tags
+  always_comb begin
+    mul_tag_nxt[0].reserve = |(grant[PORT_ALU1] & entry_mul);
+    mul_tag_nxt[0].live = mul_tag_nxt[0].reserve;
+    mul_tag_nxt[0].rd_valid = |(grant[PORT_ALU1] & entry_rd_valid);
+    mul_tag_nxt[0].tag = pick_prd[PORT_ALU1];
+    mul_tag_nxt[0].bmask = pick_bmask[PORT_ALU1] & ~clear_mask;
+    for (int d = 1; d < MUL_DELAY; d++) begin
+      mul_tag_nxt[d] = mul_tag_r[d-1];
+      mul_tag_nxt[d].live = mul_tag_r[d-1].live && !drop_all &&
+          !(kill_valid && mul_tag_r[d-1].bmask[i_branch.id]);
+      mul_tag_nxt[d].bmask = mul_tag_r[d-1].bmask & ~clear_mask;
+    end
+  end
+
+  // Update the entries
+  always_comb begin
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      entry_valid_nxt[i] = (entry_valid_r[i] && !issued[i] && !entry_drop[i]) || entry_write[i];
+      if (entry_write[i]) begin
+        src1_ready_nxt[i] = port_uop[entry_port[i]].src1_ready ||
+            !port_uop[entry_port[i]].src1_valid || port_match1[entry_port[i]];
+        src2_ready_nxt[i] = port_uop[entry_port[i]].src2_ready ||
+            !port_uop[entry_port[i]].src2_valid || port_match2[entry_port[i]];
+        oldest_only_nxt[i] = port_uop[entry_port[i]].must_be_oldest;
+        class_nxt[i] = class_of(port_uop[entry_port[i]].cls);
+        payload_nxt[i] = payload_of(port_uop[entry_port[i]]);
+      end else begin
+        src1_ready_nxt[i] = src1_ready_r[i] || entry_match1[i];
+        src2_ready_nxt[i] = src2_ready_r[i] || entry_match2[i];
+        oldest_only_nxt[i] = oldest_only_r[i];
+        class_nxt[i] = class_r[i];
+        payload_nxt[i] = payload_r[i];
+      end
+      payload_nxt[i].bmask = payload_nxt[i].bmask & ~clear_mask;
+    end
+  end
+
+  // Order new entries behind old ones and by write port
+  always_comb begin
+    int pair;
+    pair = 0;
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      for (int j = i + 1; j < SCHED_DEPTH; j++) begin
+        if (entry_write[i] && entry_write[j]) begin
+          older_nxt[pair] = entry_port[i] < entry_port[j];
+        end else if (entry_write[i]) begin
+          older_nxt[pair] = 1'b0;
+        end else if (entry_write[j]) begin
+          older_nxt[pair] = 1'b1;
+        end else begin
+          older_nxt[pair] = older_r[pair];
+        end
+        pair++;
+      end
+    end
+  end
+
+  // Count freed entries
+  // Rename gets at most three credits back per cycle, so entries freed by a kill wait in
+  // a backlog and return over the following cycles.
+  always_comb begin
+    issued_count = 2'(|grant[PORT_ALU0]) + 2'(|grant[PORT_ALU1]) + 2'(|grant[PORT_LOAD]);
+    killed_count = ENTRY_COUNT_W'($countones(entry_kill));
+    survivor_count = ENTRY_COUNT_W'($countones(entry_valid_r & ~entry_kill));
+    port_killed_count = (PORT_W + 1)'($countones(port_killed));
+    port_write_count = (PORT_W + 1)'($countones(port_write));
+    freed_sum = FREED_SUM_W'(freed_backlog_r) + FREED_SUM_W'(issued_count) +
+        FREED_SUM_W'(killed_count) + FREED_SUM_W'(port_killed_count);
+    if (drop_all) begin
+      o_freed = '0;
+    end else if (freed_sum > FREED_SUM_W'(FREED_MAX)) begin
+      o_freed = 2'(FREED_MAX);
+    end else begin
+      o_freed = 2'(freed_sum);
+    end
+    freed_backlog_nxt = drop_all ? '0 : SCHED_COUNT_W'(freed_sum - FREED_SUM_W'(o_freed));
+    occupancy_nxt = drop_all ? '0 : SCHED_COUNT_W'(survivor_count) +
+        SCHED_COUNT_W'(port_write_count) - SCHED_COUNT_W'(issued_count);
+  end
+
+  // Read the payload in RR
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      issue_payload[p] = '0;
+      for (int i = 0; i < SCHED_DEPTH; i++) begin
+        issue_payload[p] = issue_payload[p] |
+            (payload_r[i] & {$bits(issue_t) {issue_grant_r[p][i]}});
+      end
+      o_issue[p] = issue_payload[p];
+      o_issue[p].valid = (|issue_grant_r[p]) && !drop_all &&
+          !(kill_valid && issue_payload[p].bmask[i_branch.id]);
+      o_issue[p].bmask = issue_payload[p].bmask & ~clear_mask;
+      o_issue[p].src1_lane = issue_src1_lane_r[p];
+      o_issue[p].src2_lane = issue_src2_lane_r[p];
+    end
+    o_occupancy = occupancy_r;
+  end
+
+  // Control registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_valid_r <= '0;
+      older_r <= '0;
+      neighbor1_r <= '0;
+      neighbor2_r <= '0;
+      mul_tag_r <= '0;
+      issue_grant_r <= '0;
+      issue_src1_lane_r <= '0;
+      issue_src2_lane_r <= '0;
+      freed_backlog_r <= '0;
+      occupancy_r <= '0;
+    end else begin
+      entry_valid_r <= entry_valid_nxt;
+      older_r <= older_nxt;
+      neighbor1_r <= i_flush ? '0 : i_wakeup_lane1;
+      neighbor2_r <= i_flush ? '0 : i_wakeup_lane2;
+      mul_tag_r <= mul_tag_nxt;
+      issue_grant_r <= grant;
+      issue_src1_lane_r <= grant_src1_lane;
+      issue_src2_lane_r <= grant_src2_lane;
+      freed_backlog_r <= freed_backlog_nxt;
+      occupancy_r <= occupancy_nxt;
+    end
+  end
+
+  // Entry fields, meaningful only while the entry is valid
+  always_ff @(posedge clk) begin
+    src1_ready_r <= src1_ready_nxt;
+    src2_ready_r <= src2_ready_nxt;
+    oldest_only_r <= oldest_only_nxt;
+    class_r <= class_nxt;
+    payload_r <= payload_nxt;
+  end
+
+  // Dispatch contract
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_take) <= WRITE_PORTS)
+  else $error("more than %0d micro-ops dispatched to one scheduler", WRITE_PORTS);
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      entry_write
+  ) == $countones(
+      port_write
+  ))
+  else $error("dispatch into a full scheduler");
+  for (genvar k = 0; k < WRITE_PORTS; k++) begin : g_port_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !port_valid[k] || !port_uop[k].src1_valid || port_uop[k].psrc1.subset[1] == CLUSTER_ID[1])
+    else $error("first operand of port %0d outside its subset pair", k);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !port_valid[k] || !port_uop[k].src2_valid || port_uop[k].psrc2.subset[0] == CLUSTER_ID[0])
+    else $error("second operand of port %0d outside its subset pair", k);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !port_valid[k] || !port_uop[k].rd_valid || port_uop[k].prd.subset == CLUSTER_ID)
+    else $error("destination of port %0d outside own subset", k);
+  end
+
+  // Entries are neither lost nor issued twice
+  for (genvar i = 0; i < SCHED_DEPTH; i++) begin : g_entry_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_valid_r[i] && src1_ready_r[i] && src2_ready_r[i] && !issued[i] && !entry_drop[i]
+        |=> entry_valid_r[i] && src1_ready_r[i] && src2_ready_r[i])
+    else $error("ready entry %0d lost", i);
+    assert property (@(posedge clk) disable iff (!rst_n) issued[i] |-> entry_valid_r[i])
+    else $error("entry %0d issued while empty", i);
+    assert property (@(posedge clk) disable iff (!rst_n) issued[i] |=> !entry_valid_r[i])
+    else $error("entry %0d kept after issue", i);
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {grant[PORT_ALU0][i], grant[PORT_ALU1][i], grant[PORT_LOAD][i]}
+    ))
+    else $error("entry %0d issued on two ports", i);
+  end
+
+  // Read lanes in RR
+  for (genvar p = 0; p < PORTS; p++) begin : g_lane_check
+    for (genvar q = p + 1; q < PORTS; q++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(o_issue[p].valid && o_issue[q].valid && o_issue[p].src1_valid && o_issue[q].src1_valid) ||
+          o_issue[p].src1_lane != o_issue[q].src1_lane)
+      else $error("first-operand lane booked twice");
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(o_issue[p].valid && o_issue[q].valid && o_issue[p].src2_valid && o_issue[q].src2_valid) ||
+          o_issue[p].src2_lane != o_issue[q].src2_lane)
+      else $error("second-operand lane booked twice");
+    end
+  end
+
+  // ALU 1 write slot
+  assert property (@(posedge clk) disable iff (!rst_n) !(mul_live && i_div_done.valid))
+  else $error("divider done while a multiply holds the ALU 1 slot");
+  assert property (@(posedge clk) disable iff (!rst_n) alu1_reserved |-> grant[PORT_ALU1] == '0)
+  else $error("ALU 1 selected in a reserved cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) o_div_issue |-> i_mul_slot && !i_div_busy)
+  else $error("divide issued without the divider");
+
+  // Counts in range
+  assert property (@(posedge clk) disable iff (!rst_n)
+      occupancy_r <= SCHED_COUNT_W'(SCHED_DEPTH) && occupancy_r == SCHED_COUNT_W'($countones(
+      entry_valid_r
+  )))
+  else $error("occupancy %0d does not match the entries", occupancy_r);
+  assert property (@(posedge clk) disable iff (!rst_n) freed_backlog_r <= SCHED_COUNT_W'(SCHED_DEPTH))
+  else $error("freed backlog %0d past the depth", freed_backlog_r);
+
+endmodule
