@@ -108,8 +108,12 @@ the source on the second-operand lanes. A free bit takes the slot's drawn value.
 
 The two bits are chosen independently, so the in-group logic is two chains of eight 1-bit muxes. Before a group
 arrives, every slot has drawn its form (which lane a single source uses, and whether a commutative pair is swapped)
-and a free value for each cluster bit. The draws come from an LFSR biased toward the less used half, measured by the
-micro-ops steered to each cluster in the current window of 128 and by scheduler occupancy. A non-commutative pair,
+and a free value for each cluster bit. The draws come from an LFSR. Half of the slots draw the least loaded cluster
+and the other half draw uniformly, where the load of a cluster is the number of micro-ops steered to it in the
+current window of 128 plus its scheduler occupancy, and a micro-op with no source takes the clusters in load order,
+two per rank. A bias that balanced the top and bottom halves and the left and right halves separately could not
+balance the diagonals (clusters 0 and 3 against 1 and 2), and left over 98% of the windows of the 3/4 ``addi`` and 1/4
+``lui`` kernel unbalanced in the steering unit test. A non-commutative pair,
 and a commutative pair whose sources sit in one subset, have exactly one legal cluster.
 
 Steering exchanges the source fields when it swaps, so from then on src1 is the source read on the first-operand
@@ -151,8 +155,9 @@ flags) sit in flops, and the payload (PC, word, destinations and cause) sits in 
 once at allocation. Rename moves the tail in R, and the entries are written in DS.
 
 Commit takes the longest run of completed entries from the head, up to eight per cycle. It stops after an entry that
-traps, and an entry that must be the oldest to execute (CSR access, AMO, LR, SC, FENCE, xRET, WFI, SFENCE.VMA)
-commits only as the first of its group. The trace gives one record per instruction, so a cracked instruction counts
+traps, and after an entry that redirects fetch (CSR access, MRET, SRET, FENCE.I, SFENCE.VMA). An entry that must be
+the oldest to execute (CSR access, AMO, LR, SC, FENCE, xRET, WFI, SFENCE.VMA) commits only as the first of its
+group. The trace gives one record per instruction, so a cracked instruction counts
 once in minstret.
 
 Scheduler
@@ -164,7 +169,8 @@ with those of c and c xor 2. The neighbor's tags pass through a register before 
 neighbor's dependent issues one cycle later than an own-cluster dependent.
 
 Select picks up to two ALU micro-ops and one memory micro-op, oldest first. Branches, jumps and CSR accesses go only
-to ALU 0, multiplies and divides only to ALU 1. A micro-op that must be the oldest issues only at the ROB head. The
+to ALU 0, multiplies and divides only to ALU 1. Select first takes the oldest ready micro-op that either ALU can take,
+then the oldest that fits the other ALU, and of two plain ALU micro-ops the older goes to ALU 0. A micro-op that must be the oldest issues only at the ROB head. The
 cluster has four read lanes, two per operand, given to the selected micro-ops in age order, and a micro-op that finds
 no lane for a source is withdrawn in that cycle before its tag is broadcast. A single-cycle result broadcasts its tag
 at select, so a dependent in the same cluster issues in the next cycle. An entry is freed at issue, and the payload
@@ -174,7 +180,9 @@ The multiplier of a cluster pair accepts one micro-op per cycle, and the two clu
 and odd cycles. The multiply's tag is broadcast on the ALU 1 tag two cycles after its select, and ALU 1 selects
 nothing in that cycle, which keeps ALU 1's write port free for the product. The divider takes one divide at a time
 under the same alternation. When it is done, it tells the owning scheduler, which keeps ALU 1 free in that cycle and
-broadcasts the divide's tag, and the quotient arrives two cycles later.
+broadcasts the divide's tag, and the quotient arrives two cycles later. A multiply killed after its select still
+keeps ALU 1 free two cycles later, and a divide result may take that slot. A multiply or divide whose destination is
+x0 has no effect, so decode turns it into a no-op and every divide result has a real tag.
 
 Register file and bypass
 ------------------------
