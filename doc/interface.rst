@@ -433,7 +433,9 @@ make the ones below. The CSR numbers and fields are listed in ``include/fl_csr.h
 Reset
 -----
 
-While ``rst_n`` is low, no port takes or makes a transfer: ``o_bundle_ready``, ``o_redirect_valid``,
+The reset is synchronous, so it takes effect at the first rising edge of ``clk`` at which ``rst_n`` is low, and the
+outputs are unknown before that edge. From that edge until the first edge at which ``rst_n`` is high again, no port
+takes or makes a transfer: ``o_bundle_ready``, ``o_redirect_valid``,
 ``o_dc_req_valid``, ``o_tlb_req_valid``, ``o_tlb_flush.valid`` and every trace ``valid`` are low. The block ignores
 ``i_dc_resp_valid`` and ``i_tlb_resp`` during reset and in the first cycle after it. A cache request outstanding
 when reset is asserted is abandoned, and the cache must return nothing for it, because the neighbors share the

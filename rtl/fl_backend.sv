@@ -109,6 +109,9 @@ module fl_backend
   branch_bcast_t branch;
   rob_id_t branch_rob_id;
   logic flush;
+  logic ckpt_save_valid;
+  preg_t [ARCH_REGS-1:1] ckpt_map;
+  logic [NUM_CLUSTERS-1:0][PREG_IDX_W:0] ckpt_head;
 
   assign branch = '0;
   assign branch_rob_id = '0;
@@ -185,7 +188,13 @@ module fl_backend
       .i_flush              (flush),
       .o_restore_valid      (restore_valid),
       .o_restore_bit1       (restore_bit1),
-      .o_restore_bit0       (restore_bit0)
+      .o_restore_bit0       (restore_bit0),
+      .o_ckpt_save_valid    (ckpt_save_valid),
+      .o_ckpt_map           (ckpt_map),
+      .o_ckpt_head          (ckpt_head),
+      .i_ckpt_restore_valid (1'b0),
+      .i_ckpt_restore_map   ('0),
+      .i_ckpt_restore_head  ('0)
   );
 
   // Reorder buffer

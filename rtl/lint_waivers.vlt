@@ -5,3 +5,16 @@ lint_off -rule UNUSEDPARAM -file "*/fl_pkg.sv"
 
 // The reset mapping keeps only the low bits of the register number
 lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'areg'*"
+
+// Inputs and unit outputs that wait for the load-store unit, branch recovery
+// and the CSR unit, which are not built yet
+lint_off -rule UNUSEDPARAM -file "*/fl_backend.sv" -match "*'LQ_DEPTH'*"
+lint_off -rule UNUSEDPARAM -file "*/fl_backend.sv" -match "*'SQ_DEPTH'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_dc_*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_tlb_resp'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_irq'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'retired'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'trap_*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'agu'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'resolve'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'ckpt_*"

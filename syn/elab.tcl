@@ -1,5 +1,4 @@
 # Structural checks of the whole design
-yosys -import
 
 set files {}
 foreach line [split [read [open rtl/fl_backend.f]] "\n"] {
@@ -7,14 +6,14 @@ foreach line [split [read [open rtl/fl_backend.f]] "\n"] {
   if {$line ne ""} { lappend files $line }
 }
 
-# Read the shipped build
-read_slang --top fl_backend {*}$files
-hierarchy -check -top fl_backend
-proc
-opt_clean
+# Read the shipped build, keeping the module hierarchy
+yosys read_slang --top fl_backend --ignore-assertions --best-effort-hierarchy {*}$files
+yosys hierarchy -check -top fl_backend
+yosys proc
+yosys opt_clean
 
 # Allow latches only in the register-file array and the clock-gate wrapper
-select -assert-none t:\$dlatch t:\$adlatch %u t:\$dlatchsr %u *fl_regfile_copy* %d *fl_clock_gate* %d
+yosys select -assert-none t:\$dlatch t:\$adlatch %u t:\$dlatchsr %u *fl_regfile_copy* %d *fl_clock_gate* %d
 
 # Fail on loops, undriven and multiply driven nets
-check -assert
+yosys check -assert
