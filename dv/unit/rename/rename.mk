@@ -1,0 +1,27 @@
+# Rename and free list unit test
+
+RENAME_SOURCES := rtl/fl_pkg.sv rtl/fl_freelist.sv rtl/fl_map_table.sv rtl/fl_rename.sv \
+	dv/unit/rename/tb_rename.sv
+RENAME_SEEDS := 1 2
+
+# Subset sizes, each with the scheduler depth it runs at
+RENAME_CONFIGS := 40:28 41:8 44:28 88:28 100:28 128:32
+
+.PHONY: test-rename
+test-rename: $(foreach config,$(RENAME_CONFIGS),test-rename-$(firstword $(subst :, ,$(config))))
+	@echo "rename: all subset sizes passed"
+
+# One build per subset size, each run on fixed seeds
+define rename_config
+.PHONY: test-rename-$(1)
+test-rename-$(1):
+	@echo "rename: building SUBSET_SIZE $(1), SCHED_DEPTH $(2)"
+	$$(call verilate,rename_$(1),tb_rename,$$(RENAME_SOURCES),-GSUBSET_SIZE=$(1) -GSCHED_DEPTH=$(2))
+	@set -e; for seed in $$(RENAME_SEEDS); do \
+		echo "rename: SUBSET_SIZE $(1) seed $$$$seed"; \
+		$$(BUILD)/rename_$(1)/Vrename_$(1) $$(SIM_RUN_FLAGS) +verilator+seed+$$$$seed; \
+	done
+endef
+$(foreach config,$(RENAME_CONFIGS),$(eval $(call rename_config,$(word 1,$(subst :, ,$(config))),$(word 2,$(subst :, ,$(config))))))
+
+UNIT_TESTS += test-rename

@@ -1,0 +1,1162 @@
+// Rename and free list testbench
+
+module tb_rename
+  import fl_pkg::*;
+#(
+    parameter int SUBSET_SIZE   = SUBSET_SIZE_DEFAULT,
+    parameter int SCHED_DEPTH   = SCHED_DEPTH_DEFAULT,
+    parameter int RANDOM_CYCLES = 24000
+);
+
+  localparam int RING_PTR_W = PREG_IDX_W + 1;
+  localparam int FREE_COUNT_W = PREG_IDX_W + 1;
+  localparam int SUBSET_LIMIT = 1 << PREG_IDX_W;
+  localparam int HISTORY = 7;
+
+  // Clock and DUT ports
+  logic clk = 1'b0;
+  always #5 clk = !clk;
+
+  logic rst_n;
+  logic group_valid;
+  logic [RENAME_WIDTH-1:0] group_slot_valid;
+  uop_t [RENAME_WIDTH-1:0] group_uop;
+  count_t [NUM_CLUSTERS-1:0] group_writers;
+  logic group_ready;
+  logic [ROB_COUNT_W-1:0] rob_free;
+  rob_id_t rob_tail;
+  logic rob_alloc_valid;
+  count_t rob_alloc_count;
+  logic [NUM_CLUSTERS-1:0][1:0] sched_freed;
+  logic dispatch_valid;
+  logic [RENAME_WIDTH-1:0] dispatch_slot_valid;
+  uop_t [RENAME_WIDTH-1:0] dispatch_uop;
+  wakeup_t [NUM_CLUSTERS-1:0][RESULTS_PER_CLUSTER-1:0] wakeup;
+  commit_reg_t [COMMIT_WIDTH-1:0] commit;
+  logic flush;
+  logic restore_valid;
+  areg_mask_t restore_bit1;
+  areg_mask_t restore_bit0;
+  logic ckpt_save_valid;
+  preg_t [ARCH_REGS-1:1] ckpt_map;
+  logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] ckpt_head;
+  logic ckpt_restore_valid;
+  preg_t [ARCH_REGS-1:1] ckpt_restore_map;
+  logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] ckpt_restore_head;
+
+  fl_rename #(
+      .SUBSET_SIZE(SUBSET_SIZE),
+      .SCHED_DEPTH(SCHED_DEPTH)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .i_group_valid        (group_valid),
+      .i_group_slot_valid   (group_slot_valid),
+      .i_group_uop          (group_uop),
+      .i_group_writers      (group_writers),
+      .o_group_ready        (group_ready),
+      .i_rob_free           (rob_free),
+      .i_rob_tail           (rob_tail),
+      .o_rob_alloc_valid    (rob_alloc_valid),
+      .o_rob_alloc_count    (rob_alloc_count),
+      .i_sched_freed        (sched_freed),
+      .o_dispatch_valid     (dispatch_valid),
+      .o_dispatch_slot_valid(dispatch_slot_valid),
+      .o_dispatch_uop       (dispatch_uop),
+      .i_wakeup             (wakeup),
+      .i_commit             (commit),
+      .i_flush              (flush),
+      .o_restore_valid      (restore_valid),
+      .o_restore_bit1       (restore_bit1),
+      .o_restore_bit0       (restore_bit0),
+      .o_ckpt_save_valid    (ckpt_save_valid),
+      .o_ckpt_map           (ckpt_map),
+      .o_ckpt_head          (ckpt_head),
+      .i_ckpt_restore_valid (ckpt_restore_valid),
+      .i_ckpt_restore_map   (ckpt_restore_map),
+      .i_ckpt_restore_head  (ckpt_restore_head)
+  );
+
+  // Free list state seen through the hierarchy
+  logic [NUM_CLUSTERS-1:0][FREE_COUNT_W-1:0] dut_count;
+  logic [NUM_CLUSTERS-1:0][RENAME_WIDTH-1:0][PREG_IDX_W-1:0] dut_window;
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_probe
+    assign dut_count[c]  = dut.g_list[c].u_freelist.o_count;
+    assign dut_window[c] = dut.g_list[c].u_freelist.o_window;
+  end
+
+  // Reference model
+  typedef struct packed {
+    logic rd_valid;
+    areg_t rd;
+    preg_t prd;
+    preg_t old_prd;
+    rob_id_t rob_id;
+    logic branch;
+  } rob_entry_t;
+
+  class Checkpoint;
+    rob_id_t branch_rob_id;
+    preg_t map[ARCH_REGS];
+    int allocations[NUM_CLUSTERS];
+    bit captured;
+    preg_t [ARCH_REGS-1:1] dut_map;
+    logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] dut_head;
+  endclass
+
+  typedef struct {
+    int size;
+    int cluster[RENAME_WIDTH];
+    int rd[RENAME_WIDTH];
+    int src1[RENAME_WIDTH];
+    int src2[RENAME_WIDTH];
+    uop_class_e cls[RENAME_WIDTH];
+  } group_spec_t;
+
+  int free_q[NUM_CLUSTERS][$];
+  int inflight_q[NUM_CLUSTERS][$];
+  int allocations[NUM_CLUSTERS];
+  bit live[NUM_CLUSTERS][SUBSET_LIMIT];
+  bit busy[NUM_CLUSTERS][SUBSET_LIMIT];
+  preg_t map_m[ARCH_REGS];
+  preg_t retired_m[ARCH_REGS];
+  rob_entry_t rob_q[$];
+  rob_id_t tail_m;
+  int outstanding[NUM_CLUSTERS];
+  int sched_occupancy[NUM_CLUSTERS];
+  int history[$];
+  Checkpoint ckpts[$];
+  group_spec_t forced_q[$];
+
+  // Group held in the steering register
+  bit s_valid;
+  logic [RENAME_WIDTH-1:0] s_slot_valid;
+  uop_t [RENAME_WIDTH-1:0] s_uop;
+  count_t [NUM_CLUSTERS-1:0] s_writers;
+
+  // Expected registered outputs
+  bit exp_dispatch_valid;
+  logic [RENAME_WIDTH-1:0] exp_dispatch_slot_valid;
+  uop_t [RENAME_WIDTH-1:0] exp_dispatch_uop;
+  bit exp_restore_valid;
+  bit exp_ckpt_save;
+
+  // Knobs
+  int group_pct;
+  int writer_pct;
+  int cluster_mask;
+  int areg_span;
+  int system_pct;
+  int branch_pct;
+  int commit_pct;
+  int rob_stall_pct;
+  int freed_pct;
+  int wake_pct;
+  int flush_per_mille;
+  int restore_per_mille;
+  int reset_per_mille;
+
+  // Requests from directed phases
+  bit request_reset;
+  bit request_flush;
+  bit request_restore;
+
+  // Decisions of the current cycle
+  int commit_taken;
+  bit restore_now;
+  Checkpoint restore_target;
+  bit woken[NUM_CLUSTERS][SUBSET_LIMIT];
+
+  // Statistics
+  longint checks;
+  int errors;
+  int fired_groups;
+  int renamed_uops;
+  int list_waits;
+  int flushes;
+  int restores;
+  int resets;
+  int cycle_count;
+
+  // Report a mismatch and stop after a few
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("ERROR cycle %0d: %s", cycle_count, what);
+      if (errors >= 10) begin
+        $fatal(1, "rename: %0d passed, %0d failed", checks - errors, errors);
+      end
+    end
+  endfunction
+
+  // Count a pass without building the message
+  `define CHECK(cond, msg) if (cond) checks++; else check(1'b0, msg);
+
+  function automatic preg_t make_preg(int subset, int index);
+    preg_t p;
+    p.subset = cluster_t'(subset);
+    p.index  = PREG_IDX_W'(index);
+    return p;
+  endfunction
+
+  function automatic int chance(int pct);
+    return int'(($urandom % 100) < pct);
+  endfunction
+
+  // Reset state of the model
+  function automatic void model_reset();
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      free_q[c].delete();
+      inflight_q[c].delete();
+      allocations[c] = 0;
+      outstanding[c] = 0;
+      sched_occupancy[c] = 0;
+      for (int x = 0; x < SUBSET_LIMIT; x++) begin
+        busy[c][x] = 1'b0;
+        live[c][x] = 1'b0;
+      end
+    end
+    for (int a = 1; a < ARCH_REGS; a++) begin
+      map_m[a] =
+          make_preg(a % NUM_CLUSTERS, (a / NUM_CLUSTERS) - ((a % NUM_CLUSTERS == 0) ? 1 : 0));
+      retired_m[a] = map_m[a];
+      live[map_m[a].subset][map_m[a].index] = 1'b1;
+    end
+    map_m[0] = '0;
+    retired_m[0] = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      for (int x = 0; x < SUBSET_SIZE; x++) begin
+        if (!live[c][x]) begin
+          free_q[c].push_back(x);
+        end
+      end
+    end
+    rob_q.delete();
+    tail_m = '0;
+    history.delete();
+    ckpts.delete();
+    s_valid = 1'b0;
+    exp_dispatch_valid = 1'b0;
+    exp_restore_valid = 1'b0;
+    exp_ckpt_save = 1'b0;
+  endfunction
+
+  // Every register of a subset is free, in flight or retired, exactly once
+  function automatic void check_conservation();
+    int seen[SUBSET_LIMIT];
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      for (int x = 0; x < SUBSET_SIZE; x++) begin
+        seen[x] = 0;
+      end
+      foreach (free_q[c][i]) seen[free_q[c][i]]++;
+      foreach (inflight_q[c][i]) seen[inflight_q[c][i]]++;
+      for (int a = 1; a < ARCH_REGS; a++) begin
+        if (retired_m[a].subset == cluster_t'(c)) begin
+          seen[retired_m[a].index]++;
+        end
+      end
+      for (int x = 0; x < SUBSET_SIZE; x++) begin
+        `CHECK(seen[x] == 1, $sformatf("subset %0d register %0d accounted %0d times", c, x, seen[x]
+               ))
+      end
+    end
+  endfunction
+
+  // Next ROB id
+  function automatic rob_id_t rob_next(rob_id_t id, int step);
+    rob_id_t r;
+    int index;
+    index  = int'(id.index) + step;
+    r.wrap = id.wrap;
+    if (index >= ROB_DEPTH) begin
+      index -= ROB_DEPTH;
+      r.wrap = !id.wrap;
+    end
+    r.index = ROB_IDX_W'(index);
+    return r;
+  endfunction
+
+  function automatic int pick_areg();
+    return 1 + int'($urandom % areg_span);
+  endfunction
+
+  // Random group shaped like the steering output
+  function automatic group_spec_t random_spec();
+    group_spec_t spec;
+    int per_cluster[NUM_CLUSTERS];
+    int target;
+    for (int c = 0; c < NUM_CLUSTERS; c++) per_cluster[c] = 0;
+    target = chance(40) ? RENAME_WIDTH : 1 + int'($urandom % RENAME_WIDTH);
+    spec.size = 0;
+    for (int s = 0; s < target; s++) begin
+      int c;
+      int tries;
+      c = int'($urandom % NUM_CLUSTERS);
+      tries = 0;
+      while ((((cluster_mask >> c) & 1) == 0 || per_cluster[c] >= CLUSTER_GROUP_LIMIT) &&
+             tries < 16) begin
+        c = int'($urandom % NUM_CLUSTERS);
+        tries++;
+      end
+      if (((cluster_mask >> c) & 1) == 0 || per_cluster[c] >= CLUSTER_GROUP_LIMIT) break;
+      per_cluster[c]++;
+      spec.cluster[s] = c;
+      spec.rd[s] = chance(writer_pct) ? pick_areg() : 0;
+      spec.src1[s] = chance(70) ? (chance(5) ? 0 : pick_areg()) : 0;
+      spec.src2[s] = chance(50) ? pick_areg() : 0;
+      spec.cls[s] = chance(system_pct) ? UC_SYSTEM : (chance(20) ? UC_LOAD : UC_ALU);
+      spec.size = s + 1;
+      if (chance(branch_pct)) begin
+        spec.cls[s] = chance(50) ? UC_BRANCH : UC_JUMP;
+        break;
+      end
+    end
+    return spec;
+  endfunction
+
+  // Fill the steering register from a spec, with decode distances
+  function automatic void load_group(group_spec_t spec);
+    s_valid = 1'b1;
+    s_slot_valid = '0;
+    s_writers = '0;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      uop_t u;
+      u = '0;
+      u.pc = {$urandom, $urandom};
+      u.word = $urandom;
+      u.pred_npc = {$urandom, $urandom};
+      u.imm = $urandom;
+      u.psrc1 = preg_t'($urandom);
+      u.psrc2 = preg_t'($urandom);
+      u.prd = preg_t'($urandom);
+      u.old_prd = preg_t'($urandom);
+      u.rob_id = rob_id_t'($urandom);
+      u.bmask = bmask_t'($urandom);
+      u.lq_id = lq_id_t'($urandom);
+      if (s < spec.size) begin
+        s_slot_valid[s] = 1'b1;
+        u.cls = spec.cls[s];
+        u.op = (spec.cls[s] == UC_BRANCH) ? OP_BEQ : (spec.cls[s] == UC_JUMP) ? OP_JAL : OP_ADD;
+        u.compressed = 1'($urandom);
+        u.use_imm = 1'($urandom);
+        u.swap = 1'($urandom);
+        u.first = 1'b1;
+        u.last = 1'b1;
+        u.needs_ckpt = (spec.cls[s] == UC_BRANCH) || (spec.cls[s] == UC_JUMP);
+        u.cluster = cluster_t'(spec.cluster[s]);
+        u.rd_valid = (spec.rd[s] != 0) && (spec.cls[s] != UC_BRANCH);
+        u.rd = u.rd_valid ? areg_t'(spec.rd[s]) : areg_t'($urandom);
+        u.src1_valid = (spec.src1[s] != 0);
+        u.src1 = areg_t'(spec.src1[s]);
+        u.src2_valid = (spec.src2[s] != 0);
+        u.src2 = areg_t'(spec.src2[s]);
+        u.form = (u.src1_valid && u.src2_valid) ? FORM_FIXED :
+            (u.src1_valid || u.src2_valid) ? FORM_ONE : FORM_NONE;
+        for (int d = 1; d <= HISTORY; d++) begin
+          if (history.size() >= d) begin
+            if (u.src1_valid && u.src1_dist == '0 && history[history.size()-d] == spec.src1[s]) begin
+              u.src1_dist = dist_t'(d);
+            end
+            if (u.src2_valid && u.src2_dist == '0 && history[history.size()-d] == spec.src2[s]) begin
+              u.src2_dist = dist_t'(d);
+            end
+          end
+        end
+        history.push_back(u.rd_valid ? int'(u.rd) : 0);
+        if (history.size() > HISTORY) void'(history.pop_front());
+        if (u.rd_valid) s_writers[u.cluster] = s_writers[u.cluster] + 1'b1;
+      end else begin
+        u.cls = uop_class_e'($urandom % 13);
+        u.rd_valid = 1'($urandom);
+        u.rd = areg_t'($urandom);
+        u.cluster = cluster_t'($urandom);
+      end
+      s_uop[s] = u;
+    end
+  endfunction
+
+  // Drive garbage on every input, as during reset
+  function automatic void drive_random_inputs();
+    group_valid = 1'($urandom);
+    group_slot_valid = RENAME_WIDTH'($urandom);
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      group_uop[s] = {
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom
+      };
+    end
+    group_writers = {NUM_CLUSTERS{count_t'($urandom % 5)}};
+    rob_free = ROB_COUNT_W'($urandom);
+    rob_tail = rob_id_t'($urandom);
+    sched_freed = (NUM_CLUSTERS * 2)'($urandom);
+    wakeup = {$urandom, $urandom, $urandom, $urandom};
+    commit = {
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom
+    };
+    flush = 1'($urandom);
+    ckpt_restore_valid = 1'($urandom);
+    ckpt_restore_map = {
+      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+    };
+    ckpt_restore_head = $urandom;
+  endfunction
+
+  // Compare the registered outputs with the model
+  task automatic check_registered();
+    `CHECK(dispatch_valid == exp_dispatch_valid, $sformatf("dispatch valid %0b, expected %0b",
+                                                           dispatch_valid, exp_dispatch_valid))
+    if (dispatch_valid && exp_dispatch_valid) begin
+      check(dispatch_slot_valid == exp_dispatch_slot_valid, "dispatch slot valid");
+      for (int s = 0; s < RENAME_WIDTH; s++) begin
+        if (exp_dispatch_slot_valid[s]) begin
+          uop_t got;
+          uop_t want;
+          got  = dispatch_uop[s];
+          want = exp_dispatch_uop[s];
+          `CHECK(got.psrc1 == want.psrc1 && got.src1_ready == want.src1_ready,
+                 $sformatf("slot %0d psrc1 %0d:%0d ready %0b, expected %0d:%0d ready %0b", s,
+                           got.psrc1.subset, got.psrc1.index, got.src1_ready, want.psrc1.subset,
+                           want.psrc1.index, want.src1_ready))
+          `CHECK(got.psrc2 == want.psrc2 && got.src2_ready == want.src2_ready,
+                 $sformatf("slot %0d psrc2 %0d:%0d ready %0b, expected %0d:%0d ready %0b", s,
+                           got.psrc2.subset, got.psrc2.index, got.src2_ready, want.psrc2.subset,
+                           want.psrc2.index, want.src2_ready))
+          `CHECK(got.prd == want.prd, $sformatf("slot %0d prd %0d:%0d, expected %0d:%0d", s,
+                                                got.prd.subset, got.prd.index, want.prd.subset,
+                                                want.prd.index))
+          `CHECK(got.old_prd == want.old_prd,
+                 $sformatf("slot %0d old_prd %0d:%0d, expected %0d:%0d", s, got.old_prd.subset,
+                           got.old_prd.index, want.old_prd.subset, want.old_prd.index))
+          `CHECK(got.rob_id == want.rob_id, $sformatf("slot %0d rob_id", s))
+          `CHECK(got == want, $sformatf("slot %0d micro-op fields", s))
+        end
+      end
+      // Fill the schedulers
+      for (int s = 0; s < RENAME_WIDTH; s++) begin
+        if (exp_dispatch_slot_valid[s] && exp_dispatch_uop[s].cls != UC_SYSTEM) begin
+          sched_occupancy[exp_dispatch_uop[s].cluster]++;
+        end
+      end
+    end
+
+    `CHECK(restore_valid == exp_restore_valid, $sformatf("restore valid %0b, expected %0b",
+                                                         restore_valid, exp_restore_valid))
+    if (restore_valid && exp_restore_valid) begin
+      for (int a = 1; a < ARCH_REGS; a++) begin
+        `CHECK(restore_bit1[a] == map_m[a].subset[1] && restore_bit0[a] == map_m[a].subset[0],
+               $sformatf("restore bits of x%0d", a))
+      end
+    end
+
+    `CHECK(ckpt_save_valid == exp_ckpt_save, $sformatf("checkpoint save %0b, expected %0b",
+                                                       ckpt_save_valid, exp_ckpt_save))
+    if (ckpt_save_valid && exp_ckpt_save && ckpts.size() > 0) begin
+      Checkpoint ck;
+      ck = ckpts[ckpts.size()-1];
+      ck.captured = 1'b1;
+      ck.dut_map = ckpt_map;
+      ck.dut_head = ckpt_head;
+      for (int a = 1; a < ARCH_REGS; a++) begin
+        `CHECK(ckpt_map[a] == ck.map[a], $sformatf("checkpoint map entry x%0d", a))
+      end
+    end
+
+    // Free lists against the model queues
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      `CHECK(int'(dut_count[c]) == free_q[c].size(), $sformatf(
+             "subset %0d free count %0d, expected %0d", c, dut_count[c], free_q[c].size()))
+      for (int k = 0; k < RENAME_WIDTH; k++) begin
+        if (k < free_q[c].size()) begin
+          `CHECK(int'(dut_window[c][k]) == free_q[c][k],
+                 $sformatf("subset %0d window entry %0d is %0d, expected %0d", c, k,
+                           dut_window[c][k], free_q[c][k]))
+        end
+      end
+    end
+  endtask
+
+  // Choose and drive the inputs of this cycle
+  task automatic drive_inputs();
+    int freed;
+    int wakes;
+    int commit_limit;
+    Checkpoint candidates[$];
+
+    if (request_reset || (reset_per_mille > 0 && ($urandom % 1000) < reset_per_mille)) begin
+      request_reset = 1'b0;
+      rst_n = 1'b0;
+      drive_random_inputs();
+      return;
+    end
+    rst_n = 1'b1;
+
+    // Steering register
+    if (!s_valid) begin
+      if (forced_q.size() > 0) begin
+        load_group(forced_q.pop_front());
+      end else if (chance(group_pct)) begin
+        group_spec_t spec;
+        spec = random_spec();
+        if (spec.size > 0) load_group(spec);
+      end
+    end
+    group_valid = s_valid;
+    group_slot_valid = s_valid ? s_slot_valid : RENAME_WIDTH'($urandom);
+    group_uop = s_uop;
+    group_writers = s_writers;
+
+    // Flush or checkpoint restore
+    flush = request_flush || (($urandom % 1000) < flush_per_mille);
+    request_flush = 1'b0;
+    restore_now = 1'b0;
+    restore_target = null;
+    if (!flush && (request_restore || (($urandom % 1000) < restore_per_mille))) begin
+      foreach (ckpts[i]) begin
+        if (ckpts[i].captured) candidates.push_back(ckpts[i]);
+      end
+      if (candidates.size() > 0) begin
+        restore_target = candidates[$urandom%candidates.size()];
+        restore_now = 1'b1;
+        request_restore = 1'b0;
+      end
+    end
+    ckpt_restore_valid = restore_now;
+    if (restore_now) begin
+      ckpt_restore_map  = restore_target.dut_map;
+      ckpt_restore_head = restore_target.dut_head;
+    end else begin
+      ckpt_restore_map = {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
+      ckpt_restore_head = $urandom;
+    end
+
+    // ROB space and tail
+    rob_tail = tail_m;
+    rob_free = ROB_COUNT_W'(ROB_DEPTH - rob_q.size());
+    if (chance(rob_stall_pct)) begin
+      int near;
+      near = $countones(s_slot_valid) - 1 + int'($urandom % 2);
+      if (chance(50) && s_valid && near < int'(rob_free)) begin
+        rob_free = ROB_COUNT_W'(near);
+      end else begin
+        rob_free = ROB_COUNT_W'($urandom % (int'(rob_free) + 1));
+      end
+    end
+
+    // Commits from the ROB head, stopping before a restored branch
+    commit_limit = (rob_q.size() < COMMIT_WIDTH) ? rob_q.size() : COMMIT_WIDTH;
+    if (restore_now) begin
+      foreach (rob_q[i]) begin
+        if (rob_q[i].rob_id == restore_target.branch_rob_id && i < commit_limit) commit_limit = i;
+      end
+    end
+    commit_taken = chance(commit_pct) ? int'($urandom % (commit_limit + 1)) : 0;
+    commit = '0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      if (i < commit_taken) begin
+        commit[i].valid = 1'b1;
+        commit[i].rd_valid = rob_q[i].rd_valid;
+        commit[i].rd = rob_q[i].rd;
+        commit[i].prd = rob_q[i].prd;
+        commit[i].old_prd = rob_q[i].old_prd;
+      end else if (chance(30)) begin
+        commit[i] = commit_reg_t'({$urandom, $urandom});
+        commit[i].valid = 1'b0;
+      end
+    end
+
+    // Scheduler frees
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      freed = 0;
+      if (chance(freed_pct)) begin
+        freed = int'($urandom % 4);
+        if (freed > sched_occupancy[c]) freed = sched_occupancy[c];
+      end
+      sched_freed[c] = 2'(freed);
+    end
+
+    // Wakeups, some aimed at this group's sources
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      for (int x = 0; x < SUBSET_LIMIT; x++) woken[c][x] = 1'b0;
+    end
+    wakeup = '0;
+    wakes  = chance(wake_pct) ? int'($urandom % 13) : 0;
+    for (int w = 0; w < wakes; w++) begin
+      int c;
+      int r;
+      preg_t tag;
+      c = int'($urandom % NUM_CLUSTERS);
+      r = int'($urandom % RESULTS_PER_CLUSTER);
+      if (s_valid && chance(50)) begin
+        int s;
+        s   = int'($urandom % RENAME_WIDTH);
+        tag = map_m[s_uop[s].src1];
+        if (chance(50)) tag = map_m[s_uop[s].src2];
+      end else begin
+        tag = make_preg(int'($urandom % NUM_CLUSTERS), int'($urandom % SUBSET_SIZE));
+      end
+      wakeup[c][r].valid = 1'b1;
+      wakeup[c][r].tag   = tag;
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      for (int r = 0; r < RESULTS_PER_CLUSTER; r++) begin
+        if (wakeup[c][r].valid) woken[wakeup[c][r].tag.subset][wakeup[c][r].tag.index] = 1'b1;
+      end
+    end
+  endtask
+
+  // Rename the group in the model, one micro-op after another
+  function automatic void model_rename();
+    bit fresh[NUM_CLUSTERS][SUBSET_LIMIT];
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      for (int x = 0; x < SUBSET_LIMIT; x++) fresh[c][x] = 1'b0;
+    end
+    exp_dispatch_slot_valid = s_slot_valid;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      uop_t u;
+      u = s_uop[s];
+      if (s_slot_valid[s]) begin
+        u.psrc1 = '0;
+        u.src1_ready = 1'b1;
+        if (u.src1_valid && u.src1 != '0) begin
+          u.psrc1 = map_m[u.src1];
+          u.src1_ready = !fresh[u.psrc1.subset][u.psrc1.index] &&
+              (!busy[u.psrc1.subset][u.psrc1.index] || woken[u.psrc1.subset][u.psrc1.index]);
+        end
+        u.psrc2 = '0;
+        u.src2_ready = 1'b1;
+        if (u.src2_valid && u.src2 != '0) begin
+          u.psrc2 = map_m[u.src2];
+          u.src2_ready = !fresh[u.psrc2.subset][u.psrc2.index] &&
+              (!busy[u.psrc2.subset][u.psrc2.index] || woken[u.psrc2.subset][u.psrc2.index]);
+        end
+        u.prd = '0;
+        u.old_prd = '0;
+        if (u.rd_valid) begin
+          int index;
+          index = free_q[u.cluster].pop_front();
+          `CHECK(!live[u.cluster][index], $sformatf("model hands out live register %0d:%0d",
+                                                    u.cluster, index))
+          live[u.cluster][index] = 1'b1;
+          inflight_q[u.cluster].push_back(index);
+          allocations[u.cluster]++;
+          u.prd = make_preg(u.cluster, index);
+          u.old_prd = map_m[u.rd];
+          map_m[u.rd] = u.prd;
+          fresh[u.cluster][index] = 1'b1;
+        end
+        u.rob_id = rob_next(tail_m, s);
+        u.bmask  = '0;
+        u.ckpt   = '0;
+        u.lq_id  = '0;
+        u.sq_id  = '0;
+      end
+      exp_dispatch_uop[s] = u;
+    end
+    // Mark the new registers busy after this cycle's wakeups
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      for (int x = 0; x < SUBSET_LIMIT; x++) begin
+        busy[c][x] = (busy[c][x] && !woken[c][x]) || fresh[c][x];
+      end
+    end
+  endfunction
+
+  // Give registers allocated after a point back to the front of the list
+  function automatic void return_younger(int c, int count);
+    for (int i = 0; i < count; i++) begin
+      int index;
+      index = inflight_q[c].pop_back();
+      live[c][index] = 1'b0;
+      free_q[c].push_front(index);
+    end
+  endfunction
+
+  // Model the effect of this cycle
+  task automatic update_model();
+    bit expected_fire;
+    int size;
+    bit group_checkpoint;
+    int need[NUM_CLUSTERS];
+
+    if (!rst_n) begin
+      check(!group_ready, "group taken during reset");
+      model_reset();
+      return;
+    end
+
+    // Fire decision
+    size = 0;
+    group_checkpoint = 1'b0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) need[c] = 0;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (s_slot_valid[s]) begin
+        size++;
+        if (s_uop[s].cls != UC_SYSTEM) need[s_uop[s].cluster]++;
+        if (s_uop[s].needs_ckpt) group_checkpoint = 1'b1;
+      end
+    end
+    expected_fire = s_valid && !flush && !restore_now && (int'(rob_free) >= size);
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (SCHED_DEPTH - outstanding[c] < need[c]) expected_fire = 1'b0;
+    end
+    if (expected_fire) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (free_q[c].size() < int'(s_writers[c])) begin
+          expected_fire = 1'b0;
+          list_waits++;
+        end
+      end
+    end
+    `CHECK(group_ready == expected_fire, $sformatf("group ready %0b, expected %0b", group_ready,
+                                                   expected_fire))
+    check(rob_alloc_valid == expected_fire, "ROB allocate valid");
+    if (s_valid) begin
+      check(int'(rob_alloc_count) == size, "ROB allocate count");
+    end
+
+    // Rename
+    exp_dispatch_valid = expected_fire;
+    exp_ckpt_save = expected_fire && group_checkpoint;
+    if (expected_fire) begin
+      model_rename();
+      for (int s = 0; s < RENAME_WIDTH; s++) begin
+        if (s_slot_valid[s]) begin
+          rob_entry_t e;
+          e.rd_valid = exp_dispatch_uop[s].rd_valid;
+          e.rd = exp_dispatch_uop[s].rd;
+          e.prd = exp_dispatch_uop[s].prd;
+          e.old_prd = exp_dispatch_uop[s].old_prd;
+          e.rob_id = exp_dispatch_uop[s].rob_id;
+          e.branch = exp_dispatch_uop[s].needs_ckpt;
+          rob_q.push_back(e);
+          renamed_uops++;
+          if (e.branch) begin
+            Checkpoint ck;
+            ck = new();
+            ck.branch_rob_id = e.rob_id;
+            ck.map = map_m;
+            ck.allocations = allocations;
+            ck.captured = 1'b0;
+            ckpts.push_back(ck);
+          end
+        end
+      end
+      tail_m = rob_next(tail_m, size);
+      for (int c = 0; c < NUM_CLUSTERS; c++) outstanding[c] += need[c];
+      fired_groups++;
+      s_valid = 1'b0;
+    end else begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        for (int x = 0; x < SUBSET_LIMIT; x++) begin
+          if (woken[c][x]) busy[c][x] = 1'b0;
+        end
+      end
+    end
+
+    // Commits
+    for (int i = 0; i < commit_taken; i++) begin
+      rob_entry_t e;
+      e = rob_q.pop_front();
+      if (e.rd_valid) begin
+        int index;
+        index = inflight_q[e.prd.subset].pop_front();
+        check(index == int'(e.prd.index), "model commit order");
+        retired_m[e.rd] = e.prd;
+        live[e.old_prd.subset][e.old_prd.index] = 1'b0;
+        free_q[e.old_prd.subset].push_back(int'(e.old_prd.index));
+      end
+      // A restored branch has already given up its checkpoint
+      if (e.branch && ckpts.size() > 0 && ckpts[0].branch_rob_id == e.rob_id) begin
+        void'(ckpts.pop_front());
+      end
+    end
+
+    // Scheduler frees
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      outstanding[c] -= int'(sched_freed[c]);
+      sched_occupancy[c] -= int'(sched_freed[c]);
+    end
+
+    // Flush back to the retired state
+    if (flush) begin
+      flushes++;
+      for (int a = 1; a < ARCH_REGS; a++) map_m[a] = retired_m[a];
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        return_younger(c, inflight_q[c].size());
+        outstanding[c] = 0;
+        sched_occupancy[c] = 0;
+        for (int x = 0; x < SUBSET_LIMIT; x++) busy[c][x] = 1'b0;
+      end
+      rob_q.delete();
+      ckpts.delete();
+      history.delete();
+      s_valid = 1'b0;
+      exp_restore_valid = 1'b1;
+    end else if (restore_now) begin
+      int keep;
+      restores++;
+      map_m = restore_target.map;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        return_younger(c, allocations[c] - restore_target.allocations[c]);
+        allocations[c] = restore_target.allocations[c];
+      end
+      keep = 0;
+      foreach (rob_q[i]) begin
+        if (rob_q[i].rob_id == restore_target.branch_rob_id) keep = i + 1;
+      end
+      check(keep > 0, "model restore target not in the ROB");
+      while (rob_q.size() > keep) void'(rob_q.pop_back());
+      tail_m = rob_next(restore_target.branch_rob_id, 1);
+      while (ckpts.size() > 0 && ckpts[ckpts.size()-1] != restore_target) void'(ckpts.pop_back());
+      if (ckpts.size() > 0) void'(ckpts.pop_back());
+      history.delete();
+      s_valid = 1'b0;
+      exp_restore_valid = 1'b1;
+    end else begin
+      exp_restore_valid = 1'b0;
+    end
+
+    check_conservation();
+  endtask
+
+  // One clock cycle of stimulus and checking, the only place the model runs
+  event cycle_done;
+
+  always @(negedge clk) begin
+    cycle_count++;
+    check_registered();
+    drive_inputs();
+    #1;
+    update_model();
+    ->cycle_done;
+  end
+
+  task automatic cycle();
+    @(cycle_done);
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) cycle();
+  endtask
+
+  // Run until the forced groups have all been renamed
+  task automatic run_forced(int limit);
+    int spent;
+    spent = 0;
+    while ((forced_q.size() > 0 || s_valid) && spent < limit) begin
+      cycle();
+      spent++;
+    end
+    check(forced_q.size() == 0 && !s_valid, "forced groups renamed in time");
+  endtask
+
+  // Commit everything in flight
+  task automatic drain();
+    int saved_group;
+    int saved_commit;
+    int spent;
+    saved_group = group_pct;
+    saved_commit = commit_pct;
+    group_pct = 0;
+    commit_pct = 100;
+    spent = 0;
+    while ((rob_q.size() > 0 || s_valid || forced_q.size() > 0) && spent < 2000) begin
+      cycle();
+      spent++;
+    end
+    check(rob_q.size() == 0, "ROB drained");
+    group_pct  = saved_group;
+    commit_pct = saved_commit;
+  endtask
+
+  function automatic void default_knobs();
+    group_pct = 80;
+    writer_pct = 75;
+    cluster_mask = 4'hf;
+    areg_span = 31;
+    system_pct = 5;
+    branch_pct = 6;
+    commit_pct = 60;
+    rob_stall_pct = 5;
+    freed_pct = 70;
+    wake_pct = 60;
+    flush_per_mille = 3;
+    restore_per_mille = 8;
+    reset_per_mille = 0;
+  endfunction
+
+  function automatic void quiet_knobs();
+    default_knobs();
+    group_pct = 0;
+    commit_pct = 0;
+    flush_per_mille = 0;
+    restore_per_mille = 0;
+    rob_stall_pct = 0;
+  endfunction
+
+  function automatic group_spec_t empty_spec();
+    group_spec_t spec;
+    spec.size = 0;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      spec.cluster[s] = 0;
+      spec.rd[s] = 0;
+      spec.src1[s] = 0;
+      spec.src2[s] = 0;
+      spec.cls[s] = UC_ALU;
+    end
+    return spec;
+  endfunction
+
+  function automatic void add_uop(ref group_spec_t spec, input int cluster, input int rd,
+                                  input int src1, input int src2);
+    spec.cluster[spec.size] = cluster;
+    spec.rd[spec.size] = rd;
+    spec.src1[spec.size] = src1;
+    spec.src2[spec.size] = src2;
+    spec.cls[spec.size] = UC_ALU;
+    spec.size++;
+  endfunction
+
+  // Directed: a full group in the first cycle after reset
+  task automatic test_first_cycle();
+    group_spec_t spec;
+    int previous;
+    $display("rename: full group in the first cycle after reset");
+    quiet_knobs();
+    request_reset = 1'b1;
+    cycle();
+    spec = empty_spec();
+    for (int s = 0; s < RENAME_WIDTH; s++) add_uop(spec, s % NUM_CLUSTERS, 1 + s, 9 + s, 17 + s);
+    forced_q.push_back(spec);
+    previous = fired_groups;
+    cycle();
+    check(fired_groups == previous + 1, "group renamed in the first cycle after reset");
+    run(2);
+    drain();
+  endtask
+
+  // Directed: both sources of a micro-op in one subset
+  task automatic test_same_subset_sources();
+    group_spec_t spec;
+    $display("rename: two sources in one subset");
+    quiet_knobs();
+    request_reset = 1'b1;
+    cycle();
+    spec = empty_spec();
+    add_uop(spec, 0, 0, 4, 8);
+    add_uop(spec, 2, 5, 0, 0);
+    add_uop(spec, 2, 9, 0, 0);
+    add_uop(spec, 0, 3, 5, 9);
+    add_uop(spec, 1, 0, 12, 16);
+    add_uop(spec, 1, 7, 3, 3);
+    forced_q.push_back(spec);
+    run_forced(10);
+    cycle();
+    check(dispatch_valid, "two-source group dispatched");
+    foreach (spec.src1[s]) begin
+      if (s < spec.size && spec.src1[s] != 0 && spec.src2[s] != 0) begin
+        check(dispatch_uop[s].psrc1.subset == dispatch_uop[s].psrc2.subset, $sformatf(
+              "slot %0d sources in one subset", s));
+      end
+    end
+    drain();
+  endtask
+
+  // Directed: all 31 registers in subset k, then a group that outgrows its list
+  task automatic test_one_subset(int k);
+    group_spec_t spec;
+    int waited;
+    int previous;
+    $display("rename: all 31 registers mapped into subset %0d", k);
+    quiet_knobs();
+    freed_pct  = 100;
+    commit_pct = 50;
+    for (int g = 0; g < 8; g++) begin
+      spec = empty_spec();
+      for (int s = 0; s < CLUSTER_GROUP_LIMIT; s++) begin
+        if (g * CLUSTER_GROUP_LIMIT + s < ARCH_REGS - 1) begin
+          add_uop(spec, k, 1 + g * CLUSTER_GROUP_LIMIT + s, 1 + int'($urandom % 31), 0);
+        end
+      end
+      forced_q.push_back(spec);
+    end
+    run_forced(200);
+    drain();
+    for (int a = 1; a < ARCH_REGS; a++) begin
+      check(retired_m[a].subset == cluster_t'(k), $sformatf("x%0d retired in subset %0d", a, k));
+    end
+    cycle();
+    check(int'(dut_count[k]) == SUBSET_SIZE - (ARCH_REGS - 1), "list holds the rest of subset");
+    request_flush = 1'b1;
+    cycle();
+    cycle();
+    check(restore_valid, "restore after flush");
+    for (int a = 1; a < ARCH_REGS; a++) begin
+      check({restore_bit1[a], restore_bit0[a]} == 2'(k), $sformatf("restore bits of x%0d", a));
+    end
+
+    $display("rename: group larger than the list of subset %0d waits", k);
+    commit_pct = 0;
+    while (free_q[k].size() >= CLUSTER_GROUP_LIMIT) begin
+      spec = empty_spec();
+      for (int s = 0; s < CLUSTER_GROUP_LIMIT; s++) add_uop(spec, k, 1 + int'($urandom % 31), 0, 0);
+      forced_q.push_back(spec);
+      run_forced(200);
+    end
+    spec = empty_spec();
+    for (int s = 0; s < CLUSTER_GROUP_LIMIT; s++) add_uop(spec, k, 1 + int'($urandom % 31), 0, 0);
+    add_uop(spec, (k + 1) % NUM_CLUSTERS, 1 + int'($urandom % 31), 0, 0);
+    forced_q.push_back(spec);
+    previous = fired_groups;
+    run(12);
+    check(fired_groups == previous, "group waits while its list is short");
+    waited = 12;
+    commit_pct = 30;
+    while (fired_groups == previous && waited < 500) begin
+      cycle();
+      waited++;
+    end
+    check(fired_groups == previous + 1, "group goes once registers are released");
+    $display("rename: group waited %0d cycles for subset %0d", waited, k);
+    drain();
+  endtask
+
+  // Directed: restore a checkpoint after younger groups
+  task automatic test_checkpoint();
+    group_spec_t spec;
+    int previous;
+    $display("rename: checkpoint restore of map table and heads");
+    quiet_knobs();
+    spec = empty_spec();
+    add_uop(spec, 1, 6, 6, 0);
+    add_uop(spec, 2, 7, 6, 0);
+    add_uop(spec, 0, 0, 7, 6);
+    spec.cls[spec.size-1] = UC_BRANCH;
+    forced_q.push_back(spec);
+    for (int g = 0; g < 4; g++) begin
+      spec = empty_spec();
+      for (int s = 0; s < RENAME_WIDTH; s++)
+      add_uop(spec, s % NUM_CLUSTERS, 1 + int'($urandom % 31), 6, 7);
+      forced_q.push_back(spec);
+    end
+    run_forced(40);
+    cycle();
+    previous = restores;
+    request_restore = 1'b1;
+    cycle();
+    check(restores == previous + 1, "checkpoint restored");
+    cycle();
+    check(restore_valid, "restore output after checkpoint restore");
+    spec = empty_spec();
+    for (int s = 0; s < RENAME_WIDTH; s++) add_uop(spec, s % NUM_CLUSTERS, 1 + s, 6, 7);
+    forced_q.push_back(spec);
+    run_forced(20);
+    run(2);
+    drain();
+  endtask
+
+  // Random traffic under one set of knobs
+  task automatic random_phase(string name, int cycles);
+    $display("rename: random phase %s, %0d cycles", name, cycles);
+    run(cycles);
+    $display(
+        "rename: %0d groups, %0d micro-ops, %0d list waits, %0d flushes, %0d restores, %0d resets",
+        fired_groups, renamed_uops, list_waits, flushes, restores, resets);
+  endtask
+
+  always @(negedge rst_n) resets++;
+
+  initial begin
+    checks = 0;
+    errors = 0;
+    cycle_count = 0;
+    fired_groups = 0;
+    renamed_uops = 0;
+    list_waits = 0;
+    flushes = 0;
+    restores = 0;
+    resets = 0;
+    request_reset = 1'b0;
+    request_flush = 1'b0;
+    request_restore = 1'b0;
+    rst_n = 1'b0;
+    drive_random_inputs();
+    model_reset();
+    default_knobs();
+    $display("rename: SUBSET_SIZE %0d, SCHED_DEPTH %0d, first random value %0d", SUBSET_SIZE,
+             SCHED_DEPTH, $urandom % 1000);
+
+    quiet_knobs();
+    request_reset = 1'b1;
+    run(3);
+
+    test_first_cycle();
+    test_same_subset_sources();
+    for (int k = 0; k < NUM_CLUSTERS; k++) test_one_subset(k);
+    test_checkpoint();
+
+    default_knobs();
+    random_phase("balanced", RANDOM_CYCLES / 6);
+
+    default_knobs();
+    commit_pct = 25;
+    writer_pct = 95;
+    random_phase("register pressure", RANDOM_CYCLES / 6);
+
+    default_knobs();
+    areg_span = 4;
+    cluster_mask = 4'b0101;
+    random_phase("dense dependencies in two subsets", RANDOM_CYCLES / 6);
+
+    default_knobs();
+    flush_per_mille = 40;
+    restore_per_mille = 60;
+    branch_pct = 25;
+    random_phase("flushes and restores", RANDOM_CYCLES / 6);
+
+    default_knobs();
+    freed_pct = 20;
+    rob_stall_pct = 40;
+    system_pct = 20;
+    random_phase("backpressure", RANDOM_CYCLES / 6);
+
+    default_knobs();
+    reset_per_mille = 6;
+    random_phase("reset in traffic", RANDOM_CYCLES / 6);
+
+    default_knobs();
+    drain();
+
+    if (errors != 0) begin
+      $fatal(1, "rename: %0d passed, %0d failed", checks - errors, errors);
+    end
+    $display("rename: %0d passed, 0 failed", checks);
+    $finish;
+  end
+
+endmodule

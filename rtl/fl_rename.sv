@@ -1,0 +1,483 @@
+// Rename stage
+
+module fl_rename
+  import fl_pkg::*;
+#(
+    parameter int SUBSET_SIZE = SUBSET_SIZE_DEFAULT,
+    parameter int SCHED_DEPTH = SCHED_DEPTH_DEFAULT,
+    parameter int NUM_CHECKPOINTS = NUM_CHECKPOINTS_DEFAULT,
+    localparam int RING_PTR_W = PREG_IDX_W + 1
+) (
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    i_group_valid,
+    input  logic        [RENAME_WIDTH-1:0]                          i_group_slot_valid,
+    input  uop_t        [RENAME_WIDTH-1:0]                          i_group_uop,
+    input  count_t      [NUM_CLUSTERS-1:0]                          i_group_writers,
+    output logic                                                    o_group_ready,
+    input  logic        [ ROB_COUNT_W-1:0]                          i_rob_free,
+    input  rob_id_t                                                 i_rob_tail,
+    output logic                                                    o_rob_alloc_valid,
+    output count_t                                                  o_rob_alloc_count,
+    input  logic        [NUM_CLUSTERS-1:0][                    1:0] i_sched_freed,
+    output logic                                                    o_dispatch_valid,
+    output logic        [RENAME_WIDTH-1:0]                          o_dispatch_slot_valid,
+    output uop_t        [RENAME_WIDTH-1:0]                          o_dispatch_uop,
+    input  wakeup_t     [NUM_CLUSTERS-1:0][RESULTS_PER_CLUSTER-1:0] i_wakeup,
+    input  commit_reg_t [COMMIT_WIDTH-1:0]                          i_commit,
+    input  logic                                                    i_flush,
+    output logic                                                    o_restore_valid,
+    output areg_mask_t                                              o_restore_bit1,
+    output areg_mask_t                                              o_restore_bit0,
+    output logic                                                    o_ckpt_save_valid,
+    output preg_t       [   ARCH_REGS-1:1]                          o_ckpt_map,
+    output logic        [NUM_CLUSTERS-1:0][         RING_PTR_W-1:0] o_ckpt_head,
+    input  logic                                                    i_ckpt_restore_valid,
+    input  preg_t       [   ARCH_REGS-1:1]                          i_ckpt_restore_map,
+    input  logic        [NUM_CLUSTERS-1:0][         RING_PTR_W-1:0] i_ckpt_restore_head
+);
+
+  localparam int SOURCE_READS = 2 * RENAME_WIDTH;
+  localparam int FREE_COUNT_W = PREG_IDX_W + 1;
+  localparam int RING_SLOTS = ring_slots(SUBSET_SIZE);
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [SCHED_COUNT_W-1:0] credit_t;
+  typedef logic [FREE_COUNT_W-1:0] free_count_t;
+  typedef logic [RENAME_WIDTH-1:0][PREG_IDX_W-1:0] window_t;
+
+  // Count writers and scheduler entries per cluster
+  logic [RENAME_WIDTH-1:0] writer;
+  slot_t [RENAME_WIDTH-1:0] writer_rank;
+  count_t [NUM_CLUSTERS-1:0] writer_count;
+  count_t [NUM_CLUSTERS-1:0] sched_need;
+  count_t group_size;
+  logic group_checkpoint;
+
+  always_comb begin
+    writer_count = '0;
+    sched_need = '0;
+    group_size = '0;
+    group_checkpoint = 1'b0;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      writer[s] = i_group_slot_valid[s] && i_group_uop[s].rd_valid;
+      writer_rank[s] = writer_count[i_group_uop[s].cluster][SLOT_W-1:0];
+      if (writer[s]) begin
+        writer_count[i_group_uop[s].cluster] = writer_count[i_group_uop[s].cluster] + 1'b1;
+      end
+      if (i_group_slot_valid[s] && (i_group_uop[s].cls != UC_SYSTEM)) begin
+        sched_need[i_group_uop[s].cluster] = sched_need[i_group_uop[s].cluster] + 1'b1;
+      end
+      group_size = group_size + count_t'(i_group_slot_valid[s]);
+      group_checkpoint = group_checkpoint || (i_group_slot_valid[s] && i_group_uop[s].needs_ckpt);
+    end
+  end
+
+  // Decide whether the whole group goes
+  credit_t [NUM_CLUSTERS-1:0] credit_r;
+  free_count_t [NUM_CLUSTERS-1:0] free_count;
+  logic rob_ok;
+  logic credit_ok;
+  logic list_ok;
+  logic fire;
+
+  // Compare the ROB space and credits with every size a group can need, so that only a select
+  // by the group's counts remains on the path to fire.
+  logic [RENAME_WIDTH:0] rob_enough;
+  logic [NUM_CLUSTERS-1:0][RENAME_WIDTH:0] credit_enough;
+
+  always_comb begin
+    for (int k = 0; k <= RENAME_WIDTH; k++) begin
+      rob_enough[k] = (i_rob_free >= ROB_COUNT_W'(k));
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        credit_enough[c][k] = (credit_r[c] >= credit_t'(k));
+      end
+    end
+
+    rob_ok = 1'b1;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      rob_ok = rob_ok && (!i_group_slot_valid[s] || rob_enough[s+1]);
+    end
+    credit_ok = 1'b1;
+    list_ok   = 1'b1;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      credit_ok = credit_ok && credit_enough[c][sched_need[c]];
+      list_ok   = list_ok && (free_count[c] >= free_count_t'(i_group_writers[c]));
+    end
+    fire = rst_n && i_group_valid && !i_flush && !i_ckpt_restore_valid && rob_ok && credit_ok &&
+        list_ok;
+  end
+
+  assign o_group_ready = fire;
+  assign o_rob_alloc_valid = fire;
+  assign o_rob_alloc_count = group_size;
+
+  // Pick from the four free lists
+  window_t [NUM_CLUSTERS-1:0] window;
+  logic [NUM_CLUSTERS-1:0][COMMIT_WIDTH-1:0] release_valid;
+  logic [COMMIT_WIDTH-1:0][PREG_IDX_W-1:0] release_index;
+  count_t [NUM_CLUSTERS-1:0] commit_count;
+  logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] head;
+  logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] committed_head;
+  logic list_restore;
+
+  // Sort the commits by subset
+  always_comb begin
+    commit_count = '0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      release_index[i] = i_commit[i].old_prd.index;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        release_valid[c][i] = i_commit[i].valid && i_commit[i].rd_valid &&
+            (i_commit[i].old_prd.subset == cluster_t'(c));
+        if (i_commit[i].valid && i_commit[i].rd_valid && (i_commit[i].prd.subset == cluster_t'(c)))
+        begin
+          commit_count[c] = commit_count[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign list_restore = i_ckpt_restore_valid && !i_flush;
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_list
+    fl_freelist #(
+        .SUBSET_ID  (cluster_t'(c)),
+        .SUBSET_SIZE(SUBSET_SIZE)
+    ) u_freelist (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .o_window        (window[c]),
+        .o_count         (free_count[c]),
+        .i_pick          (fire),
+        .i_pick_count    (i_group_writers[c]),
+        .i_release_valid (release_valid[c]),
+        .i_release_index (release_index),
+        .i_commit_count  (commit_count[c]),
+        .i_flush         (i_flush),
+        .i_restore_valid (list_restore),
+        .i_restore_head  (i_ckpt_restore_head[c]),
+        .o_head          (head[c]),
+        .o_committed_head(committed_head[c])
+    );
+  end
+
+  // Expand and merge the picked registers
+  preg_t [RENAME_WIDTH-1:0] new_prd;
+
+  always_comb begin
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      new_prd[s].subset = i_group_uop[s].cluster;
+      new_prd[s].index  = window[i_group_uop[s].cluster][writer_rank[s]];
+    end
+  end
+
+  // Read and write the map table
+  areg_t [SOURCE_READS-1:0] source_areg;
+  preg_t [SOURCE_READS-1:0] source_preg;
+  areg_t [RENAME_WIDTH-1:0] dest_areg;
+  preg_t [RENAME_WIDTH-1:0] dest_preg;
+  logic [RENAME_WIDTH-1:0] map_write_valid;
+  preg_t [ARCH_REGS-1:0] map;
+  preg_t [ARCH_REGS-1:0] retired_map;
+
+  always_comb begin
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      source_areg[2*s]   = i_group_uop[s].src1;
+      source_areg[2*s+1] = i_group_uop[s].src2;
+      dest_areg[s]       = i_group_uop[s].rd;
+    end
+  end
+
+  assign map_write_valid = fire ? writer : '0;
+
+  fl_map_table u_map_table (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_source_areg  (source_areg),
+      .o_source_preg  (source_preg),
+      .i_dest_areg    (dest_areg),
+      .o_dest_preg    (dest_preg),
+      .i_write_valid  (map_write_valid),
+      .i_write_areg   (dest_areg),
+      .i_write_preg   (new_prd),
+      .i_commit       (i_commit),
+      .i_flush        (i_flush),
+      .i_restore_valid(list_restore),
+      .i_restore_map  (i_ckpt_restore_map),
+      .o_map          (map),
+      .o_retired_map  (retired_map)
+  );
+
+  // Track busy registers
+  logic [NUM_CLUSTERS-1:0][SUBSET_SIZE-1:0] busy_r;
+  logic [NUM_CLUSTERS-1:0][SUBSET_SIZE-1:0] busy_nxt;
+
+  function automatic logic woken(preg_t preg,
+                                 wakeup_t [NUM_CLUSTERS-1:0][RESULTS_PER_CLUSTER-1:0] tags);
+    logic hit;
+    hit = 1'b0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      for (int r = 0; r < RESULTS_PER_CLUSTER; r++) begin
+        hit = hit || (tags[c][r].valid && (tags[c][r].tag == preg));
+      end
+    end
+    return hit;
+  endfunction
+
+  always_comb begin
+    busy_nxt = busy_r;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      for (int r = 0; r < RESULTS_PER_CLUSTER; r++) begin
+        if (i_wakeup[c][r].valid) begin
+          busy_nxt[i_wakeup[c][r].tag.subset][i_wakeup[c][r].tag.index] = 1'b0;
+        end
+      end
+    end
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (map_write_valid[s]) begin
+        busy_nxt[new_prd[s].subset][new_prd[s].index] = 1'b1;
+      end
+    end
+    if (i_flush) begin
+      busy_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_r <= '0;
+    end else begin
+      busy_r <= busy_nxt;
+    end
+  end
+
+  // Rename each micro-op
+  uop_t [RENAME_WIDTH-1:0] renamed;
+  logic [RENAME_WIDTH-1:0] src1_present;
+  logic [RENAME_WIDTH-1:0] src2_present;
+  logic [RENAME_WIDTH-1:0] src1_forward;
+  logic [RENAME_WIDTH-1:0] src2_forward;
+  preg_t [RENAME_WIDTH-1:0] src1_producer;
+  preg_t [RENAME_WIDTH-1:0] src2_producer;
+  preg_t [RENAME_WIDTH-1:0] old_prd;
+  logic [ROB_IDX_W:0] rob_sum;
+
+  always_comb begin
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      src1_present[s] = i_group_uop[s].src1_valid && (i_group_uop[s].src1 != '0);
+      src2_present[s] = i_group_uop[s].src2_valid && (i_group_uop[s].src2 != '0);
+      src1_forward[s] = (i_group_uop[s].src1_dist != '0) && (i_group_uop[s].src1_dist <= dist_t'(s));
+      src2_forward[s] = (i_group_uop[s].src2_dist != '0) && (i_group_uop[s].src2_dist <= dist_t'(s));
+
+      // Take the new register of the producer at slot - dist
+      src1_producer[s] = '0;
+      src2_producer[s] = '0;
+      for (int j = 0; j < s; j++) begin
+        if (i_group_uop[s].src1_dist == dist_t'(s - j)) begin
+          src1_producer[s] = new_prd[j];
+        end
+        if (i_group_uop[s].src2_dist == dist_t'(s - j)) begin
+          src2_producer[s] = new_prd[j];
+        end
+      end
+
+      // Forward the previous mapping from the nearest older writer of rd
+      old_prd[s] = dest_preg[s];
+      for (int j = 0; j < s; j++) begin
+        if (writer[j] && (i_group_uop[j].rd == i_group_uop[s].rd)) begin
+          old_prd[s] = new_prd[j];
+        end
+      end
+    end
+
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      renamed[s] = i_group_uop[s];
+
+      renamed[s].psrc1 = '0;
+      renamed[s].src1_ready = 1'b1;
+      if (src1_present[s] && src1_forward[s]) begin
+        renamed[s].psrc1 = src1_producer[s];
+        renamed[s].src1_ready = 1'b0;
+      end else if (src1_present[s]) begin
+        renamed[s].psrc1 = source_preg[2*s];
+        renamed[s].src1_ready = !busy_r[source_preg[2*s].subset][source_preg[2*s].index] ||
+            woken(source_preg[2*s], i_wakeup);
+      end
+
+      renamed[s].psrc2 = '0;
+      renamed[s].src2_ready = 1'b1;
+      if (src2_present[s] && src2_forward[s]) begin
+        renamed[s].psrc2 = src2_producer[s];
+        renamed[s].src2_ready = 1'b0;
+      end else if (src2_present[s]) begin
+        renamed[s].psrc2 = source_preg[2*s+1];
+        renamed[s].src2_ready = !busy_r[source_preg[2*s+1].subset][source_preg[2*s+1].index] ||
+            woken(source_preg[2*s+1], i_wakeup);
+      end
+
+      renamed[s].prd = writer[s] ? new_prd[s] : '0;
+      renamed[s].old_prd = writer[s] ? old_prd[s] : '0;
+
+      // Number the micro-op from the ROB tail
+      rob_sum = {1'b0, i_rob_tail.index} + (ROB_IDX_W + 1)'(s);
+      renamed[s].rob_id.wrap = i_rob_tail.wrap;
+      if (rob_sum >= (ROB_IDX_W + 1)'(ROB_DEPTH)) begin
+        rob_sum = rob_sum - (ROB_IDX_W + 1)'(ROB_DEPTH);
+        renamed[s].rob_id.wrap = !i_rob_tail.wrap;
+      end
+      renamed[s].rob_id.index = rob_sum[ROB_IDX_W-1:0];
+
+      renamed[s].bmask = '0;
+      renamed[s].ckpt = '0;
+      renamed[s].lq_id = '0;
+      renamed[s].sq_id = '0;
+    end
+  end
+
+  // Count scheduler credits
+  credit_t [NUM_CLUSTERS-1:0] credit_nxt;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (i_flush) begin
+        credit_nxt[c] = credit_t'(SCHED_DEPTH);
+      end else begin
+        credit_nxt[c] = credit_r[c] - (fire ? credit_t'(sched_need[c]) : '0) +
+            credit_t'(i_sched_freed[c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        credit_r[c] <= credit_t'(SCHED_DEPTH);
+      end
+    end else begin
+      credit_r <= credit_nxt;
+    end
+  end
+
+  // Register the group for dispatch
+  logic dispatch_valid_r;
+  logic [RENAME_WIDTH-1:0] dispatch_slot_valid_r;
+  uop_t [RENAME_WIDTH-1:0] dispatch_uop_r;
+  logic restore_pending_r;
+  logic ckpt_save_r;
+
+  // Keep the DS group on a checkpoint restore, because it can be older than the branch
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dispatch_valid_r <= 1'b0;
+      dispatch_slot_valid_r <= '0;
+      restore_pending_r <= 1'b0;
+      ckpt_save_r <= 1'b0;
+    end else begin
+      dispatch_valid_r <= fire;
+      dispatch_slot_valid_r <= fire ? i_group_slot_valid : '0;
+      restore_pending_r <= i_flush || i_ckpt_restore_valid;
+      ckpt_save_r <= fire && group_checkpoint;
+    end
+  end
+
+  // Load the payload without waiting for fire, which is late and would fan out to every bit
+  always_ff @(posedge clk) begin
+    if (i_group_valid) begin
+      dispatch_uop_r <= renamed;
+    end
+  end
+
+  assign o_dispatch_valid = dispatch_valid_r;
+  assign o_dispatch_slot_valid = dispatch_slot_valid_r;
+  assign o_dispatch_uop = dispatch_uop_r;
+
+  // Give steering its subset bits after a restore
+  always_comb begin
+    for (int a = 0; a < ARCH_REGS; a++) begin
+      o_restore_bit1[a] = map[a].subset[1];
+      o_restore_bit0[a] = map[a].subset[0];
+    end
+  end
+
+  assign o_restore_valid = restore_pending_r;
+
+  // Expose the state that a checkpoint saves
+  assign o_ckpt_save_valid = ckpt_save_r;
+  assign o_ckpt_map = map[ARCH_REGS-1:1];
+  assign o_ckpt_head = head;
+
+  // Check the parameters
+  if (SCHED_DEPTH < SCHED_DEPTH_MIN || SCHED_DEPTH > SCHED_DEPTH_MAX) begin : g_sched_check
+    $error("fl_rename: SCHED_DEPTH out of range");
+  end
+
+  if (NUM_CHECKPOINTS < NUM_CHECKPOINTS_MIN || NUM_CHECKPOINTS > MAX_CHECKPOINTS)
+  begin : g_ckpt_check
+    $error("fl_rename: NUM_CHECKPOINTS out of range");
+  end
+
+  // Account for every register of a subset as free, in flight or retired
+  function automatic free_count_t ring_distance(logic [RING_PTR_W-1:0] from,
+                                                logic [RING_PTR_W-1:0] to);
+    free_count_t from_position;
+    free_count_t to_position;
+    from_position = {1'b0, from[PREG_IDX_W-1:0]};
+    to_position   = {1'b0, to[PREG_IDX_W-1:0]};
+    if (from[PREG_IDX_W] != to[PREG_IDX_W]) begin
+      to_position = to_position + free_count_t'(RING_SLOTS);
+    end
+    return to_position - from_position;
+  endfunction
+
+  logic [NUM_CLUSTERS-1:0][FREE_COUNT_W:0] accounted;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      accounted[c] = {1'b0, free_count[c]} + {1'b0, ring_distance(committed_head[c], head[c])};
+      for (int a = 1; a < ARCH_REGS; a++) begin
+        accounted[c] = accounted[c] + (FREE_COUNT_W + 1)'(retired_map[a].subset == cluster_t'(c));
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_list_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        accounted[c] == (FREE_COUNT_W + 1)'(SUBSET_SIZE))
+    else $error("fl_rename: subset %0d holds %0d registers", c, accounted[c]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !i_group_valid || (i_group_writers[c] == writer_count[c]))
+    else $error("fl_rename: writer count of subset %0d does not match the group", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !fire || (free_count_t'(i_group_writers[c]) <= free_count[c]))
+    else $error("fl_rename: pick beyond the count of subset %0d", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) credit_r[c] <= credit_t'(SCHED_DEPTH))
+    else $error("fl_rename: scheduler credits of cluster %0d above the depth", c);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !i_group_valid || ((i_group_slot_valid != '0) &&
+      ((i_group_slot_valid & (i_group_slot_valid + 1'b1)) == '0)))
+  else $error("fl_rename: group slots are not a prefix");
+
+  for (genvar s = 0; s < RENAME_WIDTH; s++) begin : g_slot_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(i_group_valid && writer[s]) || (i_group_uop[s].rd != '0))
+    else $error("fl_rename: slot %0d writes x0", s);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(i_group_valid && i_group_slot_valid[s] && src1_present[s] && src1_forward[s]) ||
+        (writer[s-int'(i_group_uop[s].src1_dist)] &&
+         (i_group_uop[s-int'(i_group_uop[s].src1_dist)].rd == i_group_uop[s].src1)))
+    else $error("fl_rename: slot %0d src1 distance does not name its producer", s);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(i_group_valid && i_group_slot_valid[s] && src2_present[s] && src2_forward[s]) ||
+        (writer[s-int'(i_group_uop[s].src2_dist)] &&
+         (i_group_uop[s-int'(i_group_uop[s].src2_dist)].rd == i_group_uop[s].src2)))
+    else $error("fl_rename: slot %0d src2 distance does not name its producer", s);
+  end
+
+endmodule
