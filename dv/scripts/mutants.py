@@ -2,6 +2,7 @@
 """Planted RTL faults: draw lines into the table, or run the table."""
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -125,51 +126,54 @@ def draw(count):
     print(f"mutants: drew {len(picks)} lines into {TABLE}")
 
 
-def run(build, only):
+def run_one(row, build):
+    """Apply one row to a copy of the tree and run its test: killed, survived, waived or broken."""
+    work = os.path.join(build, "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(work, row["file"])
+    lines = open(path).read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "gone", "its line has changed, so the row must leave the table"
+    lines[index] = lines[index].replace(row["old"], row["new"])
+    open(path, "w").write("\n".join(lines))
+    try:
+        result = subprocess.run(["make", "-C", work, row["test"], "BUILD=build", "JOBS=2"],
+                                capture_output=True, text=True, timeout=1200)
+    except subprocess.TimeoutExpired:
+        return "survived", "timed out, which is not a kill"
+    output = result.stdout + result.stderr
+    shutil.rmtree(work, ignore_errors=True)
+    if "verilate: build failed" in output:
+        return "broken", "does not build, so the row must leave the table"
+    if result.returncode != 0:
+        return "killed", "killed"
+    if row["waiver"]:
+        return "waived", f"survived, waived ({row['waiver']})"
+    return "survived", "survived"
+
+
+def run(build, only, jobs):
     rows = read_table()
     if not rows:
         print("mutants: the table is empty")
         return 1
-    killed = survived = waived = 0
-    for row in rows:
-        if only and row["test"] not in only:
-            print(f"mutant {row['id']}: {row['test']} is not in this run's list, not run")
-            continue
-        work = os.path.join(build, "mutants", row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
-        path = os.path.join(work, row["file"])
-        lines = open(path).read().split("\n")
-        index = int(row["line"]) - 1
-        if lines[index].strip() != row["old"]:
-            print(f"mutant {row['id']}: line {row['file']}:{row['line']} has changed, the row must be redrawn")
-            return 1
-        lines[index] = lines[index].replace(row["old"], row["new"])
-        open(path, "w").write("\n".join(lines))
-        print(f"mutant {row['id']}: {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}' "
-              f"against {row['test']}", flush=True)
-        try:
-            result = subprocess.run(["make", "-C", work, row["test"], "BUILD=build", "JOBS=2"],
-                                    capture_output=True, text=True, timeout=900)
-        except subprocess.TimeoutExpired:
-            print(f"mutant {row['id']}: timed out, which is not a kill")
-            survived += 1
-            continue
-        if "verilate: build failed" in result.stdout + result.stderr:
-            print(f"mutant {row['id']}: does not build, so the row must leave the table")
-            survived += 1
-        elif result.returncode != 0:
-            killed += 1
-            print(f"mutant {row['id']}: killed")
-        elif row["waiver"]:
-            waived += 1
-            print(f"mutant {row['id']}: survived, waived ({row['waiver']})")
-        else:
-            survived += 1
-            print(f"mutant {row['id']}: survived")
-        shutil.rmtree(work, ignore_errors=True)
-    print(f"mutants: {killed} passed, {survived} failed")
-    return 0 if survived == 0 else 1
+    rows = [row for row in rows if not only or row["test"] in only]
+    print(f"mutants: running {len(rows)} rows, {jobs} at a time", flush=True)
+    counts = {}
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        futures = {pool.submit(run_one, row, os.path.abspath(build)): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            status, text = future.result()
+            counts[status] = counts.get(status, 0) + 1
+            print(f"mutant {row['id']}: {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}' "
+                  f"against {row['test']}: {text}", flush=True)
+    killed = counts.get("killed", 0) + counts.get("waived", 0)
+    failed = len(rows) - killed
+    print(f"mutants: {killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 def main():
@@ -178,11 +182,12 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--build", default="build")
     parser.add_argument("--tests", default="", help="space-separated unit test targets to run")
+    parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count)
         return 0
-    return run(args.build, args.tests.split())
+    return run(args.build, args.tests.split(), args.jobs)
 
 
 if __name__ == "__main__":

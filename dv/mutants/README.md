@@ -1,0 +1,8 @@
+# Planted faults
+
+`mutants.tsv` lists deliberate test bugs. Each row is one line of RTL, drawn at random by
+`dv/scripts/mutants.py draw` (half in control logic), with the one-line fault picked from the script's fixed list of
+operators and the test that must catch it. `make mutants` applies each row to a copy of the tree, never to the tree
+itself, and runs its test there. A row leaves the table only if it does not build or its line is gone. Later draws
+only add rows. A fault that survives gets a new test or a proof that it is equivalent, and at most two rows carry a
+written waiver.
