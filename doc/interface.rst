@@ -451,7 +451,9 @@ What the block does not do yet
 
 The load-store unit, branch recovery and the CSR and trap unit are not built yet. Until they are, the block accepts
 and executes every ALU, branch, jump, multiply and divide instruction, and the memory, CSR and trap ports stay idle.
-A load, store, AMO, CSR access or FENCE never completes, so a program that uses one stops there. A trapping
+FENCE and FENCE.I retire at once, because no memory access is ever in flight. A load, store, AMO or LR never
+completes, and a CSR access is dropped by the cluster that issues it (a simulation assertion flags it) and never
+completes, so a program that uses one stops there. A trapping
 instruction (ECALL, EBREAK, an illegal instruction or a fetch fault) gives its trace record with ``trap`` set, and
 the block then commits nothing more. A mispredicted branch is reported inside the block and is not recovered, so the
 front end must deliver the correct path.

@@ -1,0 +1,421 @@
+// Commit checker and measurements
+
+// The models read only the fields of records and requests that they need.
+/* verilator lint_off UNUSEDSIGNAL */
+module fl_tb_checker
+  import fl_pkg::*;
+  import fl_ref_pkg::*;
+  import fl_tb_pkg::*;
+#(
+    parameter int SUBSET_SIZE = SUBSET_SIZE_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Transfers seen at the ports
+    input logic                                                 i_bundle_valid,
+    input logic                                                 i_bundle_ready,
+    input logic                                                 i_redirect_valid,
+    input logic          [                        DC_LANES-1:0] i_dc_req_valid,
+    input logic          [                        DC_LANES-1:0] i_tlb_req_valid,
+    input tlb_flush_t                                           i_tlb_flush,
+    input irq_t                                                 i_irq,
+    input trace_commit_t [                    COMMIT_WIDTH-1:0] i_trace_commit,
+    input trace_write_t  [NUM_CLUSTERS*RESULTS_PER_CLUSTER-1:0] i_trace_write
+);
+
+  localparam int PREGS = NUM_CLUSTERS * (2 ** PREG_IDX_W);
+  localparam int PROGRESS_EVERY = 5000;
+  localparam int GROUP_LOW = 24;
+  localparam int GROUP_HIGH = 40;
+  localparam logic [31:0] ECALL = 32'h0000_0073;
+  localparam int EXIT_SYSCALL = 93;
+  localparam int IRQ_HISTORY = 4;
+
+  // One line of the golden trace
+  typedef struct {
+    u64_t pc;
+    u32_t word;
+    int   rd;
+    u64_t value;
+  } golden_t;
+
+  // Settings
+  string hex_path;
+  string trace_path;
+  bit has_golden;
+  int watchdog;
+  longint unsigned timeout;
+  int reset_at;
+  int stop_cause;
+  int ipc_target;
+  int drain_cycles;
+
+  // Reference state
+  fl_ref_model model;
+  golden_t golden[$];
+  int golden_index;
+  logic [63:0] last_value[PREGS];
+  bit written[PREGS];
+  u64_t stored_bytes[$];
+  irq_t irq_history[IRQ_HISTORY];
+
+  // Run state
+  bit in_reset;
+  int resets;
+  bit done;
+  longint unsigned done_cycle;
+  longint unsigned last_progress;
+  longint unsigned checks;
+  longint unsigned commits;
+
+  // Measurements since the last reset
+  longint unsigned retired;
+  longint unsigned first_commit_cycle;
+  longint unsigned end_cycle;
+  int group_count[NUM_CLUSTERS];
+  int group_size;
+  longint unsigned groups;
+  longint unsigned unbalanced_groups;
+  longint unsigned cluster_total[NUM_CLUSTERS];
+
+  initial begin
+    if (!$value$plusargs("name=%s", test_name)) test_name = "top";
+    if (!$value$plusargs("hex=%s", hex_path)) $fatal(1, "checker: give +hex=IMAGE");
+    has_golden = $value$plusargs("trace=%s", trace_path);
+    watchdog = plusarg_int("watchdog", 2000);
+    timeout = longint'(plusarg_int("timeout", 500000));
+    reset_at = plusarg_int("reset_at", -1);
+    stop_cause = plusarg_int("stop_at_trap", -1);
+    ipc_target = plusarg_int("ipc_target", 0);
+    drain_cycles = plusarg_int("drain", 50);
+    if (has_golden) read_golden();
+    in_reset = 0;
+    resets   = 0;
+    checks   = 0;
+    commits  = 0;
+    restart();
+  end
+
+  // Read the golden trace once
+  function automatic void read_golden();
+    int fd;
+    string line;
+    golden_t entry;
+    u64_t word;
+    fd = $fopen(trace_path, "r");
+    if (fd == 0) $fatal(1, "checker: cannot open trace %s", trace_path);
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if ($sscanf(line, "%h %h %d %h", entry.pc, word, entry.rd, entry.value) == 4) begin
+        entry.word = word[31:0];
+        golden.push_back(entry);
+      end
+    end
+    $fclose(fd);
+    if (golden.size() == 0) $fatal(1, "checker: trace %s is empty", trace_path);
+  endfunction
+
+  // Start the program again from its entry point
+  function automatic void restart();
+    model = new();
+    model.reset(model.load_hex(hex_path));
+    committed = model;
+    golden_index = 0;
+    foreach (written[i]) written[i] = 0;
+    foreach (irq_history[i]) irq_history[i] = '0;
+    stored_bytes.delete();
+    done = 0;
+    retired = 0;
+    groups = 0;
+    unbalanced_groups = 0;
+    group_size = 0;
+    foreach (group_count[i]) group_count[i] = 0;
+    foreach (cluster_total[i]) cluster_total[i] = 0;
+    last_progress = cycle;
+  endfunction
+
+  function automatic void expect_equal(string what, u64_t seen, u64_t expected, u64_t pc);
+    checks++;
+    if (seen !== expected) begin
+      fail($sformatf("%s at pc %h: seen %h, expected %h", what, pc, seen, expected));
+    end
+  endfunction
+
+  function automatic int port_cluster(int port);
+    return port / RESULTS_PER_CLUSTER;
+  endfunction
+
+  // No port makes or takes a transfer during reset
+  function automatic void check_idle();
+    bit any_trace;
+    any_trace = 0;
+    foreach (i_trace_commit[i]) any_trace |= i_trace_commit[i].valid;
+    foreach (i_trace_write[i]) any_trace |= i_trace_write[i].valid;
+    checks++;
+    if (i_bundle_ready || i_redirect_valid || i_dc_req_valid != 0 || i_tlb_req_valid != 0 ||
+        i_tlb_flush.valid || any_trace) begin
+      fail($sformatf(
+           {
+             "port active during reset: bundle ready %0d, redirect %0d, cache %b, ",
+             "DTLB %b, flush %0d, trace %0d"
+           },
+           i_bundle_ready,
+           i_redirect_valid,
+           i_dc_req_valid,
+           i_tlb_req_valid,
+           i_tlb_flush.valid,
+           any_trace
+           ));
+    end
+  endfunction
+
+  // Count a retired instruction towards the unbalance degree
+  function automatic void count_cluster(cluster_t cluster);
+    bit unbalanced;
+    cluster_total[cluster]++;
+    group_count[cluster]++;
+    group_size++;
+    if (group_size == UNBALANCE_WINDOW) begin
+      unbalanced = 0;
+      foreach (group_count[i]) begin
+        if (group_count[i] < GROUP_LOW || group_count[i] > GROUP_HIGH) unbalanced = 1;
+        group_count[i] = 0;
+      end
+      groups++;
+      if (unbalanced) unbalanced_groups++;
+      group_size = 0;
+    end
+  endfunction
+
+  // Compare with the next line of the golden trace
+  function automatic void check_golden(trace_commit_t commit);
+    golden_t line;
+    u32_t word;
+    if (golden_index >= golden.size()) begin
+      fail($sformatf("commit at pc %h past the end of the golden trace", commit.pc));
+      return;
+    end
+    line = golden[golden_index];
+    golden_index++;
+    word = (line.word[1:0] == 2'b11) ? line.word : expand_rvc(line.word[15:0]);
+    expect_equal("golden pc", commit.pc, line.pc, commit.pc);
+    if (commit.trap) begin
+      expect_equal("golden trap position", u64_t'(golden_index), u64_t'(golden.size()), commit.pc);
+      return;
+    end
+    expect_equal("golden word", u64_t'(commit.word), u64_t'(word), commit.pc);
+    expect_equal("golden rd", commit.rd_valid ? u64_t'(commit.rd) : 64'd0, u64_t'(line.rd),
+                 commit.pc);
+    if (line.rd != 0) begin
+      expect_equal("golden value", last_value[commit.prd], line.value, commit.pc);
+    end
+  endfunction
+
+  // Check one commit record against the reference model
+  function automatic void check_commit(trace_commit_t commit);
+    fl_commit_t expected;
+    irq_t lines;
+    bit fetch_fault;
+    bit exit_call;
+    last_progress = cycle;
+    commits++;
+
+    // Step the model, or take the interrupt where the block took one
+    if (commit.trap && commit.irq) begin
+      lines = '0;
+      foreach (irq_history[i]) lines |= irq_history[i];
+      model.set_irq_lines(lines.m_ext, lines.m_timer, lines.m_soft, lines.s_ext);
+      checks++;
+      if (!model.take_interrupt(expected)) begin
+        fail($sformatf("interrupt taken at pc %h, but none is pending and enabled", commit.pc));
+        return;
+      end
+    end else begin
+      arm_faults(model);
+      expected = model.step();
+    end
+
+    // Instruction, trap and cause
+    expect_equal("pc", commit.pc, expected.pc, commit.pc);
+    expect_equal("trap", u64_t'(commit.trap), u64_t'(expected.trap), commit.pc);
+    if (expected.trap) begin
+      expect_equal("cause", u64_t'(commit.cause), u64_t'(expected.cause[CAUSE_W-1:0]), commit.pc);
+      expect_equal("interrupt", u64_t'(commit.irq), u64_t'(expected.cause[63]), commit.pc);
+    end
+    fetch_fault = expected.trap && (expected.cause == EXC_FETCH_PAGE ||
+                                    expected.cause == EXC_FETCH_ACCESS);
+    if (!fetch_fault && !commit.irq) begin
+      expect_equal("word", u64_t'(commit.word), u64_t'(expected.expanded), commit.pc);
+    end
+
+    // Destination, its subset and its value
+    expect_equal("rd valid", u64_t'(commit.rd_valid), u64_t'(expected.rd != 0), commit.pc);
+    if (commit.rd_valid) begin
+      expect_equal("rd", u64_t'(commit.rd), u64_t'(expected.rd), commit.pc);
+      expect_equal("prd subset against cluster", u64_t'(commit.prd.subset), u64_t'(commit.cluster),
+                   commit.pc);
+      checks++;
+      if (int'(commit.prd.index) >= SUBSET_SIZE) begin
+        fail($sformatf("prd %h at pc %h is outside the subset", commit.prd, commit.pc));
+      end else if (!written[commit.prd]) begin
+        fail($sformatf("prd %h of pc %h was never written before its commit", commit.prd, commit.pc
+             ));
+      end else begin
+        expect_equal("value", last_value[commit.prd], expected.rd_value, commit.pc);
+      end
+    end
+    if (expected.store) begin
+      for (int i = 0; i < 8; i++) begin
+        if (expected.store_mask[i]) stored_bytes.push_back(expected.store_addr + u64_t'(i));
+      end
+    end
+
+    // The golden trace has no traps other than the exit call
+    exit_call = commit.trap && !commit.irq && expected.expanded == ECALL &&
+        model.get_reg(17) == u64_t'(EXIT_SYSCALL);
+    if (has_golden && (!commit.trap || exit_call)) check_golden(commit);
+
+    // Measurements
+    if (!commit.trap) begin
+      if (retired == 0) first_commit_cycle = cycle;
+      retired++;
+      count_cluster(commit.cluster);
+      if (retired % 64'(PROGRESS_EVERY) == 0) begin
+        $display("%s: %0d instructions retired by cycle %0d", test_name, retired, cycle);
+      end
+    end
+
+    // End at the exit call, or at the trap the test waits for
+    if (exit_call) begin
+      finish_program(1);
+    end else if (commit.trap && int'(commit.cause) == stop_cause && !commit.irq) begin
+      finish_program(0);
+    end
+  endfunction
+
+  // Report the run once the program has ended
+  function automatic void finish_program(bit at_exit);
+    real ipc;
+    real share;
+    done = 1;
+    done_cycle = cycle;
+    end_cycle = cycle;
+    if (at_exit && stop_cause >= 0)
+      fail($sformatf("the program exited without trap cause %0d", stop_cause));
+    if (at_exit && !has_golden) expect_equal("exit code (a0)", model.get_reg(10), 64'd0, model.pc);
+    if (at_exit && has_golden) begin
+      expect_equal("golden trace length", u64_t'(golden_index), u64_t'(golden.size()), model.pc);
+    end
+    if (reset_at >= 0) begin
+      checks++;
+      if (resets < 2) fail("the reset in mid-traffic never happened");
+    end
+    ipc   = (retired == 0) ? 0.0 : real'(retired) / real'(end_cycle - first_commit_cycle + 1);
+    share = (groups == 0) ? 0.0 : 100.0 * real'(unbalanced_groups) / real'(groups);
+    if (at_exit) $display("%s: exit call at cycle %0d", test_name, cycle);
+    else $display("%s: trap cause %0d at cycle %0d", test_name, stop_cause, cycle);
+    $display("%s: %0d instructions retired in %0d cycles from cycle %0d", test_name, retired,
+             end_cycle - first_commit_cycle + 1, first_commit_cycle);
+    $display("%s: ipc: %0.2f", test_name, ipc);
+    if (ipc_target > 0 && ipc * 100.0 >= real'(ipc_target)) begin
+      $display("%s: ipc target %0.2f met", test_name, real'(ipc_target) / 100.0);
+    end else if (ipc_target > 0) begin
+      $display("%s: ipc target %0.2f missed, reported and not failed", test_name,
+               real'(ipc_target) / 100.0);
+    end
+    $display("%s: unbalance: %0.1f%% (%0d of %0d groups of %0d outside %0d..%0d)", test_name,
+             share, unbalanced_groups, groups, UNBALANCE_WINDOW, GROUP_LOW, GROUP_HIGH);
+    $display("%s: clusters: %0d %0d %0d %0d", test_name, cluster_total[0], cluster_total[1],
+             cluster_total[2], cluster_total[3]);
+  endfunction
+
+  // Compare every byte that the program stored with the cache's memory
+  function automatic void check_memory();
+    logic [63:0] dword;
+    logic [ 7:0] seen;
+    foreach (stored_bytes[i]) begin
+      dword = data_memory.read_dword(stored_bytes[i] >> 3);
+      seen  = dword[{stored_bytes[i][2:0], 3'b000}+:8];
+      expect_equal($sformatf("memory byte %h", stored_bytes[i]), u64_t'(seen),
+                   u64_t'(model.read_byte(stored_bytes[i])), model.pc);
+    end
+  endfunction
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        // Reset is synchronous, so the ports are idle from the second sampled cycle on
+        if (in_reset) check_idle();
+        if (!in_reset) begin
+          resets++;
+          if (resets > 1) begin
+            $display("%s: reset at cycle %0d after %0d instructions", test_name, cycle, retired);
+            checks++;
+            if (retired == 0 || done) fail("the second reset did not hit a running program");
+          end
+          restart();
+        end
+        in_reset = 1;
+      end else begin
+        // A bundle is taken in the first cycle after reset
+        if (in_reset) begin
+          checks++;
+          if (!(i_bundle_valid && i_bundle_ready)) begin
+            fail("the bundle offered in the first cycle after reset was not taken");
+          end
+          last_progress = cycle;
+        end
+        in_reset = 0;
+
+        checks++;
+        if (i_redirect_valid && i_bundle_ready) fail("bundle ready in a redirect cycle");
+        for (int i = IRQ_HISTORY - 1; i > 0; i--) irq_history[i] = irq_history[i-1];
+        irq_history[0] = i_irq;
+
+        // Commits first, slot 0 oldest, because their writes came in earlier cycles
+        for (int slot = 0; slot < COMMIT_WIDTH; slot++) begin
+          if (i_trace_commit[slot].valid && !done) check_commit(i_trace_commit[slot]);
+        end
+        for (int port = 0; port < NUM_CLUSTERS * RESULTS_PER_CLUSTER; port++) begin
+          if (i_trace_write[port].valid) begin
+            checks++;
+            if (i_trace_write[port].prd.subset != cluster_t'(port_cluster(
+                    port
+                )) || int'(i_trace_write[port].prd.index) >= SUBSET_SIZE) begin
+              fail($sformatf(
+                   "write port %0d of cluster %0d writes prd %h",
+                   port,
+                   port_cluster(
+                       port
+                   ),
+                   i_trace_write[port].prd
+                   ));
+            end
+            last_value[i_trace_write[port].prd] = i_trace_write[port].value;
+            written[i_trace_write[port].prd] = 1;
+          end
+        end
+
+        // End, watchdog and timeout
+        if (done && cycle >= done_cycle + longint'(drain_cycles)) begin
+          check_memory();
+          if (commits == 0) fail("no commit was checked");
+          if (error_count != 0) $fatal(1, "%s: FAILED with %0d errors", test_name, error_count);
+          $display("%s: PASSED, %0d checks", test_name, checks);
+          $finish;
+        end
+        if (!done && cycle > last_progress + longint'(watchdog)) begin
+          $display("%s: last commit at cycle %0d, %0d instructions retired, next pc %h", test_name,
+                   last_progress, retired, model.pc);
+          $fatal(1, "%s: FAILED, no commit for %0d cycles", test_name, watchdog);
+        end
+        if (cycle > timeout) $fatal(1, "%s: FAILED, timeout at cycle %0d", test_name, cycle);
+      end
+    end
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

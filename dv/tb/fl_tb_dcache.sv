@@ -1,0 +1,228 @@
+// Banked data cache model
+
+// The models read only the fields of records and requests that they need.
+/* verilator lint_off UNUSEDSIGNAL */
+module fl_tb_dcache
+  import fl_pkg::*;
+  import fl_ref_pkg::*;
+  import fl_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Requests
+    input  logic    [DC_LANES-1:0] i_req_valid,
+    output logic    [DC_LANES-1:0] o_req_ready,
+    input  dc_req_t [DC_LANES-1:0] i_req,
+
+    // Responses
+    output logic     [DC_LANES-1:0] o_resp_valid,
+    output dc_resp_t [DC_LANES-1:0] o_resp
+);
+
+  localparam int BANK_W = 3;
+
+  // Answer waiting for its cycle
+  typedef struct {
+    dc_tag_t tag;
+    logic [63:0] data;
+    longint unsigned due;
+  } pending_t;
+
+  // Settings
+  string hex_path;
+  int stall_percent;
+  int miss_percent;
+  int hit_latency;
+  int miss_latency;
+
+  fl_tb_random random;
+  pending_t pending[$];
+  logic [DC_TAGS-1:0] outstanding;
+  logic [DC_TAGS-1:0] arriving;
+  logic [DC_LANES-1:0] stall;
+
+  // Reservation of LR and SC
+  bit reservation_valid;
+  logic [63:0] reservation_word;
+
+  // Statistics
+  longint unsigned requests;
+  longint unsigned bank_conflicts;
+  longint unsigned misses;
+  longint unsigned stores;
+
+  initial begin
+    if (!$value$plusargs("hex=%s", hex_path)) $fatal(1, "data cache: give +hex=IMAGE");
+    stall_percent = plusarg_int("dc_stall", 0);
+    miss_percent = plusarg_int("dc_miss", 0);
+    hit_latency = plusarg_int("dc_hit_latency", 2);
+    miss_latency = plusarg_int("dc_miss_latency", 40);
+    random = new(plusarg_int("seed", 1), 2);
+    data_memory = new();
+    data_memory.load_hex(hex_path);
+    requests = 0;
+    bank_conflicts = 0;
+    misses = 0;
+    stores = 0;
+    stall = '0;
+    outstanding = '0;
+    arriving = '0;
+    reservation_valid = 0;
+  end
+
+  function automatic logic [BANK_W-1:0] bank(logic [PADDR_W-1:0] paddr);
+    return paddr[3+:BANK_W];
+  endfunction
+
+  // Drop a lane's ready on a stall or when an older lane uses its bank
+  always_comb begin
+    for (int lane = 0; lane < DC_LANES; lane++) begin
+      o_req_ready[lane] = rst_n && !stall[lane];
+      for (int older = 0; older < lane; older++) begin
+        if (i_req_valid[older] && o_req_ready[older] && i_req_valid[lane] && bank(
+                i_req[older].paddr
+            ) == bank(
+                i_req[lane].paddr
+            )) begin
+          o_req_ready[lane] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Operand of an access, taken from its byte lanes and sign-extended
+  function automatic logic [63:0] operand(dc_req_t req, logic [63:0] dword);
+    logic [63:0] value;
+    value = dword >> {req.paddr[2:0], 3'b000};
+    return (req.size == SIZE_W) ? sext32(value[31:0]) : value;
+  endfunction
+
+  function automatic logic [63:0] amo_apply(amo_op_e op, logic [63:0] memory, logic [63:0] data);
+    case (op)
+      AMO_SWAP: return data;
+      AMO_ADD:  return memory + data;
+      AMO_XOR:  return memory ^ data;
+      AMO_AND:  return memory & data;
+      AMO_OR:   return memory | data;
+      AMO_MIN:  return ($signed(memory) < $signed(data)) ? memory : data;
+      AMO_MAX:  return ($signed(memory) > $signed(data)) ? memory : data;
+      AMO_MINU: return (memory < data) ? memory : data;
+      default:  return (memory > data) ? memory : data;
+    endcase
+  endfunction
+
+  // Write bytes and end a reservation on the same word, as the model does
+  function automatic void write(logic [63:0] index, logic [63:0] data, logic [7:0] mask);
+    data_memory.write_dword(index, data, mask);
+    if (reservation_valid && reservation_word == index) reservation_valid = 0;
+    stores++;
+  endfunction
+
+  // Perform an access when it is taken and queue its answer
+  function automatic void take(dc_req_t req);
+    logic [63:0] index;
+    logic [63:0] dword;
+    logic [63:0] result;
+    pending_t answer;
+    index = 64'(req.paddr >> 3);
+    dword = data_memory.read_dword(index);
+    answer.tag = req.tag;
+    answer.data = dword;
+    requests++;
+    if (outstanding[req.tag]) fail($sformatf("cache request reuses outstanding tag %0d", req.tag));
+    outstanding[req.tag] = 1'b1;
+    case (req.op)
+      DC_STORE: write(index, req.data, req.mask);
+      DC_AMO: begin
+        result = amo_apply(req.amo, operand(req, dword), operand(req, req.data));
+        write(index, result << {req.paddr[2:0], 3'b000}, req.mask);
+      end
+      DC_LR: begin
+        reservation_valid = 1;
+        reservation_word  = index;
+      end
+      DC_SC: begin
+        answer.data = 64'(!(reservation_valid && reservation_word == index));
+        if (answer.data == 0) write(index, req.data, req.mask);
+        reservation_valid = 0;
+      end
+      default:  ;
+    endcase
+    if (random.chance(miss_percent)) begin
+      misses++;
+      answer.due = cycle + longint'(random.range(miss_latency / 2, miss_latency));
+    end else begin
+      answer.due = cycle + longint'(random.range(1, hit_latency));
+    end
+    pending.push_back(answer);
+  endfunction
+
+  // Send up to four due answers, in any order and on any lanes
+  function automatic void answer();
+    int lanes[DC_LANES];
+    int due[$];
+    int sent;
+    logic [DC_LANES-1:0] valid;
+    dc_resp_t [DC_LANES-1:0] responses;
+    foreach (lanes[i]) lanes[i] = i;
+    lanes.shuffle();
+    foreach (pending[i]) if (pending[i].due <= cycle) due.push_back(i);
+    due.shuffle();
+    while (due.size() > DC_LANES) void'(due.pop_back());
+    due.rsort();
+    valid = '0;
+    responses = '0;
+    arriving = '0;
+    sent = 0;
+    foreach (due[i]) begin
+      assert (outstanding[pending[due[i]].tag])
+      else
+        $fatal(1, "data cache: answer for tag %0d, which is not outstanding", pending[due[i]].tag);
+      arriving[pending[due[i]].tag] = 1'b1;
+      valid[lanes[sent]] = 1'b1;
+      responses[lanes[sent]] = '{
+          tag: pending[due[i]].tag,
+          data: pending[due[i]].data,
+          error: 1'b0
+      };
+      pending.delete(due[i]);
+      sent++;
+    end
+    o_resp_valid <= valid;
+    o_resp <= responses;
+  endfunction
+
+  initial begin
+    logic [DC_LANES-1:0] next_stall;
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        // Abandon everything, because the block shares the reset
+        pending.delete();
+        outstanding = '0;
+        arriving = '0;
+        reservation_valid = 0;
+        o_resp_valid <= '0;
+        stall <= '0;
+      end else begin
+        // A tag is free again in the cycle its answer arrives
+        outstanding &= ~arriving;
+        for (int lane = 0; lane < DC_LANES; lane++) begin
+          if (i_req_valid[lane] && o_req_ready[lane]) take(i_req[lane]);
+          else if (i_req_valid[lane] && !stall[lane]) bank_conflicts++;
+        end
+        answer();
+        for (int lane = 0; lane < DC_LANES; lane++) next_stall[lane] = random.chance(stall_percent);
+        stall <= next_stall;
+      end
+    end
+  end
+
+  final begin
+    $display("%s: data cache took %0d requests (%0d misses, %0d writes), %0d bank conflicts",
+             test_name, requests, misses, stores, bank_conflicts);
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

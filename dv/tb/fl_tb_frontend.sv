@@ -1,0 +1,303 @@
+// Front-end model
+
+// The models read only the fields of records and requests that they need.
+/* verilator lint_off UNUSEDSIGNAL */
+module fl_tb_frontend
+  import fl_pkg::*;
+  import fl_ref_pkg::*;
+  import fl_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Bundle port
+    output logic                          o_bundle_valid,
+    input  logic                          i_bundle_ready,
+    output fetch_slot_t [FETCH_WIDTH-1:0] o_bundle_slot,
+
+    // Redirect port
+    input logic           i_redirect_valid,
+    input xlen_t          i_redirect_pc,
+    input redirect_kind_e i_redirect_kind
+);
+
+  localparam int RESYNC_LIMIT = 20000;
+
+  // One instruction on its way to the bundle port
+  typedef struct {
+    u64_t pc;
+    u32_t word;
+    bit compressed;
+    u64_t pred_npc;
+    u64_t actual_npc;
+    bit fault;
+    bit correct;
+    bit leaves_path;
+    redirect_kind_e expect_kind;
+  } entry_t;
+
+  // Settings
+  string hex_path;
+  int bubble_percent;
+  int partial_percent;
+  int mispredict_percent;
+
+  // Correct path, learned from a model that runs ahead
+  fl_ref_model path;
+  fl_tb_random random;
+  entry_t correct_queue[$];
+
+  // Wrong path after a misprediction or a trap, until the redirect
+  bit on_wrong_path;
+  u64_t wrong_pc;
+  bit expect_valid;
+  u64_t expect_pc;
+  redirect_kind_e expect_kind;
+
+  // Wait for the committed state after any redirect that is not a mispredict
+  bit resync;
+  u64_t resync_pc;
+  longint unsigned resync_start;
+
+  // Bundle on offer
+  entry_t offered[$];
+  bit in_reset;
+
+  // Statistics
+  longint unsigned delivered;
+  longint unsigned delivered_wrong;
+  longint unsigned mispredicts_chosen;
+  longint unsigned redirects;
+  longint unsigned resyncs;
+
+  initial begin
+    if (!$value$plusargs("hex=%s", hex_path)) $fatal(1, "front end: give +hex=IMAGE");
+    bubble_percent = plusarg_int("fe_bubble", 0);
+    partial_percent = plusarg_int("fe_partial", 0);
+    mispredict_percent = plusarg_int("mispredict", 0);
+    random = new(plusarg_int("seed", 1), 1);
+    in_reset = 0;
+    delivered = 0;
+    delivered_wrong = 0;
+    mispredicts_chosen = 0;
+    redirects = 0;
+    resyncs = 0;
+    restart();
+  end
+
+  // Start the program again from its entry point
+  function automatic void restart();
+    path = new();
+    path.reset(path.load_hex(hex_path));
+    correct_queue.delete();
+    offered.delete();
+    on_wrong_path = 0;
+    expect_valid = 0;
+    resync = 0;
+  endfunction
+
+  // Pick a next PC that differs from the actual one
+  function automatic u64_t wrong_prediction(u32_t word, u64_t pc, u64_t fall_through, u64_t actual);
+    u64_t target;
+    if (word[6:0] == OPC_BRANCH) begin
+      target = pc + {{52{word[31]}}, word[7], word[30:25], word[11:8], 1'b0};
+      return (actual == fall_through) ? target : fall_through;
+    end
+    return (actual == fall_through) ? fall_through + 64'd4 : fall_through;
+  endfunction
+
+  // Step the path model by one instruction
+  function automatic entry_t next_correct();
+    fl_commit_t record;
+    entry_t entry;
+    u64_t fall_through;
+    arm_faults(path);
+    record = path.step();
+    entry.pc = record.pc;
+    entry.word = record.expanded;
+    entry.compressed = record.compressed;
+    entry.actual_npc = record.next_pc;
+    entry.correct = 1;
+    entry.fault = record.trap && (record.cause == EXC_FETCH_PAGE ||
+                                  record.cause == EXC_FETCH_ACCESS);
+    if (entry.fault) entry.word = random.next();
+    fall_through = record.pc + (record.compressed ? 64'd2 : 64'd4);
+
+    // A trapping instruction looks like any other to the predictor
+    if (record.trap) begin
+      entry.pred_npc = fall_through;
+      entry.leaves_path = 1;
+      entry.expect_kind = REDIRECT_TRAP;
+    end else if (is_control(entry.word) && random.chance(mispredict_percent)) begin
+      entry.pred_npc = wrong_prediction(entry.word, record.pc, fall_through, record.next_pc);
+      entry.leaves_path = 1;
+      entry.expect_kind = REDIRECT_MISPREDICT;
+    end else begin
+      entry.pred_npc = record.next_pc;
+      entry.leaves_path = 0;
+      entry.expect_kind = REDIRECT_MISPREDICT;
+    end
+    return entry;
+  endfunction
+
+  // Fetch from the image along a wrong path, predicting fall-through
+  function automatic entry_t wrong_entry(u64_t pc);
+    entry_t entry;
+    fetch_word(path, pc, entry.word, entry.compressed);
+    entry.pc = pc;
+    entry.pred_npc = pc + (entry.compressed ? 64'd2 : 64'd4);
+    entry.actual_npc = entry.pred_npc;
+    entry.fault = 0;
+    entry.correct = 0;
+    entry.leaves_path = 0;
+    entry.expect_kind = REDIRECT_MISPREDICT;
+    return entry;
+  endfunction
+
+  // Choose the next bundle without consuming anything
+  function automatic void form_bundle(bit full);
+    entry_t entry;
+    bit wrong;
+    u64_t pc;
+    int index;
+    int count;
+    logic [FETCH_WIDTH-1:0] used;
+    fetch_slot_t [FETCH_WIDTH-1:0] slots;
+    offered.delete();
+    if (resync) return;
+    if (!full && random.chance(bubble_percent)) return;
+    count = (!full && random.chance(partial_percent)) ? random.range(1, FETCH_WIDTH) : FETCH_WIDTH;
+
+    // Collect the next instructions in program order
+    wrong = on_wrong_path;
+    pc = wrong_pc;
+    index = 0;
+    while (offered.size() < count) begin
+      if (!wrong) begin
+        if (index >= correct_queue.size()) correct_queue.push_back(next_correct());
+        entry = correct_queue[index];
+        index++;
+        if (entry.leaves_path) begin
+          wrong = 1;
+          pc = entry.pred_npc;
+        end
+      end else begin
+        entry = wrong_entry(pc);
+        pc = entry.pred_npc;
+      end
+      offered.push_back(entry);
+    end
+
+    // Spread them over the slots in order, with random holes
+    used = '1;
+    while ($countones(used) > count) used[random.range(0, FETCH_WIDTH-1)] = 1'b0;
+    index = 0;
+    for (int slot = 0; slot < FETCH_WIDTH; slot++) begin
+      if (used[slot]) begin
+        slots[slot].valid = 1'b1;
+        slots[slot].pc = offered[index].pc;
+        slots[slot].word = offered[index].word;
+        slots[slot].compressed = offered[index].compressed;
+        slots[slot].pred_npc = offered[index].pred_npc;
+        slots[slot].fault = offered[index].fault;
+        slots[slot].fault_cause = offered[index].fault ? CAUSE_FETCH_PAGE : '0;
+        index++;
+      end else begin
+        // Fill holes with noise, which the block must ignore
+        slots[slot].valid = 1'b0;
+        slots[slot].pc = {random.next(), random.next()};
+        slots[slot].word = random.next();
+        slots[slot].compressed = random.next() % 2 == 0;
+        slots[slot].pred_npc = {random.next(), random.next()};
+        slots[slot].fault = random.next() % 2 == 0;
+        slots[slot].fault_cause = cause_t'(random.next());
+      end
+    end
+    o_bundle_slot <= slots;
+  endfunction
+
+  // Take the offered instructions off the queues
+  function automatic void consume();
+    foreach (offered[i]) begin
+      delivered++;
+      if (offered[i].correct) begin
+        void'(correct_queue.pop_front());
+        if (offered[i].leaves_path) begin
+          on_wrong_path = 1;
+          wrong_pc = offered[i].pred_npc;
+          expect_valid = 1;
+          expect_pc = offered[i].actual_npc;
+          expect_kind = offered[i].expect_kind;
+          if (offered[i].expect_kind == REDIRECT_MISPREDICT) mispredicts_chosen++;
+        end
+      end else begin
+        delivered_wrong++;
+        wrong_pc = offered[i].pred_npc;
+      end
+    end
+    offered.delete();
+  endfunction
+
+  // Follow a redirect from the block
+  function automatic void redirect(u64_t pc, redirect_kind_e kind);
+    redirects++;
+    offered.delete();
+    if (kind == REDIRECT_MISPREDICT && on_wrong_path) begin
+      if (expect_valid && expect_kind == REDIRECT_MISPREDICT && pc == expect_pc) begin
+        on_wrong_path = 0;
+        expect_valid  = 0;
+      end else begin
+        // A younger wrong-path branch resolved first
+        wrong_pc = pc;
+      end
+      return;
+    end
+    if (kind == REDIRECT_MISPREDICT) begin
+      fail($sformatf("mispredict redirect to %h while the front end is on the correct path", pc));
+    end
+
+    // Copy the committed state once it reaches the new PC
+    resyncs++;
+    resync = 1;
+    resync_pc = pc;
+    resync_start = cycle;
+    correct_queue.delete();
+    on_wrong_path = 0;
+    expect_valid  = 0;
+  endfunction
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (!rst_n) begin
+        if (!in_reset) restart();
+        in_reset = 1;
+
+        // Offer the first bundle during reset, where it must not be taken
+        form_bundle(1);
+        o_bundle_valid <= (offered.size() != 0);
+      end else begin
+        in_reset = 0;
+        if (o_bundle_valid && i_bundle_ready) consume();
+        if (i_redirect_valid) redirect(i_redirect_pc, i_redirect_kind);
+        if (resync && committed != null && committed.pc == resync_pc) begin
+          path   = new committed;
+          resync = 0;
+        end else if (resync && cycle - resync_start > 64'(RESYNC_LIMIT)) begin
+          fail($sformatf("the committed state never reached the redirect PC %h", resync_pc));
+          resync = 0;
+        end
+        form_bundle(0);
+        o_bundle_valid <= (offered.size() != 0);
+      end
+    end
+  end
+
+  final begin
+    $display("%s: front end delivered %0d instructions (%0d on wrong paths), %0d mispredicts",
+             test_name, delivered, delivered_wrong, mispredicts_chosen);
+    $display("%s: front end saw %0d redirects, %0d resynchronized", test_name, redirects, resyncs);
+  end
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,191 @@
+// Top-level testbench helpers
+
+// The package holds the helper classes, so its name differs from theirs,
+// and the decode helpers read only some bits of the words they take.
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDSIGNAL */
+package fl_tb_pkg;
+  import fl_ref_pkg::*;
+
+  localparam int ERROR_LIMIT = 10;
+
+  // Run state shared by the models and the checker
+  string test_name = "top";
+  longint unsigned cycle = 0;
+  int unsigned error_count = 0;
+
+  // Architectural state at commit, kept by the checker. The front end
+  // copies it when a redirect leaves its own path.
+  fl_ref_model committed;
+
+  // Report a failed check, stopping once enough have been seen
+  function automatic void fail(string message);
+    error_count++;
+    $display("%s: ERROR at cycle %0d: %s", test_name, cycle, message);
+    if (error_count >= ERROR_LIMIT) begin
+      $display("%s: FAILED, stopping after %0d errors", test_name, error_count);
+      $fatal(1, "%s: %0d errors", test_name, error_count);
+    end
+  endfunction
+
+  // Read a decimal plusarg, or give the default
+  function automatic int plusarg_int(string name, int fallback);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  // Read a hexadecimal plusarg, or give the default
+  function automatic u64_t plusarg_hex(string name, u64_t fallback);
+    u64_t value;
+    if ($value$plusargs({name, "=%h"}, value)) return value;
+    return fallback;
+  endfunction
+
+  // Small xorshift generator, so every model has its own repeatable stream
+  class fl_tb_random;
+    protected logic [63:0] state;
+
+    function new(int seed, int stream);
+      state = 64'h9E37_79B9_7F4A_7C15 ^ (64'(unsigned'(seed)) << 16) ^ 64'(unsigned'(stream));
+      if (state == 0) state = 64'd1;
+      repeat (4) void'(next());
+    endfunction
+
+    function logic [31:0] next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state[63:32];
+    endfunction
+
+    // True with the given chance in percent
+    function bit chance(int percent);
+      if (percent <= 0) return 0;
+      return (next() % 100) < 32'(percent);
+    endfunction
+
+    // Uniform in [low, high]
+    function int range(int low, int high);
+      if (high <= low) return low;
+      return low + int'(next() % 32'(high - low + 1));
+    endfunction
+  endclass
+
+  // Fetch one instruction from an image, expanded when compressed
+  function automatic void fetch_word(fl_ref_model image, u64_t pc, output u32_t word,
+                                     output bit compressed);
+    u64_t bits;
+    bits = image.read_mem(pc, 4);
+    compressed = (bits[1:0] != 2'b11);
+    if (compressed) begin
+      word = expand_rvc(bits[15:0]);
+      if (word == 0) word = {16'd0, bits[15:0]};
+    end else begin
+      word = bits[31:0];
+    end
+  endfunction
+
+  // Branches and jumps, which the predictor may get wrong
+  function automatic bit is_control(u32_t word);
+    return word[6:0] inside {OPC_BRANCH, OPC_JAL, OPC_JALR};
+  endfunction
+
+  // Address of the data access that the next instruction of a model makes
+  function automatic bit data_access(fl_ref_model model, output u64_t addr, output bit is_store);
+    u32_t word;
+    bit   compressed;
+    u64_t base;
+    fetch_word(model, model.pc, word, compressed);
+    base = model.get_reg(int'(word[19:15]));
+    is_store = 0;
+    case (word[6:0])
+      OPC_LOAD: addr = base + {{52{word[31]}}, word[31:20]};
+      OPC_STORE: begin
+        addr = base + {{52{word[31]}}, word[31:25], word[11:7]};
+        is_store = 1;
+      end
+      OPC_AMO: begin
+        addr = base;
+        is_store = (word[31:27] != 5'b00010);
+      end
+      default:  return 0;
+    endcase
+    return 1;
+  endfunction
+
+  // Faults injected by plusargs, read once
+  bit faults_read = 0;
+  u64_t injected_fetch_fault_pc;
+  u64_t injected_fault_page;
+
+  // Arm the faults that the plusargs inject for the next step of a model.
+  // The front end and the checker both call this, so their paths agree.
+  function automatic void arm_faults(fl_ref_model model);
+    u64_t addr;
+    bit   is_store;
+    if (!faults_read) begin
+      injected_fetch_fault_pc = plusarg_hex("fetch_fault_pc", '1);
+      injected_fault_page = plusarg_hex("tlb_fault_page", '1);
+      faults_read = 1;
+    end
+    if (model.pc == injected_fetch_fault_pc) begin
+      model.inject_fault(EXC_FETCH_PAGE);
+    end else if (injected_fault_page != '1 && data_access(
+            model, addr, is_store
+        ) && (addr >> 12) == injected_fault_page) begin
+      model.inject_fault(is_store ? EXC_STORE_PAGE : EXC_LOAD_PAGE);
+    end
+  endfunction
+
+  // Byte-addressed data memory of the cache model
+  class fl_tb_memory;
+    protected logic [63:0] dwords[logic [63:0]];
+
+    function void clear();
+      dwords.delete();
+    endfunction
+
+    function logic [63:0] read_dword(logic [63:0] index);
+      return dwords.exists(index) ? dwords[index] : '0;
+    endfunction
+
+    function void write_dword(logic [63:0] index, logic [63:0] value, logic [7:0] mask);
+      logic [63:0] dword;
+      dword = read_dword(index);
+      for (int i = 0; i < 8; i++) begin
+        if (mask[i]) dword[i*8+:8] = value[i*8+:8];
+      end
+      dwords[index] = dword;
+    endfunction
+
+    // Read an image written by elf2hex.py
+    function void load_hex(string path);
+      int fd;
+      string line;
+      logic [63:0] index;
+      logic [63:0] value;
+      fd = $fopen(path, "r");
+      if (fd == 0) $fatal(1, "cannot open image %s", path);
+      index = '0;
+      while ($fgets(
+          line, fd
+      ) > 0) begin
+        if (line.len() > 1 && line.substr(0, 1) == "//") continue;
+        if (line.len() > 0 && line[0] == "@") begin
+          if ($sscanf(line, "@%h", value) == 1) index = value;
+        end else if ($sscanf(line, "%h", value) == 1) begin
+          dwords[index] = value;
+          index++;
+        end
+      end
+      $fclose(fd);
+    endfunction
+  endclass
+
+  // Memory of the cache model, compared with the checker's at the end
+  fl_tb_memory data_memory;
+
+endpackage
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on DECLFILENAME */

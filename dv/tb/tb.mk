@@ -1,0 +1,195 @@
+# Top-level testbench
+
+TB_SOURCES := $(RTL_FILES) dv/model/fl_ref_model.sv dv/tb/fl_tb_pkg.sv dv/tb/fl_tb_frontend.sv \
+	dv/tb/fl_tb_dcache.sv dv/tb/fl_tb_dtlb.sv dv/tb/fl_tb_irq.sv dv/tb/fl_tb_checker.sv \
+	dv/tb/tb_top.sv
+
+# Lighter C++ optimization builds three times faster and simulates as fast
+TB_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+TB_BUILD_PARALLEL ?= 3
+
+# Builds: the default sizes and the ends of each range, the smallest
+# subset with the smallest scheduler, queues and checkpoint count
+TB_CONFIGS := default s40d8 s41 s44 s100 s128d32
+TB_FLAGS_default :=
+TB_FLAGS_s40d8 := -GSUBSET_SIZE=40 -GSCHED_DEPTH=8 -GLQ_DEPTH=16 -GSQ_DEPTH=12 -GNUM_CHECKPOINTS=2
+TB_FLAGS_s41 := -GSUBSET_SIZE=41
+TB_FLAGS_s44 := -GSUBSET_SIZE=44
+TB_FLAGS_s100 := -GSUBSET_SIZE=100
+TB_FLAGS_s128d32 := -GSUBSET_SIZE=128 -GSCHED_DEPTH=32
+
+tb_bin = $(BUILD)/tb_$(1)/Vtb_$(1)
+TB_BINS := $(foreach config,$(TB_CONFIGS),$(call tb_bin,$(config)))
+
+define tb_config
+$(call tb_bin,$(1)): $(TB_SOURCES)
+	@echo "tb: building $(1) $(or $(TB_FLAGS_$(1)),with the default sizes)"
+	$$(call verilate,tb_$(1),tb_top,$(TB_SOURCES),$(TB_FLAGS_$(1)) $(TB_VERILATOR_FLAGS))
+endef
+$(foreach config,$(TB_CONFIGS),$(eval $(call tb_config,$(config))))
+
+# Build every configuration, several at a time even under a serial make
+.PHONY: tb-build
+tb-build:
+	@$(MAKE) --no-print-directory -j $(TB_BUILD_PARALLEL) $(TB_BINS)
+
+# A full test run builds everything up front. A single test builds only
+# its own configuration, so the two never build one target at once.
+TB_FULL_RUN := $(filter all test,$(MAKECMDGOALS))$(if $(MAKECMDGOALS),,all)
+tb_needs = $(if $(TB_FULL_RUN),tb-build,$(foreach config,$(1),$(call tb_bin,$(config)))) \
+	$(foreach p,$(2),$(PROG_DIR)/$(p).hex $(if $(filter $(p),$(MACHINE_PROGS)),,$(PROG_DIR)/$(p).trace))
+
+# Programs: every case, and random ALU programs on fixed seeds
+TB_CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.S))))
+TB_RAND_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
+TB_RAND_PROGS := $(addprefix rand_alu_,$(TB_RAND_SEEDS))
+.SECONDARY: $(foreach p,$(TB_RAND_PROGS),$(PROG_DIR)/$(p).S $(PROG_DIR)/$(p).elf)
+
+# Stimulus: bubbles, partial bundles and a busy cache, or a clean run
+TB_STRESS := +fe_bubble=15 +fe_partial=30 +dc_stall=15 +dc_miss=10 +tlb_miss=5
+TB_CLEAN := +fe_bubble=0 +fe_partial=0 +dc_stall=0 +dc_miss=0 +tlb_miss=0
+
+# One run as a shell command: $(call tb_job,TEST,CONFIG,RUN,PROGRAM,PLUSARGS)
+tb_job = $(call tb_job_line,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(5))
+tb_job_line = 'echo "$(1): $(3) started"; \
+	$(call tb_bin,$(2)) $(SIM_RUN_FLAGS) +verilator+quiet +name=$(1)/$(3) +hex=$(PROG_DIR)/$(4).hex \
+	$(if $(filter $(4),$(MACHINE_PROGS)),,+trace=$(PROG_DIR)/$(4).trace) $(5) \
+	> $(BUILD)/tb_logs/$(1)/$(3).log 2>&1; echo $$? > $(BUILD)/tb_logs/$(1)/$(3).rc'
+
+# Runs in parallel, then every log and the count: $(call tb_execute,TEST,JOBS,RUNS)
+tb_execute = rm -rf $(BUILD)/tb_logs/$(1); mkdir -p $(BUILD)/tb_logs/$(1); \
+	echo "$(1): $(words $(3)) run(s), $(JOBS) at a time"; \
+	printf '%s\n' $(2) | xargs -d '\n' -P $(JOBS) -I{} sh -c {}; \
+	passed=0; failed=0; \
+	for run in $(3); do \
+	  cat $(BUILD)/tb_logs/$(1)/$$run.log; \
+	  if [ "$$(cat $(BUILD)/tb_logs/$(1)/$$run.rc 2>/dev/null)" = 0 ]; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); echo "$(1): $$run failed"; fi; \
+	done; \
+	echo "$(1): $$passed passed, $$failed failed"; test $$failed -eq 0
+
+# Each case program with a stressed front end and cache
+TB_CASE_KNOWN_FAIL := mem_ldst mem_amo priv_trap
+define tb_case
+.PHONY: top-$(1)
+top-$(1): $(call tb_needs,default,$(1))
+	@$$(call tb_execute,top-$(1),$$(call tb_job,top-$(1),default,$(1),$(1),$$(TB_STRESS) +seed=1),$(1))
+endef
+$(foreach p,$(TB_CASES),$(eval $(call tb_case,$(p))))
+TOP_TESTS += $(addprefix top-,$(filter-out $(TB_CASE_KNOWN_FAIL),$(TB_CASES)))
+
+# Random ALU programs, each with its own stimulus seed
+TB_RAND_JOBS = $(foreach n,$(TB_RAND_SEEDS),$(call tb_job,top-rand-alu,default,rand_alu_$(n), \
+	rand_alu_$(n),$(TB_STRESS) +seed=$(n)))
+.PHONY: top-rand-alu
+top-rand-alu: $(call tb_needs,default,$(TB_RAND_PROGS))
+	@$(call tb_execute,top-rand-alu,$(TB_RAND_JOBS),$(TB_RAND_PROGS))
+TOP_TESTS += top-rand-alu
+
+# Throughput with an all-hit cache and full bundles. The 5.0 target is
+# reported, and a miss stands on the known-issues list.
+TB_IPC_JOBS = $(call tb_job,top-ipc,default,ipc_kernel,ipc_kernel,$(TB_CLEAN) +ipc_target=500)
+.PHONY: top-ipc
+top-ipc: $(call tb_needs,default,ipc_kernel)
+	@$(call tb_execute,top-ipc,$(TB_IPC_JOBS),ipc_kernel)
+TOP_TESTS += top-ipc
+
+# Cluster balance on the kernel that starves a cluster without the window bias
+TB_UNBALANCE_JOBS = $(call tb_job,top-unbalance,default,unbalance_kernel,unbalance_kernel, \
+	$(TB_CLEAN))
+.PHONY: top-unbalance
+top-unbalance: $(call tb_needs,default,unbalance_kernel)
+	@$(call tb_execute,top-unbalance,$(TB_UNBALANCE_JOBS),unbalance_kernel)
+TOP_TESTS += top-unbalance
+
+# Reset in mid-traffic and a full rerun. Every run also checks the bundle
+# offered in the first cycle after each reset.
+TB_RESET_JOBS = \
+	$(call tb_job,top-reset,default,rand_alu_3,rand_alu_3,$(TB_STRESS) +reset_at=300 +seed=2) \
+	$(call tb_job,top-reset,default,ipc_kernel,ipc_kernel,$(TB_CLEAN) +reset_at=700) \
+	$(call tb_job,top-reset,default,chain_cross,chain_cross,$(TB_STRESS) +reset_at=200 \
+	  +reset_cycles=1 +seed=3)
+.PHONY: top-reset
+top-reset: $(call tb_needs,default,rand_alu_3 ipc_kernel chain_cross)
+	@$(call tb_execute,top-reset,$(TB_RESET_JOBS),rand_alu_3 ipc_kernel chain_cross)
+TOP_TESTS += top-reset
+
+# Random initial state of every register, on several seeds
+TB_INIT_SEEDS := 11 12 13
+TB_INIT_PROGS := one_subset c_mix rand_alu_4
+TB_INIT_RUNS := $(foreach s,$(TB_INIT_SEEDS),$(addsuffix _$(s),$(TB_INIT_PROGS)))
+TB_INIT_JOBS = $(foreach s,$(TB_INIT_SEEDS),$(foreach p,$(TB_INIT_PROGS), \
+	$(call tb_job,top-rand-init,default,$(p)_$(s),$(p),$(TB_STRESS) +seed=$(s) \
+	  +verilator+rand+reset+2 +verilator+seed+$(s))))
+.PHONY: top-rand-init
+top-rand-init: $(call tb_needs,default,$(TB_INIT_PROGS))
+	@$(call tb_execute,top-rand-init,$(TB_INIT_JOBS),$(TB_INIT_RUNS))
+TOP_TESTS += top-rand-init
+
+# A fetch fault in the middle of a loop ends commit with its trap. The run
+# takes the PC from the environment.
+TB_FETCH_FAULT_JOBS = $(call tb_job,top-fetch-fault,default,chain_local,chain_local, \
+	$(TB_STRESS) +fetch_fault_pc=$$FAULT_PC +stop_at_trap=12)
+.PHONY: top-fetch-fault
+top-fetch-fault: $(call tb_needs,default,chain_local)
+	@FAULT_PC=$$(sed -n 300p $(PROG_DIR)/chain_local.trace | cut -d' ' -f1); export FAULT_PC; \
+	$(call tb_execute,top-fetch-fault,$(TB_FETCH_FAULT_JOBS),chain_local)
+TOP_TESTS += top-fetch-fault
+
+# Size sweeps, a few programs each
+TB_SWEEP_PROGS := one_subset dyadic_same rand_alu_5
+tb_sweep_jobs = $(foreach p,$(TB_SWEEP_PROGS),$(call tb_job,top-sweep-$(1),$(1),$(p),$(p), \
+	$(TB_STRESS) +seed=3))
+define tb_sweep
+.PHONY: top-sweep-$(1)
+top-sweep-$(1): $(call tb_needs,$(1),$(TB_SWEEP_PROGS))
+	@$$(call tb_execute,top-sweep-$(1),$$(call tb_sweep_jobs,$(1)),$(TB_SWEEP_PROGS))
+endef
+$(foreach config,$(filter-out default,$(TB_CONFIGS)),$(eval $(call tb_sweep,$(config))))
+TOP_TESTS += $(addprefix top-sweep-,$(filter-out default,$(TB_CONFIGS)))
+
+# Tests of units that are not built yet
+TB_MISPREDICT_JOBS = $(foreach p,chain_local c_mix,$(call tb_job,top-mispredict,default,$(p),$(p), \
+	$(TB_STRESS) +mispredict=25 +seed=4))
+TB_LSU_JOBS = $(foreach p,mem_ldst mem_amo,$(call tb_job,top-lsu-stress,default,$(p),$(p), \
+	+fe_bubble=5 +dc_stall=30 +dc_miss=40 +dc_miss_latency=60 +tlb_miss=20 +seed=5))
+TB_PAGE_FAULT_JOBS = $(call tb_job,top-page-fault,default,mem_ldst,mem_ldst, \
+	$(TB_STRESS) +tlb_fault_page=$$FAULT_PAGE +stop_at_trap=13)
+TB_RESET_MISS_JOBS = $(call tb_job,top-reset-miss,default,mem_ldst,mem_ldst, \
+	+dc_miss=90 +dc_miss_latency=200 +reset_at=120)
+
+.PHONY: top-mispredict top-lsu-stress top-page-fault top-reset-miss
+top-mispredict: $(call tb_needs,default,chain_local c_mix)
+	@$(call tb_execute,top-mispredict,$(TB_MISPREDICT_JOBS),chain_local c_mix)
+
+top-lsu-stress: $(call tb_needs,default,mem_ldst mem_amo)
+	@$(call tb_execute,top-lsu-stress,$(TB_LSU_JOBS),mem_ldst mem_amo)
+
+# The page of the program's data table faults, so its first load traps
+top-page-fault: $(call tb_needs,default,mem_ldst)
+	@address=$$($(patsubst %gcc,%nm,$(RISCV_CC)) $(PROG_DIR)/mem_ldst.elf | \
+	  awk '$$3 == "table" {print $$1}'); \
+	FAULT_PAGE=$$(printf '%x' $$((0x$$address >> 12))); export FAULT_PAGE; \
+	$(call tb_execute,top-page-fault,$(TB_PAGE_FAULT_JOBS),mem_ldst)
+
+top-reset-miss: $(call tb_needs,default,mem_ldst)
+	@$(call tb_execute,top-reset-miss,$(TB_RESET_MISS_JOBS),mem_ldst)
+
+# Expected failures, each with its reason, reported by test-known
+KNOWN_FAIL_TESTS := top-mem_ldst top-mem_amo top-priv_trap top-mispredict \
+	top-lsu-stress top-page-fault top-reset-miss
+TB_REASON_top-mem_ldst := loads and stores need the load-store unit
+TB_REASON_top-mem_amo := AMO, LR and SC need the load-store unit
+TB_REASON_top-priv_trap := CSR access and trap return need the CSR and trap unit
+TB_REASON_top-mispredict := a mispredict is not recovered without branch recovery
+TB_REASON_top-lsu-stress := cache stalls, misses and bank conflicts need the load-store unit
+TB_REASON_top-page-fault := a DTLB page fault needs the load-store unit and the trap unit
+TB_REASON_top-reset-miss := a reset with misses outstanding needs the load-store unit
+
+.PHONY: test-known
+test-known:
+	@mkdir -p $(BUILD)/tb_known
+	@$(foreach t,$(KNOWN_FAIL_TESTS),if $(MAKE) --no-print-directory $(t) \
+	  > $(BUILD)/tb_known/$(t).log 2>&1; then echo "test-known: $(t) passes now"; \
+	else echo "test-known: $(t) fails as expected, because $(TB_REASON_$(t))"; fi;)
+	@echo "test-known: $(words $(KNOWN_FAIL_TESTS)) expected failures run, logs in $(BUILD)/tb_known"
