@@ -297,6 +297,11 @@ module tb_muldiv;
 
       // Drain, then reset in the middle of traffic
       repeat (80) drive_cycle(1'b0);
+      if (in_flight.size() != 0) begin
+        $error("phase %0d: %0d operations never returned, the first rob %0d", phase, in_flight.size(),
+               in_flight[0].req.rob_id);
+        errors++;
+      end
       if (phase == 1) begin
         repeat (5) drive_cycle(1'b0);
         $display("test-muldiv: reset in mid-traffic");
