@@ -196,7 +196,7 @@ module tb_muldiv;
   endtask
 
   // Drive one cycle as two schedulers and two cluster pipelines would
-  task automatic drive_cycle(logic allow_kill);
+  task automatic drive_cycle(logic allow_kill, logic allow_issue = 1'b1);
     logic [1:0] issue_mul;
     logic [1:0] issue_div;
     branch = '0;
@@ -239,7 +239,7 @@ module tb_muldiv;
     issue_mul = '0;
     issue_div = '0;
     for (int k = 0; k < 2; k++) begin
-      if (mul_slot[k] && !div_done[k].valid && $urandom_range(0, 99) < 60) begin
+      if (allow_issue && mul_slot[k] && !div_done[k].valid && $urandom_range(0, 99) < 60) begin
         if (!div_busy && $urandom_range(0, 99) < 15) issue_div[k] = 1'b1;
         else issue_mul[k] = 1'b1;
       end
@@ -296,7 +296,7 @@ module tb_muldiv;
       for (int i = 0; i < CYCLES / 4; i++) drive_cycle(phase[0]);
 
       // Drain, then reset in the middle of traffic
-      repeat (80) drive_cycle(1'b0);
+      repeat (100) drive_cycle(1'b0, 1'b0);
       if (in_flight.size() != 0) begin
         $error("phase %0d: %0d operations never returned, the first rob %0d", phase, in_flight.size(),
                in_flight[0].req.rob_id);
