@@ -176,10 +176,12 @@ no lane for a source is withdrawn in that cycle before its tag is broadcast. A s
 at select, so a dependent in the same cluster issues in the next cycle. An entry is freed at issue, and the payload
 is read in RR.
 
-The multiplier of a cluster pair accepts one micro-op per cycle, and the two clusters of the pair take turns on even
-and odd cycles. The multiply's tag is broadcast on the ALU 1 tag two cycles after its select, and ALU 1 selects
-nothing in that cycle, which keeps ALU 1's write port free for the product. The divider takes one divide at a time
-under the same alternation. When it is done, it tells the owning scheduler, which keeps ALU 1 free in that cycle and
+The multiplier of a cluster pair accepts one micro-op per cycle, and the two clusters of the pair take turns of two
+cycles each. The multiply's tag is broadcast on the ALU 1 tag two cycles after its select, and ALU 1 selects nothing
+in that cycle, which keeps ALU 1's write port free for the product. That cycle always falls in the other cluster's
+turn, so a cluster can select a multiply in every cycle of its own turn. With turns of one cycle, each multiply would
+block the cluster's next turn and the pair would reach only half the multiplier's rate. The divider takes one divide
+at a time under the same turns. When it is done, it tells the owning scheduler, which keeps ALU 1 free in that cycle and
 broadcasts the divide's tag, and the quotient arrives two cycles later. A multiply killed after its select still
 keeps ALU 1 free two cycles later, and a divide result may take that slot. A multiply or divide whose destination is
 x0 has no effect, so decode turns it into a no-op and every divide result has a real tag.

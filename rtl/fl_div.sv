@@ -66,18 +66,18 @@ module fl_div
   xlen_t value;
 
   assign is_div_op = i_req.op inside {OP_DIV, OP_DIVU, OP_REM, OP_REMU, OP_DIVW, OP_DIVUW, OP_REMW, OP_REMUW};
-  assign arrival_killed = i_flush || (i_branch.valid && i_branch.kill && i_req.bmask[i_branch.id]);
+  assign arrival_killed = bmask_killed(i_req.bmask, i_branch, i_flush);
   assign start = i_req.valid && is_div_op && (state_r == DIV_WAIT) && !arrival_killed;
-  assign killed = i_flush || (i_branch.valid && i_branch.kill && bmask_r[i_branch.id]);
+  assign killed = bmask_killed(bmask_r, i_branch, i_flush);
 
   // Prepare the operands
   always_comb begin
     word_op = i_req.op inside {OP_DIVW, OP_DIVUW, OP_REMW, OP_REMUW};
     signed_op = i_req.op inside {OP_DIV, OP_REM, OP_DIVW, OP_REMW};
-    dividend = word_op ? (signed_op ? {{32{i_req.rs1_value[31]}}, i_req.rs1_value[31:0]}
-                                    : {32'b0, i_req.rs1_value[31:0]}) : i_req.rs1_value;
-    divisor = word_op ? (signed_op ? {{32{i_req.rs2_value[31]}}, i_req.rs2_value[31:0]}
-                                   : {32'b0, i_req.rs2_value[31:0]}) : i_req.rs2_value;
+    dividend = word_op ? (signed_op ? sext_word(i_req.rs1_value) : zext_word(i_req.rs1_value)) :
+        i_req.rs1_value;
+    divisor = word_op ? (signed_op ? sext_word(i_req.rs2_value) : zext_word(i_req.rs2_value)) :
+        i_req.rs2_value;
     dividend_negative = signed_op && dividend[XLEN-1];
     divisor_negative = signed_op && divisor[XLEN-1];
     dividend_magnitude = dividend_negative ? -dividend : dividend;
@@ -98,7 +98,7 @@ module fl_div
     end
     value = op_r inside {OP_REM, OP_REMU, OP_REMW, OP_REMUW} ? remainder_final : quotient_final;
     if (word_r) begin
-      value = {{32{value[31]}}, value[31:0]};
+      value = sext_word(value);
     end
   end
 
@@ -140,13 +140,9 @@ module fl_div
       arrive_r <= {arrive_r[0], i_issue} & {2{!i_flush}};
       if (start) begin
         owner_r <= i_owner;
-        bmask_r <= i_req.bmask;
-      end
-      if (i_branch.valid && !i_branch.kill) begin
-        bmask_r[i_branch.id] <= 1'b0;
-        if (start) begin
-          bmask_r <= i_req.bmask & ~(bmask_t'(1) << i_branch.id);
-        end
+        bmask_r <= bmask_cleared(i_req.bmask, i_branch);
+      end else begin
+        bmask_r <= bmask_cleared(bmask_r, i_branch);
       end
     end
   end

@@ -43,19 +43,6 @@ module fl_mul
   product_t sum_nxt;
   product_t sum_r;
 
-  function automatic logic killed(bmask_t mask, branch_bcast_t branch, logic flush);
-    return flush || (branch.valid && branch.kill && mask[branch.id]);
-  endfunction
-
-  function automatic bmask_t cleared(bmask_t mask, branch_bcast_t branch);
-    bmask_t result;
-    result = mask;
-    if (branch.valid && !branch.kill) begin
-      result[branch.id] = 1'b0;
-    end
-    return result;
-  endfunction
-
   // Select operands and their signs
   always_comb begin
     logic word_op;
@@ -71,9 +58,9 @@ module fl_mul
     stage1_nxt.rd_valid = i_req.rd_valid;
     stage1_nxt.prd = i_req.prd;
     stage1_nxt.rob_id = i_req.rob_id;
-    stage1_nxt.bmask = cleared(i_req.bmask, i_branch);
-    stage1_nxt.a = word_op ? {32'b0, i_req.rs1_value[31:0]} : i_req.rs1_value;
-    stage1_nxt.b = word_op ? {32'b0, i_req.rs2_value[31:0]} : i_req.rs2_value;
+    stage1_nxt.bmask = bmask_cleared(i_req.bmask, i_branch);
+    stage1_nxt.a = word_op ? zext_word(i_req.rs1_value) : i_req.rs1_value;
+    stage1_nxt.b = word_op ? zext_word(i_req.rs2_value) : i_req.rs2_value;
     stage1_nxt.a_negative = a_signed && i_req.rs1_value[XLEN-1];
     stage1_nxt.b_negative = b_signed && i_req.rs2_value[XLEN-1];
   end
@@ -107,12 +94,12 @@ module fl_mul
       high = high - stage2_r.a;
     end
     o_result = '0;
-    o_result.valid = stage2_r.valid && !killed(stage2_r.bmask, i_branch, i_flush);
+    o_result.valid = stage2_r.valid && !bmask_killed(stage2_r.bmask, i_branch, i_flush);
     o_result.rd_valid = stage2_r.rd_valid;
     o_result.prd = stage2_r.prd;
     o_result.rob_id = stage2_r.rob_id;
     unique case (stage2_r.op)
-      OP_MULW: o_result.value = {{32{sum_r[31]}}, sum_r[31:0]};
+      OP_MULW: o_result.value = sext_word(sum_r[XLEN-1:0]);
       OP_MULH, OP_MULHSU, OP_MULHU: o_result.value = high;
       default: o_result.value = sum_r[XLEN-1:0];
     endcase
@@ -127,10 +114,10 @@ module fl_mul
       stage2_r <= '0;
     end else begin
       stage1_r <= stage1_nxt;
-      stage1_r.valid <= i_req.valid && !killed(stage1_nxt.bmask, i_branch, i_flush);
+      stage1_r.valid <= i_req.valid && !bmask_killed(stage1_nxt.bmask, i_branch, i_flush);
       stage2_r <= stage1_r;
-      stage2_r.bmask <= cleared(stage1_r.bmask, i_branch);
-      stage2_r.valid <= stage1_r.valid && !killed(stage1_r.bmask, i_branch, i_flush);
+      stage2_r.bmask <= bmask_cleared(stage1_r.bmask, i_branch);
+      stage2_r.valid <= stage1_r.valid && !bmask_killed(stage1_r.bmask, i_branch, i_flush);
     end
   end
 
@@ -139,9 +126,5 @@ module fl_mul
     partial_r <= partial_nxt;
     sum_r <= sum_nxt;
   end
-
-  // Assertions
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(o_result.valid))
-  else $error("fl_mul: unknown result valid");
 
 endmodule

@@ -17,7 +17,8 @@ module fl_muldiv
     input  logic                 i_flush
 );
 
-  logic slot_r;
+  logic [1:0] phase_r;
+  logic ex_owner;
   logic [1:0] is_mul;
   logic [1:0] is_div;
   muldiv_req_t mul_req;
@@ -29,16 +30,22 @@ module fl_muldiv
   logic div_done;
   wakeup_t div_done_tag;
 
-  // Alternate the pair's cycles
+  // Give the pair's clusters turns of two cycles. A multiply selected in a
+  // cluster's turn claims ALU 1 two cycles later, which then falls in the
+  // other cluster's turn, so each cluster can issue a multiply every cycle
+  // of its own turn.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_r <= 1'b0;
+      phase_r <= '0;
     end else begin
-      slot_r <= !slot_r;
+      phase_r <= phase_r + 1'b1;
     end
   end
 
-  assign o_mul_slot = {slot_r, !slot_r};
+  assign o_mul_slot = {phase_r[1], !phase_r[1]};
+
+  // Owner of the requests in EX, selected two cycles ago in the other turn
+  assign ex_owner   = !phase_r[1];
 
   // Steer each request to its unit
   for (genvar k = 0; k < 2; k++) begin : g_classify
@@ -47,17 +54,17 @@ module fl_muldiv
   end
 
   always_comb begin
-    mul_req = is_mul[1] ? i_req[1] : i_req[0];
-    mul_req.valid = |is_mul;
-    div_req = is_div[1] ? i_req[1] : i_req[0];
-    div_req.valid = |is_div;
+    mul_req = i_req[ex_owner];
+    mul_req.valid = is_mul[ex_owner];
+    div_req = i_req[ex_owner];
+    div_req.valid = is_div[ex_owner];
   end
 
   fl_mul u_mul (
       .clk     (clk),
       .rst_n   (rst_n),
       .i_req   (mul_req),
-      .i_owner (is_mul[1]),
+      .i_owner (ex_owner),
       .o_result(mul_result),
       .o_owner (mul_owner),
       .i_branch(i_branch),
@@ -68,7 +75,7 @@ module fl_muldiv
       .clk        (clk),
       .rst_n      (rst_n),
       .i_req      (div_req),
-      .i_owner    (is_div[1]),
+      .i_owner    (ex_owner),
       .i_issue    (|i_div_issue),
       .i_owner_mul(is_mul),
       .o_busy     (o_div_busy),
@@ -91,11 +98,8 @@ module fl_muldiv
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(is_mul))
   else $error("fl_muldiv %0d: two multiplies in one cycle", PAIR);
 
-  assert property (@(posedge clk) disable iff (!rst_n) is_mul[0] |-> o_mul_slot[0])
-  else $error("fl_muldiv %0d: multiply of cluster 0 off its slot", PAIR);
-
-  assert property (@(posedge clk) disable iff (!rst_n) is_mul[1] |-> o_mul_slot[1])
-  else $error("fl_muldiv %0d: multiply of cluster 1 off its slot", PAIR);
+  assert property (@(posedge clk) disable iff (!rst_n) (is_mul | is_div) == '0 || (is_mul | is_div) == (2'b1 << ex_owner))
+  else $error("fl_muldiv %0d: a request arrived outside its cluster's turn", PAIR);
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(i_div_issue))
   else $error("fl_muldiv %0d: two divides issued in one cycle", PAIR);

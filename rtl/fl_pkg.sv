@@ -4,6 +4,7 @@ package fl_pkg;
 
   // Fixed widths
   localparam int XLEN = 64;
+  localparam int WORD_W = 32;
   localparam int PADDR_W = 56;
   localparam int INSN_W = 32;
   localparam int FETCH_WIDTH = 8;
@@ -315,12 +316,12 @@ package fl_pkg;
 
   // Bundle slot from the front end
   typedef struct packed {
-    logic valid;
-    xlen_t pc;
-    insn_t word;
-    logic compressed;
-    xlen_t pred_npc;
-    logic fault;
+    logic   valid;
+    xlen_t  pc;
+    insn_t  word;
+    logic   compressed;
+    xlen_t  pred_npc;
+    logic   fault;
     cause_t fault_cause;
   } fetch_slot_t;
 
@@ -335,13 +336,13 @@ package fl_pkg;
 
   // Wakeup tag broadcast
   typedef struct packed {
-    logic valid;
+    logic  valid;
     preg_t tag;
   } wakeup_t;
 
   // Register write, also the bypass source
   typedef struct packed {
-    logic valid;
+    logic  valid;
     preg_t prd;
     xlen_t value;
   } result_t;
@@ -374,8 +375,8 @@ package fl_pkg;
 
   // Committed micro-op towards rename and the free lists
   typedef struct packed {
-    logic valid;
-    logic rd_valid;
+    logic  valid;
+    logic  rd_valid;
     areg_t rd;
     preg_t prd;
     preg_t old_prd;
@@ -548,10 +549,34 @@ package fl_pkg;
 
   // Trace of one register write
   typedef struct packed {
-    logic valid;
+    logic  valid;
     preg_t prd;
     xlen_t value;
   } trace_write_t;
+
+  // Extend the low word of a value
+  function automatic xlen_t sext_word(xlen_t value);
+    return {{(XLEN - WORD_W) {value[WORD_W-1]}}, value[WORD_W-1:0]};
+  endfunction
+
+  function automatic xlen_t zext_word(xlen_t value);
+    return {{(XLEN - WORD_W) {1'b0}}, value[WORD_W-1:0]};
+  endfunction
+
+  // A branch broadcast or flush kills a micro-op with this mask
+  function automatic logic bmask_killed(bmask_t mask, branch_bcast_t branch, logic flush);
+    return flush || (branch.valid && branch.kill && mask[branch.id]);
+  endfunction
+
+  // A correct branch clears its bit from every mask
+  function automatic bmask_t bmask_cleared(bmask_t mask, branch_bcast_t branch);
+    bmask_t result;
+    result = mask;
+    if (branch.valid && !branch.kill) begin
+      result[branch.id] = 1'b0;
+    end
+    return result;
+  endfunction
 
   // Free-list ring slots for a subset size
   function automatic int ring_slots(int subset_size);
@@ -568,7 +593,7 @@ package fl_pkg;
   function automatic preg_t reset_preg(areg_t areg);
     preg_t preg;
     preg.subset = reset_subset(areg);
-    preg.index = PREG_IDX_W'(areg >> CLUSTER_W);
+    preg.index  = PREG_IDX_W'(areg >> CLUSTER_W);
     if (preg.subset == '0) begin
       preg.index = preg.index - 1'b1;
     end

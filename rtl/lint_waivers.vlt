@@ -3,8 +3,10 @@
 // The package holds every shared constant, and no one build uses them all
 lint_off -rule UNUSEDPARAM -file "*/fl_pkg.sv"
 
-// The reset mapping keeps only the low bits of the register number
+// The reset mapping keeps only the low bits of the register number, and the
+// word extensions only the low word of the value
 lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'areg'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'value'*"
 
 // Inputs and unit outputs that wait for the load-store unit, branch recovery
 // and the CSR unit, which are not built yet
