@@ -30,10 +30,10 @@ module fl_backend
     input  dc_resp_t [DC_LANES-1:0] i_dc_resp,
 
     // DTLB
-    output logic      [DC_LANES-1:0] o_tlb_req_valid,
-    output tlb_req_t  [DC_LANES-1:0] o_tlb_req,
-    input  tlb_resp_t [DC_LANES-1:0] i_tlb_resp,
-    output tlb_flush_t               o_tlb_flush,
+    output logic       [DC_LANES-1:0] o_tlb_req_valid,
+    output tlb_req_t   [DC_LANES-1:0] o_tlb_req,
+    input  tlb_resp_t  [DC_LANES-1:0] i_tlb_resp,
+    output tlb_flush_t                o_tlb_flush,
 
     // Interrupt lines
     input irq_t i_irq,

@@ -79,8 +79,9 @@ module fl_rob_status
     for (int p = 0; p < COMPLETE_PORTS; p++) begin
       if (i_complete[p].valid && (i_complete[p].rob_id.index < index_t'(ROB_DEPTH))) begin
         complete_set[i_complete[p].rob_id.index] = 1'b1;
-        exception_set[i_complete[p].rob_id.index] = exception_set[i_complete[p].rob_id.index] ||
-            i_complete[p].exc_valid;
+        if (i_complete[p].exc_valid) begin
+          exception_set[i_complete[p].rob_id.index] = 1'b1;
+        end
       end
     end
   end
