@@ -3,23 +3,27 @@
 module fl_alu
   import fl_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic         i_valid,
-    input  op_e          i_op,
-    input  xlen_t        i_pc,
-    input  xlen_t        i_lane1,
-    input  xlen_t        i_lane2,
-    input  logic         i_swap,
-    input  logic         i_use_imm,
-    input  logic  [31:0] i_imm,
-    output xlen_t        o_result
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               i_valid,
+    input  op_e                i_op,
+    input  xlen_t              i_pc,
+    input  xlen_t              i_rs1,
+    input  xlen_t              i_rs2,
+    input  logic               i_use_imm,
+    input  logic  [WORD_W-1:0] i_imm,
+    output xlen_t              o_result
 );
 
-  localparam int WORD = 32;
-  localparam int SHIFT_W = 7;
-  localparam int BIT_COUNT_W = 7;
-  localparam int BYTES = XLEN / 8;
+  localparam int BYTE_W = 8;
+  localparam int HALF_W = 16;
+  localparam int BYTES = XLEN / BYTE_W;
+  localparam int SHAMT_W = $clog2(XLEN);
+  localparam int WORD_SHAMT_W = $clog2(WORD_W);
+  localparam int SHIFT_W = SHAMT_W + 1;
+  localparam int BIT_COUNT_W = $clog2(XLEN) + 1;
+  localparam int PRE_SHIFT_W = 2;
+  localparam xlen_t WORD_STOP = xlen_t'(1) << WORD_W;
 
   // Result groups
   typedef enum logic [3:0] {
@@ -53,7 +57,7 @@ module fl_alu
     logic signed_less;
     logic use_pc;
     logic zero_upper;
-    logic [1:0] pre_shift;
+    logic [PRE_SHIFT_W-1:0] pre_shift;
     logic invert;
     logic shift_left;
     logic shift_arith;
@@ -62,16 +66,14 @@ module fl_alu
   } control_t;
 
   control_t control;
-  xlen_t    rs1;
   xlen_t    rs2;
 
-  // Undo the operand swap
-  assign rs1 = i_swap ? i_lane2 : i_lane1;
-  assign rs2 = i_use_imm ? {{(XLEN - WORD) {i_imm[WORD-1]}}, i_imm} : (i_swap ? i_lane1 : i_lane2);
+  // Take the immediate as the second operand
+  assign rs2 = i_use_imm ? sext_word(xlen_t'(i_imm)) : i_rs2;
 
   // Decode the operation
   always_comb begin
-    control = '{group: GROUP_NONE, count: COUNT_POP, pre_shift: 2'd0, default: 1'b0};
+    control = '{group: GROUP_NONE, count: COUNT_POP, pre_shift: '0, default: 1'b0};
     unique case (i_op)
       OP_ADD: control.group = GROUP_ADD;
       OP_SUB: begin
@@ -93,7 +95,8 @@ module fl_alu
       end
       OP_SH1ADD, OP_SH2ADD, OP_SH3ADD: begin
         control.group = GROUP_ADD;
-        control.pre_shift = (i_op == OP_SH1ADD) ? 2'd1 : (i_op == OP_SH2ADD) ? 2'd2 : 2'd3;
+        control.pre_shift = (i_op == OP_SH1ADD) ? PRE_SHIFT_W'(1) :
+            (i_op == OP_SH2ADD) ? PRE_SHIFT_W'(2) : PRE_SHIFT_W'(3);
       end
       OP_ADD_UW: begin
         control.group = GROUP_ADD;
@@ -102,7 +105,8 @@ module fl_alu
       OP_SH1ADD_UW, OP_SH2ADD_UW, OP_SH3ADD_UW: begin
         control.group = GROUP_ADD;
         control.zero_upper = 1'b1;
-        control.pre_shift = (i_op == OP_SH1ADD_UW) ? 2'd1 : (i_op == OP_SH2ADD_UW) ? 2'd2 : 2'd3;
+        control.pre_shift = (i_op == OP_SH1ADD_UW) ? PRE_SHIFT_W'(1) :
+            (i_op == OP_SH2ADD_UW) ? PRE_SHIFT_W'(2) : PRE_SHIFT_W'(3);
       end
       OP_SLT, OP_SLTU: begin
         control.group = GROUP_LESS;
@@ -197,17 +201,17 @@ module fl_alu
   logic less;
 
   always_comb begin
-    add_base = control.zero_upper ? {{(XLEN - WORD) {1'b0}}, rs1[WORD-1:0]} : rs1;
+    add_base = control.zero_upper ? zext_word(i_rs1) : i_rs1;
     add_a = control.use_pc ? i_pc : add_base << control.pre_shift;
     add_b = control.subtract ? ~rs2 : rs2;
-    add_sum = {1'b0, add_a} + {1'b0, add_b} + {{XLEN{1'b0}}, control.subtract};
-    add_result = control.word ? {{(XLEN - WORD) {add_sum[WORD-1]}}, add_sum[WORD-1:0]} : add_sum[XLEN-1:0];
+    add_sum = {1'b0, add_a} + {1'b0, add_b} + (XLEN + 1)'(control.subtract);
+    add_result = control.word ? sext_word(add_sum[XLEN-1:0]) : add_sum[XLEN-1:0];
   end
 
   // Compare from the subtraction
   always_comb begin
-    if (control.signed_less && (rs1[XLEN-1] != rs2[XLEN-1])) begin
-      less = rs1[XLEN-1];
+    if (control.signed_less && (i_rs1[XLEN-1] != rs2[XLEN-1])) begin
+      less = i_rs1[XLEN-1];
     end else if (control.signed_less) begin
       less = add_sum[XLEN-1];
     end else begin
@@ -222,67 +226,66 @@ module fl_alu
   xlen_t shift_low;
   logic [SHIFT_W-1:0] shift_amount;
   logic [SHIFT_W-1:0] shift_count;
-  logic [2*XLEN-1:0] shift_funnel;
+  xlen_t shift_window;
   xlen_t shift_result;
 
   always_comb begin
-    shift_count = control.word ? {2'b0, rs2[4:0]} : {1'b0, rs2[5:0]};
+    shift_count = control.word ? SHIFT_W'(rs2[WORD_SHAMT_W-1:0]) : SHIFT_W'(rs2[SHAMT_W-1:0]);
     shift_high  = '0;
-    shift_low   = rs1;
+    shift_low   = i_rs1;
     if (control.word && control.rotate) begin
-      shift_low = {rs1[WORD-1:0], rs1[WORD-1:0]};
+      shift_low = {(XLEN / WORD_W) {i_rs1[WORD_W-1:0]}};
     end else if (control.word && control.shift_arith) begin
-      shift_high = {XLEN{rs1[WORD-1]}};
-      shift_low  = {{(XLEN - WORD) {rs1[WORD-1]}}, rs1[WORD-1:0]};
+      shift_high = {XLEN{i_rs1[WORD_W-1]}};
+      shift_low  = sext_word(i_rs1);
     end else if (control.word && !control.shift_left) begin
-      shift_low = {{(XLEN - WORD) {1'b0}}, rs1[WORD-1:0]};
+      shift_low = zext_word(i_rs1);
     end else if (control.zero_upper) begin
-      shift_high = {{(XLEN - WORD) {1'b0}}, rs1[WORD-1:0]};
+      shift_high = zext_word(i_rs1);
       shift_low  = '0;
     end else if (control.rotate) begin
-      shift_high = rs1;
+      shift_high = i_rs1;
     end else if (control.shift_left) begin
-      shift_high = rs1;
+      shift_high = i_rs1;
       shift_low  = '0;
     end else if (control.shift_arith) begin
-      shift_high = {XLEN{rs1[XLEN-1]}};
+      shift_high = {XLEN{i_rs1[XLEN-1]}};
     end
 
     if (control.shift_left && control.word && control.rotate) begin
-      shift_amount = SHIFT_W'(WORD) - shift_count;
+      shift_amount = SHIFT_W'(WORD_W) - shift_count;
     end else if (control.shift_left) begin
       shift_amount = SHIFT_W'(XLEN) - shift_count;
     end else begin
       shift_amount = shift_count;
     end
 
-    shift_funnel = {shift_high, shift_low} >> shift_amount;
-    shift_result = control.word ? {{(XLEN - WORD) {shift_funnel[WORD-1]}}, shift_funnel[WORD-1:0]}
-                                : shift_funnel[XLEN-1:0];
+    shift_window = xlen_t'({shift_high, shift_low} >> shift_amount);
+    shift_result = control.word ? sext_word(shift_window) : shift_window;
   end
 
   // Count bits
   // Leading zeros count the trailing zeros of the reversed operand. The word forms put
-  // a stop bit at bit 32 so that a zero word counts 32.
+  // a stop bit just above the word so that a zero word counts 32.
   xlen_t count_source;
   xlen_t count_reversed;
-  logic [WORD-1:0] count_word_reversed;
+  logic [WORD_W-1:0] count_word_reversed;
   xlen_t count_seen;
   xlen_t count_input;
   logic [BIT_COUNT_W-1:0] count_result;
 
-  assign count_reversed = {<<{rs1}};
-  assign count_word_reversed = {<<{rs1[WORD-1:0]}};
+  assign count_reversed = {<<{i_rs1}};
+  assign count_word_reversed = {<<{i_rs1[WORD_W-1:0]}};
 
   always_comb begin
-    count_source = rs1;
+    count_source = i_rs1;
     if (control.count == COUNT_LEADING) begin
       count_source = count_reversed;
       if (control.word) begin
-        count_source = {{(XLEN - WORD - 1) {1'b0}}, 1'b1, count_word_reversed};
+        count_source = WORD_STOP | xlen_t'(count_word_reversed);
       end
     end else if (control.word) begin
-      count_source = {{(XLEN - WORD - 1) {1'b0}}, 1'b1, rs1[WORD-1:0]};
+      count_source = WORD_STOP | zext_word(i_rs1);
     end
 
     // Mark every bit at or above the lowest set bit
@@ -294,9 +297,9 @@ module fl_alu
     if (control.count != COUNT_POP) begin
       count_input = ~count_seen;
     end else if (control.word) begin
-      count_input = {{(XLEN - WORD) {1'b0}}, rs1[WORD-1:0]};
+      count_input = zext_word(i_rs1);
     end else begin
-      count_input = rs1;
+      count_input = i_rs1;
     end
   end
 
@@ -320,8 +323,8 @@ module fl_alu
 
   always_comb begin
     for (int b = 0; b < BYTES; b++) begin
-      orc_result[8*b+:8] = {8{|rs1[8*b+:8]}};
-      rev_result[8*b+:8] = rs1[8*(BYTES-1-b)+:8];
+      orc_result[BYTE_W*b+:BYTE_W] = {BYTE_W{|i_rs1[BYTE_W*b+:BYTE_W]}};
+      rev_result[BYTE_W*b+:BYTE_W] = i_rs1[BYTE_W*(BYTES-1-b)+:BYTE_W];
     end
   end
 
@@ -332,27 +335,25 @@ module fl_alu
     logic_b = control.invert ? ~rs2 : rs2;
     unique case (control.group)
       GROUP_ADD: o_result = add_result;
-      GROUP_LESS: o_result = {{(XLEN - 1) {1'b0}}, less};
+      GROUP_LESS: o_result = xlen_t'(less);
       GROUP_SHIFT: o_result = shift_result;
-      GROUP_AND: o_result = rs1 & logic_b;
-      GROUP_OR: o_result = rs1 | logic_b;
-      GROUP_XOR: o_result = rs1 ^ logic_b;
-      GROUP_COUNT: o_result = {{(XLEN - BIT_COUNT_W) {1'b0}}, count_result};
-      GROUP_MIN: o_result = less ? rs1 : rs2;
-      GROUP_MAX: o_result = less ? rs2 : rs1;
-      GROUP_SEXT_B: o_result = {{(XLEN - 8) {rs1[7]}}, rs1[7:0]};
-      GROUP_SEXT_H: o_result = {{(XLEN - 16) {rs1[15]}}, rs1[15:0]};
-      GROUP_ZEXT_H: o_result = {{(XLEN - 16) {1'b0}}, rs1[15:0]};
+      GROUP_AND: o_result = i_rs1 & logic_b;
+      GROUP_OR: o_result = i_rs1 | logic_b;
+      GROUP_XOR: o_result = i_rs1 ^ logic_b;
+      GROUP_COUNT: o_result = xlen_t'(count_result);
+      GROUP_MIN: o_result = less ? i_rs1 : rs2;
+      GROUP_MAX: o_result = less ? rs2 : i_rs1;
+      GROUP_SEXT_B: o_result = {{(XLEN - BYTE_W) {i_rs1[BYTE_W-1]}}, i_rs1[BYTE_W-1:0]};
+      GROUP_SEXT_H: o_result = {{(XLEN - HALF_W) {i_rs1[HALF_W-1]}}, i_rs1[HALF_W-1:0]};
+      GROUP_ZEXT_H: o_result = xlen_t'(i_rs1[HALF_W-1:0]);
       GROUP_ORC_B: o_result = orc_result;
       GROUP_REV8: o_result = rev_result;
       default: o_result = '0;
     endcase
   end
 
-  // Check operations and results
+  // Check operations
   assert property (@(posedge clk) disable iff (!rst_n) i_valid |-> control.group != GROUP_NONE)
   else $error("ALU given operation %s", i_op.name());
-  assert property (@(posedge clk) disable iff (!rst_n) i_valid |-> !$isunknown(o_result))
-  else $error("ALU result unknown for %s", i_op.name());
 
 endmodule

@@ -3,26 +3,21 @@
 module fl_bru
   import fl_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic         i_valid,
-    input  op_e          i_op,
-    input  xlen_t        i_pc,
-    input  xlen_t        i_pred_npc,
-    input  logic         i_compressed,
-    input  logic  [31:0] i_imm,
-    input  xlen_t        i_lane1,
-    input  xlen_t        i_lane2,
-    input  logic         i_swap,
-    output xlen_t        o_next_pc,
-    output logic         o_mispredict,
-    output xlen_t        o_link
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               i_valid,
+    input  op_e                i_op,
+    input  xlen_t              i_pc,
+    input  xlen_t              i_pred_npc,
+    input  logic               i_compressed,
+    input  logic  [WORD_W-1:0] i_imm,
+    input  xlen_t              i_rs1,
+    input  xlen_t              i_rs2,
+    output xlen_t              o_next_pc,
+    output logic               o_mispredict,
+    output xlen_t              o_link
 );
 
-  localparam int WORD = 32;
-
-  xlen_t rs1;
-  xlen_t rs2;
   xlen_t offset;
   xlen_t taken_pc;
   xlen_t fall_pc;
@@ -35,10 +30,8 @@ module fl_bru
   xlen_t carry_in;
   logic [XLEN-2:0] carry_out;
 
-  // Undo the operand swap
-  assign rs1 = i_swap ? i_lane2 : i_lane1;
-  assign rs2 = i_swap ? i_lane1 : i_lane2;
-  assign offset = {{(XLEN - WORD) {i_imm[WORD-1]}}, i_imm};
+  // Extend the offset
+  assign offset = sext_word(xlen_t'(i_imm));
 
   // Compare the PC-relative targets early
   // Both candidates depend only on the pipeline register, so their comparisons with the
@@ -52,22 +45,22 @@ module fl_bru
   // rs1 + offset equals the prediction exactly when each bit's carry-in, implied by the
   // operand and result bits, equals the carry-out the bit below must then produce. Bit 0
   // is cleared in the target, so the prediction must be even and its bit 0 is not compared.
-  assign jump_pc = (rs1 + offset) & ~XLEN'(1);
-  assign jump_expected = {i_pred_npc[XLEN-1:1], rs1[0] ^ offset[0]};
-  assign carry_in = rs1 ^ offset ^ jump_expected;
-  assign carry_out = (rs1[XLEN-2:0] & offset[XLEN-2:0]) |
-      ((rs1[XLEN-2:0] ^ offset[XLEN-2:0]) & ~jump_expected[XLEN-2:0]);
+  assign jump_pc = (i_rs1 + offset) & ~XLEN'(1);
+  assign jump_expected = {i_pred_npc[XLEN-1:1], i_rs1[0] ^ offset[0]};
+  assign carry_in = i_rs1 ^ offset ^ jump_expected;
+  assign carry_out = (i_rs1[XLEN-2:0] & offset[XLEN-2:0]) |
+      ((i_rs1[XLEN-2:0] ^ offset[XLEN-2:0]) & ~jump_expected[XLEN-2:0]);
   assign jump_match = !i_pred_npc[0] && (carry_in == {carry_out, 1'b0});
 
   // Resolve the condition
   always_comb begin
     unique case (i_op)
-      OP_BEQ:  taken = (rs1 == rs2);
-      OP_BNE:  taken = (rs1 != rs2);
-      OP_BLT:  taken = ($signed(rs1) < $signed(rs2));
-      OP_BGE:  taken = ($signed(rs1) >= $signed(rs2));
-      OP_BLTU: taken = (rs1 < rs2);
-      OP_BGEU: taken = (rs1 >= rs2);
+      OP_BEQ:  taken = (i_rs1 == i_rs2);
+      OP_BNE:  taken = (i_rs1 != i_rs2);
+      OP_BLT:  taken = ($signed(i_rs1) < $signed(i_rs2));
+      OP_BGE:  taken = ($signed(i_rs1) >= $signed(i_rs2));
+      OP_BLTU: taken = (i_rs1 < i_rs2);
+      OP_BGEU: taken = (i_rs1 >= i_rs2);
       default: taken = 1'b1;
     endcase
   end

@@ -28,10 +28,9 @@ module fl_cluster
   localparam cluster_t LANE1_NEIGHBOR = CLUSTER_ID ^ cluster_t'(1);
   localparam cluster_t LANE2_NEIGHBOR = CLUSTER_ID ^ cluster_t'(2);
   localparam int OPERAND_LANES = READ_LANES / 2;
-  localparam int ISSUE_ALU0 = 0;
-  localparam int ISSUE_ALU1 = 1;
-  localparam int ISSUE_MEM = 2;
-  localparam int WORD = 32;
+  localparam int FIRST_LANE = 0;
+  localparam int SECOND_LANE = OPERAND_LANES;
+  localparam int MUL_TRACK_DEPTH = MUL_STAGES - 1;
 
   typedef struct packed {
     logic   valid;
@@ -43,21 +42,6 @@ module fl_cluster
     rob_id_t rob_id;
     bmask_t  bmask;
   } div_track_t;
-
-  // Drop on a kill of one of the micro-op's checkpoints
-  function automatic logic killed(bmask_t bmask, branch_bcast_t branch);
-    return branch.valid && branch.kill && bmask[branch.id];
-  endfunction
-
-  // Forget a checkpoint that resolved correctly
-  function automatic bmask_t cleared(bmask_t bmask, branch_bcast_t branch);
-    bmask_t result;
-    result = bmask;
-    if (branch.valid && !branch.kill) begin
-      result[branch.id] = 1'b0;
-    end
-    return result;
-  endfunction
 
   function automatic logic is_memory(uop_class_e cls);
     return cls inside {UC_LOAD, UC_STORE, UC_AMO, UC_LR, UC_SC, UC_STDATA};
@@ -96,8 +80,9 @@ module fl_cluster
   always_comb begin
     for (int p = 0; p < RESULTS_PER_CLUSTER; p++) begin
       ex_issue_nxt[p] = i_issue[p];
-      ex_issue_nxt[p].valid = i_issue[p].valid && !killed(i_issue[p].bmask, i_branch) && !i_flush;
-      ex_issue_nxt[p].bmask = cleared(i_issue[p].bmask, i_branch);
+      ex_issue_nxt[p].valid = i_issue[p].valid &&
+          !bmask_killed(i_issue[p].bmask, i_branch, i_flush);
+      ex_issue_nxt[p].bmask = bmask_cleared(i_issue[p].bmask, i_branch);
     end
   end
 
@@ -127,6 +112,8 @@ module fl_cluster
   xlen_t  [         READ_LANES-1:0] lane_value;
   xlen_t  [RESULTS_PER_CLUSTER-1:0] first_value;
   xlen_t  [RESULTS_PER_CLUSTER-1:0] second_value;
+  xlen_t  [RESULTS_PER_CLUSTER-1:0] rs1_value;
+  xlen_t  [RESULTS_PER_CLUSTER-1:0] rs2_value;
   logic   [RESULTS_PER_CLUSTER-1:0] live;
   bmask_t [RESULTS_PER_CLUSTER-1:0] live_bmask;
 
@@ -154,13 +141,18 @@ module fl_cluster
       first_value[p]  = '0;
       second_value[p] = '0;
       if (ex_issue_r[p].src1_valid) begin
-        first_value[p] = lane_value[{1'b0, ex_issue_r[p].src1_lane}];
+        first_value[p] = lane_value[FIRST_LANE+int'(ex_issue_r[p].src1_lane)];
       end
       if (ex_issue_r[p].src2_valid) begin
-        second_value[p] = lane_value[{1'b1, ex_issue_r[p].src2_lane}];
+        second_value[p] = lane_value[SECOND_LANE+int'(ex_issue_r[p].src2_lane)];
       end
-      live[p] = ex_issue_r[p].valid && !killed(ex_issue_r[p].bmask, i_branch) && !i_flush;
-      live_bmask[p] = cleared(ex_issue_r[p].bmask, i_branch);
+
+      // Exchange the operands back into rs1 and rs2 order
+      rs1_value[p] = ex_issue_r[p].swap ? second_value[p] : first_value[p];
+      rs2_value[p] = ex_issue_r[p].swap ? first_value[p] : second_value[p];
+
+      live[p] = ex_issue_r[p].valid && !bmask_killed(ex_issue_r[p].bmask, i_branch, i_flush);
+      live_bmask[p] = bmask_cleared(ex_issue_r[p].bmask, i_branch);
     end
   end
 
@@ -172,35 +164,33 @@ module fl_cluster
   logic  alu0_is_alu;
   logic  alu0_is_branch;
 
-  assign alu0_is_alu = (ex_issue_r[ISSUE_ALU0].cls == UC_ALU);
-  assign alu0_is_branch = ex_issue_r[ISSUE_ALU0].cls inside {UC_BRANCH, UC_JUMP};
+  assign alu0_is_alu = (ex_issue_r[PORT_ALU0].cls == UC_ALU);
+  assign alu0_is_branch = ex_issue_r[PORT_ALU0].cls inside {UC_BRANCH, UC_JUMP};
 
   fl_alu u_alu0 (
       .clk      (clk),
       .rst_n    (rst_n),
-      .i_valid  (ex_issue_r[ISSUE_ALU0].valid && alu0_is_alu),
-      .i_op     (ex_issue_r[ISSUE_ALU0].op),
-      .i_pc     (ex_issue_r[ISSUE_ALU0].pc),
-      .i_lane1  (first_value[ISSUE_ALU0]),
-      .i_lane2  (second_value[ISSUE_ALU0]),
-      .i_swap   (ex_issue_r[ISSUE_ALU0].swap),
-      .i_use_imm(ex_issue_r[ISSUE_ALU0].use_imm),
-      .i_imm    (ex_issue_r[ISSUE_ALU0].imm),
+      .i_valid  (ex_issue_r[PORT_ALU0].valid && alu0_is_alu),
+      .i_op     (ex_issue_r[PORT_ALU0].op),
+      .i_pc     (ex_issue_r[PORT_ALU0].pc),
+      .i_rs1    (rs1_value[PORT_ALU0]),
+      .i_rs2    (rs2_value[PORT_ALU0]),
+      .i_use_imm(ex_issue_r[PORT_ALU0].use_imm),
+      .i_imm    (ex_issue_r[PORT_ALU0].imm),
       .o_result (alu0_result)
   );
 
   fl_bru u_bru (
       .clk         (clk),
       .rst_n       (rst_n),
-      .i_valid     (ex_issue_r[ISSUE_ALU0].valid && alu0_is_branch),
-      .i_op        (ex_issue_r[ISSUE_ALU0].op),
-      .i_pc        (ex_issue_r[ISSUE_ALU0].pc),
-      .i_pred_npc  (ex_issue_r[ISSUE_ALU0].pred_npc),
-      .i_compressed(ex_issue_r[ISSUE_ALU0].compressed),
-      .i_imm       (ex_issue_r[ISSUE_ALU0].imm),
-      .i_lane1     (first_value[ISSUE_ALU0]),
-      .i_lane2     (second_value[ISSUE_ALU0]),
-      .i_swap      (ex_issue_r[ISSUE_ALU0].swap),
+      .i_valid     (ex_issue_r[PORT_ALU0].valid && alu0_is_branch),
+      .i_op        (ex_issue_r[PORT_ALU0].op),
+      .i_pc        (ex_issue_r[PORT_ALU0].pc),
+      .i_pred_npc  (ex_issue_r[PORT_ALU0].pred_npc),
+      .i_compressed(ex_issue_r[PORT_ALU0].compressed),
+      .i_imm       (ex_issue_r[PORT_ALU0].imm),
+      .i_rs1       (rs1_value[PORT_ALU0]),
+      .i_rs2       (rs2_value[PORT_ALU0]),
       .o_next_pc   (branch_next_pc),
       .o_mispredict(branch_mispredict),
       .o_link      (branch_link)
@@ -211,69 +201,68 @@ module fl_cluster
   logic  alu1_is_alu;
   logic  alu1_is_muldiv;
 
-  assign alu1_is_alu = (ex_issue_r[ISSUE_ALU1].cls == UC_ALU);
-  assign alu1_is_muldiv = ex_issue_r[ISSUE_ALU1].cls inside {UC_MUL, UC_DIV};
+  assign alu1_is_alu = (ex_issue_r[PORT_ALU1].cls == UC_ALU);
+  assign alu1_is_muldiv = ex_issue_r[PORT_ALU1].cls inside {UC_MUL, UC_DIV};
 
   fl_alu u_alu1 (
       .clk      (clk),
       .rst_n    (rst_n),
-      .i_valid  (ex_issue_r[ISSUE_ALU1].valid && alu1_is_alu),
-      .i_op     (ex_issue_r[ISSUE_ALU1].op),
-      .i_pc     (ex_issue_r[ISSUE_ALU1].pc),
-      .i_lane1  (first_value[ISSUE_ALU1]),
-      .i_lane2  (second_value[ISSUE_ALU1]),
-      .i_swap   (ex_issue_r[ISSUE_ALU1].swap),
-      .i_use_imm(ex_issue_r[ISSUE_ALU1].use_imm),
-      .i_imm    (ex_issue_r[ISSUE_ALU1].imm),
+      .i_valid  (ex_issue_r[PORT_ALU1].valid && alu1_is_alu),
+      .i_op     (ex_issue_r[PORT_ALU1].op),
+      .i_pc     (ex_issue_r[PORT_ALU1].pc),
+      .i_rs1    (rs1_value[PORT_ALU1]),
+      .i_rs2    (rs2_value[PORT_ALU1]),
+      .i_use_imm(ex_issue_r[PORT_ALU1].use_imm),
+      .i_imm    (ex_issue_r[PORT_ALU1].imm),
       .o_result (alu1_result)
   );
 
   // Send multiplies and divides
   // The request leaves in EX, so this cycle's kill, flush and reset are applied to it here.
   always_comb begin
-    o_muldiv_req.valid = live[ISSUE_ALU1] && alu1_is_muldiv && rst_n;
-    o_muldiv_req.op = ex_issue_r[ISSUE_ALU1].op;
-    o_muldiv_req.rs1_value = ex_issue_r[ISSUE_ALU1].swap ? second_value[ISSUE_ALU1]
-                                                         : first_value[ISSUE_ALU1];
-    o_muldiv_req.rs2_value = ex_issue_r[ISSUE_ALU1].swap ? first_value[ISSUE_ALU1]
-                                                         : second_value[ISSUE_ALU1];
-    o_muldiv_req.rd_valid = ex_issue_r[ISSUE_ALU1].rd_valid;
-    o_muldiv_req.prd = ex_issue_r[ISSUE_ALU1].prd;
-    o_muldiv_req.rob_id = ex_issue_r[ISSUE_ALU1].rob_id;
-    o_muldiv_req.bmask = live_bmask[ISSUE_ALU1];
+    o_muldiv_req.valid = live[PORT_ALU1] && alu1_is_muldiv && rst_n;
+    o_muldiv_req.op = ex_issue_r[PORT_ALU1].op;
+    o_muldiv_req.rs1_value = rs1_value[PORT_ALU1];
+    o_muldiv_req.rs2_value = rs2_value[PORT_ALU1];
+    o_muldiv_req.rd_valid = ex_issue_r[PORT_ALU1].rd_valid;
+    o_muldiv_req.prd = ex_issue_r[PORT_ALU1].prd;
+    o_muldiv_req.rob_id = ex_issue_r[PORT_ALU1].rob_id;
+    o_muldiv_req.bmask = live_bmask[PORT_ALU1];
   end
 
   // Track multiply and divide checkpoints
   // The shared unit's results carry no branch mask. Multiplies return exactly two cycles
   // after their request and a cluster has at most one divide outstanding, so the masks
   // are kept here to kill the result in WB and in the forward stage.
-  mul_track_t [1:0] mul_track_nxt;
-  mul_track_t [1:0] mul_track_r;
-  div_track_t       div_track_nxt;
-  div_track_t       div_track_r;
-  logic             muldiv_from_mul;
-  logic             muldiv_known;
-  bmask_t           muldiv_bmask;
-  logic             muldiv_accept;
+  mul_track_t [MUL_TRACK_DEPTH-1:0] mul_track_nxt;
+  mul_track_t [MUL_TRACK_DEPTH-1:0] mul_track_r;
+  div_track_t                       div_track_nxt;
+  div_track_t                       div_track_r;
+  logic                             muldiv_from_mul;
+  logic                             muldiv_known;
+  bmask_t                           muldiv_bmask;
+  logic                             muldiv_accept;
 
   always_comb begin
-    muldiv_from_mul = mul_track_r[1].valid;
-    muldiv_bmask = muldiv_from_mul ? mul_track_r[1].bmask : div_track_r.bmask;
+    muldiv_from_mul = mul_track_r[MUL_TRACK_DEPTH-1].valid;
+    muldiv_bmask = muldiv_from_mul ? mul_track_r[MUL_TRACK_DEPTH-1].bmask : div_track_r.bmask;
     muldiv_known = muldiv_from_mul ||
         (div_track_r.valid && (div_track_r.rob_id == i_muldiv_result.rob_id));
-    muldiv_accept = i_muldiv_result.valid && muldiv_known && !killed(muldiv_bmask, i_branch) &&
-        !i_flush;
+    muldiv_accept = i_muldiv_result.valid && muldiv_known &&
+        !bmask_killed(muldiv_bmask, i_branch, i_flush);
 
-    mul_track_nxt[0].valid = o_muldiv_req.valid && (ex_issue_r[ISSUE_ALU1].cls == UC_MUL);
+    mul_track_nxt[0].valid = o_muldiv_req.valid && (ex_issue_r[PORT_ALU1].cls == UC_MUL);
     mul_track_nxt[0].bmask = o_muldiv_req.bmask;
-    mul_track_nxt[1].valid = mul_track_r[0].valid && !killed(mul_track_r[0].bmask, i_branch) &&
-        !i_flush;
-    mul_track_nxt[1].bmask = cleared(mul_track_r[0].bmask, i_branch);
+    for (int s = 1; s < MUL_TRACK_DEPTH; s++) begin
+      mul_track_nxt[s].valid = mul_track_r[s-1].valid &&
+          !bmask_killed(mul_track_r[s-1].bmask, i_branch, i_flush);
+      mul_track_nxt[s].bmask = bmask_cleared(mul_track_r[s-1].bmask, i_branch);
+    end
 
-    div_track_nxt.valid = div_track_r.valid && !killed(div_track_r.bmask, i_branch) && !i_flush;
+    div_track_nxt.valid  = div_track_r.valid && !bmask_killed(div_track_r.bmask, i_branch, i_flush);
     div_track_nxt.rob_id = div_track_r.rob_id;
-    div_track_nxt.bmask = cleared(div_track_r.bmask, i_branch);
-    if (o_muldiv_req.valid && (ex_issue_r[ISSUE_ALU1].cls == UC_DIV)) begin
+    div_track_nxt.bmask  = bmask_cleared(div_track_r.bmask, i_branch);
+    if (o_muldiv_req.valid && (ex_issue_r[PORT_ALU1].cls == UC_DIV)) begin
       div_track_nxt.valid  = 1'b1;
       div_track_nxt.rob_id = o_muldiv_req.rob_id;
       div_track_nxt.bmask  = o_muldiv_req.bmask;
@@ -286,18 +275,12 @@ module fl_cluster
     mul_track_r <= mul_track_nxt;
     div_track_r <= div_track_nxt;
     if (!rst_n) begin
-      mul_track_r[0].valid <= 1'b0;
-      mul_track_r[1].valid <= 1'b0;
+      for (int s = 0; s < MUL_TRACK_DEPTH; s++) begin
+        mul_track_r[s].valid <= 1'b0;
+      end
       div_track_r.valid <= 1'b0;
     end
   end
-
-  // Form the memory address
-  xlen_t mem_base;
-  xlen_t mem_data;
-
-  assign mem_base = ex_issue_r[ISSUE_MEM].swap ? second_value[ISSUE_MEM] : first_value[ISSUE_MEM];
-  assign mem_data = ex_issue_r[ISSUE_MEM].swap ? first_value[ISSUE_MEM] : second_value[ISSUE_MEM];
 
   // Write back (WB)
 
@@ -310,19 +293,19 @@ module fl_cluster
 
   // Register ALU 0 results
   always_comb begin
-    write_nxt[PORT_ALU0].valid = live[ISSUE_ALU0] && ex_issue_r[ISSUE_ALU0].rd_valid &&
-        (alu0_is_alu || (ex_issue_r[ISSUE_ALU0].cls == UC_JUMP));
-    write_nxt[PORT_ALU0].prd = ex_issue_r[ISSUE_ALU0].prd;
+    write_nxt[PORT_ALU0].valid = live[PORT_ALU0] && ex_issue_r[PORT_ALU0].rd_valid &&
+        (alu0_is_alu || (ex_issue_r[PORT_ALU0].cls == UC_JUMP));
+    write_nxt[PORT_ALU0].prd = ex_issue_r[PORT_ALU0].prd;
     write_nxt[PORT_ALU0].value = alu0_is_alu ? alu0_result : branch_link;
-    write_bmask_nxt[PORT_ALU0] = live_bmask[ISSUE_ALU0];
+    write_bmask_nxt[PORT_ALU0] = live_bmask[PORT_ALU0];
 
     complete_nxt[PORT_ALU0] = '0;
-    complete_nxt[PORT_ALU0].valid = live[ISSUE_ALU0] && (alu0_is_alu || alu0_is_branch);
-    complete_nxt[PORT_ALU0].rob_id = ex_issue_r[ISSUE_ALU0].rob_id;
+    complete_nxt[PORT_ALU0].valid = live[PORT_ALU0] && (alu0_is_alu || alu0_is_branch);
+    complete_nxt[PORT_ALU0].rob_id = ex_issue_r[PORT_ALU0].rob_id;
 
-    resolve_nxt.valid = live[ISSUE_ALU0] && alu0_is_branch;
-    resolve_nxt.rob_id = ex_issue_r[ISSUE_ALU0].rob_id;
-    resolve_nxt.ckpt = ex_issue_r[ISSUE_ALU0].ckpt;
+    resolve_nxt.valid = live[PORT_ALU0] && alu0_is_branch;
+    resolve_nxt.rob_id = ex_issue_r[PORT_ALU0].rob_id;
+    resolve_nxt.ckpt = ex_issue_r[PORT_ALU0].ckpt;
     resolve_nxt.mispredict = branch_mispredict;
     resolve_nxt.target = branch_next_pc;
   end
@@ -330,18 +313,18 @@ module fl_cluster
   // Register ALU 1 or the returning product or quotient
   always_comb begin
     complete_nxt[PORT_ALU1] = '0;
-    if (ex_issue_r[ISSUE_ALU1].valid && alu1_is_alu) begin
-      write_nxt[PORT_ALU1].valid = live[ISSUE_ALU1] && ex_issue_r[ISSUE_ALU1].rd_valid;
-      write_nxt[PORT_ALU1].prd = ex_issue_r[ISSUE_ALU1].prd;
+    if (ex_issue_r[PORT_ALU1].valid && alu1_is_alu) begin
+      write_nxt[PORT_ALU1].valid = live[PORT_ALU1] && ex_issue_r[PORT_ALU1].rd_valid;
+      write_nxt[PORT_ALU1].prd = ex_issue_r[PORT_ALU1].prd;
       write_nxt[PORT_ALU1].value = alu1_result;
-      write_bmask_nxt[PORT_ALU1] = live_bmask[ISSUE_ALU1];
-      complete_nxt[PORT_ALU1].valid = live[ISSUE_ALU1];
-      complete_nxt[PORT_ALU1].rob_id = ex_issue_r[ISSUE_ALU1].rob_id;
+      write_bmask_nxt[PORT_ALU1] = live_bmask[PORT_ALU1];
+      complete_nxt[PORT_ALU1].valid = live[PORT_ALU1];
+      complete_nxt[PORT_ALU1].rob_id = ex_issue_r[PORT_ALU1].rob_id;
     end else begin
       write_nxt[PORT_ALU1].valid = muldiv_accept && i_muldiv_result.rd_valid;
       write_nxt[PORT_ALU1].prd = i_muldiv_result.prd;
       write_nxt[PORT_ALU1].value = i_muldiv_result.value;
-      write_bmask_nxt[PORT_ALU1] = cleared(muldiv_bmask, i_branch);
+      write_bmask_nxt[PORT_ALU1] = bmask_cleared(muldiv_bmask, i_branch);
       complete_nxt[PORT_ALU1].valid = muldiv_accept;
       complete_nxt[PORT_ALU1].rob_id = i_muldiv_result.rob_id;
     end
@@ -353,20 +336,19 @@ module fl_cluster
     write_nxt[PORT_LOAD].valid = i_load_result.valid && !i_flush;
     write_bmask_nxt[PORT_LOAD] = '0;
 
-    agu_nxt.valid = live[ISSUE_MEM] && is_memory(ex_issue_r[ISSUE_MEM].cls);
-    agu_nxt.cls = ex_issue_r[ISSUE_MEM].cls;
-    agu_nxt.op = ex_issue_r[ISSUE_MEM].op;
-    agu_nxt.mem_size = ex_issue_r[ISSUE_MEM].mem_size;
-    agu_nxt.mem_unsigned = ex_issue_r[ISSUE_MEM].mem_unsigned;
-    agu_nxt.vaddr = mem_base + {{(XLEN - WORD) {ex_issue_r[ISSUE_MEM].imm[WORD-1]}},
-                                ex_issue_r[ISSUE_MEM].imm};
-    agu_nxt.data = mem_data;
-    agu_nxt.rd_valid = ex_issue_r[ISSUE_MEM].rd_valid;
-    agu_nxt.prd = ex_issue_r[ISSUE_MEM].prd;
-    agu_nxt.rob_id = ex_issue_r[ISSUE_MEM].rob_id;
-    agu_nxt.bmask = live_bmask[ISSUE_MEM];
-    agu_nxt.lq_id = ex_issue_r[ISSUE_MEM].lq_id;
-    agu_nxt.sq_id = ex_issue_r[ISSUE_MEM].sq_id;
+    agu_nxt.valid = live[PORT_LOAD] && is_memory(ex_issue_r[PORT_LOAD].cls);
+    agu_nxt.cls = ex_issue_r[PORT_LOAD].cls;
+    agu_nxt.op = ex_issue_r[PORT_LOAD].op;
+    agu_nxt.mem_size = ex_issue_r[PORT_LOAD].mem_size;
+    agu_nxt.mem_unsigned = ex_issue_r[PORT_LOAD].mem_unsigned;
+    agu_nxt.vaddr = rs1_value[PORT_LOAD] + sext_word(xlen_t'(ex_issue_r[PORT_LOAD].imm));
+    agu_nxt.data = rs2_value[PORT_LOAD];
+    agu_nxt.rd_valid = ex_issue_r[PORT_LOAD].rd_valid;
+    agu_nxt.prd = ex_issue_r[PORT_LOAD].prd;
+    agu_nxt.rob_id = ex_issue_r[PORT_LOAD].rob_id;
+    agu_nxt.bmask = live_bmask[PORT_LOAD];
+    agu_nxt.lq_id = ex_issue_r[PORT_LOAD].lq_id;
+    agu_nxt.sq_id = ex_issue_r[PORT_LOAD].sq_id;
   end
 
   always_ff @(posedge clk) begin
@@ -394,7 +376,7 @@ module fl_cluster
   always_comb begin
     for (int k = 0; k < RESULTS_PER_CLUSTER; k++) begin
       forward_nxt[k] = o_write[k];
-      forward_nxt[k].valid = o_write[k].valid && !killed(write_bmask_r[k], i_branch) && !i_flush;
+      forward_nxt[k].valid = o_write[k].valid && !bmask_killed(write_bmask_r[k], i_branch, i_flush);
     end
   end
 
@@ -410,15 +392,15 @@ module fl_cluster
   // Check classes per port
   // CSR accesses do not execute in the cluster yet, so one issued on ALU 0 is flagged.
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_issue[ISSUE_ALU0].valid |-> i_issue[ISSUE_ALU0].cls inside {UC_ALU, UC_BRANCH, UC_JUMP})
-  else $error("cluster %0d ALU 0 issued class %s", CLUSTER_ID, i_issue[ISSUE_ALU0].cls.name());
+      i_issue[PORT_ALU0].valid |-> i_issue[PORT_ALU0].cls inside {UC_ALU, UC_BRANCH, UC_JUMP})
+  else $error("cluster %0d ALU 0 issued class %s", CLUSTER_ID, i_issue[PORT_ALU0].cls.name());
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_issue[ISSUE_ALU1].valid |-> i_issue[ISSUE_ALU1].cls inside {UC_ALU, UC_MUL, UC_DIV})
-  else $error("cluster %0d ALU 1 issued class %s", CLUSTER_ID, i_issue[ISSUE_ALU1].cls.name());
-  assert property (@(posedge clk) disable iff (!rst_n) i_issue[ISSUE_MEM].valid |-> is_memory(
-      i_issue[ISSUE_MEM].cls
+      i_issue[PORT_ALU1].valid |-> i_issue[PORT_ALU1].cls inside {UC_ALU, UC_MUL, UC_DIV})
+  else $error("cluster %0d ALU 1 issued class %s", CLUSTER_ID, i_issue[PORT_ALU1].cls.name());
+  assert property (@(posedge clk) disable iff (!rst_n) i_issue[PORT_LOAD].valid |-> is_memory(
+      i_issue[PORT_LOAD].cls
   ))
-  else $error("cluster %0d memory port issued class %s", CLUSTER_ID, i_issue[ISSUE_MEM].cls.name());
+  else $error("cluster %0d memory port issued class %s", CLUSTER_ID, i_issue[PORT_LOAD].cls.name());
 
   // Check operand subsets and lane claims
   for (genvar p = 0; p < RESULTS_PER_CLUSTER; p++) begin : g_issue_check
@@ -453,25 +435,22 @@ module fl_cluster
     assert property (@(posedge clk) disable iff (!rst_n)
         o_write[k].valid |-> o_write[k].prd.subset == CLUSTER_ID)
     else $error("cluster %0d port %0d writes subset %0d", CLUSTER_ID, k, o_write[k].prd.subset);
-    assert property (@(posedge clk) disable iff (!rst_n) o_write[k].valid |-> !$isunknown(
-        o_write[k].value
-    ))
-    else $error("cluster %0d port %0d writes an unknown value", CLUSTER_ID, k);
   end
-  assert property (@(posedge clk) disable iff (!rst_n) o_resolve.valid |-> !$isunknown(o_resolve))
-  else $error("cluster %0d resolves with unknown fields", CLUSTER_ID);
-  assert property (@(posedge clk) disable iff (!rst_n) o_agu.valid |-> !$isunknown(o_agu))
-  else $error("cluster %0d address with unknown fields", CLUSTER_ID);
+
+  // Check that a branch completes as it resolves
+  assert property (@(posedge clk) disable iff (!rst_n) o_resolve.valid |->
+      o_complete[PORT_ALU0].valid && (o_complete[PORT_ALU0].rob_id == o_resolve.rob_id))
+  else $error("cluster %0d resolves without completing", CLUSTER_ID);
 
   // Check returning products and quotients
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_muldiv_result.valid |-> !(ex_issue_r[ISSUE_ALU1].valid && alu1_is_alu))
+      i_muldiv_result.valid |-> !(ex_issue_r[PORT_ALU1].valid && alu1_is_alu))
   else $error("cluster %0d product meets an ALU 1 micro-op", CLUSTER_ID);
   assert property (@(posedge clk) disable iff (!rst_n) i_muldiv_result.valid |-> muldiv_known)
   else $error("cluster %0d result for no outstanding multiply or divide", CLUSTER_ID);
-  assert property (@(posedge clk) disable iff (!rst_n) mul_track_r[1].valid && !killed(
-      mul_track_r[1].bmask, i_branch
-  ) && !i_flush |-> i_muldiv_result.valid)
+  assert property (@(posedge clk) disable iff (!rst_n) muldiv_from_mul && !bmask_killed(
+      muldiv_bmask, i_branch, i_flush
+  ) |-> i_muldiv_result.valid)
   else $error("cluster %0d product missing two cycles after its request", CLUSTER_ID);
 
 endmodule

@@ -16,15 +16,12 @@ module fl_regfile_copy
     output xlen_t [ READ_PORTS-1:0]                 o_read_data
 );
 
-  logic  write_clk;
-  xlen_t row_value [SUBSET_SIZE];
+  xlen_t row_value[SUBSET_SIZE];
 
   // Write rows in the low phase
   // The write ports are result flops launched at the rising edge, so the row enables
   // settle in the high phase and the rows open in the low phase. Each row is a plain
   // transparent latch whose data are stable until it closes at the next rising edge.
-  assign write_clk = ~clk;
-
   for (genvar r = 0; r < SUBSET_SIZE; r++) begin : g_row
     logic  [WRITE_PORTS-1:0] port_hit;
     logic                    row_clk;
@@ -40,8 +37,10 @@ module fl_regfile_copy
       end
     end
 
-    fl_clock_gate u_gate (
-        .clk     (write_clk),
+    fl_clock_gate #(
+        .LOW_PHASE(1'b1)
+    ) u_gate (
+        .clk     (clk),
         .i_enable(|port_hit),
         .o_clk   (row_clk)
     );

@@ -5,27 +5,26 @@ module tb_alu;
 
   localparam int RANDOM_PAIRS = 1500;
 
-  logic         clk;
-  logic         rst_n;
-  logic         valid;
-  op_e          op;
-  xlen_t        pc;
-  xlen_t        lane1;
-  xlen_t        lane2;
-  logic         swap;
-  logic         use_imm;
-  logic  [31:0] imm;
-  xlen_t        result;
-  logic         branch_valid;
-  xlen_t        pred_npc;
-  logic         compressed;
-  xlen_t        next_pc;
-  logic         mispredict;
-  xlen_t        link;
+  logic               clk;
+  logic               rst_n;
+  logic               valid;
+  op_e                op;
+  xlen_t              pc;
+  xlen_t              rs1;
+  xlen_t              rs2;
+  logic               use_imm;
+  logic  [WORD_W-1:0] imm;
+  xlen_t              result;
+  logic               branch_valid;
+  xlen_t              pred_npc;
+  logic               compressed;
+  xlen_t              next_pc;
+  logic               mispredict;
+  xlen_t              link;
 
-  int           passed;
-  int           failed;
-  xlen_t        edges        [$];
+  int                 passed;
+  int                 failed;
+  xlen_t              edges        [$];
 
   fl_alu dut (
       .clk      (clk),
@@ -33,9 +32,8 @@ module tb_alu;
       .i_valid  (valid),
       .i_op     (op),
       .i_pc     (pc),
-      .i_lane1  (lane1),
-      .i_lane2  (lane2),
-      .i_swap   (swap),
+      .i_rs1    (rs1),
+      .i_rs2    (rs2),
       .i_use_imm(use_imm),
       .i_imm    (imm),
       .o_result (result)
@@ -50,9 +48,8 @@ module tb_alu;
       .i_pred_npc  (pred_npc),
       .i_compressed(compressed),
       .i_imm       (imm),
-      .i_lane1     (lane1),
-      .i_lane2     (lane2),
-      .i_swap      (swap),
+      .i_rs1       (rs1),
+      .i_rs2       (rs2),
       .o_next_pc   (next_pc),
       .o_mispredict(mispredict),
       .o_link      (link)
@@ -173,13 +170,13 @@ module tb_alu;
     return {$urandom(), $urandom()};
   endfunction
 
-  // Apply one operand arrangement and compare
-  task automatic check(op_e kind, xlen_t a, xlen_t b, logic swapped, logic immediate);
+  // Apply one operand form and compare
+  // With an immediate the second register carries noise that must not reach the result.
+  task automatic check(op_e kind, xlen_t a, xlen_t b, logic immediate);
     xlen_t expected;
     @(negedge clk);
     op      = kind;
     pc      = random_value() & ~64'h1;
-    swap    = swapped;
     use_imm = immediate;
     if (immediate) begin
       imm = b[31:0];
@@ -187,13 +184,8 @@ module tb_alu;
     end else begin
       imm = $urandom();
     end
-    if (swapped) begin
-      lane1 = immediate ? random_value() : b;
-      lane2 = a;
-    end else begin
-      lane1 = a;
-      lane2 = immediate ? random_value() : b;
-    end
+    rs1 = a;
+    rs2 = immediate ? random_value() : b;
     #1;
     expected = reference(kind, a, b, pc);
     if (result === expected) begin
@@ -201,8 +193,8 @@ module tb_alu;
     end else begin
       failed++;
       if (failed <= 20) begin
-        $display("alu: FAIL %s rs1=%h rs2=%h swap=%0b imm=%0b pc=%h: got %h expected %h",
-                 kind.name(), a, b, swapped, immediate, pc, result, expected);
+        $display("alu: FAIL %s rs1=%h rs2=%h imm=%0b pc=%h: got %h expected %h", kind.name(), a, b,
+                 immediate, pc, result, expected);
       end
     end
   endtask
@@ -228,7 +220,7 @@ module tb_alu;
   endfunction
 
   // Apply one branch and compare next PC, mispredict and link
-  task automatic check_branch(op_e kind, xlen_t a, xlen_t b, logic swapped);
+  task automatic check_branch(op_e kind, xlen_t a, xlen_t b);
     xlen_t expected_next;
     xlen_t expected_link;
     @(negedge clk);
@@ -236,10 +228,9 @@ module tb_alu;
     pc         = random_value() & ~64'h1;
     imm        = $urandom() & ~32'h1;
     compressed = 1'(($urandom() % 2));
-    swap       = swapped;
     use_imm    = 1'b0;
-    lane1      = swapped ? b : a;
-    lane2      = swapped ? a : b;
+    rs1        = a;
+    rs2        = b;
     if ($urandom() % 8 == 0) begin
       imm = $urandom() % 4 == 0 ? 32'h8000_0000 : 32'h7fff_fffe;
     end
@@ -266,12 +257,10 @@ module tb_alu;
     end
   endtask
 
-  // Every arrangement of one pair
+  // Both forms of one pair
   task automatic check_forms(op_e kind, xlen_t a, xlen_t b);
-    check(kind, a, b, 1'b0, 1'b0);
-    check(kind, a, b, 1'b1, 1'b0);
-    check(kind, a, b, 1'b0, 1'b1);
-    check(kind, a, b, 1'b1, 1'b1);
+    check(kind, a, b, 1'b0);
+    check(kind, a, b, 1'b1);
   endtask
 
   initial begin
@@ -286,9 +275,8 @@ module tb_alu;
     valid = 1'b0;
     op = OP_ADD;
     pc = '0;
-    lane1 = '0;
-    lane2 = '0;
-    swap = 1'b0;
+    rs1 = '0;
+    rs2 = '0;
     use_imm = 1'b0;
     imm = '0;
     pred_npc = '0;
@@ -352,12 +340,12 @@ module tb_alu;
       start = passed + failed;
       foreach (edges[i]) begin
         foreach (edges[j]) begin
-          check_branch(kind, edges[i], edges[j], 1'($urandom() % 2));
+          check_branch(kind, edges[i], edges[j]);
         end
       end
       for (int n = 0; n < 4 * RANDOM_PAIRS; n++) begin
-        check_branch(kind, random_value(), random_value(), 1'($urandom() % 2));
-        check_branch(kind, edges[$urandom()%edges.size()], random_value(), 1'($urandom() % 2));
+        check_branch(kind, random_value(), random_value());
+        check_branch(kind, edges[$urandom()%edges.size()], random_value());
       end
       $display("alu: branch %-8s %0d vectors", kind.name(), passed + failed - start);
       if (kind == OP_JALR) break;

@@ -8,12 +8,7 @@ module tb_cluster;
 
   localparam int NEVER = 32'h3fff_ffff;
   localparam int PORTS = RESULTS_PER_CLUSTER;
-  localparam int ISSUE_ALU0 = 0;
-  localparam int ISSUE_ALU1 = 1;
-  localparam int ISSUE_MEM = 2;
-  localparam int ISSUE_BITS = $bits(issue_t);
-  localparam int RESULT_BITS = $bits(result_t);
-  localparam int MULDIV_BITS = $bits(muldiv_result_t);
+  localparam int PAIR = READ_LANES / 2;
 
   localparam op_e ALU_TWO_OPS[16] = '{
       OP_ADD,
@@ -123,10 +118,14 @@ module tb_cluster;
     localparam int LANE1_NEIGHBOR = c ^ 1;
     localparam int LANE2_NEIGHBOR = c ^ 2;
 
-    assign read_own[c] = {read_b_data[c][1:0], read_a_data[c][1:0]};
-    assign read_neighbor[c] = {read_b_data[LANE2_NEIGHBOR][3:2], read_a_data[LANE1_NEIGHBOR][3:2]};
-    assign read_a_index[c] = {read_index[LANE1_NEIGHBOR][1:0], read_index[c][1:0]};
-    assign read_b_index[c] = {read_index[LANE2_NEIGHBOR][3:2], read_index[c][3:2]};
+    assign read_own[c] = {read_b_data[c][PAIR-1:0], read_a_data[c][PAIR-1:0]};
+    assign read_neighbor[c] = {
+      read_b_data[LANE2_NEIGHBOR][READ_LANES-1:PAIR], read_a_data[LANE1_NEIGHBOR][READ_LANES-1:PAIR]
+    };
+    assign read_a_index[c] = {read_index[LANE1_NEIGHBOR][PAIR-1:0], read_index[c][PAIR-1:0]};
+    assign read_b_index[c] = {
+      read_index[LANE2_NEIGHBOR][READ_LANES-1:PAIR], read_index[c][READ_LANES-1:PAIR]
+    };
 
     fl_regfile_subset #(
         .SUBSET_ID  (cluster_t'(c)),
@@ -433,10 +432,10 @@ module tb_cluster;
     roll = $urandom() % 100;
 
     // Choose the kind
-    if (port == ISSUE_ALU0) begin
+    if (port == PORT_ALU0) begin
       if (!force_op && roll >= 80) return;
       kind = (roll < 50 || force_op) ? KIND_ALU : (roll < 68) ? KIND_BRANCH : KIND_JUMP;
-    end else if (port == ISSUE_ALU1) begin
+    end else if (port == PORT_ALU1) begin
       if (alu1_reserved[cluster].exists(ex_cycle)) return;
       if (!force_op && roll >= 80) return;
       kind = KIND_ALU;
