@@ -135,7 +135,11 @@ def run_one(row, build):
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return "gone", "its line has changed, so the row must leave the table"
+        # Follow a line that only moved, when its text is still there exactly once
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return "gone", "its line is gone, so the row must leave the table"
+        index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"])
     open(path, "w").write("\n".join(lines))
     try:
@@ -145,7 +149,7 @@ def run_one(row, build):
         return "survived", "timed out, which is not a kill"
     output = result.stdout + result.stderr
     shutil.rmtree(work, ignore_errors=True)
-    if "verilate: build failed" in output:
+    if re.search(r"^verilate: build failed$", output, re.MULTILINE):
         return "broken", "does not build, so the row must leave the table"
     if result.returncode != 0:
         return "killed", "killed"
