@@ -142,6 +142,8 @@ def run_one(row, build):
         index = matches[0]
     lines[index] = lines[index].replace(row["old"], row["new"])
     open(path, "w").write("\n".join(lines))
+    if row["test"] == "eqy":
+        return prove_equivalent(row, work, path)
     try:
         result = subprocess.run(["make", "-C", work, row["test"], "BUILD=build", "JOBS=2"],
                                 capture_output=True, text=True, timeout=1200)
@@ -156,6 +158,25 @@ def run_one(row, build):
     if row["waiver"]:
         return "waived", f"survived, waived ({row['waiver']})"
     return "survived", "survived"
+
+
+def prove_equivalent(row, work, path):
+    """Prove with eqy that the faulty module behaves exactly as the original."""
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    sources = [line.split("#")[0].strip() for line in open("rtl/fl_backend.f")]
+    sources = [source for source in sources if source]
+    gold = " ".join(os.path.abspath(source) for source in sources)
+    gate = " ".join(os.path.abspath(source) if source != row["file"] else path for source in sources)
+    script = os.path.join(work, "equiv.eqy")
+    with open(script, "w") as handle:
+        for side, files in (("gold", gold), ("gate", gate)):
+            handle.write(f"[{side}]\nread_slang --ignore-assertions --top {module} {files}\nprep -top {module}\n\n")
+        handle.write("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
+    result = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work, capture_output=True, text=True, timeout=3600)
+    shutil.rmtree(work, ignore_errors=True)
+    if "Successfully proved designs equivalent" in result.stdout and result.returncode == 0:
+        return "killed", "proved equivalent by eqy"
+    return "survived", "eqy did not prove it equivalent"
 
 
 def run(build, only, jobs):

@@ -4,5 +4,6 @@
 `dv/scripts/mutants.py draw` (half in control logic), with the one-line fault picked from the script's fixed list of
 operators and the test that must catch it. `make mutants` applies each row to a copy of the tree, never to the tree
 itself, and runs its test there. A row leaves the table only if it does not build or its line is gone. Later draws
-only add rows. A fault that survives gets a new test or a proof that it is equivalent, and at most two rows carry a
-written waiver.
+only add rows. A fault that survives gets a new test or a proof that it is equivalent. A row whose test is `eqy` is such a proof:
+the script runs eqy on the original and the faulty module and counts the row as caught only when eqy proves the two
+equivalent. At most two rows may carry a written waiver.
