@@ -135,7 +135,9 @@ need exceeds a list's count waits in R.
 The map table holds 31 entries of 9 bits. A source whose producer is inside the group takes the producer's new
 register, and every other source reads the map table. Rename also keeps a busy bit per physical register, set at
 allocation and cleared when the register's tag is broadcast, and gives the scheduler each source's readiness with a
-bypass of the tags broadcast in the same cycle.
+bypass of the tags broadcast in the same cycle. A group goes only when every scheduler has room for it: the
+scheduler's registered occupancy, plus the entries of the group in DS, plus the group's own entries for that
+cluster, must not exceed the scheduler depth.
 
 Commit releases each committed micro-op's previous mapping to the tail of the list of that register's own subset and
 writes the retirement map. Each list also has a committed head that advances with every committed writer of its
@@ -174,7 +176,9 @@ then the oldest that fits the other ALU, and of two plain ALU micro-ops the olde
 cluster has four read lanes, two per operand, given to the selected micro-ops in age order, and a micro-op that finds
 no lane for a source is withdrawn in that cycle before its tag is broadcast. A single-cycle result broadcasts its tag
 at select, so a dependent in the same cluster issues in the next cycle. An entry is freed at issue, and the payload
-is read in RR.
+is read in RR. A branch kill stays out of the wakeup-select loop: a micro-op killed in its select cycle still uses
+its port, its lanes and its tag broadcast in that cycle and is dropped in RR. Only micro-ops that the same kill
+removes can name its register.
 
 The multiplier of a cluster pair accepts one micro-op per cycle, and the two clusters of the pair take turns of two
 cycles each. The multiply's tag is broadcast on the ALU 1 tag two cycles after its select, and ALU 1 selects nothing

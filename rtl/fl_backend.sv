@@ -77,7 +77,6 @@ module fl_backend
   xlen_t trap_tval;
 
   // Cluster side
-  logic [NUM_CLUSTERS-1:0][1:0] sched_freed;
   logic [NUM_CLUSTERS-1:0][SCHED_COUNT_W-1:0] sched_occupancy;
   wakeup_t [NUM_CLUSTERS-1:0][RESULTS_PER_CLUSTER-1:0] wakeup;
   wakeup_t [NUM_CLUSTERS-1:0] load_wakeup;
@@ -179,7 +178,7 @@ module fl_backend
       .i_rob_tail           (rob_tail),
       .o_rob_alloc_valid    (rob_alloc_valid),
       .o_rob_alloc_count    (rob_alloc_count),
-      .i_sched_freed        (sched_freed),
+      .i_sched_occupancy    (sched_occupancy),
       .o_dispatch_valid     (dispatch_valid),
       .o_dispatch_slot_valid(dispatch_slot_valid),
       .o_dispatch_uop       (dispatch_uop),
@@ -243,7 +242,6 @@ module fl_backend
         .i_dispatch_valid     (dispatch_valid),
         .i_dispatch_slot_valid(dispatch_slot_valid),
         .i_dispatch_uop       (dispatch_uop),
-        .o_freed              (sched_freed[c]),
         .o_occupancy          (sched_occupancy[c]),
         .o_wakeup             (alu_wakeup),
         .i_wakeup_lane1       (wakeup[LANE1_NEIGHBOR]),

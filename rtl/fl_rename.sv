@@ -19,7 +19,7 @@ module fl_rename
     input  rob_id_t                                                 i_rob_tail,
     output logic                                                    o_rob_alloc_valid,
     output count_t                                                  o_rob_alloc_count,
-    input  logic        [NUM_CLUSTERS-1:0][                    1:0] i_sched_freed,
+    input  logic        [NUM_CLUSTERS-1:0][      SCHED_COUNT_W-1:0] i_sched_occupancy,
     output logic                                                    o_dispatch_valid,
     output logic        [RENAME_WIDTH-1:0]                          o_dispatch_slot_valid,
     output uop_t        [RENAME_WIDTH-1:0]                          o_dispatch_uop,
@@ -42,7 +42,7 @@ module fl_rename
   localparam int RING_SLOTS = ring_slots(SUBSET_SIZE);
 
   typedef logic [SLOT_W-1:0] slot_t;
-  typedef logic [SCHED_COUNT_W-1:0] credit_t;
+  typedef logic [SCHED_COUNT_W:0] sched_used_t;
   typedef logic [FREE_COUNT_W-1:0] free_count_t;
   typedef logic [RENAME_WIDTH-1:0][PREG_IDX_W-1:0] window_t;
 
@@ -74,23 +74,30 @@ module fl_rename
   end
 
   // Decide whether the whole group goes
-  credit_t [NUM_CLUSTERS-1:0] credit_r;
+  count_t [NUM_CLUSTERS-1:0] dispatch_need_r;
+  sched_used_t [NUM_CLUSTERS-1:0] sched_used;
   free_count_t [NUM_CLUSTERS-1:0] free_count;
   logic rob_ok;
   logic credit_ok;
   logic list_ok;
   logic fire;
 
-  // Compare the ROB space and credits with every size a group can need, so that only a select
-  // by the group's counts remains on the path to fire.
+  // Compare the ROB space and scheduler room with every size a group can need, so that only a
+  // select by the group's counts remains on the path to fire.
+  // The group in DS is written into the schedulers this cycle and is missing from their
+  // occupancy, so it is counted here. Occupancy grows only by those writes, so the room is
+  // never overstated.
   logic [RENAME_WIDTH:0] rob_enough;
   logic [NUM_CLUSTERS-1:0][RENAME_WIDTH:0] credit_enough;
 
   always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      sched_used[c] = sched_used_t'(i_sched_occupancy[c]) + sched_used_t'(dispatch_need_r[c]);
+    end
     for (int k = 0; k <= RENAME_WIDTH; k++) begin
       rob_enough[k] = (i_rob_free >= ROB_COUNT_W'(k));
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        credit_enough[c][k] = (credit_r[c] >= credit_t'(k));
+        credit_enough[c][k] = (k == 0) || (sched_used[c] <= sched_used_t'(SCHED_DEPTH - k));
       end
     end
 
@@ -334,27 +341,12 @@ module fl_rename
     end
   end
 
-  // Count scheduler credits
-  credit_t [NUM_CLUSTERS-1:0] credit_nxt;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (i_flush) begin
-        credit_nxt[c] = credit_t'(SCHED_DEPTH);
-      end else begin
-        credit_nxt[c] = credit_r[c] - (fire ? credit_t'(sched_need[c]) : '0) +
-            credit_t'(i_sched_freed[c]);
-      end
-    end
-  end
-
+  // Remember the scheduler entries of the group going to DS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        credit_r[c] <= credit_t'(SCHED_DEPTH);
-      end
+      dispatch_need_r <= '0;
     end else begin
-      credit_r <= credit_nxt;
+      dispatch_need_r <= fire ? sched_need : '0;
     end
   end
 
@@ -453,8 +445,8 @@ module fl_rename
         !fire || (free_count_t'(i_group_writers[c]) <= free_count[c]))
     else $error("fl_rename: pick beyond the count of subset %0d", c);
 
-    assert property (@(posedge clk) disable iff (!rst_n) credit_r[c] <= credit_t'(SCHED_DEPTH))
-    else $error("fl_rename: scheduler credits of cluster %0d above the depth", c);
+    assert property (@(posedge clk) disable iff (!rst_n) sched_used[c] <= sched_used_t'(SCHED_DEPTH))
+    else $error("fl_rename: scheduler of cluster %0d filled past its depth", c);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)

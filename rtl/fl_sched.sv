@@ -11,7 +11,6 @@ module fl_sched
     input  logic                                    i_dispatch_valid,
     input  logic          [       RENAME_WIDTH-1:0] i_dispatch_slot_valid,
     input  uop_t          [       RENAME_WIDTH-1:0] i_dispatch_uop,
-    output logic          [                    1:0] o_freed,
     output logic          [      SCHED_COUNT_W-1:0] o_occupancy,
     output wakeup_t       [          ALU_PORTS-1:0] o_wakeup,
     input  wakeup_t       [RESULTS_PER_CLUSTER-1:0] i_wakeup_lane1,
@@ -33,8 +32,6 @@ module fl_sched
   localparam int PORT_W = $clog2(WRITE_PORTS);
   localparam int SLOT_COUNT_W = $clog2(RENAME_WIDTH + 1);
   localparam int ENTRY_COUNT_W = $clog2(SCHED_DEPTH + 1);
-  localparam int FREED_SUM_W = SCHED_COUNT_W + 1;
-  localparam int FREED_MAX = 3;
   localparam int MUL_DELAY = 2;
 
   // Port classes of an entry
@@ -124,15 +121,12 @@ module fl_sched
   entry_vector_t [PORTS-1:0] issue_grant_r;
   logic [PORTS-1:0] issue_src1_lane_r;
   logic [PORTS-1:0] issue_src2_lane_r;
-  logic [SCHED_COUNT_W-1:0] freed_backlog_r;
-  logic [SCHED_COUNT_W-1:0] freed_backlog_nxt;
   logic [SCHED_COUNT_W-1:0] occupancy_r;
   logic [SCHED_COUNT_W-1:0] occupancy_nxt;
 
   // Dispatch
   logic [RENAME_WIDTH-1:0] slot_take;
   logic [WRITE_PORTS-1:0] port_valid;
-  logic [WRITE_PORTS-1:0] port_killed;
   logic [WRITE_PORTS-1:0] port_write;
   uop_t [WRITE_PORTS-1:0] port_uop;
   preg_t [WRITE_PORTS-1:0] port_src1;
@@ -146,18 +140,16 @@ module fl_sched
   wakeup_t [RESULTS_PER_CLUSTER-1:0] own_tag;
   preg_t [SCHED_DEPTH-1:0] entry_src1;
   preg_t [SCHED_DEPTH-1:0] entry_src2;
+  preg_t [SCHED_DEPTH-1:0] entry_prd;
   entry_vector_t entry_match1;
   entry_vector_t entry_match2;
   logic drop_all;
-  logic kill_valid;
-  bmask_t clear_mask;
   entry_vector_t entry_kill;
-  entry_vector_t entry_drop;
   entry_vector_t entry_eligible;
   entry_vector_t entry_src1_valid;
   entry_vector_t entry_src2_valid;
   entry_vector_t entry_rd_valid;
-  entry_vector_t entry_alu;
+  entry_vector_t entry_single;
   entry_vector_t entry_mul;
   entry_vector_t entry_div;
   entry_vector_t request_alu0;
@@ -170,18 +162,21 @@ module fl_sched
   logic [PORTS-1:0] grant_src1_lane;
   logic [PORTS-1:0] grant_src2_lane;
   entry_vector_t issued;
-  preg_t [PORTS-1:0] pick_prd;
-  bmask_t [PORTS-1:0] pick_bmask;
+  entry_vector_t [PORTS-1:0] issue_grant_nxt;
+  preg_t [ALU_PORTS-1:0] pick_prd;
+  logic [ALU_PORTS-1:0] pick_wake;
+  bmask_t pick_mul_bmask;
   logic mul_live;
   issue_t [PORTS-1:0] issue_payload;
 
-  // Freed and occupancy counts
-  logic [1:0] issued_count;
-  logic [ENTRY_COUNT_W-1:0] killed_count;
+  // Occupancy count
+  logic [PORTS-1:0] pick_live;
+  logic [PORTS-1:0] issued_live;
+  logic [PORTS:0] issued_count_is;
   logic [ENTRY_COUNT_W-1:0] survivor_count;
-  logic [PORT_W:0] port_killed_count;
   logic [PORT_W:0] port_write_count;
-  logic [FREED_SUM_W-1:0] freed_sum;
+  logic [SCHED_COUNT_W-1:0] occupancy_base;
+  logic [PORTS:0][SCHED_COUNT_W-1:0] occupancy_less;
 
   // Compact own slots onto the write ports
   always_comb begin
@@ -202,24 +197,14 @@ module fl_sched
     end
   end
 
-  // Decode the branch broadcast
-  // Reset drops everything like a flush, so no port issues or frees during reset.
-  always_comb begin
-    drop_all   = i_flush || !rst_n;
-    kill_valid = i_branch.valid && i_branch.kill;
-    clear_mask = '0;
-    if (i_branch.valid && !i_branch.kill) begin
-      clear_mask[i_branch.id] = 1'b1;
-    end
-  end
-
   // Drop killed incoming micro-ops
+  // Reset drops everything like a flush, so nothing is written or issued during reset.
   always_comb begin
+    drop_all = i_flush || !rst_n;
     for (int k = 0; k < WRITE_PORTS; k++) begin
-      port_killed[k] = port_valid[k] && kill_valid && port_uop[k].bmask[i_branch.id];
-      port_write[k]  = port_valid[k] && !port_killed[k] && !drop_all;
-      port_src1[k]   = port_uop[k].psrc1;
-      port_src2[k]   = port_uop[k].psrc2;
+      port_write[k] = port_valid[k] && !bmask_killed(port_uop[k].bmask, i_branch, drop_all);
+      port_src1[k]  = port_uop[k].psrc1;
+      port_src2[k]  = port_uop[k].psrc2;
     end
   end
 
@@ -259,20 +244,39 @@ module fl_sched
     for (int i = 0; i < SCHED_DEPTH; i++) begin
       entry_src1[i] = payload_r[i].psrc1;
       entry_src2[i] = payload_r[i].psrc2;
+      entry_prd[i] = payload_r[i].prd;
       entry_src1_valid[i] = payload_r[i].src1_valid;
       entry_src2_valid[i] = payload_r[i].src2_valid;
       entry_rd_valid[i] = payload_r[i].rd_valid;
-      entry_alu[i] = class_r[i].alu;
+      entry_single[i] = payload_r[i].rd_valid && (class_r[i].alu || class_r[i].alu0_only);
       entry_mul[i] = class_r[i].mul;
       entry_div[i] = class_r[i].div;
     end
   end
 
   // Own tags in their broadcast cycle
+  // The comparators take a pick's tag without the flush gate, because a flush drops every
+  // entry anyway. A micro-op picked in the cycle of its kill still broadcasts its tag, and
+  // only micro-ops that the same kill removes can name that register.
   always_comb begin
-    own_tag[PORT_ALU0] = o_wakeup[PORT_ALU0];
-    own_tag[PORT_ALU1] = o_wakeup[PORT_ALU1];
+    mul_live = mul_tag_r[MUL_DELAY-1].live &&
+        !bmask_killed(mul_tag_r[MUL_DELAY-1].bmask, i_branch, drop_all);
+    own_tag[PORT_ALU0].valid = pick_wake[PORT_ALU0];
+    own_tag[PORT_ALU0].tag = pick_prd[PORT_ALU0];
+    if (mul_live) begin
+      own_tag[PORT_ALU1].valid = mul_tag_r[MUL_DELAY-1].rd_valid;
+      own_tag[PORT_ALU1].tag   = mul_tag_r[MUL_DELAY-1].tag;
+    end else if (i_div_done.valid) begin
+      own_tag[PORT_ALU1] = i_div_done;
+    end else begin
+      own_tag[PORT_ALU1].valid = pick_wake[PORT_ALU1];
+      own_tag[PORT_ALU1].tag   = pick_prd[PORT_ALU1];
+    end
     own_tag[PORT_LOAD] = i_load_wakeup;
+    for (int p = 0; p < ALU_PORTS; p++) begin
+      o_wakeup[p] = own_tag[p];
+      o_wakeup[p].valid = own_tag[p].valid && !drop_all;
+    end
   end
 
   // Compare the entries
@@ -308,13 +312,14 @@ module fl_sched
   );
 
   // Build the requests
+  // The kill stays out of the requests, which keeps the mask check off the wakeup-select
+  // loop. A killed micro-op can still be picked, and it is dropped on its way into RR.
   always_comb begin
     alu1_reserved = mul_tag_r[MUL_DELAY-1].reserve || i_div_done.valid;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
-      entry_kill[i] = entry_valid_r[i] && kill_valid && payload_r[i].bmask[i_branch.id];
-      entry_drop[i] = drop_all || entry_kill[i];
+      entry_kill[i] = bmask_killed(payload_r[i].bmask, i_branch, drop_all);
       entry_eligible[i] = entry_valid_r[i] && src1_ready_r[i] && src2_ready_r[i] &&
-          !entry_drop[i] && (!oldest_only_r[i] || payload_r[i].rob_id == i_rob_head);
+          (!oldest_only_r[i] || payload_r[i].rob_id == i_rob_head);
       request_alu0[i] = entry_eligible[i] && (class_r[i].alu || class_r[i].alu0_only);
       request_alu1[i] = entry_eligible[i] && !alu1_reserved &&
           (class_r[i].alu || (class_r[i].mul && i_mul_slot) ||
@@ -334,68 +339,56 @@ module fl_sched
       .i_request_mem (request_mem),
       .i_src1_valid  (entry_src1_valid),
       .i_src2_valid  (entry_src2_valid),
+      .i_prd         (entry_prd),
+      .i_single      (entry_single),
       .o_pick        (pick),
       .o_fire        (fire),
       .o_src1_lane   (grant_src1_lane),
-      .o_src2_lane   (grant_src2_lane)
+      .o_src2_lane   (grant_src2_lane),
+      .o_prd         (pick_prd),
+      .o_wake        (pick_wake)
   );
 
-  // Read the picked destinations
-  // The tag mux follows the pick so that it runs beside the lane check, and the
-  // withdraw only gates the valid bits.
+  // Grant the fired picks and drop the killed ones on their way into RR
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       grant[p] = pick[p] & {SCHED_DEPTH{fire[p]}};
-      pick_prd[p] = '0;
-      pick_bmask[p] = '0;
-      for (int i = 0; i < SCHED_DEPTH; i++) begin
-        pick_prd[p]   = pick_prd[p] | (payload_r[i].prd & {$bits(preg_t) {pick[p][i]}});
-        pick_bmask[p] = pick_bmask[p] | (payload_r[i].bmask & {$bits(bmask_t) {pick[p][i]}});
-      end
+      issue_grant_nxt[p] = grant[p] & ~entry_kill;
+      pick_live[p] = |(pick[p] & ~entry_kill);
+      issued_live[p] = pick_live[p] && fire[p];
     end
     issued = grant[PORT_ALU0] | grant[PORT_ALU1] | grant[PORT_LOAD];
-  end
-
-  // Broadcast tags
-  // A killed multiply keeps its ALU 1 reservation, because the multiplier may still
-  // drive the write port, but a divider result may then take the broadcast.
-  always_comb begin
-    mul_live = mul_tag_r[MUL_DELAY-1].live && !drop_all &&
-        !(kill_valid && mul_tag_r[MUL_DELAY-1].bmask[i_branch.id]);
-    o_wakeup[PORT_ALU0].valid = |(grant[PORT_ALU0] & entry_rd_valid);
-    o_wakeup[PORT_ALU0].tag = pick_prd[PORT_ALU0];
-    if (mul_live) begin
-      o_wakeup[PORT_ALU1].valid = mul_tag_r[MUL_DELAY-1].rd_valid;
-      o_wakeup[PORT_ALU1].tag   = mul_tag_r[MUL_DELAY-1].tag;
-    end else if (i_div_done.valid) begin
-      o_wakeup[PORT_ALU1].valid = !drop_all;
-      o_wakeup[PORT_ALU1].tag   = i_div_done.tag;
-    end else begin
-      o_wakeup[PORT_ALU1].valid = |(grant[PORT_ALU1] & entry_alu & entry_rd_valid);
-      o_wakeup[PORT_ALU1].tag   = pick_prd[PORT_ALU1];
+    pick_mul_bmask = '0;
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      pick_mul_bmask = pick_mul_bmask |
+          (payload_r[i].bmask & {$bits(bmask_t) {pick[PORT_ALU1][i]}});
     end
-    o_div_issue = |(grant[PORT_ALU1] & entry_div);
+    o_div_issue = |(grant[PORT_ALU1] & entry_div) && !drop_all;
   end
 
   // Delay multiply tags
+  // A killed multiply keeps its ALU 1 slot, because the multiplier may still drive the write
+  // port, but a divider result may then take the broadcast. This also holds for a multiply
+  // picked in the cycle of its kill.
   always_comb begin
-    mul_tag_nxt[0].reserve = |(grant[PORT_ALU1] & entry_mul);
-    mul_tag_nxt[0].live = mul_tag_nxt[0].reserve;
+    mul_tag_nxt[0].reserve = |(grant[PORT_ALU1] & entry_mul) && !drop_all;
+    mul_tag_nxt[0].live = |(issue_grant_nxt[PORT_ALU1] & entry_mul);
     mul_tag_nxt[0].rd_valid = |(grant[PORT_ALU1] & entry_rd_valid);
     mul_tag_nxt[0].tag = pick_prd[PORT_ALU1];
-    mul_tag_nxt[0].bmask = pick_bmask[PORT_ALU1] & ~clear_mask;
+    mul_tag_nxt[0].bmask = bmask_cleared(pick_mul_bmask, i_branch);
     for (int d = 1; d < MUL_DELAY; d++) begin
       mul_tag_nxt[d] = mul_tag_r[d-1];
-      mul_tag_nxt[d].live = mul_tag_r[d-1].live && !drop_all &&
-          !(kill_valid && mul_tag_r[d-1].bmask[i_branch.id]);
-      mul_tag_nxt[d].bmask = mul_tag_r[d-1].bmask & ~clear_mask;
+      mul_tag_nxt[d].live = mul_tag_r[d-1].live &&
+          !bmask_killed(mul_tag_r[d-1].bmask, i_branch, drop_all);
+      mul_tag_nxt[d].bmask = bmask_cleared(mul_tag_r[d-1].bmask, i_branch);
     end
   end
 
   // Update the entries
+  // An entry picked and killed in one cycle is freed once.
   always_comb begin
     for (int i = 0; i < SCHED_DEPTH; i++) begin
-      entry_valid_nxt[i] = (entry_valid_r[i] && !issued[i] && !entry_drop[i]) || entry_write[i];
+      entry_valid_nxt[i] = (entry_valid_r[i] && !issued[i] && !entry_kill[i]) || entry_write[i];
       if (entry_write[i]) begin
         src1_ready_nxt[i] = port_uop[entry_port[i]].src1_ready ||
             !port_uop[entry_port[i]].src1_valid || port_match1[entry_port[i]];
@@ -411,7 +404,7 @@ module fl_sched
         class_nxt[i] = class_r[i];
         payload_nxt[i] = payload_r[i];
       end
-      payload_nxt[i].bmask = payload_nxt[i].bmask & ~clear_mask;
+      payload_nxt[i].bmask = bmask_cleared(payload_nxt[i].bmask, i_branch);
     end
   end
 
@@ -435,27 +428,22 @@ module fl_sched
     end
   end
 
-  // Count freed entries
-  // Rename gets at most three credits back per cycle, so entries freed by a kill wait in
-  // a backlog and return over the following cycles.
+  // Count the entries
+  // Rename takes its credits from this count, so it must grow only by the writes. The count
+  // less each possible number of issues is formed before select ends, and the issues only
+  // choose one. The AND-OR choice keeps synthesis from sharing one subtractor behind a mux.
   always_comb begin
-    issued_count = 2'(|grant[PORT_ALU0]) + 2'(|grant[PORT_ALU1]) + 2'(|grant[PORT_LOAD]);
-    killed_count = ENTRY_COUNT_W'($countones(entry_kill));
-    survivor_count = ENTRY_COUNT_W'($countones(entry_valid_r & ~entry_kill));
-    port_killed_count = (PORT_W + 1)'($countones(port_killed));
+    survivor_count   = ENTRY_COUNT_W'($countones(entry_valid_r & ~entry_kill));
     port_write_count = (PORT_W + 1)'($countones(port_write));
-    freed_sum = FREED_SUM_W'(freed_backlog_r) + FREED_SUM_W'(issued_count) +
-        FREED_SUM_W'(killed_count) + FREED_SUM_W'(port_killed_count);
-    if (drop_all) begin
-      o_freed = '0;
-    end else if (freed_sum > FREED_SUM_W'(FREED_MAX)) begin
-      o_freed = 2'(FREED_MAX);
-    end else begin
-      o_freed = 2'(freed_sum);
+    occupancy_base   = SCHED_COUNT_W'(survivor_count) + SCHED_COUNT_W'(port_write_count);
+    for (int n = 0; n <= PORTS; n++) begin
+      occupancy_less[n]  = occupancy_base - SCHED_COUNT_W'(n);
+      issued_count_is[n] = ($countones(issued_live) == n);
     end
-    freed_backlog_nxt = drop_all ? '0 : SCHED_COUNT_W'(freed_sum - FREED_SUM_W'(o_freed));
-    occupancy_nxt = drop_all ? '0 : SCHED_COUNT_W'(survivor_count) +
-        SCHED_COUNT_W'(port_write_count) - SCHED_COUNT_W'(issued_count);
+    occupancy_nxt = '0;
+    for (int n = 0; n <= PORTS; n++) begin
+      occupancy_nxt = occupancy_nxt | (occupancy_less[n] & {SCHED_COUNT_W{issued_count_is[n]}});
+    end
   end
 
   // Read the payload in RR
@@ -467,9 +455,9 @@ module fl_sched
             (payload_r[i] & {$bits(issue_t) {issue_grant_r[p][i]}});
       end
       o_issue[p] = issue_payload[p];
-      o_issue[p].valid = (|issue_grant_r[p]) && !drop_all &&
-          !(kill_valid && issue_payload[p].bmask[i_branch.id]);
-      o_issue[p].bmask = issue_payload[p].bmask & ~clear_mask;
+      o_issue[p].valid = (|issue_grant_r[p]) &&
+          !bmask_killed(issue_payload[p].bmask, i_branch, drop_all);
+      o_issue[p].bmask = bmask_cleared(issue_payload[p].bmask, i_branch);
       o_issue[p].src1_lane = issue_src1_lane_r[p];
       o_issue[p].src2_lane = issue_src2_lane_r[p];
     end
@@ -487,7 +475,6 @@ module fl_sched
       issue_grant_r <= '0;
       issue_src1_lane_r <= '0;
       issue_src2_lane_r <= '0;
-      freed_backlog_r <= '0;
       occupancy_r <= '0;
     end else begin
       entry_valid_r <= entry_valid_nxt;
@@ -495,10 +482,9 @@ module fl_sched
       neighbor1_r <= i_flush ? '0 : i_wakeup_lane1;
       neighbor2_r <= i_flush ? '0 : i_wakeup_lane2;
       mul_tag_r <= mul_tag_nxt;
-      issue_grant_r <= grant;
+      issue_grant_r <= issue_grant_nxt;
       issue_src1_lane_r <= grant_src1_lane;
       issue_src2_lane_r <= grant_src2_lane;
-      freed_backlog_r <= freed_backlog_nxt;
       occupancy_r <= occupancy_nxt;
     end
   end
@@ -536,7 +522,7 @@ module fl_sched
   // Entries are neither lost nor issued twice
   for (genvar i = 0; i < SCHED_DEPTH; i++) begin : g_entry_check
     assert property (@(posedge clk) disable iff (!rst_n)
-        entry_valid_r[i] && src1_ready_r[i] && src2_ready_r[i] && !issued[i] && !entry_drop[i]
+        entry_valid_r[i] && src1_ready_r[i] && src2_ready_r[i] && !issued[i] && !entry_kill[i]
         |=> entry_valid_r[i] && src1_ready_r[i] && src2_ready_r[i])
     else $error("ready entry %0d lost", i);
     assert property (@(posedge clk) disable iff (!rst_n) issued[i] |-> entry_valid_r[i])
@@ -577,7 +563,9 @@ module fl_sched
       entry_valid_r
   )))
   else $error("occupancy %0d does not match the entries", occupancy_r);
-  assert property (@(posedge clk) disable iff (!rst_n) freed_backlog_r <= SCHED_COUNT_W'(SCHED_DEPTH))
-  else $error("freed backlog %0d past the depth", freed_backlog_r);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (SCHED_COUNT_W + 1)'(occupancy_nxt) <=
+      (SCHED_COUNT_W + 1)'(occupancy_r) + (SCHED_COUNT_W + 1)'(port_write_count))
+  else $error("occupancy grows by more than the writes");
 
 endmodule

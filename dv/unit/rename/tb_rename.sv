@@ -27,7 +27,7 @@ module tb_rename
   rob_id_t rob_tail;
   logic rob_alloc_valid;
   count_t rob_alloc_count;
-  logic [NUM_CLUSTERS-1:0][1:0] sched_freed;
+  logic [NUM_CLUSTERS-1:0][SCHED_COUNT_W-1:0] sched_count;
   logic dispatch_valid;
   logic [RENAME_WIDTH-1:0] dispatch_slot_valid;
   uop_t [RENAME_WIDTH-1:0] dispatch_uop;
@@ -59,7 +59,7 @@ module tb_rename
       .i_rob_tail           (rob_tail),
       .o_rob_alloc_valid    (rob_alloc_valid),
       .o_rob_alloc_count    (rob_alloc_count),
-      .i_sched_freed        (sched_freed),
+      .i_sched_occupancy    (sched_count),
       .o_dispatch_valid     (dispatch_valid),
       .o_dispatch_slot_valid(dispatch_slot_valid),
       .o_dispatch_uop       (dispatch_uop),
@@ -123,8 +123,9 @@ module tb_rename
   preg_t retired_m[ARCH_REGS];
   rob_entry_t rob_q[$];
   rob_id_t tail_m;
-  int outstanding[NUM_CLUSTERS];
   int sched_occupancy[NUM_CLUSTERS];
+  int sched_arriving[NUM_CLUSTERS];
+  int sched_leaving[NUM_CLUSTERS];
   int history[$];
   Checkpoint ckpts[$];
   group_spec_t forced_q[$];
@@ -161,6 +162,7 @@ module tb_rename
   bit request_reset;
   bit request_flush;
   bit request_restore;
+  int request_sched_empty;
 
   // Decisions of the current cycle
   int commit_taken;
@@ -174,6 +176,7 @@ module tb_rename
   int fired_groups;
   int renamed_uops;
   int list_waits;
+  int sched_waits;
   int flushes;
   int restores;
   int resets;
@@ -211,8 +214,8 @@ module tb_rename
       free_q[c].delete();
       inflight_q[c].delete();
       allocations[c] = 0;
-      outstanding[c] = 0;
       sched_occupancy[c] = 0;
+      sched_arriving[c] = 0;
       for (int x = 0; x < SUBSET_LIMIT; x++) begin
         busy[c][x] = 1'b0;
         live[c][x] = 1'b0;
@@ -401,7 +404,7 @@ module tb_rename
     group_writers = {NUM_CLUSTERS{count_t'($urandom % 5)}};
     rob_free = ROB_COUNT_W'($urandom);
     rob_tail = rob_id_t'($urandom);
-    sched_freed = (NUM_CLUSTERS * 2)'($urandom);
+    sched_count = (NUM_CLUSTERS * SCHED_COUNT_W)'({$urandom, $urandom});
     wakeup = {$urandom, $urandom, $urandom, $urandom};
     commit = {
       $urandom,
@@ -455,12 +458,6 @@ module tb_rename
           `CHECK(got == want, $sformatf("slot %0d micro-op fields", s))
         end
       end
-      // Fill the schedulers
-      for (int s = 0; s < RENAME_WIDTH; s++) begin
-        if (exp_dispatch_slot_valid[s] && exp_dispatch_uop[s].cls != UC_SYSTEM) begin
-          sched_occupancy[exp_dispatch_uop[s].cluster]++;
-        end
-      end
     end
 
     `CHECK(restore_valid == exp_restore_valid, $sformatf("restore valid %0b, expected %0b",
@@ -501,7 +498,6 @@ module tb_rename
 
   // Choose and drive the inputs of this cycle
   task automatic drive_inputs();
-    int freed;
     int wakes;
     int commit_limit;
     Checkpoint candidates[$];
@@ -590,14 +586,18 @@ module tb_rename
       end
     end
 
-    // Scheduler frees
+    // Scheduler occupancy, registered before this cycle's issues and kills
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      freed = 0;
-      if (chance(freed_pct)) begin
-        freed = int'($urandom % 4);
-        if (freed > sched_occupancy[c]) freed = sched_occupancy[c];
+      sched_count[c]   = SCHED_COUNT_W'(sched_occupancy[c]);
+      sched_leaving[c] = 0;
+      if (request_sched_empty == c) begin
+        sched_leaving[c] = sched_occupancy[c];
+        request_sched_empty = -1;
+      end else if (chance(freed_pct)) begin
+        sched_leaving[c] = chance(10) ? int'($urandom % (sched_occupancy[c] + 1)) :
+            int'($urandom % 4);
+        if (sched_leaving[c] > sched_occupancy[c]) sched_leaving[c] = sched_occupancy[c];
       end
-      sched_freed[c] = 2'(freed);
     end
 
     // Wakeups, some aimed at this group's sources
@@ -721,8 +721,13 @@ module tb_rename
       end
     end
     expected_fire = s_valid && !flush && !restore_now && (int'(rob_free) >= size);
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (SCHED_DEPTH - outstanding[c] < need[c]) expected_fire = 1'b0;
+    if (expected_fire) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (sched_occupancy[c] + sched_arriving[c] + need[c] > SCHED_DEPTH) begin
+          expected_fire = 1'b0;
+          sched_waits++;
+        end
+      end
     end
     if (expected_fire) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -767,7 +772,6 @@ module tb_rename
         end
       end
       tail_m = rob_next(tail_m, size);
-      for (int c = 0; c < NUM_CLUSTERS; c++) outstanding[c] += need[c];
       fired_groups++;
       s_valid = 1'b0;
     end else begin
@@ -796,10 +800,12 @@ module tb_rename
       end
     end
 
-    // Scheduler frees
+    // Schedulers take the group in DS and lose their issued and killed entries
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      outstanding[c] -= int'(sched_freed[c]);
-      sched_occupancy[c] -= int'(sched_freed[c]);
+      sched_occupancy[c] += sched_arriving[c] - sched_leaving[c];
+      `CHECK(sched_occupancy[c] <= SCHED_DEPTH, $sformatf(
+             "scheduler %0d holds %0d entries", c, sched_occupancy[c]))
+      sched_arriving[c] = expected_fire ? need[c] : 0;
     end
 
     // Flush back to the retired state
@@ -808,7 +814,6 @@ module tb_rename
       for (int a = 1; a < ARCH_REGS; a++) map_m[a] = retired_m[a];
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         return_younger(c, inflight_q[c].size());
-        outstanding[c] = 0;
         sched_occupancy[c] = 0;
         for (int x = 0; x < SUBSET_LIMIT; x++) busy[c][x] = 1'b0;
       end
@@ -1080,6 +1085,41 @@ module tb_rename
     drain();
   endtask
 
+  // Directed: fill one scheduler, then empty it at once as a kill would
+  task automatic test_sched_room(int k);
+    group_spec_t spec;
+    int previous;
+    $display("rename: scheduler %0d filled to %0d entries, then emptied by a kill", k, SCHED_DEPTH);
+    quiet_knobs();
+    request_flush = 1'b1;
+    run(2);
+    freed_pct  = 0;
+    commit_pct = 100;
+    for (int g = 0; g < SCHED_DEPTH / CLUSTER_GROUP_LIMIT; g++) begin
+      spec = empty_spec();
+      for (int s = 0; s < CLUSTER_GROUP_LIMIT; s++) add_uop(spec, k, 0, 0, 0);
+      forced_q.push_back(spec);
+    end
+    run_forced(4 * SCHED_DEPTH);
+    run(2);
+    check(sched_occupancy[k] == SCHED_DEPTH, $sformatf("scheduler %0d full", k));
+    spec = empty_spec();
+    add_uop(spec, (k + 1) % NUM_CLUSTERS, 0, 0, 0);
+    add_uop(spec, k, 0, 0, 0);
+    forced_q.push_back(spec);
+    previous = fired_groups;
+    run(6);
+    check(fired_groups == previous, "group waits for a full scheduler");
+    request_sched_empty = k;
+    cycle();
+    check(fired_groups == previous, "group waits until the emptied scheduler reports it");
+    cycle();
+    check(fired_groups == previous + 1, "group goes in the cycle after the scheduler empties");
+    request_flush = 1'b1;
+    run(2);
+    drain();
+  endtask
+
   // Random traffic under one set of knobs
   task automatic random_phase(string name, int cycles);
     $display("rename: random phase %s, %0d cycles", name, cycles);
@@ -1104,6 +1144,8 @@ module tb_rename
     request_reset = 1'b0;
     request_flush = 1'b0;
     request_restore = 1'b0;
+    request_sched_empty = -1;
+    sched_waits = 0;
     rst_n = 1'b0;
     drive_random_inputs();
     model_reset();
@@ -1119,6 +1161,7 @@ module tb_rename
     test_same_subset_sources();
     for (int k = 0; k < NUM_CLUSTERS; k++) test_one_subset(k);
     test_checkpoint();
+    for (int k = 0; k < NUM_CLUSTERS; k++) test_sched_room(k);
 
     default_knobs();
     random_phase("balanced", RANDOM_CYCLES / 6);
@@ -1152,6 +1195,8 @@ module tb_rename
     default_knobs();
     drain();
 
+    $display("rename: %0d waits for scheduler room", sched_waits);
+    check(sched_waits > 0, "no group waited for scheduler room");
     if (errors != 0) begin
       $fatal(1, "rename: %0d passed, %0d failed", checks - errors, errors);
     end

@@ -17,7 +17,6 @@ module tb_sched
   localparam int RECENT_LIMIT = 12;
   localparam int NEVER = 32'h3fff_ffff;
   localparam int LONG_AGO = -1000;
-  localparam int FREED_MAX = 3;
   localparam int MUL_TAG_DELAY = 2;
   localparam int DRAIN_LIMIT = 4000;
   localparam int PHASES = 8;
@@ -49,7 +48,6 @@ module tb_sched
   logic dispatch_valid;
   logic [RENAME_WIDTH-1:0] dispatch_slot_valid;
   uop_t [RENAME_WIDTH-1:0] dispatch_uop;
-  logic [1:0] freed;
   logic [SCHED_COUNT_W-1:0] occupancy;
   wakeup_t [ALU_PORTS-1:0] wakeup;
   wakeup_t [RESULTS_PER_CLUSTER-1:0] wakeup_lane1;
@@ -73,7 +71,6 @@ module tb_sched
       .i_dispatch_valid     (dispatch_valid),
       .i_dispatch_slot_valid(dispatch_slot_valid),
       .i_dispatch_uop       (dispatch_uop),
-      .o_freed              (freed),
       .o_occupancy          (occupancy),
       .o_wakeup             (wakeup),
       .i_wakeup_lane1       (wakeup_lane1),
@@ -103,6 +100,7 @@ module tb_sched
     entry_t entry;
     bit lane1;
     bit lane2;
+    bit killed;
   } rr_t;
 
   typedef struct {
@@ -146,8 +144,6 @@ module tb_sched
   rob_id_t rob_tail;
   int own_done[longint];
   longint next_seq;
-  int credits;
-  int backlog;
 
   int preg_state[NUM_CLUSTERS][INDEXES];
   int preg_bcast[NUM_CLUSTERS][INDEXES];
@@ -199,7 +195,7 @@ module tb_sched
   bit pick_lane2[PORTS];
   wakeup_t exp_wakeup[ALU_PORTS];
   bit exp_div_issue;
-  int exp_freed;
+  bit pick_killed[PORTS];
   int exp_killed_entries;
   int exp_killed_ports;
   bit exp_issue_valid[PORTS];
@@ -249,28 +245,28 @@ module tb_sched
   // Statistics
   longint checks;
   int errors;
-  int written_count;
-  int issued_count;
-  int killed_count;
-  int flushed_count;
-  int port_issues[PORTS];
-  int withdraws;
-  int full_cycles;
-  int empty_dispatches;
-  int mul_issues;
-  int div_issues;
-  int div_dones;
-  int oldest_issues;
-  int kills;
-  int kill_hits;
-  int incoming_kills;
-  int rr_kills;
-  int flushes;
-  int resets;
-  int first_cycle_dispatches;
-  int backlog_cycles;
-  int late_src2_lanes;
-  int dead_mul_div_dones;
+  int written_count = 0;
+  int issued_count = 0;
+  int killed_count = 0;
+  int flushed_count = 0;
+  int port_issues[PORTS] = '{default: 0};
+  int withdraws = 0;
+  int full_cycles = 0;
+  int empty_dispatches = 0;
+  int mul_issues = 0;
+  int div_issues = 0;
+  int div_dones = 0;
+  int oldest_issues = 0;
+  int kills = 0;
+  int kill_hits = 0;
+  int incoming_kills = 0;
+  int rr_kills = 0;
+  int select_kills = 0;
+  int flushes = 0;
+  int resets = 0;
+  int first_cycle_dispatches = 0;
+  int late_src2_lanes = 0;
+  int dead_mul_div_dones = 0;
   int min_slack[KINDS];
   int kind_count[KINDS];
 
@@ -510,8 +506,6 @@ module tb_sched
     ckpt_order.delete();
     foreach (mul_q[m]) mul_q[m].live = 1'b0;
     release_all_pregs();
-    credits = SCHED_DEPTH;
-    backlog = 0;
   endfunction
 
   function automatic void model_reset();
@@ -726,7 +720,7 @@ module tb_sched
       u.bmask = live_mask();
       cls = own ? pick_class() : uop_class_e'(rnd(0, int'(UC_SYSTEM)));
       if (force_dispatch && j == 0 && cls == UC_SYSTEM) cls = UC_ALU;
-      if (own && cls != UC_SYSTEM && group_sched >= credits) own = 1'b0;
+      if (own && cls != UC_SYSTEM && group_sched >= SCHED_DEPTH - entries.size()) own = 1'b0;
       if ((cls == UC_BRANCH || cls == UC_JUMP) && free_ckpt.size() == 0) begin
         cls = own ? UC_ALU : UC_SYSTEM;
       end
@@ -817,6 +811,7 @@ module tb_sched
         !(exp_kill && mul_q[mul_now].bmask[branch.id]);
 
     // Eligible entries and the ports that run them
+    // A kill in this cycle does not hold a micro-op back from select. It is dropped in RR.
     first = -1;
     second = -1;
     mem = -1;
@@ -824,8 +819,8 @@ module tb_sched
     foreach (entries[i]) begin
       cls = entries[i].uop.cls;
       if (exp_kill && entries[i].uop.bmask[branch.id]) exp_killed_entries++;
-      eligible = !exp_drop && !(exp_kill && entries[i].uop.bmask[branch.id]) && entry_ready(
-          entries[i], now) && (!entries[i].uop.must_be_oldest || entries[i].uop.rob_id == rob_head);
+      eligible = !exp_drop && entry_ready(entries[i], now) &&
+          (!entries[i].uop.must_be_oldest || entries[i].uop.rob_id == rob_head);
       can0.push_back(eligible && (is_alu(cls) || is_alu0_only(cls)));
       can1.push_back(eligible && !exp_reserved && (is_alu(cls
                      ) || (cls == UC_MUL && mul_slot) || (cls == UC_DIV && mul_slot && !div_busy)));
@@ -861,6 +856,11 @@ module tb_sched
         pick_fire[youngest] = 1'b0;
         withdraws++;
       end
+    end
+
+    // Picks that this cycle's kill removes
+    for (int p = 0; p < PORTS; p++) begin
+      pick_killed[p] = pick_fire[p] && exp_kill && entries[pick_index[p]].uop.bmask[branch.id];
     end
 
     // Lanes by age among the fired picks
@@ -902,7 +902,7 @@ module tb_sched
 
     // Issue records in RR
     for (int p = 0; p < PORTS; p++) begin
-      exp_issue_valid[p] = rr_m[p].valid && !exp_drop &&
+      exp_issue_valid[p] = rr_m[p].valid && !rr_m[p].killed && !exp_drop &&
           !(exp_kill && rr_m[p].entry.uop.bmask[branch.id]);
       if (rr_m[p].valid) begin
         exp_issue[p] = expected_issue(
@@ -914,19 +914,10 @@ module tb_sched
       end
     end
 
-    // Freed entries
+    // Incoming micro-ops that the kill removes
     exp_killed_ports = 0;
     for (int j = 0; j < RENAME_WIDTH; j++) begin
       if (slot_taken[j] && exp_kill && dispatch_uop[j].bmask[branch.id]) exp_killed_ports++;
-    end
-    if (exp_drop) begin
-      exp_freed = 0;
-    end else begin
-      exp_freed = backlog + exp_killed_entries + exp_killed_ports;
-      for (int p = 0; p < PORTS; p++) exp_freed += int'(pick_fire[p]);
-      backlog   = exp_freed;
-      exp_freed = (exp_freed > FREED_MAX) ? FREED_MAX : exp_freed;
-      backlog -= exp_freed;
     end
   endtask
 
@@ -1011,7 +1002,6 @@ module tb_sched
     string name;
     check(int'(occupancy) == entries.size(), $sformatf(
           "occupancy %0d, expected %0d", occupancy, entries.size()));
-    check(int'(freed) == exp_freed, $sformatf("freed %0d, expected %0d", freed, exp_freed));
     for (int p = 0; p < ALU_PORTS; p++) begin
       check(
           wakeup[p].valid == exp_wakeup[p].valid && (!wakeup[p].valid || wakeup[p].tag == exp_wakeup[p].tag),
@@ -1220,9 +1210,9 @@ module tb_sched
     // Statistics of the cycle
     if (entries.size() == SCHED_DEPTH) full_cycles++;
     if (entries.size() == 0 && group_sched > 0 && !exp_drop) empty_dispatches++;
-    if (backlog > 0) backlog_cycles++;
     for (int q = 0; q < PORTS; q++) begin
-      if (rr_m[q].valid && !exp_issue_valid[q] && !exp_drop) rr_kills++;
+      if (rr_m[q].valid && !rr_m[q].killed && !exp_issue_valid[q] && !exp_drop) rr_kills++;
+      if (pick_killed[q]) select_kills++;
     end
 
     // Issued entries leave, and RR holds them for one cycle
@@ -1240,6 +1230,7 @@ module tb_sched
       rr_m[q].entry   = e;
       rr_m[q].lane1   = pick_lane1[q];
       rr_m[q].lane2   = pick_lane2[q];
+      rr_m[q].killed  = pick_killed[q];
       if (e.uop.cls == UC_MUL) begin
         mul_rec.selected = now;
         mul_rec.live = 1'b1;
@@ -1319,9 +1310,6 @@ module tb_sched
           end
         end
       end
-      credits = credits - group_sched + int'(freed);
-      check(credits == SCHED_DEPTH - entries.size() - backlog, $sformatf(
-            "credits %0d with %0d entries and %0d held back", credits, entries.size(), backlog));
     end
 
     // Neighbor producers for later cycles
@@ -1556,19 +1544,20 @@ module tb_sched
         port_issues[0], port_issues[1], port_issues[2], mul_issues, div_issues, oldest_issues);
     $display("sched: %0d full cycles, %0d dispatches into empty, %0d withdrawn, %0d second lanes",
              full_cycles, empty_dispatches, withdraws, late_src2_lanes);
-    $display("sched: %0d kills (%0d entries, %0d incoming, %0d in RR), %0d flushes, %0d resets",
-             kills, kill_hits, incoming_kills, rr_kills, flushes, resets);
-    $display("sched: %0d divider results, %0d beside a killed multiply, %0d backlog cycles",
-             div_dones, dead_mul_div_dones, backlog_cycles);
+    $display(
+        "sched: %0d kills (%0d entries, %0d incoming, %0d at select, %0d in RR), %0d flushes, %0d resets",
+        kills, kill_hits, incoming_kills, select_kills, rr_kills, flushes, resets);
+    $display("sched: %0d divider results, %0d beside a killed multiply", div_dones,
+             dead_mul_div_dones);
     check(full_cycles > 0, "scheduler never full");
     check(empty_dispatches > 0, "no dispatch into an empty scheduler");
     check(withdraws > 0, "no lane withdraw");
     check(late_src2_lanes > 0, "second-operand lane 1 never used");
     check(mul_issues > 0 && div_issues > 0 && div_dones > 0, "multiply or divide never issued");
     check(oldest_issues > 0, "no must-be-oldest issue");
-    check(kill_hits > 0 && incoming_kills > 0 && rr_kills > 0, "kills missed a stage");
+    check(kill_hits > 0 && incoming_kills > 0 && select_kills > 0 && rr_kills > 0,
+          "kills missed a stage");
     check(flushes > 0 && resets > 0 && first_cycle_dispatches > 0, "no flush or reset in traffic");
-    check(backlog_cycles > 0, "freed count never held back");
     check(dead_mul_div_dones > 0, "no divider result in the slot of a killed multiply");
   endtask
 
