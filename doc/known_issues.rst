@@ -1,7 +1,10 @@
 Known issues
 ============
 
-Each line is a failing test, a missed target or a feature not built yet, with its reason.
+Each line is a failing test, a missed target, a weakness or a feature not built yet, with its reason.
+
+Features not built
+------------------
 
 .. list-table::
    :header-rows: 1
@@ -9,17 +12,90 @@ Each line is a failing test, a missed target or a feature not built yet, with it
 
    * - Item
      - Reason
-   * - Load-store unit not built
+   * - Load-store unit
      - The load and store queues, the four memory pipes and the cache and DTLB ports are designed (load-store
-       ordering chapter) but have no RTL yet. Loads, stores, AMOs, LR, SC and FENCE never complete.
-   * - Branch recovery not built
+       ordering chapter) but have no RTL yet. Loads, stores, AMOs, LR and SC never complete.
+   * - Branch recovery
      - Checkpoints, the oldest-first mispredict pick and the kill broadcast have no RTL yet. A mispredicted branch
-       is reported by its branch unit and not recovered.
-   * - CSR and trap unit not built
-     - CSR accesses never complete, and a trap stops commit. Interrupts are ignored.
+       is reported by its branch unit and not recovered. Rename already saves and restores its state through its
+       checkpoint ports, which the top ties off.
+   * - CSR and trap unit
+     - CSR accesses never complete, a trap stops commit, and interrupts are ignored.
+
+Tests expected to fail
+----------------------
+
+``make test-known`` runs these and reports them without failing. Each needs a unit that is not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``top-mem_ldst``, ``top-mem_amo``, ``top-lsu-stress``, ``top-page-fault``, ``top-reset-miss``
+     - need the load-store unit
+   * - ``top-priv_trap``
+     - needs the CSR and trap unit
+   * - ``top-mispredict``
+     - needs branch recovery
+   * - The eleven directed load-store tests of the verification plan
+     - need the load-store unit, so they are specified but not written
+   * - Interrupt tests
+     - need the CSR unit and a program with a handler, so none is written
+
+Targets and measurements
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
    * - Mispredict restart of 4 cycles
      - The requirement is 2 cycles from resolution to the first correct-path micro-op in rename. With decode and
-       steering in front of rename and a front end that answers on the next cycle, the design gives 4. Not measured
-       yet, because recovery is not built.
-   * - ``make synth``, ``make pnr``, coverage, formal and mutant runs
-     - Not run yet for the whole design.
+       steering in front of rename and a front end that answers on the next cycle, the design gives 4. Not measured,
+       because recovery is not built.
+   * - Unbalance above 85%
+     - ``make test`` reports 89.1% for the IPC kernel (``make top-ipc``), 93.8% for ``dyadic_same``, 100% for
+       ``chain_cross`` and 100% for ``swap_forms``. The last three are dependent chains whose sources fix the
+       cluster, so the bias cannot move them. The IPC kernel issues runs of 25 operations that read one register,
+       and each run has only three legal clusters, so a window of 128 cannot spread them evenly.
+   * - Area split
+     - The share of the register-file copies, wakeup comparators and bypass muxes in ``make synth`` has not been
+       measured for the full design yet.
+   * - ``make pnr`` and the gate-level run
+     - Not run. Decode (about 70,000 cells, of which the decode queue is 44,000) and rename (about 96,000 cells)
+       are each above the 40,000 cells that one layout run takes, so both need a split or reduced sizes first.
+   * - Coverage
+     - No coverage target exists yet. It joins CI once every unit runs at the top level.
+
+Weaknesses found by review
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - Wakeup tags into the busy table
+     - The scheduler's tags reach rename's busy table after about 2.4 ns of logic before any wire from the four
+       clusters, measured on the unit netlists before placement. Registering the tags at rename's input needs the
+       scheduler to compare entries written in DS with the previous cycle's own tags as well.
+   * - Multiplier first stage
+     - The bypass in EX and the first partial-product stage of the shared multiplier together take about 2.4 ns
+       before the wire to the shared unit.
+   * - Branch kill in rename and steering
+     - Rename and steering have no branch broadcast input, so a kill in the cycle a group is renamed would lose the
+       group. Recovery must add it, and must fill in the branch masks, before it drives the broadcast.
+   * - Unused free-list window entries
+     - A group holds at most four writers of one subset, so entries 4 to 7 of each free list's head window are never
+       picked.
+   * - ROB branch masks
+     - The ROB keeps a branch mask per entry although the tail move alone decides which entries a kill removes (3,584
+       flops).
+   * - Planted fault 20
+     - Waived. It widens a part select whose result is cut to the row width, so the row is unchanged, and eqy does not
+       prove it because the read of the two bits beyond the field is unknown.
