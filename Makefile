@@ -39,8 +39,9 @@ formal: $(FORMAL_TESTS)
 	@echo "formal: all $(words $(FORMAL_TESTS)) proofs passed"
 
 # Planted faults, each applied to a copy of the tree and run against its test
+MUTANT_JOBS ?= 4
 mutants:
-	python3 dv/scripts/mutants.py run --build $(BUILD)
+	python3 dv/scripts/mutants.py run --build $(BUILD) --jobs $(MUTANT_JOBS)
 
 # Verilator and slang on the shipped build
 lint:
