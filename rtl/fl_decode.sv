@@ -227,4 +227,18 @@ module fl_decode
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_valid[SHIFT_STAGES] == PARTS'((1 << part_count) - 1));
 
+  // Register invariants of each word decoder
+  for (genvar s = 0; s < FETCH_WIDTH; s++) begin : g_decoder_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !decoded_uop[s].src1_valid || decoded_uop[s].src1 != '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !decoded_uop[s].src2_valid || decoded_uop[s].src2 != '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !decoded_uop[s].rd_valid || decoded_uop[s].rd != '0);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !decoded_part_valid[s][1] || decoded_part_valid[s][0]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !decoded_uop[s].exc_valid || decoded_uop[s].cls == UC_SYSTEM);
+  end
+
 endmodule

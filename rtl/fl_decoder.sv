@@ -560,13 +560,4 @@ module fl_decoder
   assign o_part_valid[0] = i_slot.valid;
   assign o_part_valid[1] = i_slot.valid && !i_slot.fault && legal && crack;
 
-  // Register invariants
-  always_comb begin
-    assert (!o_uop.src1_valid || o_uop.src1 != '0);
-    assert (!o_uop.src2_valid || o_uop.src2 != '0);
-    assert (!o_uop.rd_valid || o_uop.rd != '0);
-    assert (!o_part_valid[1] || o_part_valid[0]);
-    assert (!o_uop.exc_valid || o_uop.cls == UC_SYSTEM);
-  end
-
 endmodule

@@ -56,18 +56,6 @@ module fl_freelist
     return result;
   endfunction
 
-  // Measure from one pointer to another, using the lap bit to tell a full ring from an empty one
-  function automatic free_count_t ring_distance(ring_ptr_t from, ring_ptr_t to);
-    free_count_t from_position;
-    free_count_t to_position;
-    from_position = {1'b0, from.row, from.bank};
-    to_position   = {1'b0, to.row, to.bank};
-    if (from.lap != to.lap) begin
-      to_position = to_position + FREE_COUNT_W'(RING_SLOTS);
-    end
-    return to_position - from_position;
-  endfunction
-
   function automatic row_t next_row(row_t row);
     return (row == row_t'(ROWS - 1)) ? '0 : row + 1'b1;
   endfunction
@@ -150,7 +138,7 @@ module fl_freelist
     end
     head_nxt = take_pick ? pick_head : base_head;
     if (reload) begin
-      count_nxt = ring_distance(base_head, tail_nxt);
+      count_nxt = ring_distance(base_head, tail_nxt, RING_SLOTS);
     end else if (take_pick) begin
       count_nxt = count_r - free_count_t'(i_pick_count) + free_count_t'(release_count);
     end else begin
@@ -295,7 +283,7 @@ module fl_freelist
     returned = '0;
     return_unowned = 1'b0;
     returned_from = i_flush ? committed_head_nxt : restore_head;
-    returned_count = ring_distance(returned_from, head_r);
+    returned_count = ring_distance(returned_from, head_r, RING_SLOTS);
     for (int p = 0; p < RING_SLOTS; p++) begin
       automatic
       free_count_t
@@ -354,25 +342,27 @@ module fl_freelist
   assert property (@(posedge clk) disable iff (!rst_n) count_r <= free_count_t'(SUBSET_SIZE))
   else $error("fl_freelist %0d: count %0d out of range", SUBSET_ID, count_r);
 
-  assert property (@(posedge clk) disable iff (!rst_n) count_r == ring_distance(head_r, tail_r))
+  assert property (@(posedge clk) disable iff (!rst_n) count_r == ring_distance(
+      head_r, tail_r, RING_SLOTS
+  ))
   else $error("fl_freelist %0d: count does not match the pointers", SUBSET_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n) ring_distance(
-      committed_head_r, tail_r
+      committed_head_r, tail_r, RING_SLOTS
   ) <= free_count_t'(SUBSET_SIZE))
   else $error("fl_freelist %0d: ring holds more than the subset", SUBSET_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       free_count_t'(i_commit_count) <= ring_distance(
-      committed_head_r, head_r
+      committed_head_r, head_r, RING_SLOTS
   ))
   else $error("fl_freelist %0d: commit beyond the allocations", SUBSET_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n) i_restore_valid && !i_flush |->
       ring_distance(
-      committed_head_nxt, restore_head
+      committed_head_nxt, restore_head, RING_SLOTS
   ) <= ring_distance(
-      committed_head_nxt, head_r
+      committed_head_nxt, head_r, RING_SLOTS
   ))
   else $error("fl_freelist %0d: restored head outside the allocations", SUBSET_ID);
 

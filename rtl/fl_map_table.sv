@@ -86,17 +86,7 @@ module fl_map_table
   assign o_map = map_view;
   assign o_retired_map = retired_view;
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(i_flush || i_restore_valid) || (i_write_valid == '0))
-  else $error("fl_map_table: group written in a restore cycle");
-
-  for (genvar s = 0; s < RENAME_WIDTH; s++) begin : g_write_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !i_write_valid[s] || (i_write_areg[s] != '0))
-    else $error("fl_map_table: write to x0 in slot %0d", s);
-  end
-
-  // Find the retired mapping that each commit replaces
+  // Assertion support: the retired mapping that each commit replaces
   preg_t [COMMIT_WIDTH-1:0] commit_previous;
 
   always_comb begin
@@ -108,6 +98,16 @@ module fl_map_table
         end
       end
     end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(i_flush || i_restore_valid) || (i_write_valid == '0))
+  else $error("fl_map_table: group written in a restore cycle");
+
+  for (genvar s = 0; s < RENAME_WIDTH; s++) begin : g_write_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !i_write_valid[s] || (i_write_areg[s] != '0))
+    else $error("fl_map_table: write to x0 in slot %0d", s);
   end
 
   for (genvar i = 0; i < COMMIT_WIDTH; i++) begin : g_commit_check

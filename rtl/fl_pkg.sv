@@ -37,6 +37,8 @@ package fl_pkg;
   localparam int ROB_ROWS = ROB_DEPTH / ROB_BANKS;
   localparam int ROB_IDX_W = 8;
   localparam int ROB_COUNT_W = ROB_IDX_W + 1;
+  localparam int ROB_BANK_W = $clog2(ROB_BANKS);
+  localparam int ROB_ROW_W = ROB_IDX_W - ROB_BANK_W;
 
   localparam int SCHED_DEPTH_DEFAULT = 28;
   localparam int SCHED_DEPTH_MIN = 8;
@@ -576,6 +578,54 @@ package fl_pkg;
       result[branch.id] = 1'b0;
     end
     return result;
+  endfunction
+
+  // Step a ROB pointer, flipping the wrap bit past the last entry
+  function automatic rob_id_t rob_advance(rob_id_t id, count_t step);
+    logic [ROB_IDX_W:0] position;
+    rob_id_t result;
+    position    = {1'b0, id.index} + (ROB_IDX_W + 1)'(step);
+    result.wrap = id.wrap;
+    if (position >= (ROB_IDX_W + 1)'(ROB_DEPTH)) begin
+      position    = position - (ROB_IDX_W + 1)'(ROB_DEPTH);
+      result.wrap = !id.wrap;
+    end
+    result.index = position[ROB_IDX_W-1:0];
+    return result;
+  endfunction
+
+  // Count the ROB entries from one pointer to another
+  function automatic logic [ROB_COUNT_W-1:0] rob_distance(rob_id_t from, rob_id_t to);
+    logic [ROB_COUNT_W-1:0] to_position;
+    to_position = {1'b0, to.index};
+    if (from.wrap != to.wrap) begin
+      to_position = to_position + ROB_COUNT_W'(ROB_DEPTH);
+    end
+    return to_position - {1'b0, from.index};
+  endfunction
+
+  // Step a ROB bank row, wrapping after the last
+  function automatic logic [ROB_ROW_W-1:0] rob_next_row(logic [ROB_ROW_W-1:0] row);
+    return (row == ROB_ROW_W'(ROB_ROWS - 1)) ? '0 : row + 1'b1;
+  endfunction
+
+  // Row of a bank's entry among the eight that start at a ROB index
+  function automatic logic [ROB_ROW_W-1:0] rob_bank_row(logic [ROB_IDX_W-1:0] base,
+                                                        logic [ROB_BANK_W-1:0] bank);
+    return (bank < base[ROB_BANK_W-1:0]) ? rob_next_row(base[ROB_IDX_W-1:ROB_BANK_W]) :
+        base[ROB_IDX_W-1:ROB_BANK_W];
+  endfunction
+
+  // Count the free-list ring slots from one pointer to another. The top bit counts laps, so it
+  // tells a full ring from an empty one.
+  function automatic logic [PREG_IDX_W:0] ring_distance(logic [PREG_IDX_W:0] from,
+                                                        logic [PREG_IDX_W:0] to, int slots);
+    int span;
+    span = int'(to[PREG_IDX_W-1:0]) - int'(from[PREG_IDX_W-1:0]);
+    if (from[PREG_IDX_W] != to[PREG_IDX_W]) begin
+      span = span + slots;
+    end
+    return (PREG_IDX_W + 1)'(span);
   endfunction
 
   // Free-list ring slots for a subset size

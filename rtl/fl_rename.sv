@@ -259,15 +259,14 @@ module fl_rename
   end
 
   // Rename each micro-op
-  uop_t [RENAME_WIDTH-1:0] renamed;
-  logic [RENAME_WIDTH-1:0] src1_present;
-  logic [RENAME_WIDTH-1:0] src2_present;
-  logic [RENAME_WIDTH-1:0] src1_forward;
-  logic [RENAME_WIDTH-1:0] src2_forward;
+  uop_t  [RENAME_WIDTH-1:0] renamed;
+  logic  [RENAME_WIDTH-1:0] src1_present;
+  logic  [RENAME_WIDTH-1:0] src2_present;
+  logic  [RENAME_WIDTH-1:0] src1_forward;
+  logic  [RENAME_WIDTH-1:0] src2_forward;
   preg_t [RENAME_WIDTH-1:0] src1_producer;
   preg_t [RENAME_WIDTH-1:0] src2_producer;
   preg_t [RENAME_WIDTH-1:0] old_prd;
-  logic [ROB_IDX_W:0] rob_sum;
 
   always_comb begin
     for (int s = 0; s < RENAME_WIDTH; s++) begin
@@ -326,13 +325,7 @@ module fl_rename
       renamed[s].old_prd = writer[s] ? old_prd[s] : '0;
 
       // Number the micro-op from the ROB tail
-      rob_sum = {1'b0, i_rob_tail.index} + (ROB_IDX_W + 1)'(s);
-      renamed[s].rob_id.wrap = i_rob_tail.wrap;
-      if (rob_sum >= (ROB_IDX_W + 1)'(ROB_DEPTH)) begin
-        rob_sum = rob_sum - (ROB_IDX_W + 1)'(ROB_DEPTH);
-        renamed[s].rob_id.wrap = !i_rob_tail.wrap;
-      end
-      renamed[s].rob_id.index = rob_sum[ROB_IDX_W-1:0];
+      renamed[s].rob_id = rob_advance(i_rob_tail, count_t'(s));
 
       renamed[s].bmask = '0;
       renamed[s].ckpt = '0;
@@ -409,23 +402,12 @@ module fl_rename
   end
 
   // Account for every register of a subset as free, in flight or retired
-  function automatic free_count_t ring_distance(logic [RING_PTR_W-1:0] from,
-                                                logic [RING_PTR_W-1:0] to);
-    free_count_t from_position;
-    free_count_t to_position;
-    from_position = {1'b0, from[PREG_IDX_W-1:0]};
-    to_position   = {1'b0, to[PREG_IDX_W-1:0]};
-    if (from[PREG_IDX_W] != to[PREG_IDX_W]) begin
-      to_position = to_position + free_count_t'(RING_SLOTS);
-    end
-    return to_position - from_position;
-  endfunction
-
   logic [NUM_CLUSTERS-1:0][FREE_COUNT_W:0] accounted;
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      accounted[c] = {1'b0, free_count[c]} + {1'b0, ring_distance(committed_head[c], head[c])};
+      accounted[c] = {1'b0, free_count[c]} +
+          {1'b0, ring_distance(committed_head[c], head[c], RING_SLOTS)};
       for (int a = 1; a < ARCH_REGS; a++) begin
         accounted[c] = accounted[c] + (FREE_COUNT_W + 1)'(retired_map[a].subset == cluster_t'(c));
       end

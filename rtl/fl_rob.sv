@@ -37,35 +37,9 @@ module fl_rob
   typedef logic [ROB_IDX_W-1:0] index_t;
   typedef logic [ROB_COUNT_W-1:0] rob_count_t;
 
-  // Pointer arithmetic, wrapping at the ROB depth
-  function automatic rob_id_t rob_advance(rob_id_t id, count_t step);
-    logic [ROB_IDX_W:0] position;
-    rob_id_t result;
-    position    = {1'b0, id.index} + (ROB_IDX_W + 1)'(step);
-    result.wrap = id.wrap;
-    if (position >= (ROB_IDX_W + 1)'(ROB_DEPTH)) begin
-      position    = position - (ROB_IDX_W + 1)'(ROB_DEPTH);
-      result.wrap = !id.wrap;
-    end
-    result.index = position[ROB_IDX_W-1:0];
-    return result;
-  endfunction
-
-  function automatic rob_count_t rob_distance(rob_id_t from, rob_id_t to);
-    rob_count_t to_position;
-    to_position = {1'b0, to.index};
-    if (from.wrap != to.wrap) begin
-      to_position = to_position + rob_count_t'(ROB_DEPTH);
-    end
-    return to_position - {1'b0, from.index};
-  endfunction
-
+  // Age order of two ROB pointers
   function automatic logic rob_older(rob_id_t a, rob_id_t b);
     return (a.wrap == b.wrap) ? (a.index < b.index) : (a.index > b.index);
-  endfunction
-
-  function automatic row_t next_row(row_t row);
-    return (row == row_t'(ROB_ROWS - 1)) ? '0 : row + 1'b1;
   endfunction
 
   // Trap value of an exception raised at decode
@@ -99,7 +73,6 @@ module fl_rob
 
   // Group allocated last cycle, written this cycle
   logic                               dispatch_pending_r;
-  logic                               dispatch_dropped_r;
   rob_id_t                            dispatch_base_r;
   count_t                             dispatch_count_r;
 
@@ -190,8 +163,7 @@ module fl_rob
       slot = bank_t'(b) - dispatch_base_r.index[BANK_W-1:0];
       write_valid[b] = dispatch_fire && (count_t'(slot) < dispatch_count_r) &&
           i_dispatch_slot_valid[slot];
-      write_row[b] = (bank_t'(b) < dispatch_base_r.index[BANK_W-1:0]) ? next_row(
-          dispatch_base_r.index[ROB_IDX_W-1:BANK_W]) : dispatch_base_r.index[ROB_IDX_W-1:BANK_W];
+      write_row[b] = rob_bank_row(dispatch_base_r.index, bank_t'(b));
       write_uop[b] = i_dispatch_uop[slot];
       write_trap[b] = write_uop[b].exc_valid || (write_uop[b].op == OP_ECALL) ||
           (write_uop[b].op == OP_EBREAK);
@@ -224,6 +196,7 @@ module fl_rob
       .o_head_must_be_oldest(head_must_be_oldest),
       .o_head_serialize     (head_serialize),
       .i_branch             (i_branch),
+      .i_kill               (kill),
       .i_branch_index       (i_branch_rob_id.index),
       .i_flush              (i_flush)
   );
@@ -405,7 +378,6 @@ module fl_rob
       free_r             <= rob_count_t'(ROB_DEPTH);
       trap_pending_r     <= 1'b0;
       dispatch_pending_r <= 1'b0;
-      dispatch_dropped_r <= 1'b0;
       dispatch_base_r    <= '0;
       dispatch_count_r   <= '0;
       record_valid_r     <= 1'b0;
@@ -419,7 +391,6 @@ module fl_rob
       free_r             <= free_nxt;
       trap_pending_r     <= !i_flush && (trap_pending_r || trap_valid_nxt);
       dispatch_pending_r <= alloc_fire;
-      dispatch_dropped_r <= i_alloc_valid && !alloc_fire;
       dispatch_base_r    <= tail_r;
       dispatch_count_r   <= i_alloc_count;
       record_valid_r     <= record_valid_nxt;
@@ -462,6 +433,19 @@ module fl_rob
   assign o_trap_tval  = trap_tval_r;
 
   // Checks
+
+  // Assertion support: an allocation dropped by a kill or flush, whose group can still be
+  // dispatched a cycle later
+  logic dispatch_dropped_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dispatch_dropped_r <= 1'b0;
+    end else begin
+      dispatch_dropped_r <= i_alloc_valid && !alloc_fire;
+    end
+  end
+
   logic [COMPLETE_PORTS-1:0] complete_outside;
   logic [RENAME_WIDTH-1:0] dispatch_expected;
   logic [RENAME_WIDTH-1:0] dispatch_id_wrong;

@@ -47,27 +47,17 @@ module fl_rob_payload
 
   localparam int PAYLOAD_W = $bits(payload_t);
 
-  function automatic row_t next_row(row_t row);
-    return (row == row_t'(ROB_ROWS - 1)) ? '0 : row + 1'b1;
-  endfunction
-
-  // Row of a bank's entry among the eight that start at a pointer
-  function automatic row_t bank_row(logic [ROB_IDX_W-1:0] base, bank_t bank);
-    return (bank < base[BANK_W-1:0]) ? next_row(base[ROB_IDX_W-1:BANK_W]) :
-        base[ROB_IDX_W-1:BANK_W];
-  endfunction
-
   // The window holds each bank's entry among the eight at the head, and the bank RAM's read
   // register the entry one row behind it, so a retiring slot refills without a RAM read in C1.
   payload_t [ROB_BANKS-1:0] window_r;
   payload_t [ROB_BANKS-1:0] behind;
   payload_t [ROB_BANKS-1:0] write_data;
+  logic     [ROB_BANKS-1:0] write_window;
 
   for (genvar bank = 0; bank < ROB_BANKS; bank++) begin : g_bank
     row_t window_row;
     row_t read_row;
     logic write_enable;
-    logic write_window;
     logic write_behind;
 
     // Pack the dispatched micro-op
@@ -86,17 +76,17 @@ module fl_rob_payload
     end
 
     assign write_enable = rst_n && i_write_valid[bank];
-    assign window_row   = bank_row(i_head, bank_t'(bank));
-    assign write_window = write_enable && (i_write_row[bank] == window_row);
-    assign write_behind = write_enable && (i_write_row[bank] == next_row(window_row));
+    assign window_row = rob_bank_row(i_head, bank_t'(bank));
+    assign write_window[bank] = write_enable && (i_write_row[bank] == window_row);
+    assign write_behind = write_enable && (i_write_row[bank] == rob_next_row(window_row));
 
     // Read the row behind the next window row. A flush or reset leaves the ROB empty for two
     // cycles, which is long enough for this read to follow the new head without a restart path.
     always_comb begin
       if (i_retire[bank]) begin
-        read_row = next_row(next_row(window_row));
+        read_row = rob_next_row(rob_next_row(window_row));
       end else begin
-        read_row = next_row(window_row);
+        read_row = rob_next_row(window_row);
       end
     end
 
@@ -118,14 +108,10 @@ module fl_rob_payload
     always_ff @(posedge clk) begin
       if (i_retire[bank]) begin
         window_r[bank] <= write_behind ? write_data[bank] : behind[bank];
-      end else if (write_window) begin
+      end else if (write_window[bank]) begin
         window_r[bank] <= write_data[bank];
       end
     end
-
-    // Never write an entry as it retires
-    assert property (@(posedge clk) disable iff (!rst_n) !(i_retire[bank] && write_window))
-    else $error("fl_rob_payload: bank %0d written as it retires", bank);
   end
 
   // Rotate the window into position order
@@ -146,5 +132,9 @@ module fl_rob_payload
       o_head_cause[k]    = window_r[bank].cause;
     end
   end
+
+  // Never write an entry as it retires
+  assert property (@(posedge clk) disable iff (!rst_n) (i_retire & write_window) == '0)
+  else $error("fl_rob_payload: banks %b written as they retire", i_retire & write_window);
 
 endmodule

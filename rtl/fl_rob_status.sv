@@ -25,6 +25,7 @@ module fl_rob_status
     output logic          [  COMMIT_WIDTH-1:0]            o_head_must_be_oldest,
     output logic          [  COMMIT_WIDTH-1:0]            o_head_serialize,
     input  branch_bcast_t                                 i_branch,
+    input  logic                                          i_kill,
     input  logic          [     ROB_IDX_W-1:0]            i_branch_index,
     input  logic                                          i_flush
 );
@@ -32,16 +33,6 @@ module fl_rob_status
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [ROB_IDX_W-1:0] index_t;
-
-  function automatic row_t next_row(row_t row);
-    return (row == row_t'(ROB_ROWS - 1)) ? '0 : row + 1'b1;
-  endfunction
-
-  // Row of a bank's entry among the eight that start at a pointer
-  function automatic row_t bank_row(index_t base, bank_t bank);
-    return (bank < base[BANK_W-1:0]) ? next_row(base[ROB_IDX_W-1:BANK_W]) :
-        base[ROB_IDX_W-1:BANK_W];
-  endfunction
 
   logic   [ROB_DEPTH-1:0] valid_r;
   logic   [ROB_DEPTH-1:0] complete_r;
@@ -59,7 +50,6 @@ module fl_rob_status
   logic   [ROB_BANKS-1:0] write_complete;
   logic   [ROB_BANKS-1:0] write_serialize;
   bmask_t [ROB_BANKS-1:0] write_bmask;
-  logic                   kill;
 
   // Decode allocation and head rows per bank
   always_comb begin
@@ -67,8 +57,8 @@ module fl_rob_status
       bank_t slot;
       slot                = bank_t'(b) - i_alloc_base[BANK_W-1:0];
       alloc_bank_valid[b] = i_alloc_valid && (count_t'(slot) < i_alloc_count);
-      alloc_bank_row[b]   = bank_row(i_alloc_base, bank_t'(b));
-      head_bank_row[b]    = bank_row(i_head, bank_t'(b));
+      alloc_bank_row[b]   = rob_bank_row(i_alloc_base, bank_t'(b));
+      head_bank_row[b]    = rob_bank_row(i_head, bank_t'(b));
     end
   end
 
@@ -94,8 +84,6 @@ module fl_rob_status
     end
   end
 
-  assign kill = i_branch.valid && i_branch.kill;
-
   // Decode the dispatched fields per bank
   always_comb begin
     for (int b = 0; b < ROB_BANKS; b++) begin
@@ -117,7 +105,7 @@ module fl_rob_status
           valid_r[row*ROB_BANKS+bank] <= 1'b1;
         end else if ((alloc_bank_valid[bank] && (alloc_bank_row[bank] == row_t'(row))) ||
                      (i_retire[bank] && (head_bank_row[bank] == row_t'(row))) ||
-                     (kill && bmask_r[row*ROB_BANKS+bank][i_branch.id])) begin
+                     (i_kill && bmask_r[row*ROB_BANKS+bank][i_branch.id])) begin
           valid_r[row*ROB_BANKS+bank] <= 1'b0;
         end
       end
@@ -195,7 +183,7 @@ module fl_rob_status
       if (offset < 0) begin
         offset = offset + ROB_DEPTH;
       end
-      if (kill && valid_r[e] && bmask_r[e][i_branch.id] && (offset <= branch_offset)) begin
+      if (i_kill && valid_r[e] && bmask_r[e][i_branch.id] && (offset <= branch_offset)) begin
         kill_older = 1'b1;
       end
     end

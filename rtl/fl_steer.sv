@@ -88,11 +88,8 @@ module fl_steer
   count_t     [NUM_CLUSTERS-1:0]                   group_writers_r;
   count_t     [NUM_CLUSTERS-1:0]                   group_writers_nxt;
 
-  logic                                            unused_restore_x0;
-
   assign bit1_read = {bit1_r, 1'b0};
   assign bit0_read = {bit0_r, 1'b0};
-  assign unused_restore_x0 = i_restore_bit1[0] ^ i_restore_bit0[0];
 
   fl_steer_bias u_bias (
       .clk              (clk),

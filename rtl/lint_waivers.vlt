@@ -8,6 +8,11 @@ lint_off -rule UNUSEDPARAM -file "*/fl_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'areg'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'value'*"
 
+// x0 has no register, so steering keeps no subset bits for it and ignores
+// bit 0 of the restored vectors
+lint_off -rule UNUSEDSIGNAL -file "*/fl_steer.sv" -match "*'i_restore_bit1'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_steer.sv" -match "*'i_restore_bit0'*"
+
 // Inputs and unit outputs that wait for the load-store unit, branch recovery
 // and the CSR unit, which are not built yet
 lint_off -rule UNUSEDPARAM -file "*/fl_backend.sv" -match "*'LQ_DEPTH'*"
