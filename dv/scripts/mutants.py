@@ -99,16 +99,30 @@ def read_table():
         return list(csv.DictReader(handle, delimiter="\t"))
 
 
-def draw(count):
-    rows = read_table()
+def refresh(rows):
+    """Follow lines that moved and drop rows whose line is gone."""
+    kept = []
+    for row in rows:
+        lines = open(row["file"]).read().split("\n")
+        matches = [number + 1 for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if not matches:
+            print(f"mutants: row {row['id']} leaves the table, its line is gone")
+            continue
+        row["line"] = str(min(matches, key=lambda number: abs(number - int(row["line"]))))
+        kept.append(row)
+    return kept
+
+
+def draw(control_count, data_count):
+    rows = refresh(read_table())
     taken = {(row["file"], row["line"]) for row in rows}
     files = [path for path in sorted(os.listdir("rtl")) if path.endswith(".sv")]
     files = [os.path.join("rtl", path) for path in files if unit_test(path)]
     control, data = candidates(files)
     picks = []
-    for pool, kind in ((control, "control"), (data, "data")):
+    for pool, kind, count in ((control, "control", control_count), (data, "data", data_count)):
         pool = [place for place in pool if tuple(place.rsplit(":", 1)) not in taken]
-        drawn = subprocess.run(["shuf", "-n", str(count // 2)], input="\n".join(pool), capture_output=True,
+        drawn = subprocess.run(["shuf", "-n", str(count)], input="\n".join(pool), capture_output=True,
                                text=True, check=True).stdout.split()
         picks += [(place, kind) for place in drawn]
     next_id = max([int(row["id"]) for row in rows], default=0) + 1
@@ -204,13 +218,14 @@ def run(build, only, jobs):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("command", choices=["draw", "run"])
-    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--control", type=int, default=15, help="lines to draw from control logic")
+    parser.add_argument("--data", type=int, default=15, help="lines to draw from the datapath")
     parser.add_argument("--build", default="build")
     parser.add_argument("--tests", default="", help="space-separated unit test targets to run")
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count)
+        draw(args.control, args.data)
         return 0
     return run(args.build, args.tests.split(), args.jobs)
 
