@@ -104,7 +104,8 @@ A second review of the plan raised the cases below, also by hand.
      - major
      - The cache holds the reservation. LR and SC are cache operations and the SC response data gives success or
        failure.
-     - Message model in ``make model``. The directed test is not written yet.
+     - LSU pipeline model in ``make model``, where a remote write clears the cache's reservation. The directed test
+       ``lsu_lr_remote_write`` is not written yet.
    * - A load after FENCE takes all its bytes from the store queue before the FENCE completes.
      - critical
      - Loads younger than a FENCE wait before their store-queue search until the FENCE completes.
