@@ -96,6 +96,7 @@ Weaknesses found by review
    * - ROB branch masks
      - The ROB keeps a branch mask per entry although the tail move alone decides which entries a kill removes (3,584
        flops).
-   * - Planted fault 20
-     - Waived. It widens a part select whose result is cut to the row width, so the row is unchanged, and eqy does not
-       prove it because the read of the two bits beyond the field is unknown.
+   * - Planted fault 31
+     - Waived. It selects a bit beyond the declared width of the steering bias's rank counter. Simulation reads that
+       bit as 0, so no test can see the fault, and eqy cannot prove it equivalent because the bit is undefined for
+       synthesis.
