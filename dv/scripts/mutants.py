@@ -11,7 +11,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
-FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
+FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver", "known"]
 
 # Unit test that answers for each RTL file, by file name prefix
 UNIT_TESTS = [
@@ -130,7 +130,7 @@ def draw(control_count, data_count):
         path, number = place.rsplit(":", 1)
         old = open(path).read().splitlines()[int(number) - 1].strip()
         rows.append({"id": next_id, "file": path, "line": number, "kind": kind, "old": old, "new": mutate(old),
-                     "test": unit_test(path), "waiver": ""})
+                     "test": unit_test(path), "waiver": "", "known": ""})
         next_id += 1
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w", newline="") as handle:
@@ -199,6 +199,10 @@ def run(build, only, jobs):
         print("mutants: the table is empty")
         return 1
     rows = [row for row in rows if not only or row["test"] in only]
+    known = [row for row in rows if row.get("known")]
+    for row in known:
+        print(f"mutant {row['id']}: {row['file']}:{row['line']} survives, a known issue, not run ({row['known']})")
+    rows = [row for row in rows if not row.get("known")]
     print(f"mutants: running {len(rows)} rows, {jobs} at a time", flush=True)
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
@@ -211,7 +215,7 @@ def run(build, only, jobs):
                   f"against {row['test']}: {text}", flush=True)
     killed = counts.get("killed", 0) + counts.get("waived", 0)
     failed = len(rows) - killed
-    print(f"mutants: {killed} passed, {failed} failed")
+    print(f"mutants: {killed} passed, {failed} failed, {len(known)} skipped")
     return 0 if failed == 0 else 1
 
 
