@@ -36,6 +36,7 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 	@echo "test: all $(words $(UNIT_TESTS) $(TOP_TESTS)) test targets passed"
 
 formal: $(FORMAL_TESTS)
+	@test -n "$(FORMAL_TESTS)" || { echo "formal: no proof is defined yet"; exit 1; }
 	@echo "formal: all $(words $(FORMAL_TESTS)) proofs passed"
 
 # Planted faults, each applied to a copy of the tree and run against its test

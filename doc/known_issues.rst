@@ -68,8 +68,10 @@ Targets and measurements
    * - ``make pnr`` and the gate-level run
      - Not run. Decode (about 70,000 cells, of which the decode queue is 44,000) and rename (about 96,000 cells)
        are each above the 40,000 cells that one layout run takes, so both need a split or reduced sizes first.
-   * - Coverage
-     - No coverage target exists yet. It joins CI once every unit runs at the top level.
+   * - Coverage and formal proofs
+     - No coverage target and no SymbiYosys proof exist yet. Conservation of physical registers and scheduler
+       progress are checked by assertions in simulation only. Both targets join CI once every unit runs at the top
+       level.
 
 Weaknesses found by review
 --------------------------

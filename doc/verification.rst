@@ -28,11 +28,11 @@ Make targets
    * - ``make mutants``
      - the planted faults of ``dv/mutants/mutants.tsv``, each on a copy of the tree against its test
    * - ``make formal``
-     - the SymbiYosys proofs of ``doc/formal.rst``
+     - the SymbiYosys proofs, none of which exists yet, so the target fails
    * - ``make model``
      - the Murphi models of the load-store chapter, outside CI
    * - ``make synth``
-     - synthesis of the full design and of the steering unit, with the area split and timing
+     - synthesis and timing of the steering unit with the OpenROAD flow, outside CI
 
 Unit tests
 ----------

@@ -62,9 +62,9 @@ is
 make lint test elab mutants
 ```
 
-`.ci/run` installs the packages and runs it. `make model` runs the Murphi models (needs `rumur`), `make formal` the
-SymbiYosys proofs and `make synth` the synthesis with the OpenROAD flow (needs `FLOW_HOME`). None of these three is
-part of CI.
+`.ci/run` installs the packages and runs it. `make model` runs the Murphi models (needs `rumur`) and `make
+synth-steer` synthesizes and times the steering unit with the OpenROAD flow (needs `FLOW_HOME`). Neither is part of
+CI. No SymbiYosys proof exists yet, so `make formal` fails.
 
 Spike is not available from the package registries this project builds from, so the golden commit log comes from
 QEMU's RISC-V user-mode emulator (`qemu-riscv64` from Debian's `qemu-user`), run one instruction per translation block
