@@ -68,10 +68,13 @@ Targets and measurements
    * - ``make pnr`` and the gate-level run
      - Not run. Decode (about 70,000 cells, of which the decode queue is 44,000) and rename (about 96,000 cells)
        are each above the 40,000 cells that one layout run takes, so both need a split or reduced sizes first.
-   * - Coverage and formal proofs
-     - No coverage target and no SymbiYosys proof exist yet. Conservation of physical registers and scheduler
-       progress are checked by assertions in simulation only. Both targets join CI once every unit runs at the top
-       level.
+   * - Coverage
+     - No coverage target exists yet. It joins CI once every unit runs at the top level.
+   * - Formal proofs
+     - ``make formal`` proves scheduler progress without bound, but register conservation in rename only to depth 4,
+       because induction did not close. A fault in the release count shows only at depth 6. The proofs read the RTL
+       with its own assertions ignored, because ``read_slang`` does not take the ``|->`` and ``|=>`` forms that
+       several units use. ``make formal`` is not part of CI yet.
 
 Weaknesses found by review
 --------------------------
@@ -102,8 +105,10 @@ Weaknesses found by review
      - Waived. It selects a bit beyond the declared width of the steering bias's rank counter. Simulation reads that
        bit as 0, so no test can see the fault, and eqy cannot prove it equivalent because the bit is undefined for
        synthesis.
-   * - Planted faults 15, 19, 33 and 35
+   * - Planted faults 2, 15, 19, 33 and 35
      - They survive their tests and are listed in the fault table's ``known`` column, which ``make mutants`` reports
        without running. Faults 15, 19 and 35 look equivalent on reading (a register only an assertion reads, and two
        array declarations widened past the entries used), but eqy did not prove 15 and 19 and has not finished 35.
        Fault 33 lets one lane of the decode compaction network read past its end, which simulation reads as empty.
+       Fault 2 fills one more free-list ring slot at reset, just past the tail, where nothing reads it before a
+       release overwrites it.

@@ -28,7 +28,7 @@ Make targets
    * - ``make mutants``
      - the planted faults of ``dv/mutants/mutants.tsv``, each on a copy of the tree against its test
    * - ``make formal``
-     - the SymbiYosys proofs, none of which exists yet, so the target fails
+     - the SymbiYosys proofs of the formal chapter and their wrappers under random stimulus, outside CI
    * - ``make model``
      - the Murphi models of the load-store chapter, outside CI
    * - ``make synth``

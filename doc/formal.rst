@@ -1,0 +1,267 @@
+Formal proofs
+=============
+
+Two properties of the back end are proved with SymbiYosys at small sizes: conservation of physical registers in
+rename and its free lists, and progress of the cluster scheduler. Each proof drives the unit from a formal wrapper in
+``dv/formal``. The wrapper builds every port value that the unit sees from free inputs, in the way the neighboring
+units may legally drive it, keeps the shadow state that the checks need, and computes one result bit per check. A
+small proof top asserts those bits out of reset. The same wrapper also carries each check as a concurrent assertion,
+and ``make formal`` runs it under Verilator with random inputs, so every property is checked in both forms.
+
+The unit RTL is read with its own assertions ignored, because the Yosys front end accepts only immediate assertions
+and single-expression ``assert property`` statements. The unit assertions still run in the Verilator runs of the
+wrappers.
+
+Running the proofs
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+   * - ``make formal``
+     - every target below
+   * - ``make formal-rename``
+     - the rename proofs, one SymbiYosys task per subset size and focus subset (``dv/formal/fv_rename.sby``)
+   * - ``make formal-sched``
+     - the scheduler proof (``dv/formal/fv_sched.sby``)
+   * - ``make formal-sim-rename``
+     - the rename wrapper under Verilator at SUBSET_SIZE 40 and 41, 5,000 random cycles on two seeds
+   * - ``make formal-sim-sched``
+     - the scheduler wrapper under Verilator, 5,000 random cycles on two seeds
+
+Each proof writes its SymbiYosys directory and log under ``build/formal``. A failed proof prints the end of its log,
+which names the failing check and the trace file.
+
+Rename conservation
+-------------------
+
+The wrapper ``fv_rename`` instantiates ``fl_rename`` (four ``fl_freelist`` and ``fl_map_table``) at SUBSET_SIZE 40
+or 41 and SCHED_DEPTH 8. Size 41 is not a multiple of the rename width, so its free-list ring has unused slots.
+
+Environment
+~~~~~~~~~~~
+
+Every cycle the environment may offer a group, commit, flush, save a checkpoint and restore it. All of these are
+built from free inputs and are legal by construction:
+
+* A group is a prefix of one to eight micro-ops with any cluster, destination and class (system or not), cut before
+  the fifth micro-op of one cluster, with ``needs_ckpt`` only on its last micro-op and ``i_group_writers`` equal to
+  its writers per cluster.
+* A shadow ROB records the writers of every group that reaches DS, in order. It holds 40 writers and offers
+  ``i_rob_free`` no larger than its free space.
+* Commits take the oldest writers of the shadow ROB, in order, up to eight a cycle, in any of the eight commit slots.
+  The other slots carry commits without a destination and with any other field value. ``old_prd`` is the shadow
+  retirement map of the destination, forwarded within the commit group.
+* A flush may come in any cycle, together with commits.
+* One checkpoint slot may save the state reported by ``o_ckpt_save_valid`` (map, heads and the shadow ROB position
+  after its group). It is restored in any later cycle, or dropped when its branch resolves. While it is held, commits
+  stop at its position, because the branch cannot retire before it resolves.
+* ``i_sched_occupancy`` follows the entries that reached DS and frees any number of them.
+
+Checks
+~~~~~~
+
+The wrapper follows one physical register (the focus register) and one architectural register. Both are free
+constants in the proof, so a pass covers every register. In simulation they change every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Check
+     - Statement
+   * - ``RENAME_HANDOUT``
+     - a register handed out in DS is in its cluster's subset and range, and the focus register, when handed out, is
+       neither in the retirement map, nor in flight, nor handed out twice in the group
+   * - ``RENAME_OWNER``
+     - the focus register is in exactly one of: the free part of its ring, the retirement map, the shadow ROB or the
+       group in DS, and the ring holds it between the committed head and the head exactly when it is in flight
+   * - ``RENAME_COUNT``
+     - every free count equals the ring distance from head to tail and the subset size less the retired and the
+       in-flight registers of its subset
+   * - ``RENAME_ORDER``
+     - in-flight registers sit after the committed head in age order, pointers lie in the ring, every retired,
+       in-flight and free register of the focus subset is in range, and a held checkpoint's heads match its
+       allocations
+   * - ``RENAME_WINDOW``
+     - each window entry that can be picked is in range and equals the focus index exactly when the ring slot at the
+       same position does
+   * - ``RENAME_DISPATCH``
+     - DS holds exactly the group that was taken, and the shadow ROB does not overflow
+   * - ``RENAME_CHECKPOINT``
+     - a held checkpoint lies inside the shadow ROB
+   * - ``RENAME_MAP``
+     - the map table entry of the focus architectural register equals the retirement map updated by the shadow ROB
+       and DS, and a held checkpoint's entry equals it at the checkpoint
+   * - ``RENAME_RETIRED``
+     - the retirement map of the unit equals the shadow retirement map
+   * - ``RENAME_OLD_PRD``
+     - every ``old_prd`` in DS for the focus architectural register is its previous mapping
+
+The first seven checks form the conservation proof, run once per size and per focus subset. The last three, with
+``RENAME_DISPATCH`` and ``RENAME_CHECKPOINT``, form the mapping proof, run once per size with any focus register.
+
+The rename proofs are bounded. Every task checks all traces of depth 4 from reset, that is reset and the three cycles
+after it, in which a group can be renamed, reach DS and enter the shadow ROB, commit, flush and save or restore a
+checkpoint. Depth 5 takes more than four minutes per task on a loaded machine, so it stays out of ``make formal``. The
+checks are written as an inductive set, but k-induction of depth 1 over the conservation checks gave no answer after
+30 minutes with Bitwuzla, Yices and Boolector, and ABC PDR did not converge in 10 minutes. The step from
+one cycle to the next relates the pointers and contents of a 40- or 48-slot ring to a 40-entry shadow ROB, eight
+releases and a window shift, which the solvers do not settle in that time. Long runs of the same checks come from
+``make formal-sim-rename``, which drains every free list to zero and refills it, with flushes, restores and a reset in
+mid-traffic.
+
+Scheduler progress
+------------------
+
+The wrapper ``fv_sched`` instantiates ``fl_sched`` (``fl_sched_select`` and ``fl_wakeup``) with SCHED_DEPTH 8 for
+cluster 1.
+
+Environment
+~~~~~~~~~~~
+
+* Groups are formed as rename forms them, sent to DS a cycle later, and sent only when the registered occupancy and
+  the group already in DS leave room. Each destination is new, and a group waits while one of its destinations is
+  still held by an entry, a multiply or the divider.
+* Sources are in the subset pairs the cluster may read. Neighbor tags, load tags, ready bits, ``must_be_oldest``,
+  ROB ids and checkpoint bits 0 and 1 are free. Branch broadcasts and flushes may come in any cycle.
+* ``i_mul_slot`` toggles every cycle.
+* The divider follows the sequence of ``fl_div``: busy from the cycle after a divide is selected, any run length up
+  to four cycles, a done tag that waits while a multiply is in EX, then two write cycles. The other cluster of the
+  pair may take the divider only in its own slot, and only after this cluster has had one of its slots with the
+  divider free.
+* The ROB head is free, except that it stays on a tracked must-be-oldest micro-op that has reached it.
+
+Checks
+~~~~~~
+
+The environment may mark one micro-op (the tracked micro-op) as it enters DS, through a bit of its PC that only the
+issue port shows. Any micro-op may be the tracked one, so a pass covers every micro-op.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Check
+     - Statement
+   * - ``SCHED_ISSUE_ONCE``
+     - the tracked micro-op leaves on at most one port, once, and only while the scheduler holds it
+   * - ``SCHED_HELD``
+     - while the tracked micro-op is neither issued nor killed, exactly one valid entry or one RR port holds it, and
+       no marked entry is left behind
+   * - ``SCHED_PROGRESS``
+     - once the tracked micro-op is ready (both sources woken by the tags it can see, and at the ROB head if it must
+       be oldest), it is selected within 8 offered cycles, and before that its wait plus the number of valid entries
+       older than it stays below 8
+   * - ``SCHED_ENTRY``
+     - the entry of the tracked micro-op holds its class, sources, ROB id, checkpoint bits and ready bits as the tags
+       broadcast so far make them
+   * - ``SCHED_AGE``
+     - the age order of the valid entries is transitive
+   * - ``SCHED_FIELDS``
+     - every valid entry holds a legal class and subsets, the occupancy counts the valid entries, and the group in
+       DS is as it was formed
+
+The scheduler proof is unbounded: k-induction of depth 4 closes for all six checks.
+
+An offered cycle is any cycle for ALU, branch, jump, CSR and memory micro-ops. For a multiply it is a cycle of its
+multiply slot with no multiply result and no divider result due, and not within two cycles after a kill or flush, since
+a multiply killed in its select cycle keeps its result slot without showing at the issue port. A divide also needs the
+divider free. With the toggling multiply slot, an ALU, branch or memory micro-op is therefore selected within 8
+cycles of becoming ready and leaves on its issue port one cycle later.
+
+Results
+-------
+
+Run times are for one task on the shared 8-core machine under the load of other builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Tasks
+     - Mode
+     - Result
+     - Time per task
+   * - rename conservation
+     - SUBSET_SIZE 40 and 41, focus subsets 0 to 3
+     - bounded, depth 4
+     - pass
+     - 47 to 64 s
+   * - rename mapping
+     - SUBSET_SIZE 40 and 41
+     - bounded, depth 4
+     - pass
+     - 67 to 73 s
+   * - scheduler progress
+     - SCHED_DEPTH 8, cluster 1
+     - k-induction, depth 4
+     - pass (unbounded)
+     - 2 to 5 min
+
+Fault checks
+------------
+
+Each check was shown to fail by planting one fault in a copy of the RTL and running the proof on the copy. The faults
+are not part of the design or of CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 20 20
+
+   * - Unit
+     - Fault
+     - Proof
+     - First failing check
+   * - ``fl_freelist``
+     - the free count ignores the picks of a group
+     - conservation, depth 4
+     - ``RENAME_COUNT`` at step 2
+   * - ``fl_freelist``
+     - the head does not move on a pick
+     - conservation, depth 4
+     - ``RENAME_COUNT`` and ``RENAME_ORDER`` at step 2
+   * - ``fl_rename``
+     - every writer of a subset takes window entry 0
+     - conservation, depth 4
+     - ``RENAME_OWNER`` at step 2
+   * - ``fl_rename``
+     - ``old_prd`` is not forwarded from an older writer in the group
+     - mapping, depth 4
+     - ``RENAME_OLD_PRD`` at step 2
+   * - ``fl_freelist``
+     - the free count ignores the releases of a commit
+     - conservation, depth 6
+     - ``RENAME_COUNT`` at step 4 (not reached at depth 4)
+   * - ``fl_sched``
+     - a new entry is made older than the entries it joins
+     - scheduler, depth 20
+     - ``SCHED_PROGRESS`` at step 7
+   * - ``fl_sched``
+     - an issued entry stays valid
+     - scheduler, depth 20
+     - ``SCHED_HELD`` at step 4
+
+The scheduler faults were run as bounded proofs with only the named check enabled, so that each failure comes with a
+trace from reset. The full k-induction does not pass on either copy. The release-count fault and the issued-entry
+fault also stop the Verilator runs of the wrappers, through the concurrent forms of ``RENAME_COUNT`` and
+``SCHED_FIELDS``.
+
+What is not proved
+------------------
+
+* Rename conservation and mapping beyond depth 4 from reset. The random runs of the wrapper cover long traces but are
+  not a proof.
+* More than 40 writers in flight. The shadow ROB of the rename wrapper holds 40 writers, enough to empty any one free
+  list, but not every state with many registers of all four subsets in flight.
+* Checkpoint restores other than to the one checkpoint the wrapper holds. Restoring an older checkpoint while a
+  younger one exists is covered, since the wrapper may keep the older one.
+* Rename fields other than destinations and ``old_prd`` (sources, ready bits, ROB ids) and the busy table. The unit
+  testbench checks them.
+* Scheduler sizes other than 8 entries and clusters other than 1. Checkpoint ids other than 0 and 1 are not broadcast.
+* A cycle bound for a multiply or divide. Its bound counts offered cycles, and the number of cycles until its multiply
+  slot and the divider are offered depends on the multiplier and divider pair.
+* Wakeup of any micro-op other than the tracked one, the read-lane assignment, and the scheduler's freed and occupancy
+  outputs beyond the occupancy count used by the environment.

@@ -1,0 +1,62 @@
+# Formal proofs and the formal wrappers under random stimulus
+
+FORMAL_DIR := dv/formal
+FORMAL_OUT := $(BUILD)/formal
+SBY ?= sby
+FORMAL_SEEDS := 1 2
+
+FORMAL_RENAME_SOURCES := rtl/fl_pkg.sv rtl/fl_freelist.sv rtl/fl_map_table.sv rtl/fl_rename.sv \
+	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_rename.sv
+FORMAL_SCHED_SOURCES := rtl/fl_pkg.sv rtl/fl_wakeup.sv rtl/fl_sched_select.sv rtl/fl_sched.sv \
+	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_sched.sv
+
+# Proof tasks of each .sby file
+FORMAL_RENAME_TASKS := $(foreach size,40 41,$(foreach subset,0 1 2 3,conserve$(size)_$(subset)) map$(size))
+FORMAL_SCHED_TASKS := progress
+
+.PHONY: formal-rename formal-sched formal-sim-rename formal-sim-sched
+
+formal-rename: $(addprefix formal-rename-,$(FORMAL_RENAME_TASKS))
+	@echo "formal: rename proofs passed"
+
+formal-sched: $(addprefix formal-sched-,$(FORMAL_SCHED_TASKS))
+	@echo "formal: scheduler proofs passed"
+
+# Run one proof task. SymbiYosys returns non-zero on a failed or unfinished proof.
+define formal_task
+.PHONY: formal-$(1)-$(2)
+formal-$(1)-$(2):
+	@mkdir -p $$(FORMAL_OUT)
+	@echo "formal: proving $(1) $(2)"
+	@$$(SBY) -f --prefix $$(FORMAL_OUT)/$(1) $$(FORMAL_DIR)/fv_$(1).sby $(2) > $$(FORMAL_OUT)/$(1)_$(2).log 2>&1 \
+		|| { tail -20 $$(FORMAL_OUT)/$(1)_$(2).log; echo "formal: $(1) $(2) FAILED"; exit 1; }
+	@grep -E "summary: (Elapsed clock|engine_0)|DONE" $$(FORMAL_OUT)/$(1)_$(2).log | sed 's/^SBY [0-9:]* //'
+endef
+$(foreach task,$(FORMAL_RENAME_TASKS),$(eval $(call formal_task,rename,$(task))))
+$(foreach task,$(FORMAL_SCHED_TASKS),$(eval $(call formal_task,sched,$(task))))
+
+# Random simulation of the wrappers, with the unit assertions and the concurrent forms of the
+# checks enabled
+formal-sim-rename: formal-sim-rename-40 formal-sim-rename-41
+
+define formal_sim_rename
+.PHONY: formal-sim-rename-$(1)
+formal-sim-rename-$(1):
+	@echo "formal-sim: building the rename wrapper, SUBSET_SIZE $(1)"
+	$$(call verilate,formal_rename_$(1),fv_rename_sim,$$(FORMAL_RENAME_SOURCES) $$(FORMAL_DIR)/fv_rename_sim.sv,-GSUBSET_SIZE=$(1))
+	@set -e; for seed in $$(FORMAL_SEEDS); do \
+		echo "formal-sim: rename SUBSET_SIZE $(1) seed $$$$seed"; \
+		$$(BUILD)/formal_rename_$(1)/Vformal_rename_$(1) $$(SIM_RUN_FLAGS) +verilator+seed+$$$$seed; \
+	done
+endef
+$(foreach size,40 41,$(eval $(call formal_sim_rename,$(size))))
+
+formal-sim-sched:
+	@echo "formal-sim: building the scheduler wrapper"
+	$(call verilate,formal_sched,fv_sched_sim,$(FORMAL_SCHED_SOURCES) $(FORMAL_DIR)/fv_sched_sim.sv,)
+	@set -e; for seed in $(FORMAL_SEEDS); do \
+		echo "formal-sim: scheduler seed $$seed"; \
+		$(BUILD)/formal_sched/Vformal_sched $(SIM_RUN_FLAGS) +verilator+seed+$$seed; \
+	done
+
+FORMAL_TESTS += formal-sim-rename formal-sim-sched formal-rename formal-sched

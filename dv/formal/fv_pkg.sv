@@ -1,0 +1,91 @@
+// Formal environment choices
+
+package fv_pkg;
+  import fl_pkg::*;
+
+  // Each wrapper uses the constants of its own unit only
+  /* verilator lint_off UNUSEDPARAM */
+
+  // Rename environment, one cycle of free choices
+  typedef struct packed {
+    logic group_valid;
+    logic [SLOT_W-1:0] group_last;
+    cluster_t [RENAME_WIDTH-1:0] cluster;
+    logic [RENAME_WIDTH-1:0] rd_valid;
+    areg_t [RENAME_WIDTH-1:0] rd;
+    logic [RENAME_WIDTH-1:0] system;
+    logic checkpoint;
+    logic [ROB_COUNT_W-1:0] rob_free;
+    logic [NUM_CLUSTERS-1:0][1:0] sched_freed;
+    logic [COMMIT_WIDTH-1:0] commit_take;
+    commit_reg_t [COMMIT_WIDTH-1:0] commit_filler;
+    logic flush;
+    logic restore;
+    logic save;
+    logic resolve;
+  } rename_choice_t;
+
+  // Rename checks, one bit each
+  localparam int RENAME_HANDOUT = 0;
+  localparam int RENAME_OWNER = 1;
+  localparam int RENAME_COUNT = 2;
+  localparam int RENAME_ORDER = 3;
+  localparam int RENAME_WINDOW = 4;
+  localparam int RENAME_MAP = 5;
+  localparam int RENAME_RETIRED = 6;
+  localparam int RENAME_OLD_PRD = 7;
+  localparam int RENAME_DISPATCH = 8;
+  localparam int RENAME_CHECKPOINT = 9;
+  localparam int RENAME_CHECKS = 10;
+
+
+  // Scheduler environment, one cycle of free choices
+  typedef struct packed {
+    logic group_valid;
+    logic [SLOT_W-1:0] group_last;
+    cluster_t [RENAME_WIDTH-1:0] cluster;
+    logic [RENAME_WIDTH-1:0][3:0] cls;
+    logic [RENAME_WIDTH-1:0] must_be_oldest;
+    logic [RENAME_WIDTH-1:0] src1_valid;
+    logic [RENAME_WIDTH-1:0] src1_ready;
+    logic [RENAME_WIDTH-1:0] src1_own;
+    logic [RENAME_WIDTH-1:0][PREG_IDX_W-1:0] src1_index;
+    logic [RENAME_WIDTH-1:0] src2_valid;
+    logic [RENAME_WIDTH-1:0] src2_ready;
+    logic [RENAME_WIDTH-1:0] src2_own;
+    logic [RENAME_WIDTH-1:0][PREG_IDX_W-1:0] src2_index;
+    logic [RENAME_WIDTH-1:0] rd_valid;
+    logic [RENAME_WIDTH-1:0][1:0] bmask;
+    logic [RENAME_WIDTH-1:0][2:0] rob_id;
+    logic track;
+    logic [SLOT_W-1:0] track_slot;
+    logic [RESULTS_PER_CLUSTER-1:0] lane1_valid;
+    logic [RESULTS_PER_CLUSTER-1:0][PREG_IDX_W-1:0] lane1_index;
+    logic [RESULTS_PER_CLUSTER-1:0] lane2_valid;
+    logic [RESULTS_PER_CLUSTER-1:0][PREG_IDX_W-1:0] lane2_index;
+    logic load_valid;
+    logic [PREG_IDX_W-1:0] load_index;
+    logic [2:0] rob_head;
+    logic branch_valid;
+    logic branch_kill;
+    logic branch_id;
+    logic flush;
+    logic mul_phase;
+    logic div_abort;
+    logic [1:0] div_steps;
+    logic other_start;
+    logic [1:0] other_steps;
+  } sched_choice_t;
+
+  // Scheduler checks, one bit each
+  localparam int SCHED_ISSUE_ONCE = 0;
+  localparam int SCHED_HELD = 1;
+  localparam int SCHED_PROGRESS = 2;
+  localparam int SCHED_ENTRY = 3;
+  localparam int SCHED_AGE = 4;
+  localparam int SCHED_FIELDS = 5;
+  localparam int SCHED_CHECKS = 6;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage

@@ -1,0 +1,682 @@
+// Rename conservation wrapper
+
+module fv_rename
+  import fl_pkg::*;
+  import fv_pkg::*;
+#(
+    parameter int SUBSET_SIZE = SUBSET_SIZE_MIN,
+    parameter int ROB_ENTRIES = 40,
+    parameter int SCHED_DEPTH = SCHED_DEPTH_MIN,
+    parameter logic [RENAME_CHECKS-1:0] CHECKS = '1,
+    parameter bit FOCUS_FIXED = 1'b0,
+    parameter cluster_t FOCUS_SUBSET = '0
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  rename_choice_t                     i_choice,
+    input  preg_t                              i_focus,
+    input  areg_t                              i_focus_areg,
+    output logic           [RENAME_CHECKS-1:0] o_hold
+);
+
+  localparam int RING_SLOTS = ring_slots(SUBSET_SIZE);
+  localparam int RING_PTR_W = PREG_IDX_W + 1;
+  localparam int FREE_COUNT_W = PREG_IDX_W + 1;
+  localparam int ENTRY_W = $clog2(ROB_ENTRIES + 1);
+
+  typedef logic [RING_PTR_W-1:0] ring_ptr_t;
+  typedef logic [PREG_IDX_W-1:0] ring_pos_t;
+  typedef logic [FREE_COUNT_W-1:0] free_count_t;
+  typedef logic [ENTRY_W-1:0] entry_count_t;
+  typedef logic [RENAME_WIDTH-1:0][PREG_IDX_W-1:0] index_window_t;
+
+  // Slots from one ring pointer to another
+  function automatic free_count_t ring_distance(ring_ptr_t from, ring_ptr_t to);
+    free_count_t span;
+    span = {1'b0, to[PREG_IDX_W-1:0]} - {1'b0, from[PREG_IDX_W-1:0]};
+    if (from[PREG_IDX_W] != to[PREG_IDX_W]) begin
+      span = span + free_count_t'(RING_SLOTS);
+    end
+    return span;
+  endfunction
+
+  // Positions from a pointer forward to a slot, ignoring the lap bit
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic free_count_t ring_offset(ring_ptr_t from, ring_pos_t position);
+    free_count_t span;
+    span = {1'b0, position} - {1'b0, from[PREG_IDX_W-1:0]};
+    if (position < from[PREG_IDX_W-1:0]) begin
+      span = span + free_count_t'(RING_SLOTS);
+    end
+    return span;
+  endfunction
+
+  // Slot a number of positions further on
+  function automatic ring_pos_t ring_slot(ring_ptr_t from, free_count_t step);
+    logic [PREG_IDX_W:0] position;
+    position = {1'b0, from[PREG_IDX_W-1:0]} + (PREG_IDX_W + 1)'(step);
+    if (position >= (PREG_IDX_W + 1)'(RING_SLOTS)) begin
+      position = position - (PREG_IDX_W + 1)'(RING_SLOTS);
+    end
+    return position[PREG_IDX_W-1:0];
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Pointer a number of slots further on
+  function automatic ring_ptr_t ring_step(ring_ptr_t from, free_count_t step);
+    logic [PREG_IDX_W:0] position;
+    ring_ptr_t result;
+    position = {1'b0, from[PREG_IDX_W-1:0]} + (PREG_IDX_W + 1)'(step);
+    result   = from;
+    if (position >= (PREG_IDX_W + 1)'(RING_SLOTS)) begin
+      position = position - (PREG_IDX_W + 1)'(RING_SLOTS);
+      result[PREG_IDX_W] = !from[PREG_IDX_W];
+    end
+    result[PREG_IDX_W-1:0] = position[PREG_IDX_W-1:0];
+    return result;
+  endfunction
+
+  // Focus register, with the subset fixed when a proof covers one subset at a time
+  preg_t focus;
+
+  assign focus = FOCUS_FIXED ? {FOCUS_SUBSET, i_focus.index} : i_focus;
+
+  // Unit ports
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rob_alloc_valid;
+  count_t rob_alloc_count;
+  logic restore_valid;
+  areg_mask_t restore_bit1;
+  areg_mask_t restore_bit0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic group_valid;
+  logic [RENAME_WIDTH-1:0] group_slot_valid;
+  uop_t [RENAME_WIDTH-1:0] group_uop;
+  count_t [NUM_CLUSTERS-1:0] group_writers;
+  count_t [NUM_CLUSTERS-1:0] group_need;
+  logic group_ready;
+  logic [ROB_COUNT_W-1:0] rob_free;
+  logic [NUM_CLUSTERS-1:0][SCHED_COUNT_W-1:0] sched_freed;
+  logic [NUM_CLUSTERS-1:0][SCHED_COUNT_W-1:0] fired_need_r;
+  logic dispatch_valid;
+  logic [RENAME_WIDTH-1:0] dispatch_slot_valid;
+  uop_t [RENAME_WIDTH-1:0] dispatch_uop;
+  commit_reg_t [COMMIT_WIDTH-1:0] commit;
+  logic flush;
+  logic ckpt_save_valid;
+  preg_t [ARCH_REGS-1:1] ckpt_map;
+  logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] ckpt_head;
+  logic ckpt_restore_valid;
+
+  // Environment state
+  logic [ROB_ENTRIES-1:0][AREG_W-1:0] rob_rd_r;
+  preg_t [ROB_ENTRIES-1:0] rob_prd_r;
+  entry_count_t rob_count_r;
+  preg_t [ARCH_REGS-1:0] retired_r;
+  logic fired_r;
+  logic [RENAME_WIDTH-1:0] fired_slot_valid_r;
+  logic [RENAME_WIDTH-1:0] fired_writer_r;
+  logic [RENAME_WIDTH-1:0][AREG_W-1:0] fired_rd_r;
+  cluster_t [RENAME_WIDTH-1:0] fired_cluster_r;
+  logic ckpt_valid_r;
+  entry_count_t ckpt_position_r;
+  preg_t [ARCH_REGS-1:1] ckpt_map_r;
+  logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] ckpt_head_r;
+  logic [NUM_CLUSTERS-1:0][SCHED_COUNT_W-1:0] sched_used_r;
+
+  fl_rename #(
+      .SUBSET_SIZE(SUBSET_SIZE),
+      .SCHED_DEPTH(SCHED_DEPTH)
+  ) u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .i_group_valid        (group_valid),
+      .i_group_slot_valid   (group_slot_valid),
+      .i_group_uop          (group_uop),
+      .i_group_writers      (group_writers),
+      .o_group_ready        (group_ready),
+      .i_rob_free           (rob_free),
+      .i_rob_tail           ('0),
+      .o_rob_alloc_valid    (rob_alloc_valid),
+      .o_rob_alloc_count    (rob_alloc_count),
+      .i_sched_occupancy    (sched_used_r),
+      .o_dispatch_valid     (dispatch_valid),
+      .o_dispatch_slot_valid(dispatch_slot_valid),
+      .o_dispatch_uop       (dispatch_uop),
+      .i_wakeup             ('0),
+      .i_commit             (commit),
+      .i_flush              (flush),
+      .o_restore_valid      (restore_valid),
+      .o_restore_bit1       (restore_bit1),
+      .o_restore_bit0       (restore_bit0),
+      .o_ckpt_save_valid    (ckpt_save_valid),
+      .o_ckpt_map           (ckpt_map),
+      .o_ckpt_head          (ckpt_head),
+      .i_ckpt_restore_valid (ckpt_restore_valid),
+      .i_ckpt_restore_map   (ckpt_map_r),
+      .i_ckpt_restore_head  (ckpt_head_r)
+  );
+
+  // Build a group as steering would: a prefix, at most four micro-ops a cluster, a checkpoint last
+  always_comb begin
+    count_t [NUM_CLUSTERS-1:0] taken;
+    logic open;
+    taken = '0;
+    open = i_choice.group_valid;
+    group_writers = '0;
+    group_need = '0;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      open = open && (SLOT_W'(s) <= i_choice.group_last) &&
+          (taken[i_choice.cluster[s]] < count_t'(CLUSTER_GROUP_LIMIT));
+      group_slot_valid[s] = open;
+      group_uop[s] = '0;
+      group_uop[s].cls = i_choice.system[s] ? UC_SYSTEM : UC_ALU;
+      group_uop[s].op = OP_ADD;
+      group_uop[s].rd_valid = i_choice.rd_valid[s] && (i_choice.rd[s] != '0);
+      group_uop[s].rd = i_choice.rd[s];
+      group_uop[s].first = 1'b1;
+      group_uop[s].last = 1'b1;
+      group_uop[s].cluster = i_choice.cluster[s];
+      if (open) begin
+        taken[i_choice.cluster[s]] = taken[i_choice.cluster[s]] + 1'b1;
+        group_writers[i_choice.cluster[s]] = group_writers[i_choice.cluster[s]] +
+            count_t'(group_uop[s].rd_valid);
+      end
+    end
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (i_choice.checkpoint && group_slot_valid[s] &&
+          ((s == RENAME_WIDTH - 1) || !group_slot_valid[(s+1)%RENAME_WIDTH])) begin
+        group_uop[s].needs_ckpt = 1'b1;
+        group_uop[s].cls = UC_BRANCH;
+        group_uop[s].op = OP_BEQ;
+      end
+      if (group_slot_valid[s] && (group_uop[s].cls != UC_SYSTEM)) begin
+        group_need[group_uop[s].cluster] = group_need[group_uop[s].cluster] + 1'b1;
+      end
+    end
+    group_valid = i_choice.group_valid;
+  end
+
+  // Count the writers waiting in DS
+  logic [RENAME_WIDTH-1:0] ds_writer;
+  entry_count_t ds_writer_count;
+
+  always_comb begin
+    ds_writer_count = '0;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      ds_writer[s] = fired_r && fired_slot_valid_r[s] && fired_writer_r[s];
+      ds_writer_count = ds_writer_count + entry_count_t'(ds_writer[s]);
+    end
+  end
+
+  // Offer ROB space that the shadow can hold
+  always_comb begin
+    logic [ROB_COUNT_W-1:0] space;
+    space = ROB_COUNT_W'(ROB_ENTRIES) - ROB_COUNT_W'(rob_count_r) - ROB_COUNT_W'(ds_writer_count);
+    rob_free = (i_choice.rob_free <= space) ? i_choice.rob_free : space;
+  end
+
+  // Free scheduler entries that were written
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      sched_freed[c] = (SCHED_COUNT_W'(i_choice.sched_freed[c]) <= sched_used_r[c]) ?
+          SCHED_COUNT_W'(i_choice.sched_freed[c]) : sched_used_r[c];
+    end
+  end
+
+  // Commit the oldest writers in order, holding back at a live checkpoint
+  entry_count_t commit_limit;
+  entry_count_t commit_count;
+  logic [COMMIT_WIDTH-1:0] commit_taken;
+
+  always_comb begin
+    commit_limit = ckpt_valid_r ? ckpt_position_r : rob_count_r;
+    commit_count = '0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      commit[i] = i_choice.commit_filler[i];
+      commit[i].rd_valid = 1'b0;
+      commit_taken[i] = i_choice.commit_take[i] && (commit_count < commit_limit);
+      if (commit_taken[i]) begin
+        commit[i].valid = 1'b1;
+        commit[i].rd_valid = 1'b1;
+        commit[i].rd = rob_rd_r[commit_count];
+        commit[i].prd = rob_prd_r[commit_count];
+        commit[i].old_prd = retired_r[rob_rd_r[commit_count]];
+        for (int j = 0; j < i; j++) begin
+          if (commit_taken[j] && (commit[j].rd == commit[i].rd)) begin
+            commit[i].old_prd = commit[j].prd;
+          end
+        end
+        commit_count = commit_count + 1'b1;
+      end
+    end
+  end
+
+  assign flush = i_choice.flush;
+  assign ckpt_restore_valid = i_choice.restore && ckpt_valid_r;
+
+  // Apply the commits to the retirement map
+  preg_t [ARCH_REGS-1:0] retired_nxt;
+
+  always_comb begin
+    retired_nxt = retired_r;
+    for (int a = 1; a < ARCH_REGS; a++) begin
+      for (int i = 0; i < COMMIT_WIDTH; i++) begin
+        if (commit_taken[i] && (commit[i].rd == areg_t'(a))) begin
+          retired_nxt[a] = commit[i].prd;
+        end
+      end
+    end
+  end
+
+  // Replay the ROB for the focus register and the focus architectural register
+  free_count_t [NUM_CLUSTERS-1:0] rob_subset_count;
+  free_count_t [NUM_CLUSTERS-1:0] ckpt_subset_count;
+  free_count_t focus_rob_copies;
+  free_count_t focus_rob_rank;
+  preg_t spec_focus;
+  preg_t ckpt_focus;
+  logic rob_range_ok;
+
+  always_comb begin
+    logic found;
+    free_count_t focus_rank_run;
+    rob_subset_count = '0;
+    ckpt_subset_count = '0;
+    focus_rob_copies = '0;
+    focus_rob_rank = '0;
+    found = 1'b0;
+    rob_range_ok = 1'b1;
+    focus_rank_run = '0;
+    spec_focus = retired_r[i_focus_areg];
+    ckpt_focus = retired_r[i_focus_areg];
+    for (int i = 0; i < ROB_ENTRIES; i++) begin
+      if (entry_count_t'(i) < rob_count_r) begin
+        rob_range_ok = rob_range_ok && (rob_rd_r[i] != '0) &&
+            ((rob_prd_r[i].subset != focus.subset) || (rob_prd_r[i].index < PREG_IDX_W'(SUBSET_SIZE)));
+        if (rob_prd_r[i] == focus) begin
+          focus_rob_copies = focus_rob_copies + 1'b1;
+          if (!found) begin
+            focus_rob_rank = focus_rank_run;
+          end
+          found = 1'b1;
+        end
+        if (rob_rd_r[i] == i_focus_areg) begin
+          spec_focus = rob_prd_r[i];
+        end
+        focus_rank_run = focus_rank_run + free_count_t'(rob_prd_r[i].subset == focus.subset);
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          rob_subset_count[c] = rob_subset_count[c] + free_count_t'(rob_prd_r[i].subset == cluster_t'(c));
+        end
+      end
+      if (ckpt_valid_r && (entry_count_t'(i) < ckpt_position_r)) begin
+        if (rob_rd_r[i] == i_focus_areg) begin
+          ckpt_focus = rob_prd_r[i];
+        end
+        for (int c = 0; c < NUM_CLUSTERS; c++) begin
+          ckpt_subset_count[c] = ckpt_subset_count[c] + free_count_t'(rob_prd_r[i].subset == cluster_t'(c));
+        end
+      end
+    end
+  end
+
+  // Check the group in DS
+  free_count_t [NUM_CLUSTERS-1:0] inflight_count;
+  free_count_t focus_ds_copies;
+  free_count_t focus_ds_rank;
+  free_count_t focus_retired_copies;
+  preg_t spec_all_focus;
+  logic range_ok;
+  logic old_prd_ok;
+  logic dispatch_ok;
+  logic retired_ok;
+  logic retired_range_ok;
+
+  always_comb begin
+    inflight_count = rob_subset_count;
+    focus_ds_copies = '0;
+    focus_ds_rank = '0;
+    spec_all_focus = spec_focus;
+    range_ok = 1'b1;
+    old_prd_ok = 1'b1;
+    dispatch_ok = ((ROB_COUNT_W'(rob_count_r) + ROB_COUNT_W'(ds_writer_count)) <=
+        ROB_COUNT_W'(ROB_ENTRIES)) && (dispatch_valid == fired_r) &&
+        (dispatch_slot_valid == (fired_r ? fired_slot_valid_r : '0));
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (fired_r && fired_slot_valid_r[s]) begin
+        dispatch_ok = dispatch_ok && (dispatch_uop[s].rd_valid == fired_writer_r[s]) &&
+            (!fired_writer_r[s] || ((dispatch_uop[s].rd == fired_rd_r[s]) && (fired_rd_r[s] != '0)));
+      end
+      if (ds_writer[s]) begin
+        range_ok = range_ok && (dispatch_uop[s].prd.subset == fired_cluster_r[s]) &&
+            ((dispatch_uop[s].prd.subset != focus.subset) ||
+             (dispatch_uop[s].prd.index < PREG_IDX_W'(SUBSET_SIZE)));
+        if (dispatch_uop[s].prd == focus) begin
+          if (focus_ds_copies == '0) begin
+            focus_ds_rank = inflight_count[focus.subset];
+          end
+          focus_ds_copies = focus_ds_copies + 1'b1;
+        end
+        if (fired_rd_r[s] == i_focus_areg) begin
+          old_prd_ok = old_prd_ok && (dispatch_uop[s].old_prd == spec_all_focus);
+          spec_all_focus = dispatch_uop[s].prd;
+        end
+        inflight_count[dispatch_uop[s].prd.subset] =
+            inflight_count[dispatch_uop[s].prd.subset] + 1'b1;
+      end
+    end
+    focus_retired_copies = '0;
+    retired_ok = 1'b1;
+    retired_range_ok = 1'b1;
+    for (int a = 1; a < ARCH_REGS; a++) begin
+      focus_retired_copies = focus_retired_copies + free_count_t'(retired_r[a] == focus);
+      retired_ok = retired_ok && (u_dut.retired_map[a] == retired_r[a]);
+      retired_range_ok = retired_range_ok &&
+          ((retired_r[a].subset != focus.subset) || (retired_r[a].index < PREG_IDX_W'(SUBSET_SIZE)));
+    end
+  end
+
+  // Compare the pointers and counts of every subset
+  ring_ptr_t [NUM_CLUSTERS-1:0] head;
+  ring_ptr_t [NUM_CLUSTERS-1:0] committed_head;
+  ring_ptr_t [NUM_CLUSTERS-1:0] tail;
+  free_count_t [NUM_CLUSTERS-1:0] free_count;
+  index_window_t [NUM_CLUSTERS-1:0] window;
+  logic [NUM_CLUSTERS-1:0][RING_SLOTS-1:0] slot_hit;
+  logic [NUM_CLUSTERS-1:0] count_ok;
+  logic [NUM_CLUSTERS-1:0] span_ok;
+  ring_pos_t [NUM_CLUSTERS-1:0][RING_SLOTS-1:0] slot;
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_subset
+    free_count_t retired_count;
+
+    assign head[c] = u_dut.head[c];
+    assign committed_head[c] = u_dut.committed_head[c];
+    assign tail[c] = u_dut.g_list[c].u_freelist.tail_r;
+    assign free_count[c] = u_dut.free_count[c];
+    assign window[c] = u_dut.window[c];
+
+    // Find the focus index in the ring
+    for (genvar q = 0; q < RING_SLOTS; q++) begin : g_slot
+      assign slot[c][q] = u_dut.g_list[c].u_freelist.bank_contents[q%RENAME_WIDTH][q/RENAME_WIDTH];
+      assign slot_hit[c][q] = (slot[c][q] == focus.index);
+    end
+
+    always_comb begin
+      retired_count = '0;
+      for (int a = 1; a < ARCH_REGS; a++) begin
+        retired_count = retired_count + free_count_t'(retired_r[a].subset == cluster_t'(c));
+      end
+      count_ok[c] = (free_count[c] == ring_distance(head[c], tail[c])) &&
+          ((FREE_COUNT_W + 2)'(free_count[c]) + (FREE_COUNT_W + 2)'(inflight_count[c]) +
+           (FREE_COUNT_W + 2)'(retired_count) == (FREE_COUNT_W + 2)'(SUBSET_SIZE));
+      span_ok[c] = (head[c][PREG_IDX_W-1:0] < ring_pos_t'(RING_SLOTS)) &&
+          (committed_head[c][PREG_IDX_W-1:0] < ring_pos_t'(RING_SLOTS)) &&
+          (tail[c][PREG_IDX_W-1:0] < ring_pos_t'(RING_SLOTS));
+      span_ok[c] = span_ok[c] &&
+          (ring_distance(committed_head[c], tail[c]) <= free_count_t'(SUBSET_SIZE)) &&
+          (ring_distance(committed_head[c], head[c]) + ring_distance(head[c], tail[c]) ==
+           ring_distance(committed_head[c], tail[c]));
+      span_ok[c] = span_ok[c] && (inflight_count[c] == ring_distance(committed_head[c], head[c]));
+      span_ok[c] = span_ok[c] &&
+          (!ckpt_valid_r || (ckpt_head_r[c] == ring_step(committed_head[c], ckpt_subset_count[c])));
+    end
+  end
+
+  // Locate the focus register in its own ring
+  ring_ptr_t focus_head;
+  ring_ptr_t focus_committed;
+  ring_ptr_t focus_tail;
+  free_count_t focus_count;
+  logic [RING_SLOTS-1:0] focus_hit;
+  logic [(1<<PREG_IDX_W)-1:0] focus_hit_wide;
+  free_count_t focus_free_copies;
+  free_count_t focus_ring_inflight;
+  logic slot_range_ok;
+  logic window_range_ok;
+  logic owner_ok;
+  logic handout_ok;
+  logic order_ok;
+  logic window_ok;
+
+  always_comb begin
+    focus_head = head[focus.subset];
+    focus_committed = committed_head[focus.subset];
+    focus_tail = tail[focus.subset];
+    focus_count = free_count[focus.subset];
+    focus_hit = slot_hit[focus.subset];
+    focus_hit_wide = '0;
+    focus_hit_wide[RING_SLOTS-1:0] = focus_hit;
+    focus_free_copies = '0;
+    focus_ring_inflight = '0;
+    slot_range_ok = 1'b1;
+    window_range_ok = 1'b1;
+    for (int q = 0; q < RING_SLOTS; q++) begin
+      if (ring_offset(
+              focus_committed, ring_pos_t'(q)
+          ) < ring_distance(
+              focus_committed, focus_tail
+          )) begin
+        slot_range_ok = slot_range_ok && (slot[focus.subset][q] < PREG_IDX_W'(SUBSET_SIZE));
+      end
+      if (focus_hit[q] && (ring_offset(
+              focus_head, ring_pos_t'(q)
+          ) < ring_distance(
+              focus_head, focus_tail
+          ))) begin
+        focus_free_copies = focus_free_copies + 1'b1;
+      end
+      if (focus_hit[q] && (ring_offset(
+              focus_committed, ring_pos_t'(q)
+          ) < ring_distance(
+              focus_committed, focus_head
+          ))) begin
+        focus_ring_inflight = focus_ring_inflight + 1'b1;
+      end
+    end
+
+    // Exactly one of free, in flight, retired
+    owner_ok = (focus.index >= PREG_IDX_W'(SUBSET_SIZE)) ||
+        ((focus_free_copies + focus_rob_copies + focus_ds_copies + focus_retired_copies ==
+          free_count_t'(1)) && (focus_ring_inflight == focus_rob_copies + focus_ds_copies));
+
+    // A register picked for DS was owned by nothing else
+    handout_ok = range_ok && ((focus_ds_copies == '0) ||
+        ((focus_ds_copies == free_count_t'(1)) && (focus_rob_copies == '0) &&
+         (focus_retired_copies == '0)));
+
+    // An in-flight register sits at its age rank after the committed head
+    order_ok = (&span_ok) && rob_range_ok && retired_range_ok && slot_range_ok;
+    if (focus_rob_copies != '0) begin
+      order_ok = order_ok && focus_hit_wide[ring_slot(focus_committed, focus_rob_rank)];
+    end
+    if (focus_ds_copies != '0) begin
+      order_ok = order_ok && focus_hit_wide[ring_slot(focus_committed, focus_ds_rank)];
+    end
+
+    // The window shows the ring from the head
+    window_ok = 1'b1;
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (free_count_t'(k) < focus_count) begin
+        window_range_ok = window_range_ok && (window[focus.subset][k] < PREG_IDX_W'(SUBSET_SIZE));
+        window_ok = window_ok && ((window[focus.subset][k] == focus.index) ==
+                                  focus_hit_wide[ring_slot(focus_head, free_count_t'(k))]);
+      end
+    end
+    window_ok = window_ok && window_range_ok;
+  end
+
+  // Compare the maps for the focus architectural register
+  logic map_ok;
+  logic ckpt_ok;
+
+  always_comb begin
+    map_ok = (i_focus_areg == '0) || ((ckpt_map[i_focus_areg] == spec_all_focus) &&
+                                      (!ckpt_valid_r || (ckpt_map_r[i_focus_areg] == ckpt_focus)));
+    ckpt_ok = !ckpt_valid_r || (ckpt_position_r <= rob_count_r);
+  end
+
+  // Compact the DS writers
+  logic [RENAME_WIDTH-1:0][AREG_W-1:0] append_rd;
+  preg_t [RENAME_WIDTH-1:0] append_prd;
+
+  always_comb begin
+    logic [SLOT_W:0] rank;
+    rank = '0;
+    append_rd = '0;
+    append_prd = '0;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      for (int k = 0; k < RENAME_WIDTH; k++) begin
+        if (ds_writer[s] && (rank == (SLOT_W + 1)'(k))) begin
+          append_rd[k]  = fired_rd_r[s];
+          append_prd[k] = dispatch_uop[s].prd;
+        end
+      end
+      rank = rank + (SLOT_W + 1)'(ds_writer[s]);
+    end
+  end
+
+  // Shift out the commits and append DS behind the survivors
+  logic [ROB_ENTRIES-1:0][AREG_W-1:0] rob_rd_nxt;
+  preg_t [ROB_ENTRIES-1:0] rob_prd_nxt;
+  entry_count_t rob_kept;
+  entry_count_t rob_count_nxt;
+
+  always_comb begin
+    rob_kept = rob_count_r - commit_count;
+    for (int i = 0; i < ROB_ENTRIES; i++) begin
+      entry_count_t offset;
+      rob_rd_nxt[i]  = rob_rd_r[i];
+      rob_prd_nxt[i] = rob_prd_r[i];
+      for (int m = 1; m <= COMMIT_WIDTH; m++) begin
+        if ((commit_count == entry_count_t'(m)) && (i + m < ROB_ENTRIES)) begin
+          rob_rd_nxt[i]  = rob_rd_r[(i+m)%ROB_ENTRIES];
+          rob_prd_nxt[i] = rob_prd_r[(i+m)%ROB_ENTRIES];
+        end
+      end
+      offset = entry_count_t'(i) - rob_kept;
+      if ((entry_count_t'(i) >= rob_kept) && (offset < entry_count_t'(RENAME_WIDTH))) begin
+        rob_rd_nxt[i]  = append_rd[offset[SLOT_W-1:0]];
+        rob_prd_nxt[i] = append_prd[offset[SLOT_W-1:0]];
+      end
+    end
+    if (flush) begin
+      rob_count_nxt = '0;
+    end else if (ckpt_restore_valid) begin
+      rob_count_nxt = ckpt_position_r - commit_count;
+    end else begin
+      rob_count_nxt = rob_kept + ds_writer_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rob_rd_r  <= rob_rd_nxt;
+    rob_prd_r <= rob_prd_nxt;
+  end
+
+  // Keep one checkpoint: save a new one on request, drop it when its branch resolves
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ckpt_valid_r <= 1'b0;
+    end else if (flush || ckpt_restore_valid) begin
+      ckpt_valid_r <= 1'b0;
+    end else if (ckpt_save_valid && i_choice.save) begin
+      ckpt_valid_r <= 1'b1;
+    end else if (i_choice.resolve) begin
+      ckpt_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ckpt_save_valid && i_choice.save) begin
+      ckpt_position_r <= rob_count_nxt;
+      ckpt_map_r <= ckpt_map;
+      ckpt_head_r <= ckpt_head;
+    end else begin
+      ckpt_position_r <= ckpt_position_r - commit_count;
+    end
+  end
+
+  // Remember the group taken, for DS
+  always_ff @(posedge clk) begin
+    if (group_ready) begin
+      fired_slot_valid_r <= group_slot_valid;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        fired_need_r[c] <= SCHED_COUNT_W'(group_need[c]);
+      end
+      for (int s = 0; s < RENAME_WIDTH; s++) begin
+        fired_writer_r[s]  <= group_slot_valid[s] && group_uop[s].rd_valid;
+        fired_rd_r[s]      <= group_uop[s].rd;
+        fired_cluster_r[s] <= group_uop[s].cluster;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rob_count_r <= '0;
+      fired_r <= 1'b0;
+      for (int a = 0; a < ARCH_REGS; a++) begin
+        retired_r[a] <= reset_preg(areg_t'(a));
+      end
+      sched_used_r <= '0;
+    end else begin
+      rob_count_r <= rob_count_nxt;
+      fired_r <= group_ready;
+      retired_r <= retired_nxt;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        sched_used_r[c] <= flush ? '0 : sched_used_r[c] - sched_freed[c] +
+            (fired_r ? fired_need_r[c] : '0);
+      end
+    end
+  end
+
+  // Results
+  always_comb begin
+    o_hold = '1;
+    o_hold[RENAME_HANDOUT] = handout_ok;
+    o_hold[RENAME_OWNER] = owner_ok;
+    o_hold[RENAME_COUNT] = &count_ok;
+    o_hold[RENAME_ORDER] = order_ok;
+    o_hold[RENAME_WINDOW] = window_ok;
+    o_hold[RENAME_MAP] = map_ok;
+    o_hold[RENAME_RETIRED] = retired_ok;
+    o_hold[RENAME_OLD_PRD] = old_prd_ok;
+    o_hold[RENAME_DISPATCH] = dispatch_ok;
+    o_hold[RENAME_CHECKPOINT] = ckpt_ok;
+    o_hold = o_hold | ~CHECKS;
+  end
+
+  // Concurrent forms of the checks for simulation
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid |-> handout_ok)
+  else $error("fv_rename: DS group holds a register that is already owned");
+
+  assert property (@(posedge clk) disable iff (!rst_n) owner_ok)
+  else $error("fv_rename: a register is not in exactly one of ring and retirement map");
+
+  assert property (@(posedge clk) disable iff (!rst_n) &count_ok)
+  else $error("fv_rename: free count differs from the registers outside the list");
+
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok)
+  else $error("fv_rename: in-flight registers are not in age order after the committed head");
+
+  assert property (@(posedge clk) disable iff (!rst_n) window_ok)
+  else $error("fv_rename: head window differs from the ring");
+
+  assert property (@(posedge clk) disable iff (!rst_n) map_ok)
+  else $error("fv_rename: map table differs from the replayed ROB");
+
+  assert property (@(posedge clk) disable iff (!rst_n) retired_ok)
+  else $error("fv_rename: retirement map differs from the commits");
+
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid |-> old_prd_ok)
+  else $error("fv_rename: old_prd is not the previous mapping");
+
+  assert property (@(posedge clk) disable iff (!rst_n) dispatch_ok)
+  else $error("fv_rename: DS group differs from the group taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ckpt_valid_r |-> ckpt_ok)
+  else $error("fv_rename: saved checkpoint differs from the ROB it covers");
+
+endmodule

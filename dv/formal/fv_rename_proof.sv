@@ -1,0 +1,58 @@
+// Rename conservation proof top
+
+module fv_rename_proof
+  import fl_pkg::*;
+  import fv_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+    input rename_choice_t i_choice
+);
+
+  logic [RENAME_CHECKS-1:0] hold;
+
+  // Hold one register and one architectural register for the whole trace. They start
+  // from any value and have no reset, so the proof covers every choice.
+  preg_t focus_r;
+  areg_t focus_areg_r;
+
+  always_ff @(posedge clk) begin
+    focus_r <= focus_r;
+    focus_areg_r <= focus_areg_r;
+  end
+
+  fv_rename u_wrapper (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_choice    (i_choice),
+      .i_focus     (focus_r),
+      .i_focus_areg(focus_areg_r),
+      .o_hold      (hold)
+  );
+
+  // Start in reset. The initial value marks the first step of every trace, which the
+  // formal tools allow and the proof needs.
+  /* verilator lint_off PROCASSINIT */
+  logic first_r = 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    first_r <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_r) begin
+      assume (!rst_n);
+    end
+  end
+
+  // Prove every check of the wrapper out of reset
+  always_comb begin
+    for (int k = 0; k < RENAME_CHECKS; k++) begin
+      if (rst_n) begin
+        assert (hold[k]);
+      end
+    end
+  end
+
+endmodule

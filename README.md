@@ -50,6 +50,7 @@ deliver the correct path. The last section of the interface specification gives 
 - `doc/lsu_ordering.rst`: the load-store ordering and replay rules and their Murphi models.
 - `doc/design_review.rst`: the cases that broke the plan and the tests that cover them.
 - `doc/verification.rst`: the test plan and the make targets.
+- `doc/formal.rst`: the SymbiYosys proofs, their depths and what they leave out.
 - `doc/known_issues.rst`: failing tests, missed targets and features not built.
 - `include/fl_csr.h`: CSR numbers and fields seen by software.
 
@@ -62,9 +63,9 @@ is
 make lint test elab mutants
 ```
 
-`.ci/run` installs the packages and runs it. `make model` runs the Murphi models (needs `rumur`) and `make
-synth-steer` synthesizes and times the steering unit with the OpenROAD flow (needs `FLOW_HOME`). Neither is part of
-CI. No SymbiYosys proof exists yet, so `make formal` fails.
+`.ci/run` installs the packages and runs it. `make model` runs the Murphi models (needs `rumur`), `make formal` the
+SymbiYosys proofs of `doc/formal.rst`, and `make synth-steer` synthesizes and times the steering unit with the
+OpenROAD flow (needs `FLOW_HOME`). None of these three is part of CI.
 
 Spike is not available from the package registries this project builds from, so the golden commit log comes from
 QEMU's RISC-V user-mode emulator (`qemu-riscv64` from Debian's `qemu-user`), run one instruction per translation block
