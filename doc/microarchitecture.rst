@@ -49,9 +49,6 @@ Units
      - ``fl_backend``
      - wiring only
 
-The load-store unit, branch recovery and the CSR and trap unit are described below as designed. They are not built
-yet, and the README lists them.
-
 Pipeline
 --------
 
@@ -212,18 +209,132 @@ reports the result. Every micro-op carries a branch mask with one bit per live c
 checkpoint and clears its bit everywhere. For a mispredict resolved in EX in cycle t, the recovery unit picks the
 oldest mispredict, redirects the front end in t+1, kills every micro-op whose mask has the branch's bit, and restores
 the map table, the steering vectors and the free-list heads and windows from the checkpoint at the end of t+1. The
-front end answers in t+2, so the first correct-path micro-op reaches R in t+4. This recovery path is not built yet.
+front end answers in t+2, so the first correct-path micro-op reaches R in t+4.
+
+Every queue takes the same branch broadcast (``branch_bcast_t``) and the same flush. The broadcast carries, in one
+cycle, the mask bits of every branch that resolved correctly and at most one kill.
+
+.. list-table:: ``branch_bcast_t``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``clear``
+     - checkpoints whose branches resolved correctly, whose bits are cleared from every mask
+   * - ``kill``, ``kill_id``
+     - a mispredicted branch, which kills every micro-op whose mask has bit ``kill_id``
+   * - ``rob_id``
+     - the mispredicted branch, so the ROB tail moves to the entry after it
+   * - ``lq_tail``, ``sq_tail``
+     - the load and store queue tails just after the mispredicted branch
+
+The flush (``i_flush`` of every unit) empties every speculative queue and pipe, and sets rename, the free lists and
+the steering vectors to their committed state. It is raised for a redirect decided at commit. The recovery unit
+(``fl_recover``) owns the redirect port. It takes mispredicts from the four branch units, replays and serializing
+redirects from the ROB, and traps and xRET from the CSR unit, each as a ``commit_redirect_t`` (valid, kind, PC). A
+redirect decided at commit is older than any mispredict in flight and wins over it.
 
 Load-store unit
 ---------------
 
-The load-store unit is designed in the load-store ordering chapter, whose rules were model-checked before any of
-its RTL is written. It is not built yet.
+The load-store unit (``fl_lsu``, with ``fl_lq`` and ``fl_sq``) follows the rules of the load-store ordering chapter,
+which were model-checked before its RTL was written. Loads and stores take their LQ and SQ entries in R, in program
+order, in the same cycle as their ROB entries, and the LSU writes the entries from the group in DS. A load or LR
+holds an LQ entry. A store, and the address part of an AMO or SC, hold an SQ entry. Every other micro-op records the
+tails at its position, so the data part of an AMO or SC names the SQ entry of its address part, and a branch names
+the tails that a kill restores.
+
+.. list-table:: ``fl_lsu`` ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``o_lq_tail``, ``o_sq_tail``
+     - out
+     - ``lq_id_t``, ``sq_id_t``
+     - next entry to allocate, registered
+   * - ``o_lq_free``, ``o_sq_free``
+     - out
+     - ``lsq_count_t``
+     - free entries, registered
+   * - ``i_alloc_valid``
+     - in
+     - ``logic``
+     - rename allocates a group in R (the ROB allocation valid)
+   * - ``i_lq_alloc_count``, ``i_sq_alloc_count``
+     - in
+     - ``count_t``
+     - entries the group takes
+   * - ``i_dispatch_valid``, ``i_dispatch_slot_valid``, ``i_dispatch_uop``
+     - in
+     - as the ROB
+     - the group in DS
+   * - ``i_agu``
+     - in
+     - ``agu_t [4]``
+     - memory micro-op of each cluster in the cycle after its EX
+   * - ``o_tlb_req_valid``, ``o_tlb_req``, ``i_tlb_resp``
+     - both
+     - as the top
+     - DTLB lanes, lane c serving cluster c
+   * - ``o_dc_req_valid``, ``i_dc_req_ready``, ``o_dc_req``, ``i_dc_resp_valid``, ``i_dc_resp``
+     - both
+     - as the top
+     - cache lanes, shared by loads, atomics and the store drain
+   * - ``o_load_wakeup``
+     - out
+     - ``wakeup_t [4]``
+     - tag of a load result for cluster c, which is the subset of its destination
+   * - ``o_load_result``
+     - out
+     - ``result_t [4]``
+     - the value, exactly two cycles after its tag
+   * - ``o_complete``
+     - out
+     - ``complete_t [4]``
+     - completion of memory micro-ops, with exceptions and replay marks
+   * - ``i_rob_head``
+     - in
+     - ``rob_id_t``
+     - oldest live micro-op
+   * - ``i_commit``
+     - in
+     - ``commit_reg_t [8]``
+     - committed micro-ops, whose ``load`` and ``store`` bits retire LQ and SQ entries
+   * - ``o_store_drained``
+     - out
+     - ``logic``
+     - no committed store is waiting or outstanding
+   * - ``o_head_sent``
+     - out
+     - ``logic``
+     - the AMO, LR or SC at the ROB head has been sent to the cache
+   * - ``i_mem_ctx``
+     - in
+     - ``mem_ctx_t``
+     - privilege, SUM, MXR and satp fields for the DTLB
+   * - ``i_branch``, ``i_flush``
+     - in
+     - ``branch_bcast_t``, ``logic``
+     - kill and flush
+
+A load result goes out on the load port of the cluster that owns its destination subset, one per cluster per cycle.
+Its tag is broadcast two cycles before the value, as a single-cycle ALU result is broadcast at select two cycles
+before it leaves EX, so a dependent in the same cluster executes in the cycle after the value arrives. The LSU never
+sends a tag or a value for a micro-op that a kill or flush has removed, because the cluster does not filter them.
+
+The ROB holds FENCE, FENCE.I and SFENCE.VMA at its head until ``o_store_drained`` is high. A replay mark arrives as a
+completion with ``replay`` set, possibly after the load has completed. When the marked entry reaches commit, the ROB
+commits nothing from it on and raises a ``REDIRECT_REPLAY`` to that entry's PC, which flushes the back end.
 
 CSRs, traps and interrupts
 --------------------------
 
-The CSR unit holds the M and S trap registers, delegation, the counters and satp. A CSR access issues on ALU 0 only
-at the ROB head, reads in EX and writes at commit. Exceptions are recorded in the ROB and taken at commit, and
-interrupts are taken at commit as the interface specification gives. This unit is not built yet, so a trap stops
-the block.
+The CSR unit (``fl_csr``) holds the M and S trap registers, delegation, the counters and satp. A CSR access issues on
+ALU 0 only at the ROB head. Its cluster sends the CSR address in RR (``csr_req_t``), the CSR unit answers in EX with
+the old value and whether the access is illegal (``csr_resp_t``), and ALU 0 writes the old value to ``rd``. The write
+operand leaves EX in a ``csr_write_t``, and the CSR unit applies it when the access commits. Exceptions are recorded
+in the ROB and taken at commit, and interrupts are taken at commit as the interface specification gives. The CSR unit
+gives the LSU the translation context (``mem_ctx_t``) and drives the DTLB flush.

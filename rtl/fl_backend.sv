@@ -106,14 +106,12 @@ module fl_backend
 
   // Recovery and trap, idle until branch recovery and the CSR unit exist
   branch_bcast_t branch;
-  rob_id_t branch_rob_id;
   logic flush;
   logic ckpt_save_valid;
   preg_t [ARCH_REGS-1:1] ckpt_map;
   logic [NUM_CLUSTERS-1:0][PREG_IDX_W:0] ckpt_head;
 
   assign branch = '0;
-  assign branch_rob_id = '0;
   assign flush = 1'b0;
 
   // Ports of units not built yet
@@ -218,7 +216,6 @@ module fl_backend
       .o_trap_pc            (trap_pc),
       .o_trap_tval          (trap_tval),
       .i_branch             (branch),
-      .i_branch_rob_id      (branch_rob_id),
       .i_flush              (flush)
   );
 

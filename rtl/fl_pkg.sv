@@ -45,15 +45,18 @@ package fl_pkg;
   localparam int SCHED_DEPTH_MAX = 32;
   localparam int SCHED_COUNT_W = 6;
 
+  localparam int LSQ_IDX_W = 6;
+  localparam int LSQ_COUNT_W = LSQ_IDX_W + 1;
+
   localparam int LQ_DEPTH_DEFAULT = 64;
   localparam int LQ_DEPTH_MIN = 16;
   localparam int LQ_DEPTH_MAX = 64;
-  localparam int LQ_IDX_W = 6;
+  localparam int LQ_IDX_W = LSQ_IDX_W;
 
   localparam int SQ_DEPTH_DEFAULT = 48;
   localparam int SQ_DEPTH_MIN = 12;
   localparam int SQ_DEPTH_MAX = 48;
-  localparam int SQ_IDX_W = 6;
+  localparam int SQ_IDX_W = LSQ_IDX_W;
 
   localparam int NUM_CHECKPOINTS_DEFAULT = 16;
   localparam int NUM_CHECKPOINTS_MIN = 2;
@@ -97,15 +100,15 @@ package fl_pkg;
     logic [ROB_IDX_W-1:0] index;
   } rob_id_t;
 
+  // Load and store queue positions share one pointer shape
   typedef struct packed {
     logic wrap;
-    logic [LQ_IDX_W-1:0] index;
-  } lq_id_t;
+    logic [LSQ_IDX_W-1:0] index;
+  } lsq_id_t;
 
-  typedef struct packed {
-    logic wrap;
-    logic [SQ_IDX_W-1:0] index;
-  } sq_id_t;
+  typedef lsq_id_t lq_id_t;
+  typedef lsq_id_t sq_id_t;
+  typedef logic [LSQ_COUNT_W-1:0] lsq_count_t;
 
   // Micro-op class
   typedef enum logic [3:0] {
@@ -349,13 +352,15 @@ package fl_pkg;
     xlen_t value;
   } result_t;
 
-  // Completion of a micro-op towards the ROB
+  // Completion of a micro-op towards the ROB. A replay marks an entry, complete or
+  // not, that must be fetched again when it reaches commit.
   typedef struct packed {
     logic valid;
     rob_id_t rob_id;
     logic exc_valid;
     cause_t exc_cause;
     xlen_t tval;
+    logic replay;
   } complete_t;
 
   // Branch resolution from a branch unit
@@ -367,21 +372,35 @@ package fl_pkg;
     xlen_t target;
   } resolve_t;
 
-  // Checkpoint broadcast to every queue: a correct branch clears its mask
-  // bit everywhere, a mispredicted one kills every entry that carries it
+  // Branch broadcast to every queue. Correct branches clear their mask bits
+  // everywhere, and a mispredicted one kills every micro-op that carries its
+  // bit. The tails are the positions just after the mispredicted branch.
   typedef struct packed {
-    logic valid;
+    bmask_t clear;
     logic kill;
-    ckpt_id_t id;
+    ckpt_id_t kill_id;
+    rob_id_t rob_id;
+    lq_id_t lq_tail;
+    sq_id_t sq_tail;
   } branch_bcast_t;
 
-  // Committed micro-op towards rename and the free lists
+  // Redirect decided at commit: trap, xRET, replay or serialization
+  typedef struct packed {
+    logic valid;
+    redirect_kind_e kind;
+    xlen_t pc;
+  } commit_redirect_t;
+
+  // Committed micro-op towards rename, the free lists and the LSU. Load and
+  // store say that the micro-op held an LQ or SQ entry.
   typedef struct packed {
     logic  valid;
     logic  rd_valid;
     areg_t rd;
     preg_t prd;
     preg_t old_prd;
+    logic  load;
+    logic  store;
   } commit_reg_t;
 
   // Issued micro-op, as the scheduler hands it to its cluster in RR
@@ -527,6 +546,39 @@ package fl_pkg;
     logic [ASID_W-1:0] asid;
   } tlb_flush_t;
 
+  // Translation context of data accesses, MPRV already applied
+  typedef struct packed {
+    priv_e priv;
+    logic sum;
+    logic mxr;
+    logic [3:0] satp_mode;
+    logic [ASID_W-1:0] asid;
+  } mem_ctx_t;
+
+  // CSR access of a cluster's ALU 0: address in RR, read value in EX, and the
+  // write operand from EX, which the CSR unit applies when the access commits
+  typedef struct packed {
+    logic valid;
+    logic [CSR_ADDR_W-1:0] addr;
+    op_e op;
+    logic writes;
+    rob_id_t rob_id;
+  } csr_req_t;
+
+  typedef struct packed {
+    xlen_t value;
+    logic illegal;
+  } csr_resp_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [CSR_ADDR_W-1:0] addr;
+    op_e op;
+    logic writes;
+    xlen_t operand;
+    rob_id_t rob_id;
+  } csr_write_t;
+
   // Interrupt lines
   typedef struct packed {
     logic m_ext;
@@ -567,17 +619,17 @@ package fl_pkg;
 
   // A branch broadcast or flush kills a micro-op with this mask
   function automatic logic bmask_killed(bmask_t mask, branch_bcast_t branch, logic flush);
-    return flush || (branch.valid && branch.kill && mask[branch.id]);
+    return flush || (branch.kill && mask[branch.kill_id]);
   endfunction
 
-  // A correct branch clears its bit from every mask
+  // Correct branches clear their bits from every mask
   function automatic bmask_t bmask_cleared(bmask_t mask, branch_bcast_t branch);
-    bmask_t result;
-    result = mask;
-    if (branch.valid && !branch.kill) begin
-      result[branch.id] = 1'b0;
-    end
-    return result;
+    return mask & ~branch.clear;
+  endfunction
+
+  // Age order of two ROB pointers
+  function automatic logic rob_older(rob_id_t a, rob_id_t b);
+    return (a.wrap == b.wrap) ? (a.index < b.index) : (a.index > b.index);
   endfunction
 
   // Step a ROB pointer, flipping the wrap bit past the last entry
@@ -600,6 +652,30 @@ package fl_pkg;
     to_position = {1'b0, to.index};
     if (from.wrap != to.wrap) begin
       to_position = to_position + ROB_COUNT_W'(ROB_DEPTH);
+    end
+    return to_position - {1'b0, from.index};
+  endfunction
+
+  // Step a load or store queue pointer of the given depth
+  function automatic lsq_id_t lsq_advance(lsq_id_t id, count_t step, int depth);
+    logic [LSQ_IDX_W:0] position;
+    lsq_id_t result;
+    position    = {1'b0, id.index} + (LSQ_IDX_W + 1)'(step);
+    result.wrap = id.wrap;
+    if (position >= (LSQ_IDX_W + 1)'(depth)) begin
+      position    = position - (LSQ_IDX_W + 1)'(depth);
+      result.wrap = !id.wrap;
+    end
+    result.index = position[LSQ_IDX_W-1:0];
+    return result;
+  endfunction
+
+  // Count the queue entries from one pointer to another
+  function automatic lsq_count_t lsq_distance(lsq_id_t from, lsq_id_t to, int depth);
+    lsq_count_t to_position;
+    to_position = {1'b0, to.index};
+    if (from.wrap != to.wrap) begin
+      to_position = to_position + LSQ_COUNT_W'(depth);
     end
     return to_position - {1'b0, from.index};
   endfunction

@@ -23,7 +23,6 @@ module fl_rob
     output xlen_t                                           o_trap_pc,
     output xlen_t                                           o_trap_tval,
     input  branch_bcast_t                                   i_branch,
-    input  rob_id_t                                         i_branch_rob_id,
     input  logic                                            i_flush
 );
 
@@ -36,11 +35,6 @@ module fl_rob
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [ROB_IDX_W-1:0] index_t;
   typedef logic [ROB_COUNT_W-1:0] rob_count_t;
-
-  // Age order of two ROB pointers
-  function automatic logic rob_older(rob_id_t a, rob_id_t b);
-    return (a.wrap == b.wrap) ? (a.index < b.index) : (a.index > b.index);
-  endfunction
 
   // Trap value of an exception raised at decode
   function automatic xlen_t decode_trap_value(cause_t cause, xlen_t pc, insn_t word);
@@ -142,7 +136,7 @@ module fl_rob
   cause_t        [  COMMIT_WIDTH-1:0] slot_cause;
   xlen_t         [  COMMIT_WIDTH-1:0] slot_tval;
 
-  assign kill = i_branch.valid && i_branch.kill;
+  assign kill = i_branch.kill;
   assign alloc_fire = i_alloc_valid && !kill && !i_flush;
   assign dispatch_fire = dispatch_pending_r && i_dispatch_valid;
 
@@ -197,7 +191,7 @@ module fl_rob
       .o_head_serialize     (head_serialize),
       .i_branch             (i_branch),
       .i_kill               (kill),
-      .i_branch_index       (i_branch_rob_id.index),
+      .i_branch_index       (i_branch.rob_id.index),
       .i_flush              (i_flush)
   );
 
@@ -226,7 +220,7 @@ module fl_rob
 
   // Find the committing run (C1). In a kill cycle the run stops at the branch, because
   // the entries behind it may already be complete on the wrong path.
-  assign branch_offset = rob_distance(head_r, i_branch_rob_id);
+  assign branch_offset = rob_distance(head_r, i_branch.rob_id);
 
   always_comb begin
     logic run;
@@ -313,7 +307,7 @@ module fl_rob
       count_nxt = '0;
       free_nxt  = rob_count_t'(ROB_DEPTH);
     end else if (kill) begin
-      tail_nxt  = rob_advance(i_branch_rob_id, count_t'(1));
+      tail_nxt  = rob_advance(i_branch.rob_id, count_t'(1));
       count_nxt = branch_offset + 1'b1 - rob_count_t'(commit_count);
       free_nxt  = rob_count_t'(ROB_DEPTH - 1) - branch_offset + rob_count_t'(commit_count);
     end else begin
@@ -364,7 +358,7 @@ module fl_rob
         record_tval_nxt  = record_tval_nxt | candidate_tval[i];
       end
     end
-    if (i_flush || (kill && rob_older(i_branch_rob_id, record_id_nxt))) begin
+    if (i_flush || (kill && rob_older(i_branch.rob_id, record_id_nxt))) begin
       record_valid_nxt = 1'b0;
     end
   end

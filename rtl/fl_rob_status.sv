@@ -78,10 +78,7 @@ module fl_rob_status
 
   // Decode the branch broadcast
   always_comb begin
-    clear_mask = '0;
-    if (i_branch.valid && !i_branch.kill) begin
-      clear_mask[i_branch.id] = 1'b1;
-    end
+    clear_mask = i_branch.clear;
   end
 
   // Decode the dispatched fields per bank
@@ -105,7 +102,7 @@ module fl_rob_status
           valid_r[row*ROB_BANKS+bank] <= 1'b1;
         end else if ((alloc_bank_valid[bank] && (alloc_bank_row[bank] == row_t'(row))) ||
                      (i_retire[bank] && (head_bank_row[bank] == row_t'(row))) ||
-                     (i_kill && bmask_r[row*ROB_BANKS+bank][i_branch.id])) begin
+                     (i_kill && bmask_r[row*ROB_BANKS+bank][i_branch.kill_id])) begin
           valid_r[row*ROB_BANKS+bank] <= 1'b0;
         end
       end
@@ -183,7 +180,7 @@ module fl_rob_status
       if (offset < 0) begin
         offset = offset + ROB_DEPTH;
       end
-      if (i_kill && valid_r[e] && bmask_r[e][i_branch.id] && (offset <= branch_offset)) begin
+      if (i_kill && valid_r[e] && bmask_r[e][i_branch.kill_id] && (offset <= branch_offset)) begin
         kill_older = 1'b1;
       end
     end

@@ -25,3 +25,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'trap_*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'agu'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'resolve'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'ckpt_*"
+
+// The mask helpers read only the clear or kill fields of the branch broadcast,
+// and the queue pointer helpers take the depth as a plain int
+lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'branch'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'depth'*"
+
+// The ROB takes the kill position from its own pointer input
+lint_off -rule UNUSEDSIGNAL -file "*/fl_rob_status.sv" -match "*'i_branch'*"

@@ -106,9 +106,11 @@ module fv_sched
   // Broadcast the branch with checkpoint ids 0 and 1 only
   always_comb begin
     branch = '0;
-    branch.valid = i_choice.branch_valid;
-    branch.kill = i_choice.branch_kill;
-    branch.id = ckpt_id_t'(i_choice.branch_id);
+    branch.kill = i_choice.branch_valid && i_choice.branch_kill;
+    branch.kill_id = ckpt_id_t'(i_choice.branch_id);
+    if (i_choice.branch_valid && !i_choice.branch_kill) begin
+      branch.clear[i_choice.branch_id] = 1'b1;
+    end
   end
 
   // Drive neighbor and load tags in their own subsets
@@ -379,7 +381,7 @@ module fv_sched
       issue_marked[p] = issue[p].valid && issue[p].pc[0];
     end
     tracked_issue = |issue_marked;
-    tracked_drop = flush || (branch.valid && branch.kill && tracked_bmask_r[i_choice.branch_id]);
+    tracked_drop = flush || (branch.kill && tracked_bmask_r[i_choice.branch_id]);
     entering = '0;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       if (pending_track_r[s]) begin
@@ -387,7 +389,7 @@ module fv_sched
       end
     end
     tracked_enter = pending_valid_r && (|pending_track_r) && !flush &&
-        !(branch.valid && branch.kill && entering.bmask[branch.id]);
+        !(branch.kill && entering.bmask[branch.kill_id]);
     enter_ready1 = !entering.src1_valid || entering.src1_ready || source_woken(
         entering.psrc1, entering.psrc1.subset == CLUSTER_ID, own_wakeup, load_wakeup, lane1_r);
     enter_ready2 = !entering.src2_valid || entering.src2_ready || source_woken(
@@ -414,7 +416,7 @@ module fv_sched
       kill_seen_r <= '0;
     end else begin
       mul_reserved_r <= issue[PORT_ALU1].valid && (issue[PORT_ALU1].cls == UC_MUL);
-      kill_seen_r <= {kill_seen_r[0], flush || (branch.valid && branch.kill)};
+      kill_seen_r <= {kill_seen_r[0], flush || branch.kill};
     end
   end
 
@@ -441,7 +443,7 @@ module fv_sched
       tracked_mbo_r <= entering.must_be_oldest;
       tracked_cls_r <= entering.cls;
       tracked_rob_id_r <= entering.rob_id;
-      tracked_bmask_r <= entering.bmask[1:0] & ~(2'(branch.valid && !branch.kill) << branch.id[0]);
+      tracked_bmask_r <= entering.bmask[1:0] & ~branch.clear[1:0];
       tracked_src1_r <= entering.psrc1;
       tracked_src2_r <= entering.psrc2;
       tracked_ready1_r <= enter_ready1;
@@ -449,7 +451,7 @@ module fv_sched
       wait_r <= '0;
     end else begin
       tracked_r <= tracked_r && !tracked_issue && !tracked_drop;
-      tracked_bmask_r <= tracked_bmask_r & ~(2'(branch.valid && !branch.kill) << branch.id[0]);
+      tracked_bmask_r <= tracked_bmask_r & ~branch.clear[1:0];
       tracked_ready1_r <= tracked_ready1_r || woken1;
       tracked_ready2_r <= tracked_ready2_r || woken2;
       if (!eligible || tracked_issue || tracked_drop) begin

@@ -2,6 +2,7 @@
 
 module tb_cluster;
   import fl_pkg::*;
+  import fl_unit_pkg::*;
 
   parameter int SUBSET_SIZE = SUBSET_SIZE_DEFAULT;
   parameter int CYCLES = 20000;
@@ -110,7 +111,7 @@ module tb_cluster;
   agu_t           [NUM_CLUSTERS-1:0]                                 agu;
   complete_t      [NUM_CLUSTERS-1:0][ ALU_PORTS-1:0]                 complete;
   resolve_t       [NUM_CLUSTERS-1:0]                                 resolve;
-  branch_bcast_t                                                     branch;
+  branch_event_t                                                     branch;
   logic                                                              flush;
 
   // Clusters and subsets, wired as in the back end
@@ -159,7 +160,7 @@ module tb_cluster;
         .o_agu          (agu[c]),
         .o_complete     (complete[c]),
         .o_resolve      (resolve[c]),
-        .i_branch       (branch),
+        .i_branch       (branch_event_bcast(branch)),
         .i_flush        (flush)
     );
   end
@@ -381,10 +382,10 @@ module tb_cluster;
   endtask
 
   // Branch broadcast for this cycle
-  function automatic branch_bcast_t draw_branch();
-    branch_bcast_t b;
+  function automatic branch_event_t draw_branch();
+    branch_event_t b;
     int ids[$];
-    b = branch_bcast_t'(random_bits());
+    b = branch_event_t'(random_bits());
     b.valid = 1'b0;
     case ($urandom() % 100)
       0, 1, 2: begin

@@ -2,6 +2,7 @@
 
 module tb_muldiv;
   import fl_pkg::*;
+  import fl_unit_pkg::*;
 
   localparam int CYCLES = 40000;
 
@@ -13,7 +14,7 @@ module tb_muldiv;
   logic [1:0] div_issue;
   logic div_busy;
   wakeup_t [1:0] div_done;
-  branch_bcast_t branch;
+  branch_event_t branch;
   logic flush;
 
   fl_muldiv #(
@@ -27,7 +28,7 @@ module tb_muldiv;
       .i_div_issue(div_issue),
       .o_div_busy (div_busy),
       .o_div_done (div_done),
-      .i_branch   (branch),
+      .i_branch   (branch_event_bcast(branch)),
       .i_flush    (flush)
   );
 

@@ -2,6 +2,7 @@
 
 module tb_rob;
   import fl_pkg::*;
+  import fl_unit_pkg::*;
 
   localparam int PORTS = NUM_CLUSTERS * (ALU_PORTS + 1);
   localparam int ID_SPACE = 2 * ROB_DEPTH;
@@ -27,7 +28,7 @@ module tb_rob;
   cause_t                                          trap_cause;
   xlen_t                                           trap_pc;
   xlen_t                                           trap_tval;
-  branch_bcast_t                                   branch;
+  branch_event_t                                   branch;
   rob_id_t                                         branch_rob_id;
   logic                                            flush;
 
@@ -51,8 +52,7 @@ module tb_rob;
       .o_trap_cause         (trap_cause),
       .o_trap_pc            (trap_pc),
       .o_trap_tval          (trap_tval),
-      .i_branch             (branch),
-      .i_branch_rob_id      (branch_rob_id),
+      .i_branch             (branch_event_bcast(branch, branch_rob_id)),
       .i_flush              (flush)
   );
 

@@ -4,6 +4,7 @@
 
 module tb_sched
   import fl_pkg::*;
+  import fl_unit_pkg::*;
 #(
     parameter int SCHED_DEPTH = SCHED_DEPTH_DEFAULT,
     parameter int CLUSTER_ID = 0,
@@ -59,7 +60,7 @@ module tb_sched
   logic div_busy;
   logic div_issue;
   wakeup_t div_done;
-  branch_bcast_t branch;
+  branch_event_t branch;
   logic flush;
 
   fl_sched #(
@@ -82,7 +83,7 @@ module tb_sched
       .i_div_busy           (div_busy),
       .o_div_issue          (div_issue),
       .i_div_done           (div_done),
-      .i_branch             (branch),
+      .i_branch             (branch_event_bcast(branch)),
       .i_flush              (flush)
   );
 
@@ -582,7 +583,7 @@ module tb_sched
     mul_slot = 1'($urandom());
     div_busy = 1'($urandom());
     div_done = wakeup_t'($urandom());
-    branch = branch_bcast_t'($urandom());
+    branch = branch_event_t'($urandom());
     flush = 1'($urandom());
     group_slots = 0;
     group_sched = 0;
@@ -594,7 +595,7 @@ module tb_sched
   // Branch broadcast of the cycle
   task automatic drive_branch();
     int k;
-    branch = branch_bcast_t'($urandom());
+    branch = branch_event_t'($urandom());
     branch.valid = 1'b0;
     if (ckpt_order.size() > 0 && (chance(branch_pct) || (draining && chance(20)))) begin
       k = ckpt_order[rnd(0, ckpt_order.size()-1)];
