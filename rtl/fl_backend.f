@@ -1,5 +1,6 @@
 # Fleecy-OoO shipped build, package first
 rtl/fl_pkg.sv
+rtl/fl_lsu_pkg.sv
 rtl/fl_ram_1r1w.sv
 rtl/fl_clock_gate.sv
 rtl/fl_decoder.sv
@@ -25,4 +26,10 @@ rtl/fl_cluster.sv
 rtl/fl_mul.sv
 rtl/fl_div.sv
 rtl/fl_muldiv.sv
+rtl/fl_lq.sv
+rtl/fl_sq.sv
+rtl/fl_lsu_tags.sv
+rtl/fl_lsu_pipe.sv
+rtl/fl_lsu_writeback.sv
+rtl/fl_lsu.sv
 rtl/fl_backend.sv

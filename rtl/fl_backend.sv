@@ -104,6 +104,17 @@ module fl_backend
   logic [NUM_CLUSTERS/2-1:0] div_busy;
   wakeup_t [NUM_CLUSTERS-1:0] div_done;
 
+  // Load-store unit
+  lsq_count_t lq_free;
+  lsq_count_t sq_free;
+  lq_id_t lq_tail;
+  sq_id_t sq_tail;
+  count_t lq_alloc_count;
+  count_t sq_alloc_count;
+  logic store_drained;
+  logic head_sent;
+  mem_ctx_t mem_ctx;
+
   // Recovery and trap, idle until branch recovery and the CSR unit exist
   branch_bcast_t branch;
   logic flush;
@@ -118,14 +129,10 @@ module fl_backend
   assign o_redirect_valid = 1'b0;
   assign o_redirect_pc = '0;
   assign o_redirect_kind = REDIRECT_MISPREDICT;
-  assign o_dc_req_valid = '0;
-  assign o_dc_req = '0;
-  assign o_tlb_req_valid = '0;
-  assign o_tlb_req = '0;
   assign o_tlb_flush = '0;
-  assign load_wakeup = '0;
-  assign load_result = '0;
-  assign complete_mem = '0;
+  assign lq_alloc_count = '0;
+  assign sq_alloc_count = '0;
+  assign mem_ctx = '{priv: PRIV_M, default: '0};
 
   // Decode and crack
   fl_decode u_decode (
@@ -305,6 +312,44 @@ module fl_backend
           };
     end
   end
+
+  // Load-store unit
+  fl_lsu #(
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH)
+  ) u_lsu (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .o_lq_tail            (lq_tail),
+      .o_sq_tail            (sq_tail),
+      .o_lq_free            (lq_free),
+      .o_sq_free            (sq_free),
+      .i_alloc_valid        (rob_alloc_valid),
+      .i_lq_alloc_count     (lq_alloc_count),
+      .i_sq_alloc_count     (sq_alloc_count),
+      .i_dispatch_valid     (dispatch_valid),
+      .i_dispatch_slot_valid(dispatch_slot_valid),
+      .i_dispatch_uop       (dispatch_uop),
+      .i_agu                (agu),
+      .o_tlb_req_valid      (o_tlb_req_valid),
+      .o_tlb_req            (o_tlb_req),
+      .i_tlb_resp           (i_tlb_resp),
+      .o_dc_req_valid       (o_dc_req_valid),
+      .i_dc_req_ready       (i_dc_req_ready),
+      .o_dc_req             (o_dc_req),
+      .i_dc_resp_valid      (i_dc_resp_valid),
+      .i_dc_resp            (i_dc_resp),
+      .o_load_wakeup        (load_wakeup),
+      .o_load_result        (load_result),
+      .o_complete           (complete_mem),
+      .i_rob_head           (rob_head),
+      .i_commit             (commit),
+      .o_store_drained      (store_drained),
+      .o_head_sent          (head_sent),
+      .i_mem_ctx            (mem_ctx),
+      .i_branch             (branch),
+      .i_flush              (flush)
+  );
 
   // Multiplier and divider per cluster pair
   for (genvar p = 0; p < NUM_CLUSTERS / 2; p++) begin : g_muldiv

@@ -15,16 +15,17 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_steer.sv" -match "*'i_restore_bit0'*"
 
 // Inputs and unit outputs that wait for the load-store unit, branch recovery
 // and the CSR unit, which are not built yet
-lint_off -rule UNUSEDPARAM -file "*/fl_backend.sv" -match "*'LQ_DEPTH'*"
-lint_off -rule UNUSEDPARAM -file "*/fl_backend.sv" -match "*'SQ_DEPTH'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_dc_*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_tlb_resp'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_irq'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'retired'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'trap_*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'agu'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'resolve'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'ckpt_*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'lq_tail'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'sq_tail'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'lq_free'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'sq_free'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'store_drained'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'head_sent'*"
 
 // The mask helpers read only the clear or kill fields of the branch broadcast,
 // and the queue pointer helpers take the depth as a plain int
@@ -33,3 +34,23 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'depth'*"
 
 // The ROB takes the kill position from its own pointer input
 lint_off -rule UNUSEDSIGNAL -file "*/fl_rob_status.sv" -match "*'i_branch'*"
+
+// The load-store unit takes only the kill and the queue tails from the branch broadcast, and
+// carries whole micro-op and response records through its stages, each of which reads a few fields
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lq.sv" -match "*'i_branch'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_sq.sv" -match "*'i_branch'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_tags.sv" -match "*'branch'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_tags.sv" -match "*'owner'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pipe.sv" -match "*'branch'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pipe.sv" -match "*'op'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pipe.sv" -match "*'footprint'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_writeback.sv" -match "*'branch'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_writeback.sv" -match "*'stage'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu.sv" -match "*'atomic_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu.sv" -match "*'atomic_resp'*"
+
+// The footprint helpers read the page offset of the address and the doublewords and lanes of a
+// footprint, not its translation state
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'vaddr'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'a'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'b'*"

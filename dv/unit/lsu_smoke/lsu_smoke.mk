@@ -1,0 +1,28 @@
+# Load-store unit smoke test
+
+LSU_SMOKE_SOURCES := rtl/fl_pkg.sv rtl/fl_lsu_pkg.sv rtl/fl_lq.sv rtl/fl_sq.sv rtl/fl_lsu_tags.sv \
+	rtl/fl_lsu_pipe.sv rtl/fl_lsu_writeback.sv rtl/fl_lsu.sv dv/unit/lsu_smoke/tb_lsu_smoke.sv
+LSU_SMOKE_SEEDS := 1 2 3
+
+# Builds: the default queue depths and the smallest
+LSU_SMOKE_BUILDS := 64_48 16_12
+
+.PHONY: test-lsu-smoke
+test-lsu-smoke: $(foreach build,$(LSU_SMOKE_BUILDS),test-lsu-smoke-$(build))
+	@echo "lsu_smoke: all builds passed"
+
+define lsu_smoke_build
+$$(BUILD)/lsu_smoke_$(1)/Vlsu_smoke_$(1): $$(LSU_SMOKE_SOURCES) dv/unit/lsu_smoke/lsu_smoke.mk
+	@echo "lsu_smoke: building LQ_DEPTH $(word 1,$(subst _, ,$(1))), SQ_DEPTH $(word 2,$(subst _, ,$(1)))"
+	$$(call verilate,lsu_smoke_$(1),tb_lsu_smoke,$$(LSU_SMOKE_SOURCES),-GLQ_DEPTH=$(word 1,$(subst _, ,$(1))) -GSQ_DEPTH=$(word 2,$(subst _, ,$(1))))
+
+.PHONY: test-lsu-smoke-$(1)
+test-lsu-smoke-$(1): $$(BUILD)/lsu_smoke_$(1)/Vlsu_smoke_$(1)
+	@set -e; for seed in $$(LSU_SMOKE_SEEDS); do \
+		echo "lsu_smoke: LQ_DEPTH $(word 1,$(subst _, ,$(1))), SQ_DEPTH $(word 2,$(subst _, ,$(1))), seed $$$$seed"; \
+		$$(BUILD)/lsu_smoke_$(1)/Vlsu_smoke_$(1) $$(SIM_RUN_FLAGS) +verilator+seed+$$$$seed; \
+	done
+endef
+$(foreach build,$(LSU_SMOKE_BUILDS),$(eval $(call lsu_smoke_build,$(build))))
+
+UNIT_TESTS += test-lsu-smoke

@@ -1,0 +1,500 @@
+// Load queue
+
+module fl_lq
+  import fl_pkg::*;
+  import fl_lsu_pkg::*;
+#(
+    parameter int DEPTH = LQ_DEPTH_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Allocation in R and fields from DS
+    output lq_id_t                        o_tail,
+    output lsq_count_t                    o_free,
+    input  logic                          i_alloc_valid,
+    input  count_t                        i_alloc_count,
+    input  logic                          i_dispatch_valid,
+    input  logic       [RENAME_WIDTH-1:0] i_dispatch_slot_valid,
+    input  uop_t       [RENAME_WIDTH-1:0] i_dispatch_uop,
+
+    // Search results from the pipes
+    input lq_update_t [PIPES-1:0] i_update,
+
+    // Ordering checks: store addresses in the search stage, and load requests taken
+    input probe_t  [PIPES-1:0]    i_store_check,
+    input accept_t [DC_LANES-1:0] i_accepted,
+
+    // Cache responses
+    input owned_resp_t [DC_LANES-1:0] i_resp,
+
+    // Requests sent again after a rejection
+    output resend_t o_resend,
+
+    // Searches started again
+    output pipe_op_t o_retry,
+    input  logic     i_retry_taken,
+    input  logic     i_store_event,
+    input  logic     i_hold_active,
+
+    // Results for the load ports
+    input  logic       [NUM_CLUSTERS-1:0] i_pick_block,
+    output pick_t      [NUM_CLUSTERS-1:0] o_pick,
+    input  logic       [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] i_read_index,
+    output lane_data_t [NUM_CLUSTERS-1:0] o_read_data,
+
+    // Completions sent, and marks of loads that already completed
+    input  logic      [NUM_CLUSTERS-1:0]                 i_sent_valid,
+    input  logic      [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] i_sent_index,
+    output logic      [NUM_CLUSTERS-1:0]                 o_sent_replay,
+    output complete_t o_replay,
+    input  logic      i_replay_taken,
+
+    input count_t        i_commit_count,
+    input branch_bcast_t i_branch,
+    input logic          i_flush
+);
+
+  localparam int IDX_W = LSQ_IDX_W;
+  localparam int CHECKS = PIPES + DC_LANES;
+
+  typedef logic [IDX_W-1:0] index_t;
+
+  // Entry fields
+  rob_id_t    [DEPTH-1:0] rob_id_r;
+  logic       [DEPTH-1:0] rd_valid_r;
+  preg_t      [DEPTH-1:0] prd_r;
+  mem_size_e  [DEPTH-1:0] size_r;
+  logic       [DEPTH-1:0] unsigned_r;
+  logic       [DEPTH-1:0] lr_r;
+  sq_id_t     [DEPTH-1:0] bound_r;
+  xlen_t      [DEPTH-1:0] vaddr_r;
+  footprint_t [DEPTH-1:0] footprint_r;
+  lanes_t     [DEPTH-1:0] forward_r;
+  lane_data_t [DEPTH-1:0] data_r;
+
+  // Entry state
+  logic       [DEPTH-1:0] retry_r;
+  logic       [DEPTH-1:0] wait_store_r;
+  logic       [DEPTH-1:0] hold_r;
+  logic       [DEPTH-1:0] passed_r;
+  logic       [DEPTH-1:0] fault_r;
+  cause_t     [DEPTH-1:0] cause_r;
+  logic       [DEPTH-1:0][HALVES-1:0] need_r;
+  logic       [DEPTH-1:0][HALVES-1:0] sent_r;
+  logic       [DEPTH-1:0][HALVES-1:0] got_r;
+  logic       [DEPTH-1:0] done_r;
+  logic       [DEPTH-1:0] sent_done_r;
+  logic       [DEPTH-1:0] replay_r;
+  logic       [DEPTH-1:0] replay_sent_r;
+
+  // Pointers
+  lq_id_t head_r;
+  lq_id_t tail_r;
+  lsq_count_t free_r;
+  lq_id_t head_nxt;
+  lq_id_t tail_nxt;
+
+  logic [DEPTH-1:0] live;
+  logic [DEPTH-1:0] allocate;
+  lq_id_t [DEPTH-1:0] id;
+
+  // Classify the entries
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      id[e] = entry_id(index_t'(e), head_r);
+      live[e] = in_window(index_t'(e), head_r, tail_r);
+      allocate[e] = 1'b0;
+    end
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (i_alloc_valid && (count_t'(k) < i_alloc_count)) begin
+        allocate[lsq_advance(tail_r, count_t'(k), DEPTH).index] = 1'b1;
+      end
+    end
+  end
+
+  // Move the pointers
+  always_comb begin
+    head_nxt = lsq_advance(head_r, i_commit_count, DEPTH);
+    tail_nxt = tail_r;
+    if (i_flush) begin
+      tail_nxt = head_nxt;
+    end else if (i_branch.kill) begin
+      tail_nxt = i_branch.lq_tail;
+    end else if (i_alloc_valid) begin
+      tail_nxt = lsq_advance(tail_r, i_alloc_count, DEPTH);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_r <= '0;
+      tail_r <= '0;
+      free_r <= LSQ_COUNT_W'(DEPTH);
+    end else begin
+      head_r <= head_nxt;
+      tail_r <= tail_nxt;
+      free_r <= LSQ_COUNT_W'(DEPTH) - lsq_distance(head_nxt, tail_nxt, DEPTH);
+    end
+  end
+
+  assign o_tail = tail_r;
+  assign o_free = free_r;
+
+  // Order checks
+  // Each check marks only the oldest younger load that overlaps it, because the replay flush
+  // discards every younger entry anyway. Store checks also see the loads in the search stage
+  // of every pipe in the same cycle, which did not yet see the store's address.
+  probe_t [CHECKS-1:0] check;
+  logic [CHECKS-1:0][DEPTH-1:0] candidate;
+  logic [DEPTH-1:0] mark;
+  accept_t [DC_LANES-1:0] accepted_r;
+  logic [DEPTH-1:0] accepted_now_r;
+
+  always_ff @(posedge clk) begin
+    accepted_r <= i_accepted;
+    accepted_now_r <= '0;
+    for (int l = 0; l < DC_LANES; l++) begin
+      if (i_accepted[l].valid) begin
+        accepted_now_r[i_accepted[l].id.index] <= 1'b1;
+      end
+    end
+    if (!rst_n) begin
+      for (int l = 0; l < DC_LANES; l++) begin
+        accepted_r[l].valid <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      check[p] = i_store_check[p];
+    end
+    for (int l = 0; l < DC_LANES; l++) begin
+      check[PIPES+l] = '0;
+      check[PIPES+l].valid = accepted_r[l].valid;
+      check[PIPES+l].bound = lsq_advance(accepted_r[l].id, count_t'(1), DEPTH);
+      check[PIPES+l].footprint.have = 2'b01;
+      check[PIPES+l].footprint.dword[0] = accepted_r[l].dword;
+      check[PIPES+l].footprint.lanes[0] = accepted_r[l].lanes;
+    end
+
+    mark = '0;
+    for (int k = 0; k < CHECKS; k++) begin
+      logic found;
+      index_t oldest;
+      for (int e = 0; e < DEPTH; e++) begin
+        candidate[k][e] = check[k].valid && live[e] && passed_r[e] && !lr_r[e] &&
+            !before_bound(id[e], check[k].bound) && (|footprint_overlap(footprint_r[e],
+                                                                        check[k].footprint));
+        if (k >= PIPES) begin
+          candidate[k][e] = candidate[k][e] && !accepted_now_r[e];
+        end
+      end
+      if (k < PIPES) begin
+        for (int q = 0; q < PIPES; q++) begin
+          if (check[k].valid && i_update[q].valid && !lr_r[i_update[q].index] &&
+              !before_bound(id[i_update[q].index], check[k].bound) &&
+              (|footprint_overlap(i_update[q].footprint, check[k].footprint))) begin
+            candidate[k][i_update[q].index] = 1'b1;
+          end
+        end
+      end
+
+      // Take the first candidate at or after the bound, else the first from index 0
+      found  = 1'b0;
+      oldest = '0;
+      for (int e = DEPTH - 1; e >= 0; e--) begin
+        if (candidate[k][e] && (index_t'(e) >= check[k].bound.index)) begin
+          found  = 1'b1;
+          oldest = index_t'(e);
+        end
+      end
+      if (!found) begin
+        for (int e = DEPTH - 1; e >= 0; e--) begin
+          if (candidate[k][e]) begin
+            found  = 1'b1;
+            oldest = index_t'(e);
+          end
+        end
+      end
+      if (found) begin
+        mark[oldest] = 1'b1;
+      end
+    end
+  end
+
+  // Pick a rejected request to send again
+  always_comb begin
+    logic found;
+    index_t pick;
+    logic half;
+    found = 1'b0;
+    pick  = '0;
+    half  = 1'b0;
+    for (int e = DEPTH - 1; e >= 0; e--) begin
+      for (int h = HALVES - 1; h >= 0; h--) begin
+        if (live[e] && passed_r[e] && !fault_r[e] && need_r[e][h] && !sent_r[e][h]) begin
+          found = 1'b1;
+          pick  = index_t'(e);
+          half  = h[0];
+        end
+      end
+    end
+    o_resend = '0;
+    o_resend.valid = found;
+    o_resend.id = id[pick];
+    o_resend.half = half;
+    o_resend.req.op = DC_LOAD;
+    o_resend.req.paddr = {footprint_r[pick].dword[half], half ? 3'b000 : vaddr_r[pick][2:0]};
+    o_resend.req.size = size_r[pick];
+    o_resend.req.mask = footprint_r[pick].lanes[half];
+    o_resend.req.amo = AMO_SWAP;
+  end
+
+  // Pick a load to search again
+  index_t retry_index;
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    retry_index = '0;
+    for (int e = DEPTH - 1; e >= 0; e--) begin
+      if (live[e] && retry_r[e]) begin
+        found = 1'b1;
+        retry_index = index_t'(e);
+      end
+    end
+    o_retry = '0;
+    o_retry.valid = found;
+    o_retry.from_queue = 1'b1;
+    o_retry.cls = lr_r[retry_index] ? UC_LR : UC_LOAD;
+    o_retry.op = lr_r[retry_index] ? OP_LR : OP_LOAD;
+    o_retry.size = size_r[retry_index];
+    o_retry.is_unsigned = unsigned_r[retry_index];
+    o_retry.vaddr = vaddr_r[retry_index];
+    o_retry.rd_valid = rd_valid_r[retry_index];
+    o_retry.prd = prd_r[retry_index];
+    o_retry.rob_id = rob_id_r[retry_index];
+    o_retry.lq_id = id[retry_index];
+    o_retry.sq_id = bound_r[retry_index];
+    o_retry.footprint = footprint_r[retry_index];
+  end
+
+  // Pick a finished load for each cluster
+  logic [DEPTH-1:0] finished;
+  index_t [NUM_CLUSTERS-1:0] pick_index;
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      finished[e] = live[e] && !done_r[e] &&
+          (fault_r[e] || (passed_r[e] && ((need_r[e] & ~got_r[e]) == '0)));
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      logic found;
+      found = 1'b0;
+      pick_index[c] = '0;
+      for (int e = DEPTH - 1; e >= 0; e--) begin
+        if (finished[e] && (prd_r[e].subset == cluster_t'(c))) begin
+          found = 1'b1;
+          pick_index[c] = index_t'(e);
+        end
+      end
+      o_pick[c] = '0;
+      o_pick[c].valid = found && !i_pick_block[c];
+      o_pick[c].id = id[pick_index[c]];
+      o_pick[c].rob_id = rob_id_r[pick_index[c]];
+      o_pick[c].rd_valid = rd_valid_r[pick_index[c]];
+      o_pick[c].prd = prd_r[pick_index[c]];
+      o_pick[c].size = size_r[pick_index[c]];
+      o_pick[c].is_unsigned = unsigned_r[pick_index[c]];
+      o_pick[c].fault = fault_r[pick_index[c]];
+      o_pick[c].cause = cause_r[pick_index[c]];
+      o_pick[c].vaddr = vaddr_r[pick_index[c]];
+      o_sent_replay[c] = replay_r[i_sent_index[c]] || mark[i_sent_index[c]];
+      o_read_data[c] = data_r[i_read_index[c]];
+    end
+  end
+
+  // Pick a replay mark to send on its own
+  index_t replay_index;
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    replay_index = '0;
+    for (int e = DEPTH - 1; e >= 0; e--) begin
+      if (live[e] && sent_done_r[e] && replay_r[e] && !replay_sent_r[e]) begin
+        found = 1'b1;
+        replay_index = index_t'(e);
+      end
+    end
+    o_replay = '0;
+    o_replay.valid = found;
+    o_replay.rob_id = rob_id_r[replay_index];
+    o_replay.replay = 1'b1;
+  end
+
+  // Write the entry fields
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (i_dispatch_valid && i_dispatch_slot_valid[s] &&
+          (i_dispatch_uop[s].cls inside {UC_LOAD, UC_LR})) begin
+        rob_id_r[i_dispatch_uop[s].lq_id.index] <= i_dispatch_uop[s].rob_id;
+        rd_valid_r[i_dispatch_uop[s].lq_id.index] <= i_dispatch_uop[s].rd_valid;
+        prd_r[i_dispatch_uop[s].lq_id.index] <= i_dispatch_uop[s].prd;
+        size_r[i_dispatch_uop[s].lq_id.index] <= i_dispatch_uop[s].mem_size;
+        unsigned_r[i_dispatch_uop[s].lq_id.index] <= i_dispatch_uop[s].mem_unsigned;
+        lr_r[i_dispatch_uop[s].lq_id.index] <= i_dispatch_uop[s].cls == UC_LR;
+        bound_r[i_dispatch_uop[s].lq_id.index] <= i_dispatch_uop[s].sq_id;
+      end
+    end
+    for (int p = 0; p < PIPES; p++) begin
+      if (i_update[p].valid) begin
+        vaddr_r[i_update[p].index] <= i_update[p].vaddr;
+        footprint_r[i_update[p].index] <= i_update[p].footprint;
+        if (i_update[p].pass == PASS_DONE) begin
+          forward_r[i_update[p].index] <= i_update[p].forward_lanes;
+          for (int b = 0; b < DC_BYTES; b++) begin
+            if (i_update[p].forward_lanes[b]) begin
+              data_r[i_update[p].index][b] <= i_update[p].forward_data[b];
+            end
+          end
+        end
+      end
+    end
+    for (int l = 0; l < DC_LANES; l++) begin
+      if (i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic) begin
+        for (int b = 0; b < DC_BYTES; b++) begin
+          if (footprint_r[i_resp[l].index].lanes[i_resp[l].half][b] &&
+              !forward_r[i_resp[l].index][b]) begin
+            data_r[i_resp[l].index][b] <= i_resp[l].data[8*b+:8];
+          end
+        end
+      end
+    end
+  end
+
+  // Step the entry state
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (allocate[e]) begin
+        retry_r[e] <= 1'b0;
+        wait_store_r[e] <= 1'b0;
+        hold_r[e] <= 1'b0;
+        passed_r[e] <= 1'b0;
+        fault_r[e] <= 1'b0;
+        need_r[e] <= '0;
+        sent_r[e] <= '0;
+        got_r[e] <= '0;
+        done_r[e] <= 1'b0;
+        sent_done_r[e] <= 1'b0;
+        replay_r[e] <= 1'b0;
+        replay_sent_r[e] <= 1'b0;
+      end
+      if (i_store_event && wait_store_r[e]) begin
+        wait_store_r[e] <= 1'b0;
+        retry_r[e] <= 1'b1;
+      end
+      if (!i_hold_active && hold_r[e]) begin
+        hold_r[e] <= 1'b0;
+        retry_r[e] <= 1'b1;
+      end
+      if (mark[e]) begin
+        replay_r[e] <= 1'b1;
+      end
+    end
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (i_dispatch_valid && i_dispatch_slot_valid[s] && (i_dispatch_uop[s].cls == UC_LR)) begin
+        done_r[i_dispatch_uop[s].lq_id.index] <= 1'b1;
+        sent_done_r[i_dispatch_uop[s].lq_id.index] <= 1'b1;
+      end
+    end
+    if (i_retry_taken) begin
+      retry_r[retry_index] <= 1'b0;
+    end
+    for (int p = 0; p < PIPES; p++) begin
+      if (i_update[p].valid) begin
+        unique case (i_update[p].pass)
+          PASS_RETRY: retry_r[i_update[p].index] <= 1'b1;
+          PASS_WAIT_STORE: begin
+            wait_store_r[i_update[p].index] <= !i_store_event;
+            retry_r[i_update[p].index] <= i_store_event;
+          end
+          PASS_HOLD: begin
+            hold_r[i_update[p].index]  <= i_hold_active;
+            retry_r[i_update[p].index] <= !i_hold_active;
+          end
+          PASS_FAULT: begin
+            fault_r[i_update[p].index] <= !lr_r[i_update[p].index];
+            cause_r[i_update[p].index] <= i_update[p].cause;
+          end
+          default: begin
+            passed_r[i_update[p].index] <= !lr_r[i_update[p].index];
+            need_r[i_update[p].index] <= i_update[p].need;
+          end
+        endcase
+      end
+    end
+    for (int l = 0; l < DC_LANES; l++) begin
+      if (i_accepted[l].valid) begin
+        sent_r[i_accepted[l].id.index][i_accepted[l].half] <= 1'b1;
+      end
+      if (i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic) begin
+        got_r[i_resp[l].index][i_resp[l].half] <= 1'b1;
+        if (i_resp[l].error) begin
+          fault_r[i_resp[l].index] <= 1'b1;
+          cause_r[i_resp[l].index] <= CAUSE_LOAD_ACCESS;
+        end
+      end
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (o_pick[c].valid) begin
+        done_r[pick_index[c]] <= 1'b1;
+      end
+      if (i_sent_valid[c]) begin
+        sent_done_r[i_sent_index[c]] <= 1'b1;
+        replay_sent_r[i_sent_index[c]] <= o_sent_replay[c];
+      end
+    end
+    if (i_replay_taken) begin
+      replay_sent_r[replay_index] <= 1'b1;
+    end
+    if (!rst_n) begin
+      retry_r <= '0;
+      wait_store_r <= '0;
+      hold_r <= '0;
+      passed_r <= '0;
+      fault_r <= '0;
+      need_r <= '0;
+      sent_r <= '0;
+      got_r <= '0;
+      done_r <= '0;
+      sent_done_r <= '0;
+      replay_r <= '0;
+      replay_sent_r <= '0;
+    end
+  end
+
+  // Check the pointers and handshakes
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsq_distance(head_r, tail_r, DEPTH) <= LSQ_COUNT_W'(DEPTH))
+  else $error("lq: more than %0d entries", DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_alloc_valid && !i_flush && !i_branch.kill |-> LSQ_COUNT_W'(i_alloc_count) <= free_r)
+  else $error("lq: allocation beyond the free entries");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      LSQ_COUNT_W'(i_commit_count) <= lsq_distance(head_r, tail_r, DEPTH))
+  else $error("lq: commit of a load that was not allocated");
+  assert property (@(posedge clk) disable iff (!rst_n) i_retry_taken |-> o_retry.valid)
+  else $error("lq: retry taken with none offered");
+  assert property (@(posedge clk) disable iff (!rst_n) i_replay_taken |-> o_replay.valid)
+  else $error("lq: replay mark taken with none offered");
+  for (genvar l = 0; l < DC_LANES; l++) begin : g_resp_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic |->
+        live[i_resp[l].index] && sent_r[i_resp[l].index][i_resp[l].half] &&
+        !got_r[i_resp[l].index][i_resp[l].half])
+    else $error("lq: response for entry %0d half %0d that is not outstanding", i_resp[l].index,
+                i_resp[l].half);
+  end
+
+endmodule

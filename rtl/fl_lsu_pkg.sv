@@ -1,0 +1,238 @@
+// Load-store unit types
+
+package fl_lsu_pkg;
+  import fl_pkg::*;
+
+  localparam int DWORD_W = PADDR_W - 3;
+  localparam int HALVES = 2;
+  localparam int PAGE_DWORD_W = 9;
+  localparam int DRAIN_AGE = 16;
+  localparam int DRAIN_AGE_W = 5;
+  localparam int PIPES = NUM_CLUSTERS;
+
+  typedef logic [DWORD_W-1:0] dword_t;
+  typedef logic [DC_BYTES-1:0] lanes_t;
+  typedef logic [DC_BYTES-1:0][7:0] lane_data_t;
+
+  // Aligned doublewords an access touches. Half 1 is used only by a split access.
+  typedef struct packed {
+    logic split;
+    logic page_cross;
+    logic [HALVES-1:0] have;
+    dword_t [HALVES-1:0] dword;
+    lanes_t [HALVES-1:0] lanes;
+  } footprint_t;
+
+  // Memory micro-op in the LSU pipes
+  typedef struct packed {
+    logic valid;
+    logic from_queue;
+    uop_class_e cls;
+    op_e op;
+    mem_size_e size;
+    logic is_unsigned;
+    xlen_t vaddr;
+    xlen_t data;
+    logic rd_valid;
+    preg_t prd;
+    rob_id_t rob_id;
+    lq_id_t lq_id;
+    sq_id_t sq_id;
+    footprint_t footprint;
+    logic hold;
+  } pipe_op_t;
+
+  // Outcome of a pipe pass, written to the queue entry
+  typedef enum logic [2:0] {
+    PASS_RETRY,
+    PASS_WAIT_STORE,
+    PASS_HOLD,
+    PASS_FAULT,
+    PASS_DONE
+  } pass_e;
+
+  // Load queue update from the search stage of a pipe
+  typedef struct packed {
+    logic valid;
+    logic [LSQ_IDX_W-1:0] index;
+    pass_e pass;
+    cause_t cause;
+    footprint_t footprint;
+    xlen_t vaddr;
+    lanes_t forward_lanes;
+    lane_data_t forward_data;
+    logic [HALVES-1:0] need;
+  } lq_update_t;
+
+  // Load or LR request taken by the cache
+  typedef struct packed {
+    logic valid;
+    lsq_id_t id;
+    logic half;
+    dword_t dword;
+    lanes_t lanes;
+  } accept_t;
+
+  // Load result picked for a cluster's load port
+  typedef struct packed {
+    logic valid;
+    lsq_id_t id;
+    rob_id_t rob_id;
+    logic rd_valid;
+    preg_t prd;
+    mem_size_e size;
+    logic is_unsigned;
+    logic fault;
+    cause_t cause;
+    xlen_t vaddr;
+  } pick_t;
+
+  // Store queue update from the translate stage of a pipe
+  typedef struct packed {
+    logic valid;
+    logic [LSQ_IDX_W-1:0] index;
+    pass_e pass;
+    cause_t cause;
+    logic atomic;
+    footprint_t footprint;
+    xlen_t vaddr;
+    xlen_t data;
+  } sq_update_t;
+
+  // Address presented to a queue search
+  typedef struct packed {
+    logic valid;
+    lsq_id_t bound;
+    footprint_t footprint;
+  } probe_t;
+
+  // Owner of an outstanding cache tag
+  typedef struct packed {
+    logic store;
+    logic atomic;
+    logic half;
+    lsq_id_t id;
+  } tag_owner_t;
+
+  // Cache response after the tag lookup
+  typedef struct packed {
+    logic valid;
+    logic store;
+    logic atomic;
+    logic half;
+    logic [LSQ_IDX_W-1:0] index;
+    xlen_t data;
+    logic error;
+  } owned_resp_t;
+
+  // Queue entry sent back to the cache after a rejected or held request
+  typedef struct packed {
+    logic valid;
+    lsq_id_t id;
+    logic half;
+    dc_req_t req;
+  } resend_t;
+
+  // Bytes of an access within its first doubleword
+  function automatic lanes_t access_lanes(mem_size_e size);
+    unique case (size)
+      SIZE_B: return 8'h01;
+      SIZE_H: return 8'h03;
+      SIZE_W: return 8'h0f;
+      default: return 8'hff;
+    endcase
+  endfunction
+
+  // Address bits that must be zero for a naturally aligned access
+  function automatic logic [2:0] size_offset_mask(mem_size_e size);
+    unique case (size)
+      SIZE_B: return 3'b000;
+      SIZE_H: return 3'b001;
+      SIZE_W: return 3'b011;
+      default: return 3'b111;
+    endcase
+  endfunction
+
+  // Spread an access over one or two doublewords
+  function automatic footprint_t access_footprint(xlen_t vaddr, mem_size_e size);
+    footprint_t footprint;
+    logic [2*DC_BYTES-1:0] wide;
+    wide = {{DC_BYTES{1'b0}}, access_lanes(size)} << vaddr[2:0];
+    footprint = '0;
+    footprint.lanes[0] = wide[DC_BYTES-1:0];
+    footprint.lanes[1] = wide[2*DC_BYTES-1:DC_BYTES];
+    footprint.split = |wide[2*DC_BYTES-1:DC_BYTES];
+    footprint.page_cross = footprint.split && (&vaddr[11:3]);
+    return footprint;
+  endfunction
+
+  // Overlap of two footprints, as lanes of the first
+  function automatic lanes_t footprint_overlap(footprint_t a, footprint_t b);
+    lanes_t overlap;
+    overlap = '0;
+    for (int h = 0; h < HALVES; h++) begin
+      for (int g = 0; g < HALVES; g++) begin
+        if ((h == 0 || a.split) && (g == 0 || b.split) && (a.dword[h] == b.dword[g])) begin
+          overlap |= a.lanes[h] & b.lanes[g];
+        end
+      end
+    end
+    return overlap;
+  endfunction
+
+  // Rotate a value into the byte lanes of its doubleword, and back
+  function automatic xlen_t to_lanes(xlen_t value, logic [2:0] offset);
+    return (value << {offset, 3'b000}) | (value >> {~offset + 3'd1, 3'b000} & {XLEN{|offset}});
+  endfunction
+
+  function automatic xlen_t from_lanes(xlen_t value, logic [2:0] offset);
+    return (value >> {offset, 3'b000}) | (value << {~offset + 3'd1, 3'b000} & {XLEN{|offset}});
+  endfunction
+
+  // Extend a loaded value to the register width
+  function automatic xlen_t load_extend(xlen_t value, mem_size_e size, logic is_unsigned);
+    unique case (size)
+      SIZE_B: return is_unsigned ? {56'd0, value[7:0]} : {{56{value[7]}}, value[7:0]};
+      SIZE_H: return is_unsigned ? {48'd0, value[15:0]} : {{48{value[15]}}, value[15:0]};
+      SIZE_W: return is_unsigned ? {32'd0, value[31:0]} : {{32{value[31]}}, value[31:0]};
+      default: return value;
+    endcase
+  endfunction
+
+  // An entry lies before a bound that is at most one lap ahead of it
+  function automatic logic before_bound(lsq_id_t entry, lsq_id_t bound);
+    return (entry.wrap == bound.wrap) ? (entry.index < bound.index) :
+        (entry.index >= bound.index);
+  endfunction
+
+  // Queue position of an index, given the head
+  function automatic lsq_id_t entry_id(logic [LSQ_IDX_W-1:0] index, lsq_id_t head);
+    lsq_id_t id;
+    id.index = index;
+    id.wrap  = (index >= head.index) ? head.wrap : !head.wrap;
+    return id;
+  endfunction
+
+  // Live entries of a queue between head and tail
+  function automatic logic in_window(logic [LSQ_IDX_W-1:0] index, lsq_id_t head, lsq_id_t tail);
+    if (head.wrap == tail.wrap) begin
+      return (index >= head.index) && (index < tail.index);
+    end
+    return (index >= head.index) || (index < tail.index);
+  endfunction
+
+  function automatic amo_op_e amo_of(op_e op);
+    unique case (op)
+      OP_AMOADD: return AMO_ADD;
+      OP_AMOXOR: return AMO_XOR;
+      OP_AMOAND: return AMO_AND;
+      OP_AMOOR: return AMO_OR;
+      OP_AMOMIN: return AMO_MIN;
+      OP_AMOMAX: return AMO_MAX;
+      OP_AMOMINU: return AMO_MINU;
+      OP_AMOMAXU: return AMO_MAXU;
+      default: return AMO_SWAP;
+    endcase
+  endfunction
+
+endpackage

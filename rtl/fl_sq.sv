@@ -1,0 +1,393 @@
+// Store queue
+
+module fl_sq
+  import fl_pkg::*;
+  import fl_lsu_pkg::*;
+#(
+    parameter int DEPTH = SQ_DEPTH_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Allocation in R and fields from DS
+    output sq_id_t                          o_tail,
+    output lsq_count_t                      o_free,
+    input  logic                            i_alloc_valid,
+    input  count_t                          i_alloc_count,
+    input  logic                            i_dispatch_valid,
+    input  logic       [RENAME_WIDTH-1:0]   i_dispatch_slot_valid,
+    input  uop_t       [RENAME_WIDTH-1:0]   i_dispatch_uop,
+
+    // Translated addresses and data from the pipes
+    input sq_update_t [PIPES-1:0] i_update,
+
+    // Load searches
+    input  probe_t [PIPES-1:0]            i_probe,
+    output lanes_t [PIPES-1:0][DEPTH-1:0] o_probe_hit,
+    output xlen_t  [DEPTH-1:0]            o_data,
+    output logic   [DEPTH-1:0]            o_data_ready,
+
+    // Store drain
+    output resend_t o_drain,
+    input  logic    i_drain_accept,
+    output logic    o_drain_force,
+
+    // Atomic address part sent and answered
+    input logic                 i_atomic_accept,
+    input logic [LSQ_IDX_W-1:0] i_atomic_index,
+
+    // Cache responses
+    input owned_resp_t [DC_LANES-1:0] i_resp,
+
+    // Retranslation and completion
+    output pipe_op_t  o_retry,
+    input  logic      i_retry_taken,
+    output complete_t o_done,
+    input  logic      i_done_taken,
+
+    // Commit and status
+    input  count_t i_commit_count,
+    output logic   o_store_drained,
+    output logic   o_event,
+
+    input branch_bcast_t i_branch,
+    input logic          i_flush
+);
+
+  localparam int IDX_W = LSQ_IDX_W;
+
+  typedef logic [IDX_W-1:0] index_t;
+
+  // Entry fields
+  rob_id_t    [DEPTH-1:0] rob_id_r;
+  logic       [DEPTH-1:0] atomic_r;
+  op_e        [DEPTH-1:0] op_r;
+  uop_class_e [DEPTH-1:0] cls_r;
+  mem_size_e  [DEPTH-1:0] size_r;
+  lq_id_t     [DEPTH-1:0] bound_r;
+  logic       [DEPTH-1:0] rd_valid_r;
+  preg_t      [DEPTH-1:0] prd_r;
+  xlen_t      [DEPTH-1:0] vaddr_r;
+  xlen_t      [DEPTH-1:0] data_r;
+  footprint_t [DEPTH-1:0] footprint_r;
+
+  // Entry state
+  logic       [DEPTH-1:0] addr_valid_r;
+  logic       [DEPTH-1:0] retry_r;
+  logic       [DEPTH-1:0] done_pending_r;
+  logic       [DEPTH-1:0] fault_r;
+  cause_t     [DEPTH-1:0] cause_r;
+  logic       [DEPTH-1:0][HALVES-1:0] accepted_r;
+  logic       [DEPTH-1:0][HALVES-1:0] written_r;
+
+  // Pointers
+  sq_id_t head_r;
+  sq_id_t commit_r;
+  sq_id_t tail_r;
+  sq_id_t drain_r;
+  logic drain_half_r;
+  lsq_count_t free_r;
+  logic [DRAIN_AGE_W-1:0] drain_age_r;
+
+  sq_id_t head_nxt;
+  sq_id_t commit_nxt;
+  sq_id_t tail_nxt;
+  sq_id_t drain_nxt;
+  logic drain_half_nxt;
+  lsq_count_t count_nxt;
+
+  logic [DEPTH-1:0] live;
+  logic [DEPTH-1:0] allocate;
+  sq_id_t [DEPTH-1:0] id;
+
+  // Classify the entries
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      id[e] = entry_id(index_t'(e), head_r);
+      live[e] = in_window(index_t'(e), head_r, tail_r);
+      allocate[e] = 1'b0;
+    end
+    for (int k = 0; k < RENAME_WIDTH; k++) begin
+      if (i_alloc_valid && (count_t'(k) < i_alloc_count)) begin
+        allocate[lsq_advance(tail_r, count_t'(k), DEPTH).index] = 1'b1;
+      end
+    end
+  end
+
+  // Search for loads
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        o_probe_hit[p][e] = '0;
+        for (int g = 0; g < HALVES; g++) begin
+          for (int h = 0; h < HALVES; h++) begin
+            if ((g == 0 || footprint_r[e].split) && (h == 0 || i_probe[p].footprint.split) &&
+                !accepted_r[e][g] && (footprint_r[e].dword[g] == i_probe[p].footprint.dword[h])) begin
+              o_probe_hit[p][e] |= footprint_r[e].lanes[g] & i_probe[p].footprint.lanes[h];
+            end
+          end
+        end
+        if (!(i_probe[p].valid && live[e] && addr_valid_r[e] &&
+              before_bound(id[e], i_probe[p].bound))) begin
+          o_probe_hit[p][e] = '0;
+        end
+      end
+    end
+    o_data = data_r;
+    o_data_ready = ~atomic_r;
+  end
+
+  // Present the oldest committed store
+  // Stores drain one at a time in program order, so two stores to one byte are never on the
+  // lanes together and a rejected store is never overtaken.
+  logic drain_atomic;
+  logic drain_valid;
+  logic drain_last_half;
+
+  always_comb begin
+    drain_atomic = atomic_r[drain_r.index];
+    drain_valid = before_bound(drain_r, commit_r) && (drain_r != commit_r);
+    drain_last_half = drain_half_r || !footprint_r[drain_r.index].split;
+
+    o_drain = '0;
+    o_drain.valid = drain_valid && !drain_atomic;
+    o_drain.id = drain_r;
+    o_drain.half = drain_half_r;
+    o_drain.req.op = DC_STORE;
+    o_drain.req.paddr = {
+      footprint_r[drain_r.index].dword[drain_half_r],
+      drain_half_r ? 3'b000 : vaddr_r[drain_r.index][2:0]
+    };
+    o_drain.req.size = size_r[drain_r.index];
+    o_drain.req.mask = footprint_r[drain_r.index].lanes[drain_half_r];
+    o_drain.req.data = data_r[drain_r.index];
+    o_drain.req.amo = AMO_SWAP;
+
+    drain_nxt = drain_r;
+    drain_half_nxt = drain_half_r;
+    if (drain_valid && drain_atomic) begin
+      drain_nxt = lsq_advance(drain_r, count_t'(1), DEPTH);
+      drain_half_nxt = 1'b0;
+    end else if (o_drain.valid && i_drain_accept) begin
+      if (drain_last_half) begin
+        drain_nxt = lsq_advance(drain_r, count_t'(1), DEPTH);
+        drain_half_nxt = 1'b0;
+      end else begin
+        drain_half_nxt = 1'b1;
+      end
+    end
+  end
+
+  // Force a lane for a store passed over too long or a queue half full
+  assign o_drain_force = o_drain.valid &&
+      ((drain_age_r >= DRAIN_AGE_W'(DRAIN_AGE)) || (DEPTH - int'(free_r) >= DEPTH / 2));
+
+  // Free written stores from the head, two per cycle
+  logic [1:0] head_step;
+  sq_id_t head_second;
+
+  always_comb begin
+    head_second = lsq_advance(head_r, count_t'(1), DEPTH);
+    head_step = '0;
+    if ((head_r != commit_r) && written_r[head_r.index][0] &&
+        (written_r[head_r.index][1] || !footprint_r[head_r.index].split)) begin
+      head_step = 2'd1;
+      if ((head_second != commit_r) && written_r[head_second.index][0] &&
+          (written_r[head_second.index][1] || !footprint_r[head_second.index].split)) begin
+        head_step = 2'd2;
+      end
+    end
+  end
+
+  // Move the pointers
+  always_comb begin
+    head_nxt   = lsq_advance(head_r, count_t'(head_step), DEPTH);
+    commit_nxt = lsq_advance(commit_r, i_commit_count, DEPTH);
+    tail_nxt   = tail_r;
+    if (i_flush) begin
+      tail_nxt = commit_nxt;
+    end else if (i_branch.kill) begin
+      tail_nxt = i_branch.sq_tail;
+    end else if (i_alloc_valid) begin
+      tail_nxt = lsq_advance(tail_r, i_alloc_count, DEPTH);
+    end
+    count_nxt = lsq_distance(head_nxt, tail_nxt, DEPTH);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_r <= '0;
+      commit_r <= '0;
+      tail_r <= '0;
+      drain_r <= '0;
+      drain_half_r <= 1'b0;
+      free_r <= LSQ_COUNT_W'(DEPTH);
+      drain_age_r <= '0;
+    end else begin
+      head_r <= head_nxt;
+      commit_r <= commit_nxt;
+      tail_r <= tail_nxt;
+      drain_r <= drain_nxt;
+      drain_half_r <= drain_half_nxt;
+      free_r <= LSQ_COUNT_W'(DEPTH) - count_nxt;
+      if (!o_drain.valid || i_drain_accept) begin
+        drain_age_r <= '0;
+      end else if (drain_age_r < DRAIN_AGE_W'(DRAIN_AGE)) begin
+        drain_age_r <= drain_age_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_tail = tail_r;
+  assign o_free = free_r;
+  assign o_store_drained = (head_r == commit_r);
+  assign o_event = i_drain_accept || i_atomic_accept;
+
+  // Pick an entry to translate again and a completion to send
+  index_t retry_index;
+  logic retry_found;
+  index_t done_index;
+  logic done_found;
+
+  always_comb begin
+    retry_index = '0;
+    retry_found = 1'b0;
+    done_index  = '0;
+    done_found  = 1'b0;
+    for (int e = DEPTH - 1; e >= 0; e--) begin
+      if (live[e] && retry_r[e]) begin
+        retry_index = index_t'(e);
+        retry_found = 1'b1;
+      end
+      if (live[e] && done_pending_r[e]) begin
+        done_index = index_t'(e);
+        done_found = 1'b1;
+      end
+    end
+
+    o_retry = '0;
+    o_retry.valid = retry_found;
+    o_retry.from_queue = 1'b1;
+    o_retry.cls = cls_r[retry_index];
+    o_retry.op = op_r[retry_index];
+    o_retry.size = size_r[retry_index];
+    o_retry.vaddr = vaddr_r[retry_index];
+    o_retry.data = data_r[retry_index];
+    o_retry.rob_id = rob_id_r[retry_index];
+    o_retry.rd_valid = rd_valid_r[retry_index];
+    o_retry.prd = prd_r[retry_index];
+    o_retry.lq_id = bound_r[retry_index];
+    o_retry.sq_id = id[retry_index];
+    o_retry.footprint = footprint_r[retry_index];
+
+    o_done = '0;
+    o_done.valid = done_found;
+    o_done.rob_id = rob_id_r[done_index];
+    o_done.exc_valid = fault_r[done_index];
+    o_done.exc_cause = cause_r[done_index];
+    o_done.tval = vaddr_r[done_index];
+  end
+
+  // Write the entries
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (i_dispatch_valid && i_dispatch_slot_valid[s] &&
+          (i_dispatch_uop[s].cls inside {UC_STORE, UC_AMO, UC_SC})) begin
+        rob_id_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].rob_id;
+        atomic_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].cls != UC_STORE;
+        cls_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].cls;
+        op_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].op;
+        size_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].mem_size;
+        bound_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].lq_id;
+        rd_valid_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].rd_valid;
+        prd_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].prd;
+      end
+    end
+    for (int p = 0; p < PIPES; p++) begin
+      if (i_update[p].valid) begin
+        vaddr_r[i_update[p].index] <= i_update[p].vaddr;
+        data_r[i_update[p].index]  <= i_update[p].data;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (allocate[e]) begin
+        addr_valid_r[e] <= 1'b0;
+        retry_r[e] <= 1'b0;
+        done_pending_r[e] <= 1'b0;
+        fault_r[e] <= 1'b0;
+        accepted_r[e] <= '0;
+        written_r[e] <= '0;
+        footprint_r[e].have <= '0;
+      end
+    end
+    for (int p = 0; p < PIPES; p++) begin
+      if (i_update[p].valid) begin
+        footprint_r[i_update[p].index] <= i_update[p].footprint;
+        unique case (i_update[p].pass)
+          PASS_DONE: begin
+            addr_valid_r[i_update[p].index] <= 1'b1;
+            done_pending_r[i_update[p].index] <= !i_update[p].atomic;
+          end
+          PASS_FAULT: begin
+            fault_r[i_update[p].index] <= 1'b1;
+            cause_r[i_update[p].index] <= i_update[p].cause;
+            done_pending_r[i_update[p].index] <= !i_update[p].atomic;
+          end
+          default: retry_r[i_update[p].index] <= 1'b1;
+        endcase
+      end
+    end
+    if (i_retry_taken) begin
+      retry_r[retry_index] <= 1'b0;
+    end
+    if (i_done_taken) begin
+      done_pending_r[done_index] <= 1'b0;
+    end
+    if (o_drain.valid && i_drain_accept) begin
+      accepted_r[drain_r.index][drain_half_r] <= 1'b1;
+    end
+    if (i_atomic_accept) begin
+      accepted_r[i_atomic_index][0] <= 1'b1;
+    end
+    for (int l = 0; l < DC_LANES; l++) begin
+      if (i_resp[l].valid && i_resp[l].store) begin
+        written_r[i_resp[l].index][i_resp[l].half] <= 1'b1;
+      end
+    end
+    if (!rst_n) begin
+      addr_valid_r <= '0;
+      retry_r <= '0;
+      done_pending_r <= '0;
+      accepted_r <= '0;
+      written_r <= '0;
+    end
+  end
+
+  // Check the pointers and handshakes
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsq_distance(head_r, commit_r, DEPTH) <= lsq_distance(head_r, tail_r, DEPTH))
+  else $error("sq: commit pointer outside the queue");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsq_distance(head_r, tail_r, DEPTH) <= LSQ_COUNT_W'(DEPTH))
+  else $error("sq: more than %0d entries", DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_alloc_valid && !i_flush && !i_branch.kill |-> LSQ_COUNT_W'(i_alloc_count) <= free_r)
+  else $error("sq: allocation beyond the free entries");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      LSQ_COUNT_W'(i_commit_count) <= lsq_distance(commit_r, tail_r, DEPTH))
+  else $error("sq: commit of a store that was not allocated");
+  assert property (@(posedge clk) disable iff (!rst_n) i_retry_taken |-> o_retry.valid)
+  else $error("sq: retry taken with none offered");
+  assert property (@(posedge clk) disable iff (!rst_n) i_done_taken |-> o_done.valid)
+  else $error("sq: completion taken with none offered");
+  for (genvar l = 0; l < DC_LANES; l++) begin : g_resp_check
+    assert property (@(posedge clk) disable iff (!rst_n) i_resp[l].valid && i_resp[l].store |->
+        accepted_r[i_resp[l].index][i_resp[l].half] && !written_r[i_resp[l].index][i_resp[l].half])
+    else $error("sq: response for entry %0d half %0d that is not outstanding", i_resp[l].index,
+                i_resp[l].half);
+  end
+
+endmodule
