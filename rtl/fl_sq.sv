@@ -243,6 +243,24 @@ module fl_sq
   assign o_store_drained = (head_r == commit_r);
   assign o_event = i_drain_accept || i_atomic_accept;
 
+  // Hold back store completions for a cycle
+  // The store marks younger loads in the stage after its address is written, and the marks
+  // must reach the ROB no later than the store's own completion.
+  logic [PIPES-1:0] done_delay_r;
+  index_t [PIPES-1:0] done_delay_index_r;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PIPES; p++) begin
+      done_delay_r[p] <= i_update[p].valid && !i_update[p].atomic &&
+          (i_update[p].pass inside {PASS_DONE, PASS_FAULT}) && !i_flush &&
+          !(i_branch.kill && !before_bound(entry_id(i_update[p].index, head_r), i_branch.sq_tail));
+      done_delay_index_r[p] <= i_update[p].index;
+    end
+    if (!rst_n) begin
+      done_delay_r <= '0;
+    end
+  end
+
   // Pick an entry to translate again and a completion to send
   index_t retry_index;
   logic retry_found;
@@ -327,17 +345,18 @@ module fl_sq
       if (i_update[p].valid) begin
         footprint_r[i_update[p].index] <= i_update[p].footprint;
         unique case (i_update[p].pass)
-          PASS_DONE: begin
-            addr_valid_r[i_update[p].index] <= 1'b1;
-            done_pending_r[i_update[p].index] <= !i_update[p].atomic;
-          end
+          PASS_DONE: addr_valid_r[i_update[p].index] <= 1'b1;
           PASS_FAULT: begin
             fault_r[i_update[p].index] <= 1'b1;
             cause_r[i_update[p].index] <= i_update[p].cause;
-            done_pending_r[i_update[p].index] <= !i_update[p].atomic;
           end
           default: retry_r[i_update[p].index] <= 1'b1;
         endcase
+      end
+    end
+    for (int p = 0; p < PIPES; p++) begin
+      if (done_delay_r[p]) begin
+        done_pending_r[done_delay_index_r[p]] <= 1'b1;
       end
     end
     if (i_retry_taken) begin

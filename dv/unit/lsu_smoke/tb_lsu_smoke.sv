@@ -139,6 +139,8 @@ module tb_lsu_smoke
   sq_id_t next_sq;
   int last_loads;
   int last_stores;
+  int previous_loads;
+  int previous_stores;
   bit resync;
 
   function automatic rob_id_t rob_of(int index);
@@ -405,6 +407,8 @@ module tb_lsu_smoke
       last_group_size = 0;
 
       // Allocate the next group
+      previous_loads = last_loads;
+      previous_stores = last_stores;
       last_loads = 0;
       last_stores = 0;
       if (!flushing && next_alloc < OPS && $urandom_range(99) < 80) begin
@@ -425,8 +429,8 @@ module tb_lsu_smoke
           next_sq = sq_tail;
           resync  = 1'b0;
         end
-        if (next_alloc + size - next_commit <= WINDOW && loads + last_loads <= int'(lq_free) &&
-            stores + last_stores <= int'(sq_free)) begin
+        if (next_alloc + size - next_commit <= WINDOW && loads + previous_loads <= int'(lq_free) &&
+            stores + previous_stores <= int'(sq_free)) begin
           int lq_rank;
           int sq_rank;
           lq_rank = 0;
