@@ -17,8 +17,11 @@ Features not built
        ordering chapter) but have no RTL yet. Loads, stores, AMOs, LR and SC never complete.
    * - Branch recovery
      - Checkpoints, the oldest-first mispredict pick and the kill broadcast have no RTL yet. A mispredicted branch
-       is reported by its branch unit and not recovered. Rename already saves and restores its state through its
-       checkpoint ports, which the top ties off.
+       is reported by its branch unit and not recovered. The recovery unit already turns redirects decided at
+       commit into the flush and the redirect.
+   * - Commit redirects
+     - The top ties the ROB's replay and serializing redirect and the CSR unit's trap and xRET redirect to zero,
+       because neither unit drives them yet. Until then no redirect decided at commit reaches the front end.
    * - CSR and trap unit
      - CSR accesses never complete, a trap stops commit, and interrupts are ignored.
 

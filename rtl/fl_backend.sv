@@ -104,20 +104,36 @@ module fl_backend
   logic [NUM_CLUSTERS/2-1:0] div_busy;
   wakeup_t [NUM_CLUSTERS-1:0] div_done;
 
-  // Recovery and trap, idle until branch recovery and the CSR unit exist
+  // Load and store queue allocation
+  lsq_count_t lq_free;
+  lsq_count_t sq_free;
+  lq_id_t lq_tail;
+  sq_id_t sq_tail;
+  count_t lq_alloc_count;
+  count_t sq_alloc_count;
+
+  // Recovery
   branch_bcast_t branch;
   logic flush;
+  logic front_flush;
+  commit_redirect_t rob_redirect;
+  commit_redirect_t trap_redirect;
   logic ckpt_save_valid;
   preg_t [ARCH_REGS-1:1] ckpt_map;
   logic [NUM_CLUSTERS-1:0][PREG_IDX_W:0] ckpt_head;
 
-  assign branch = '0;
-  assign flush = 1'b0;
+  // Empty the front of the pipe on every redirect
+  assign front_flush = flush || branch.kill;
+
+  // Commit redirects of the ROB and the CSR unit, which do not drive them yet
+  assign rob_redirect = '0;
+  assign trap_redirect = '0;
 
   // Ports of units not built yet
-  assign o_redirect_valid = 1'b0;
-  assign o_redirect_pc = '0;
-  assign o_redirect_kind = REDIRECT_MISPREDICT;
+  assign lq_free = lsq_count_t'(LQ_DEPTH);
+  assign sq_free = lsq_count_t'(SQ_DEPTH);
+  assign lq_tail = '0;
+  assign sq_tail = '0;
   assign o_dc_req_valid = '0;
   assign o_dc_req = '0;
   assign o_tlb_req_valid = '0;
@@ -137,7 +153,7 @@ module fl_backend
       .o_head_valid  (head_valid),
       .o_head_uop    (head_uop),
       .i_pop_count   (pop_count),
-      .i_flush       (flush)
+      .i_flush       (front_flush)
   );
 
   // Steering
@@ -153,7 +169,7 @@ module fl_backend
       .o_group_writers   (group_writers),
       .i_group_ready     (group_ready),
       .i_sched_occupancy (sched_occupancy),
-      .i_flush           (flush),
+      .i_flush           (front_flush),
       .i_restore_valid   (restore_valid),
       .i_restore_bit1    (restore_bit1),
       .i_restore_bit0    (restore_bit0)
@@ -163,6 +179,8 @@ module fl_backend
   fl_rename #(
       .SUBSET_SIZE    (SUBSET_SIZE),
       .SCHED_DEPTH    (SCHED_DEPTH),
+      .LQ_DEPTH       (LQ_DEPTH),
+      .SQ_DEPTH       (SQ_DEPTH),
       .NUM_CHECKPOINTS(NUM_CHECKPOINTS)
   ) u_rename (
       .clk                  (clk),
@@ -176,6 +194,12 @@ module fl_backend
       .i_rob_tail           (rob_tail),
       .o_rob_alloc_valid    (rob_alloc_valid),
       .o_rob_alloc_count    (rob_alloc_count),
+      .i_lq_free            (lq_free),
+      .i_sq_free            (sq_free),
+      .i_lq_tail            (lq_tail),
+      .i_sq_tail            (sq_tail),
+      .o_lq_alloc_count     (lq_alloc_count),
+      .o_sq_alloc_count     (sq_alloc_count),
       .i_sched_occupancy    (sched_occupancy),
       .o_dispatch_valid     (dispatch_valid),
       .o_dispatch_slot_valid(dispatch_slot_valid),
@@ -192,6 +216,19 @@ module fl_backend
       .i_ckpt_restore_valid (1'b0),
       .i_ckpt_restore_map   ('0),
       .i_ckpt_restore_head  ('0)
+  );
+
+  // Redirects and the flush
+  fl_recover u_recover (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_rob_redirect  (rob_redirect),
+      .i_trap_redirect (trap_redirect),
+      .o_flush         (flush),
+      .o_branch        (branch),
+      .o_redirect_valid(o_redirect_valid),
+      .o_redirect_pc   (o_redirect_pc),
+      .o_redirect_kind (o_redirect_kind)
   );
 
   // Reorder buffer

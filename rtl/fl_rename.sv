@@ -5,6 +5,8 @@ module fl_rename
 #(
     parameter int SUBSET_SIZE = SUBSET_SIZE_DEFAULT,
     parameter int SCHED_DEPTH = SCHED_DEPTH_DEFAULT,
+    parameter int LQ_DEPTH = LQ_DEPTH_DEFAULT,
+    parameter int SQ_DEPTH = SQ_DEPTH_DEFAULT,
     parameter int NUM_CHECKPOINTS = NUM_CHECKPOINTS_DEFAULT,
     localparam int RING_PTR_W = PREG_IDX_W + 1
 ) (
@@ -19,6 +21,12 @@ module fl_rename
     input  rob_id_t                                                 i_rob_tail,
     output logic                                                    o_rob_alloc_valid,
     output count_t                                                  o_rob_alloc_count,
+    input  lsq_count_t                                              i_lq_free,
+    input  lsq_count_t                                              i_sq_free,
+    input  lq_id_t                                                  i_lq_tail,
+    input  sq_id_t                                                  i_sq_tail,
+    output count_t                                                  o_lq_alloc_count,
+    output count_t                                                  o_sq_alloc_count,
     input  logic        [NUM_CLUSTERS-1:0][      SCHED_COUNT_W-1:0] i_sched_occupancy,
     output logic                                                    o_dispatch_valid,
     output logic        [RENAME_WIDTH-1:0]                          o_dispatch_slot_valid,
@@ -53,12 +61,20 @@ module fl_rename
   count_t [NUM_CLUSTERS-1:0] sched_need;
   count_t group_size;
   logic group_checkpoint;
+  logic [RENAME_WIDTH-1:0] lq_holder;
+  logic [RENAME_WIDTH-1:0] sq_holder;
+  count_t [RENAME_WIDTH-1:0] lq_rank;
+  count_t [RENAME_WIDTH-1:0] sq_rank;
+  count_t lq_count;
+  count_t sq_count;
 
   always_comb begin
     writer_count = '0;
     sched_need = '0;
     group_size = '0;
     group_checkpoint = 1'b0;
+    lq_count = '0;
+    sq_count = '0;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       writer[s] = i_group_slot_valid[s] && i_group_uop[s].rd_valid;
       writer_rank[s] = writer_count[i_group_uop[s].cluster][SLOT_W-1:0];
@@ -69,6 +85,16 @@ module fl_rename
         sched_need[i_group_uop[s].cluster] = sched_need[i_group_uop[s].cluster] + 1'b1;
       end
       group_size = group_size + count_t'(i_group_slot_valid[s]);
+
+      // Rank the queue entries in program order
+      lq_holder[s] = i_group_slot_valid[s] && (i_group_uop[s].cls inside {UC_LOAD, UC_LR});
+      sq_holder[s] = i_group_slot_valid[s] &&
+          (i_group_uop[s].cls inside {UC_STORE, UC_AMO, UC_SC});
+      lq_rank[s] = lq_count;
+      sq_rank[s] = sq_count;
+      lq_count = lq_count + count_t'(lq_holder[s]);
+      sq_count = sq_count + count_t'(sq_holder[s]);
+
       group_checkpoint = group_checkpoint || (i_group_slot_valid[s] && i_group_uop[s].needs_ckpt);
     end
   end
@@ -80,6 +106,7 @@ module fl_rename
   logic rob_ok;
   logic credit_ok;
   logic list_ok;
+  logic queue_ok;
   logic fire;
 
   // Compare the ROB space and scheduler room with every size a group can need, so that only a
@@ -88,6 +115,8 @@ module fl_rename
   // occupancy, so it is counted here. Occupancy grows only by those writes, so the room is
   // never overstated.
   logic [RENAME_WIDTH:0] rob_enough;
+  logic [RENAME_WIDTH:0] lq_enough;
+  logic [RENAME_WIDTH:0] sq_enough;
   logic [NUM_CLUSTERS-1:0][RENAME_WIDTH:0] credit_enough;
 
   always_comb begin
@@ -96,6 +125,8 @@ module fl_rename
     end
     for (int k = 0; k <= RENAME_WIDTH; k++) begin
       rob_enough[k] = (i_rob_free >= ROB_COUNT_W'(k));
+      lq_enough[k] = (i_lq_free >= LSQ_COUNT_W'(k));
+      sq_enough[k] = (i_sq_free >= LSQ_COUNT_W'(k));
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         credit_enough[c][k] = (k == 0) || (sched_used[c] <= sched_used_t'(SCHED_DEPTH - k));
       end
@@ -111,13 +142,16 @@ module fl_rename
       credit_ok = credit_ok && credit_enough[c][sched_need[c]];
       list_ok   = list_ok && (free_count[c] >= free_count_t'(i_group_writers[c]));
     end
+    queue_ok = lq_enough[lq_count] && sq_enough[sq_count];
     fire = rst_n && i_group_valid && !i_flush && !i_ckpt_restore_valid && rob_ok && credit_ok &&
-        list_ok;
+        list_ok && queue_ok;
   end
 
   assign o_group_ready = fire;
   assign o_rob_alloc_valid = fire;
   assign o_rob_alloc_count = group_size;
+  assign o_lq_alloc_count = lq_count;
+  assign o_sq_alloc_count = sq_count;
 
   // Pick from the four free lists
   window_t [NUM_CLUSTERS-1:0] window;
@@ -329,8 +363,9 @@ module fl_rename
 
       renamed[s].bmask = '0;
       renamed[s].ckpt = '0;
-      renamed[s].lq_id = '0;
-      renamed[s].sq_id = '0;
+      // Name the own entry, or the next one to allocate
+      renamed[s].lq_id = lsq_advance(i_lq_tail, lq_rank[s], LQ_DEPTH);
+      renamed[s].sq_id = lsq_advance(i_sq_tail, sq_rank[s], SQ_DEPTH);
     end
   end
 
@@ -396,6 +431,14 @@ module fl_rename
     $error("fl_rename: SCHED_DEPTH out of range");
   end
 
+  if (LQ_DEPTH < LQ_DEPTH_MIN || LQ_DEPTH > LQ_DEPTH_MAX) begin : g_lq_check
+    $error("fl_rename: LQ_DEPTH out of range");
+  end
+
+  if (SQ_DEPTH < SQ_DEPTH_MIN || SQ_DEPTH > SQ_DEPTH_MAX) begin : g_sq_check
+    $error("fl_rename: SQ_DEPTH out of range");
+  end
+
   if (NUM_CHECKPOINTS < NUM_CHECKPOINTS_MIN || NUM_CHECKPOINTS > MAX_CHECKPOINTS)
   begin : g_ckpt_check
     $error("fl_rename: NUM_CHECKPOINTS out of range");
@@ -430,6 +473,14 @@ module fl_rename
     assert property (@(posedge clk) disable iff (!rst_n) sched_used[c] <= sched_used_t'(SCHED_DEPTH))
     else $error("fl_rename: scheduler of cluster %0d filled past its depth", c);
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !fire || ((LSQ_COUNT_W'(lq_count) <= i_lq_free) && (LSQ_COUNT_W'(sq_count) <= i_sq_free)))
+  else $error("fl_rename: group takes more queue entries than are free");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (i_lq_free <= LSQ_COUNT_W'(LQ_DEPTH)) && (i_sq_free <= LSQ_COUNT_W'(SQ_DEPTH)))
+  else $error("fl_rename: free queue count beyond the depth");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       !i_group_valid || ((i_group_slot_valid != '0) &&

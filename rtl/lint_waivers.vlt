@@ -15,8 +15,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_steer.sv" -match "*'i_restore_bit0'*"
 
 // Inputs and unit outputs that wait for the load-store unit, branch recovery
 // and the CSR unit, which are not built yet
-lint_off -rule UNUSEDPARAM -file "*/fl_backend.sv" -match "*'LQ_DEPTH'*"
-lint_off -rule UNUSEDPARAM -file "*/fl_backend.sv" -match "*'SQ_DEPTH'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'lq_alloc_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'sq_alloc_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_dc_*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_tlb_resp'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_irq'*"

@@ -4,8 +4,8 @@ RENAME_SOURCES := rtl/fl_pkg.sv rtl/fl_freelist.sv rtl/fl_map_table.sv rtl/fl_re
 	dv/unit/rename/tb_rename.sv
 RENAME_SEEDS := 1 2
 
-# Subset sizes, each with the scheduler depth it runs at
-RENAME_CONFIGS := 40:28 41:8 44:28 88:28 100:28 128:32
+# Subset sizes, each with the scheduler, load queue and store queue depths it runs at
+RENAME_CONFIGS := 40:28:64:48 41:8:16:12 44:28:64:48 88:28:64:48 100:28:16:12 128:32:64:48
 
 .PHONY: test-rename
 test-rename: $(foreach config,$(RENAME_CONFIGS),test-rename-$(firstword $(subst :, ,$(config))))
@@ -15,13 +15,15 @@ test-rename: $(foreach config,$(RENAME_CONFIGS),test-rename-$(firstword $(subst 
 define rename_config
 .PHONY: test-rename-$(1)
 test-rename-$(1):
-	@echo "rename: building SUBSET_SIZE $(1), SCHED_DEPTH $(2)"
-	$$(call verilate,rename_$(1),tb_rename,$$(RENAME_SOURCES),-GSUBSET_SIZE=$(1) -GSCHED_DEPTH=$(2))
+	@echo "rename: building SUBSET_SIZE $(1), SCHED_DEPTH $(2), LQ_DEPTH $(3), SQ_DEPTH $(4)"
+	$$(call verilate,rename_$(1),tb_rename,$$(RENAME_SOURCES),-GSUBSET_SIZE=$(1) -GSCHED_DEPTH=$(2) \
+		-GLQ_DEPTH=$(3) -GSQ_DEPTH=$(4))
 	@set -e; for seed in $$(RENAME_SEEDS); do \
 		echo "rename: SUBSET_SIZE $(1) seed $$$$seed"; \
 		$$(BUILD)/rename_$(1)/Vrename_$(1) $$(SIM_RUN_FLAGS) +verilator+seed+$$$$seed; \
 	done
 endef
-$(foreach config,$(RENAME_CONFIGS),$(eval $(call rename_config,$(word 1,$(subst :, ,$(config))),$(word 2,$(subst :, ,$(config))))))
+rename_field = $(word $(2),$(subst :, ,$(1)))
+$(foreach config,$(RENAME_CONFIGS),$(eval $(call rename_config,$(call rename_field,$(config),1),$(call rename_field,$(config),2),$(call rename_field,$(config),3),$(call rename_field,$(config),4))))
 
 UNIT_TESTS += test-rename

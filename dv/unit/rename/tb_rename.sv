@@ -5,6 +5,8 @@ module tb_rename
 #(
     parameter int SUBSET_SIZE   = SUBSET_SIZE_DEFAULT,
     parameter int SCHED_DEPTH   = SCHED_DEPTH_DEFAULT,
+    parameter int LQ_DEPTH      = LQ_DEPTH_DEFAULT,
+    parameter int SQ_DEPTH      = SQ_DEPTH_DEFAULT,
     parameter int RANDOM_CYCLES = 24000
 );
 
@@ -27,6 +29,12 @@ module tb_rename
   rob_id_t rob_tail;
   logic rob_alloc_valid;
   count_t rob_alloc_count;
+  lsq_count_t lq_free;
+  lsq_count_t sq_free;
+  lq_id_t lq_tail;
+  sq_id_t sq_tail;
+  count_t lq_alloc_count;
+  count_t sq_alloc_count;
   logic [NUM_CLUSTERS-1:0][SCHED_COUNT_W-1:0] sched_count;
   logic dispatch_valid;
   logic [RENAME_WIDTH-1:0] dispatch_slot_valid;
@@ -46,7 +54,9 @@ module tb_rename
 
   fl_rename #(
       .SUBSET_SIZE(SUBSET_SIZE),
-      .SCHED_DEPTH(SCHED_DEPTH)
+      .SCHED_DEPTH(SCHED_DEPTH),
+      .LQ_DEPTH   (LQ_DEPTH),
+      .SQ_DEPTH   (SQ_DEPTH)
   ) dut (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -59,6 +69,12 @@ module tb_rename
       .i_rob_tail           (rob_tail),
       .o_rob_alloc_valid    (rob_alloc_valid),
       .o_rob_alloc_count    (rob_alloc_count),
+      .i_lq_free            (lq_free),
+      .i_sq_free            (sq_free),
+      .i_lq_tail            (lq_tail),
+      .i_sq_tail            (sq_tail),
+      .o_lq_alloc_count     (lq_alloc_count),
+      .o_sq_alloc_count     (sq_alloc_count),
       .i_sched_occupancy    (sched_count),
       .o_dispatch_valid     (dispatch_valid),
       .o_dispatch_slot_valid(dispatch_slot_valid),
@@ -94,12 +110,16 @@ module tb_rename
     preg_t old_prd;
     rob_id_t rob_id;
     logic branch;
+    logic lq_holder;
+    logic sq_holder;
   } rob_entry_t;
 
   class Checkpoint;
     rob_id_t branch_rob_id;
     preg_t map[ARCH_REGS];
     int allocations[NUM_CLUSTERS];
+    lq_id_t lq_tail;
+    sq_id_t sq_tail;
     bit captured;
     preg_t [ARCH_REGS-1:1] dut_map;
     logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] dut_head;
@@ -123,6 +143,10 @@ module tb_rename
   preg_t retired_m[ARCH_REGS];
   rob_entry_t rob_q[$];
   rob_id_t tail_m;
+  lq_id_t lq_head_m;
+  lq_id_t lq_tail_m;
+  sq_id_t sq_head_m;
+  sq_id_t sq_tail_m;
   int sched_occupancy[NUM_CLUSTERS];
   int sched_arriving[NUM_CLUSTERS];
   int sched_leaving[NUM_CLUSTERS];
@@ -152,6 +176,7 @@ module tb_rename
   int branch_pct;
   int commit_pct;
   int rob_stall_pct;
+  int lsq_stall_pct;
   int freed_pct;
   int wake_pct;
   int flush_per_mille;
@@ -177,6 +202,7 @@ module tb_rename
   int renamed_uops;
   int list_waits;
   int sched_waits;
+  int queue_waits;
   int flushes;
   int restores;
   int resets;
@@ -238,6 +264,10 @@ module tb_rename
     end
     rob_q.delete();
     tail_m = '0;
+    lq_head_m = '0;
+    lq_tail_m = '0;
+    sq_head_m = '0;
+    sq_tail_m = '0;
     history.delete();
     ckpts.delete();
     s_valid = 1'b0;
@@ -281,6 +311,43 @@ module tb_rename
     return r;
   endfunction
 
+  // Step a queue pointer and count the entries between two pointers
+  function automatic lsq_id_t queue_next(lsq_id_t id, int step, int depth);
+    lsq_id_t r;
+    int index;
+    index  = int'(id.index) + step;
+    r.wrap = id.wrap;
+    if (index >= depth) begin
+      index -= depth;
+      r.wrap = !id.wrap;
+    end
+    r.index = LSQ_IDX_W'(index);
+    return r;
+  endfunction
+
+  function automatic int queue_used(lsq_id_t head, lsq_id_t tail, int depth);
+    return int'(tail.index) - int'(head.index) + ((head.wrap != tail.wrap) ? depth : 0);
+  endfunction
+
+  function automatic bit holds_lq(uop_class_e cls);
+    return cls inside {UC_LOAD, UC_LR};
+  endfunction
+
+  function automatic bit holds_sq(uop_class_e cls);
+    return cls inside {UC_STORE, UC_AMO, UC_SC};
+  endfunction
+
+  // Memory classes in a random mix, with the data part ahead of its address part
+  function automatic uop_class_e random_memory_class();
+    int pick;
+    pick = int'($urandom % 10);
+    if (pick < 4) return UC_LOAD;
+    if (pick < 7) return UC_STORE;
+    if (pick < 8) return UC_LR;
+    if (pick < 9) return UC_AMO;
+    return UC_SC;
+  endfunction
+
   function automatic int pick_areg();
     return 1 + int'($urandom % areg_span);
   endfunction
@@ -309,7 +376,13 @@ module tb_rename
       spec.rd[s] = chance(writer_pct) ? pick_areg() : 0;
       spec.src1[s] = chance(70) ? (chance(5) ? 0 : pick_areg()) : 0;
       spec.src2[s] = chance(50) ? pick_areg() : 0;
-      spec.cls[s] = chance(system_pct) ? UC_SYSTEM : (chance(20) ? UC_LOAD : UC_ALU);
+      spec.cls[s] = chance(system_pct) ? UC_SYSTEM : (chance(30) ? random_memory_class() : UC_ALU);
+      if ((spec.cls[s] inside {UC_AMO, UC_SC}) && s + 1 < target) begin
+        spec.cls[s] = UC_STDATA;
+        spec.rd[s]  = 0;
+      end else if (spec.cls[s] == UC_STORE) begin
+        spec.rd[s] = 0;
+      end
       spec.size = s + 1;
       if (chance(branch_pct)) begin
         spec.cls[s] = chance(50) ? UC_BRANCH : UC_JUMP;
@@ -404,6 +477,10 @@ module tb_rename
     group_writers = {NUM_CLUSTERS{count_t'($urandom % 5)}};
     rob_free = ROB_COUNT_W'($urandom);
     rob_tail = rob_id_t'($urandom);
+    lq_free = lsq_count_t'($urandom);
+    sq_free = lsq_count_t'($urandom);
+    lq_tail = lq_id_t'($urandom);
+    sq_tail = sq_id_t'($urandom);
     sched_count = (NUM_CLUSTERS * SCHED_COUNT_W)'({$urandom, $urandom});
     wakeup = {$urandom, $urandom, $urandom, $urandom};
     commit = {
@@ -564,6 +641,31 @@ module tb_rename
       end
     end
 
+    // Queue room and tails, sometimes cut to just short of the group's need
+    lq_tail = lq_tail_m;
+    sq_tail = sq_tail_m;
+    lq_free = LSQ_COUNT_W'(LQ_DEPTH - queue_used(lq_head_m, lq_tail_m, LQ_DEPTH));
+    sq_free = LSQ_COUNT_W'(SQ_DEPTH - queue_used(sq_head_m, sq_tail_m, SQ_DEPTH));
+    if (chance(lsq_stall_pct)) begin
+      int lq_need;
+      int sq_need;
+      lq_need = 0;
+      sq_need = 0;
+      for (int s = 0; s < RENAME_WIDTH; s++) begin
+        if (s_valid && s_slot_valid[s]) begin
+          lq_need += int'(holds_lq(s_uop[s].cls));
+          sq_need += int'(holds_sq(s_uop[s].cls));
+        end
+      end
+      if (lq_need > 0 && int'(lq_free) >= lq_need && chance(50)) begin
+        lq_free = LSQ_COUNT_W'(lq_need - 1 + int'($urandom % 2));
+      end else if (sq_need > 0 && int'(sq_free) >= sq_need) begin
+        sq_free = LSQ_COUNT_W'(sq_need - 1 + int'($urandom % 2));
+      end else begin
+        lq_free = LSQ_COUNT_W'($urandom % (int'(lq_free) + 1));
+      end
+    end
+
     // Commits from the ROB head, stopping before a restored branch
     commit_limit = (rob_q.size() < COMMIT_WIDTH) ? rob_q.size() : COMMIT_WIDTH;
     if (restore_now) begin
@@ -633,6 +735,10 @@ module tb_rename
   // Rename the group in the model, one micro-op after another
   function automatic void model_rename();
     bit fresh[NUM_CLUSTERS][SUBSET_LIMIT];
+    lq_id_t lq_next;
+    sq_id_t sq_next;
+    lq_next = lq_tail_m;
+    sq_next = sq_tail_m;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       for (int x = 0; x < SUBSET_LIMIT; x++) fresh[c][x] = 1'b0;
     end
@@ -673,11 +779,16 @@ module tb_rename
         u.rob_id = rob_next(tail_m, s);
         u.bmask  = '0;
         u.ckpt   = '0;
-        u.lq_id  = '0;
-        u.sq_id  = '0;
+        u.lq_id  = lq_next;
+        u.sq_id  = sq_next;
+        if (holds_lq(u.cls)) lq_next = queue_next(lq_next, 1, LQ_DEPTH);
+        if (holds_sq(u.cls)) sq_next = queue_next(sq_next, 1, SQ_DEPTH);
       end
       exp_dispatch_uop[s] = u;
     end
+    lq_tail_m = lq_next;
+    sq_tail_m = sq_next;
+
     // Mark the new registers busy after this cycle's wakeups
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       for (int x = 0; x < SUBSET_LIMIT; x++) begin
@@ -702,6 +813,8 @@ module tb_rename
     int size;
     bit group_checkpoint;
     int need[NUM_CLUSTERS];
+    int lq_need;
+    int sq_need;
 
     if (!rst_n) begin
       check(!group_ready, "group taken during reset");
@@ -712,10 +825,14 @@ module tb_rename
     // Fire decision
     size = 0;
     group_checkpoint = 1'b0;
+    lq_need = 0;
+    sq_need = 0;
     for (int c = 0; c < NUM_CLUSTERS; c++) need[c] = 0;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       if (s_slot_valid[s]) begin
         size++;
+        lq_need += int'(holds_lq(s_uop[s].cls));
+        sq_need += int'(holds_sq(s_uop[s].cls));
         if (s_uop[s].cls != UC_SYSTEM) need[s_uop[s].cluster]++;
         if (s_uop[s].needs_ckpt) group_checkpoint = 1'b1;
       end
@@ -728,6 +845,10 @@ module tb_rename
           sched_waits++;
         end
       end
+    end
+    if (expected_fire && (int'(lq_free) < lq_need || int'(sq_free) < sq_need)) begin
+      expected_fire = 1'b0;
+      queue_waits++;
     end
     if (expected_fire) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -742,6 +863,9 @@ module tb_rename
     check(rob_alloc_valid == expected_fire, "ROB allocate valid");
     if (s_valid) begin
       check(int'(rob_alloc_count) == size, "ROB allocate count");
+      `CHECK(int'(lq_alloc_count) == lq_need && int'(sq_alloc_count) == sq_need, $sformatf(
+             "queue allocate counts %0d and %0d, expected %0d and %0d", lq_alloc_count,
+             sq_alloc_count, lq_need, sq_need))
     end
 
     // Rename
@@ -758,6 +882,8 @@ module tb_rename
           e.old_prd = exp_dispatch_uop[s].old_prd;
           e.rob_id = exp_dispatch_uop[s].rob_id;
           e.branch = exp_dispatch_uop[s].needs_ckpt;
+          e.lq_holder = holds_lq(exp_dispatch_uop[s].cls);
+          e.sq_holder = holds_sq(exp_dispatch_uop[s].cls);
           rob_q.push_back(e);
           renamed_uops++;
           if (e.branch) begin
@@ -766,6 +892,8 @@ module tb_rename
             ck.branch_rob_id = e.rob_id;
             ck.map = map_m;
             ck.allocations = allocations;
+            ck.lq_tail = lq_tail_m;
+            ck.sq_tail = sq_tail_m;
             ck.captured = 1'b0;
             ckpts.push_back(ck);
           end
@@ -786,6 +914,8 @@ module tb_rename
     for (int i = 0; i < commit_taken; i++) begin
       rob_entry_t e;
       e = rob_q.pop_front();
+      if (e.lq_holder) lq_head_m = queue_next(lq_head_m, 1, LQ_DEPTH);
+      if (e.sq_holder) sq_head_m = queue_next(sq_head_m, 1, SQ_DEPTH);
       if (e.rd_valid) begin
         int index;
         index = inflight_q[e.prd.subset].pop_front();
@@ -818,6 +948,8 @@ module tb_rename
         for (int x = 0; x < SUBSET_LIMIT; x++) busy[c][x] = 1'b0;
       end
       rob_q.delete();
+      lq_tail_m = lq_head_m;
+      sq_tail_m = sq_head_m;
       ckpts.delete();
       history.delete();
       s_valid = 1'b0;
@@ -837,6 +969,8 @@ module tb_rename
       check(keep > 0, "model restore target not in the ROB");
       while (rob_q.size() > keep) void'(rob_q.pop_back());
       tail_m = rob_next(restore_target.branch_rob_id, 1);
+      lq_tail_m = restore_target.lq_tail;
+      sq_tail_m = restore_target.sq_tail;
       while (ckpts.size() > 0 && ckpts[ckpts.size()-1] != restore_target) void'(ckpts.pop_back());
       if (ckpts.size() > 0) void'(ckpts.pop_back());
       history.delete();
@@ -908,6 +1042,7 @@ module tb_rename
     branch_pct = 6;
     commit_pct = 60;
     rob_stall_pct = 5;
+    lsq_stall_pct = 5;
     freed_pct = 70;
     wake_pct = 60;
     flush_per_mille = 3;
@@ -922,6 +1057,7 @@ module tb_rename
     flush_per_mille = 0;
     restore_per_mille = 0;
     rob_stall_pct = 0;
+    lsq_stall_pct = 0;
   endfunction
 
   function automatic group_spec_t empty_spec();
@@ -1146,6 +1282,7 @@ module tb_rename
     request_restore = 1'b0;
     request_sched_empty = -1;
     sched_waits = 0;
+    queue_waits = 0;
     rst_n = 1'b0;
     drive_random_inputs();
     model_reset();
@@ -1185,6 +1322,7 @@ module tb_rename
     default_knobs();
     freed_pct = 20;
     rob_stall_pct = 40;
+    lsq_stall_pct = 40;
     system_pct = 20;
     random_phase("backpressure", RANDOM_CYCLES / 6);
 
@@ -1196,7 +1334,9 @@ module tb_rename
     drain();
 
     $display("rename: %0d waits for scheduler room", sched_waits);
+    $display("rename: %0d waits for load or store queue room", queue_waits);
     check(sched_waits > 0, "no group waited for scheduler room");
+    check(queue_waits > 0, "no group waited for load or store queue room");
     if (errors != 0) begin
       $fatal(1, "rename: %0d passed, %0d failed", checks - errors, errors);
     end
