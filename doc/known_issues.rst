@@ -98,9 +98,6 @@ Weaknesses found by review
    * - Unused free-list window entries
      - A group holds at most four writers of one subset, so entries 4 to 7 of each free list's head window are never
        picked.
-   * - ROB branch masks
-     - The ROB keeps a branch mask per entry although the tail move alone decides which entries a kill removes (3,584
-       flops).
    * - Planted fault 31
      - Waived. It selects a bit beyond the declared width of the steering bias's rank counter. Simulation reads that
        bit as 0, so no test can see the fault, and eqy cannot prove it equivalent because the bit is undefined for

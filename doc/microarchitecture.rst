@@ -153,11 +153,74 @@ The ROB has 224 entries in eight banks, entry i in bank i mod 8. Status bits (va
 flags) sit in flops, and the payload (PC, word, destinations and cause) sits in RAM behind the RAM wrapper, written
 once at allocation. Rename moves the tail in R, and the entries are written in DS.
 
-Commit takes the longest run of completed entries from the head, up to eight per cycle. It stops after an entry that
-traps, and after an entry that redirects fetch (CSR access, MRET, SRET, FENCE.I, SFENCE.VMA). An entry that must be
-the oldest to execute (CSR access, AMO, LR, SC, FENCE, xRET, WFI, SFENCE.VMA) commits only as the first of its
-group. The trace gives one record per instruction, so a cracked instruction counts
-once in minstret.
+Commit takes the longest run of completed entries from the head, up to eight per cycle. An entry that must be the
+oldest to execute (CSR access, AMO, LR, SC, FENCE, xRET, WFI, SFENCE.VMA) commits only as the first of its group.
+The trace gives one record per instruction, so a cracked instruction counts once in minstret. The commit outputs
+(``commit_reg_t``) are registered, and their ``load`` and ``store`` bits mark the micro-ops that held an LQ entry
+(load, LR) or an SQ entry (store, and the address part of an AMO or SC).
+
+The run stops at the entries below. Each of them, except a WFI, leaves a redirect in the same cycle as the commit
+records of the entries before it, and the ROB commits nothing more until the flush that the recovery unit raises.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Commit
+   * - trapping entry
+     - gives a trap record, and the CSR unit takes the trap
+   * - entry with a replay mark
+     - commits nothing from it on, and raises ``REDIRECT_REPLAY`` to its PC, complete or not
+   * - CSR access that writes, FENCE.I, SFENCE.VMA
+     - commits, and raises ``REDIRECT_SERIALIZE`` to the next instruction (``pc + 4``, or ``pc + 2`` when compressed)
+   * - MRET, SRET
+     - commits, and the CSR unit raises the xRET redirect
+   * - FENCE, FENCE.I, SFENCE.VMA
+     - waits at the head until the LSU reports that no committed store is waiting (``o_store_drained``)
+   * - WFI
+     - waits at the head until the CSR unit reports a wake-up
+
+A CSR access that only reads (CSRRS or CSRRC with x0, CSRRSI or CSRRCI with a zero immediate) does not redirect.
+
+An interrupt that the CSR unit reports (``i_irq_valid``) is taken in place of the oldest entry once that entry has
+been written, complete or not, and gives a trace record with ``trap`` and ``irq`` set. When the oldest entry is an
+AMO, LR or SC that the LSU has sent (``i_head_sent``), or a WFI, that entry commits alone and the interrupt goes to
+the entry after it.
+
+.. list-table:: ``fl_rob`` ports towards the LSU, recovery and the CSR unit
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``o_commit``
+     - out
+     - ``commit_reg_t [8]``, the committed micro-ops (C2)
+   * - ``o_commit_redirect``
+     - out
+     - ``commit_redirect_t``, a replay or serializing redirect, in the cycle of the commit records before it
+   * - ``o_trap_valid``, ``o_trap_irq``, ``o_trap_cause``, ``o_trap_pc``, ``o_trap_tval``
+     - out
+     - the trap taken at commit, to the CSR unit
+   * - ``o_commit_csr``, ``o_commit_mret``, ``o_commit_sret``, ``o_commit_sfence``
+     - out
+     - the oldest committed entry was a CSR access, MRET, SRET or SFENCE.VMA
+   * - ``o_retired``
+     - out
+     - instructions retired in the cycle, for minstret
+   * - ``i_store_drained``, ``i_head_sent``
+     - in
+     - from the LSU, as its port table gives them
+   * - ``i_irq_valid``, ``i_irq_cause``, ``i_wfi_wake``
+     - in
+     - from the CSR unit
+   * - ``i_branch``, ``i_flush``
+     - in
+     - kill and flush
+
+A kill moves the tail to the entry after the branch, and that alone removes the younger entries, so the entries
+carry no branch mask. The group in DS in a kill cycle is dropped, because the killing branch has already executed
+and is older than all of it.
 
 Scheduler
 ---------

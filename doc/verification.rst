@@ -57,7 +57,9 @@ Unit tests
        40, 41, 44, 88, 100 and 128, a group that waits for registers, flush and checkpoint restore
    * - ``test-rob``
      - ``fl_rob``
-     - commit order and width, trace records, traps, must-be-oldest entries, cracked instructions, kill and flush
+     - commit order and width, trace records, LQ and SQ release bits, traps, interrupts in place of the oldest entry
+       and after a sent atomic or a WFI, replay and serializing redirects, FENCE held for the store drain, must-be-oldest
+       entries, cracked instructions, kill and flush
    * - ``test-sched``
      - ``fl_sched``, ``fl_wakeup``
      - cycle-exact select against a model, readiness timing for own and neighbor tags, lanes, multiplier and divider

@@ -72,9 +72,15 @@ module fl_backend
   commit_reg_t [COMMIT_WIDTH-1:0] commit;
   count_t retired;
   logic trap_valid;
+  logic trap_irq;
   cause_t trap_cause;
   xlen_t trap_pc;
   xlen_t trap_tval;
+  commit_redirect_t rob_redirect;
+  logic commit_csr;
+  logic commit_mret;
+  logic commit_sret;
+  logic commit_sfence;
 
   // Cluster side
   logic [NUM_CLUSTERS-1:0][SCHED_COUNT_W-1:0] sched_occupancy;
@@ -212,9 +218,20 @@ module fl_backend
       .o_trace              (o_trace_commit),
       .o_retired            (retired),
       .o_trap_valid         (trap_valid),
+      .o_trap_irq           (trap_irq),
       .o_trap_cause         (trap_cause),
       .o_trap_pc            (trap_pc),
       .o_trap_tval          (trap_tval),
+      .o_commit_redirect    (rob_redirect),
+      .o_commit_csr         (commit_csr),
+      .o_commit_mret        (commit_mret),
+      .o_commit_sret        (commit_sret),
+      .o_commit_sfence      (commit_sfence),
+      .i_store_drained      (1'b1),
+      .i_head_sent          (1'b0),
+      .i_irq_valid          (1'b0),
+      .i_irq_cause          ('0),
+      .i_wfi_wake           (1'b1),
       .i_branch             (branch),
       .i_flush              (flush)
   );

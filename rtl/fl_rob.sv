@@ -3,27 +3,38 @@
 module fl_rob
   import fl_pkg::*;
 (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic                                            i_alloc_valid,
-    input  count_t                                          i_alloc_count,
-    output rob_id_t                                         o_tail,
-    output logic          [ ROB_COUNT_W-1:0]                o_free,
-    input  logic                                            i_dispatch_valid,
-    input  logic          [RENAME_WIDTH-1:0]                i_dispatch_slot_valid,
-    input  uop_t          [RENAME_WIDTH-1:0]                i_dispatch_uop,
-    input  complete_t     [NUM_CLUSTERS-1:0][ALU_PORTS-1:0] i_complete_alu,
-    input  complete_t     [NUM_CLUSTERS-1:0]                i_complete_mem,
-    output rob_id_t                                         o_head,
-    output commit_reg_t   [COMMIT_WIDTH-1:0]                o_commit,
-    output trace_commit_t [COMMIT_WIDTH-1:0]                o_trace,
-    output count_t                                          o_retired,
-    output logic                                            o_trap_valid,
-    output cause_t                                          o_trap_cause,
-    output xlen_t                                           o_trap_pc,
-    output xlen_t                                           o_trap_tval,
-    input  branch_bcast_t                                   i_branch,
-    input  logic                                            i_flush
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               i_alloc_valid,
+    input  count_t                                             i_alloc_count,
+    output rob_id_t                                            o_tail,
+    output logic             [ ROB_COUNT_W-1:0]                o_free,
+    input  logic                                               i_dispatch_valid,
+    input  logic             [RENAME_WIDTH-1:0]                i_dispatch_slot_valid,
+    input  uop_t             [RENAME_WIDTH-1:0]                i_dispatch_uop,
+    input  complete_t        [NUM_CLUSTERS-1:0][ALU_PORTS-1:0] i_complete_alu,
+    input  complete_t        [NUM_CLUSTERS-1:0]                i_complete_mem,
+    output rob_id_t                                            o_head,
+    output commit_reg_t      [COMMIT_WIDTH-1:0]                o_commit,
+    output trace_commit_t    [COMMIT_WIDTH-1:0]                o_trace,
+    output count_t                                             o_retired,
+    output logic                                               o_trap_valid,
+    output logic                                               o_trap_irq,
+    output cause_t                                             o_trap_cause,
+    output xlen_t                                              o_trap_pc,
+    output xlen_t                                              o_trap_tval,
+    output commit_redirect_t                                   o_commit_redirect,
+    output logic                                               o_commit_csr,
+    output logic                                               o_commit_mret,
+    output logic                                               o_commit_sret,
+    output logic                                               o_commit_sfence,
+    input  logic                                               i_store_drained,
+    input  logic                                               i_head_sent,
+    input  logic                                               i_irq_valid,
+    input  cause_t                                             i_irq_cause,
+    input  logic                                               i_wfi_wake,
+    input  branch_bcast_t                                      i_branch,
+    input  logic                                               i_flush
 );
 
   localparam int BANK_W = $clog2(ROB_BANKS);
@@ -55,90 +66,117 @@ module fl_rob
   endfunction
 
   // Pointers
-  rob_id_t                            head_r;
-  rob_id_t                            head_nxt;
-  rob_id_t                            tail_r;
-  rob_id_t                            tail_nxt;
-  rob_count_t                         count_r;
-  rob_count_t                         count_nxt;
-  rob_count_t                         free_r;
-  rob_count_t                         free_nxt;
-  logic                               trap_pending_r;
+  rob_id_t                               head_r;
+  rob_id_t                               head_nxt;
+  rob_id_t                               tail_r;
+  rob_id_t                               tail_nxt;
+  rob_count_t                            count_r;
+  rob_count_t                            count_nxt;
+  rob_count_t                            free_r;
+  rob_count_t                            free_nxt;
+  logic                                  redirect_pending_r;
 
   // Group allocated last cycle, written this cycle
-  logic                               dispatch_pending_r;
-  rob_id_t                            dispatch_base_r;
-  count_t                             dispatch_count_r;
+  logic                                  dispatch_pending_r;
+  rob_id_t                               dispatch_base_r;
+  count_t                                dispatch_count_r;
 
   // Oldest exception reported by a completion
-  logic                               record_valid_r;
-  rob_id_t                            record_id_r;
-  cause_t                             record_cause_r;
-  xlen_t                              record_tval_r;
-  logic                               record_valid_nxt;
-  rob_id_t                            record_id_nxt;
-  cause_t                             record_cause_nxt;
-  xlen_t                              record_tval_nxt;
+  logic                                  record_valid_r;
+  rob_id_t                               record_id_r;
+  cause_t                                record_cause_r;
+  xlen_t                                 record_tval_r;
+  logic                                  record_valid_nxt;
+  rob_id_t                               record_id_nxt;
+  cause_t                                record_cause_nxt;
+  xlen_t                                 record_tval_nxt;
 
   // Commit outputs
-  commit_reg_t   [  COMMIT_WIDTH-1:0] commit_r;
-  commit_reg_t   [  COMMIT_WIDTH-1:0] commit_nxt;
-  trace_commit_t [  COMMIT_WIDTH-1:0] trace_r;
-  trace_commit_t [  COMMIT_WIDTH-1:0] trace_nxt;
-  count_t                             retired_r;
-  logic                               trap_valid_r;
-  cause_t                             trap_cause_r;
-  xlen_t                              trap_pc_r;
-  xlen_t                              trap_tval_r;
-  logic                               trap_valid_nxt;
-  cause_t                             trap_cause_nxt;
-  xlen_t                              trap_pc_nxt;
-  xlen_t                              trap_tval_nxt;
+  commit_reg_t      [  COMMIT_WIDTH-1:0] commit_r;
+  commit_reg_t      [  COMMIT_WIDTH-1:0] commit_nxt;
+  trace_commit_t    [  COMMIT_WIDTH-1:0] trace_r;
+  trace_commit_t    [  COMMIT_WIDTH-1:0] trace_nxt;
+  count_t                                retired_r;
+  logic                                  trap_valid_r;
+  logic                                  trap_irq_r;
+  cause_t                                trap_cause_r;
+  xlen_t                                 trap_pc_r;
+  xlen_t                                 trap_tval_r;
+  logic                                  trap_valid_nxt;
+  cause_t                                trap_cause_nxt;
+  xlen_t                                 trap_pc_nxt;
+  xlen_t                                 trap_tval_nxt;
+  commit_redirect_t                      redirect_r;
+  commit_redirect_t                      redirect_nxt;
+  logic                                  commit_csr_r;
+  logic                                  commit_mret_r;
+  logic                                  commit_sret_r;
+  logic                                  commit_sfence_r;
 
-  logic                               kill;
-  logic                               alloc_fire;
-  logic                               dispatch_fire;
-  complete_t     [COMPLETE_PORTS-1:0] complete_all;
+  logic                                  kill;
+  logic                                  alloc_fire;
+  logic                                  dispatch_fire;
+  complete_t        [COMPLETE_PORTS-1:0] complete_all;
 
   // Dispatch per bank
-  logic          [     ROB_BANKS-1:0] write_valid;
-  row_t          [     ROB_BANKS-1:0] write_row;
-  uop_t          [     ROB_BANKS-1:0] write_uop;
-  logic          [     ROB_BANKS-1:0] write_trap;
-  cause_t        [     ROB_BANKS-1:0] write_cause;
+  logic             [     ROB_BANKS-1:0] write_valid;
+  row_t             [     ROB_BANKS-1:0] write_row;
+  uop_t             [     ROB_BANKS-1:0] write_uop;
+  logic             [     ROB_BANKS-1:0] write_trap;
+  cause_t           [     ROB_BANKS-1:0] write_cause;
 
   // Head window
-  logic          [  COMMIT_WIDTH-1:0] head_valid;
-  logic          [  COMMIT_WIDTH-1:0] head_complete;
-  logic          [  COMMIT_WIDTH-1:0] head_exception;
-  logic          [  COMMIT_WIDTH-1:0] head_must_be_oldest;
-  logic          [  COMMIT_WIDTH-1:0] head_serialize;
-  xlen_t         [  COMMIT_WIDTH-1:0] head_pc;
-  insn_t         [  COMMIT_WIDTH-1:0] head_word;
-  logic          [  COMMIT_WIDTH-1:0] head_rd_valid;
-  areg_t         [  COMMIT_WIDTH-1:0] head_rd;
-  preg_t         [  COMMIT_WIDTH-1:0] head_prd;
-  preg_t         [  COMMIT_WIDTH-1:0] head_old_prd;
-  cluster_t      [  COMMIT_WIDTH-1:0] head_cluster;
-  logic          [  COMMIT_WIDTH-1:0] head_first;
-  logic          [  COMMIT_WIDTH-1:0] head_last;
-  logic          [  COMMIT_WIDTH-1:0] head_trap;
-  cause_t        [  COMMIT_WIDTH-1:0] head_cause;
+  logic             [  COMMIT_WIDTH-1:0] head_valid;
+  logic             [  COMMIT_WIDTH-1:0] head_complete;
+  logic             [  COMMIT_WIDTH-1:0] head_exception;
+  logic             [  COMMIT_WIDTH-1:0] head_must_be_oldest;
+  logic             [  COMMIT_WIDTH-1:0] head_replay;
+  xlen_t            [  COMMIT_WIDTH-1:0] head_pc;
+  insn_t            [  COMMIT_WIDTH-1:0] head_word;
+  logic             [  COMMIT_WIDTH-1:0] head_rd_valid;
+  areg_t            [  COMMIT_WIDTH-1:0] head_rd;
+  preg_t            [  COMMIT_WIDTH-1:0] head_prd;
+  preg_t            [  COMMIT_WIDTH-1:0] head_old_prd;
+  cluster_t         [  COMMIT_WIDTH-1:0] head_cluster;
+  logic             [  COMMIT_WIDTH-1:0] head_first;
+  logic             [  COMMIT_WIDTH-1:0] head_last;
+  logic             [  COMMIT_WIDTH-1:0] head_trap;
+  cause_t           [  COMMIT_WIDTH-1:0] head_cause;
+  logic             [  COMMIT_WIDTH-1:0] head_compressed;
+  logic             [  COMMIT_WIDTH-1:0] head_load;
+  logic             [  COMMIT_WIDTH-1:0] head_store;
+  logic             [  COMMIT_WIDTH-1:0] head_atomic;
+  logic             [  COMMIT_WIDTH-1:0] head_serialize;
+  logic             [  COMMIT_WIDTH-1:0] head_refetch;
+  logic             [  COMMIT_WIDTH-1:0] head_drain;
+  logic                                  head_csr;
+  logic                                  head_mret;
+  logic                                  head_sret;
+  logic             [  COMMIT_WIDTH-1:0] head_wfi;
+  logic                                  head_sfence;
 
   // Commit decision
-  rob_count_t                         branch_offset;
-  logic          [  COMMIT_WIDTH-1:0] ready;
-  logic          [  COMMIT_WIDTH-1:0] take;
-  logic          [  COMMIT_WIDTH-1:0] leave;
-  logic          [  COMMIT_WIDTH-1:0] trap_at;
-  logic          [     ROB_BANKS-1:0] retire;
-  count_t                             commit_count;
-  cause_t        [  COMMIT_WIDTH-1:0] slot_cause;
-  xlen_t         [  COMMIT_WIDTH-1:0] slot_tval;
+  rob_count_t                            branch_offset;
+  logic             [  COMMIT_WIDTH-1:0] live;
+  logic             [  COMMIT_WIDTH-1:0] ready;
+  logic             [  COMMIT_WIDTH-1:0] take;
+  logic             [  COMMIT_WIDTH-1:0] leave;
+  logic             [  COMMIT_WIDTH-1:0] trap_at;
+  logic             [  COMMIT_WIDTH-1:0] replay_at;
+  logic             [  COMMIT_WIDTH-1:0] refetch_at;
+  logic             [     ROB_BANKS-1:0] retire;
+  logic                                  open;
+  logic                                  irq_take;
+  count_t                                commit_count;
+  cause_t           [  COMMIT_WIDTH-1:0] slot_cause;
+  xlen_t            [  COMMIT_WIDTH-1:0] slot_tval;
 
   assign kill = i_branch.kill;
   assign alloc_fire = i_alloc_valid && !kill && !i_flush;
-  assign dispatch_fire = dispatch_pending_r && i_dispatch_valid;
+
+  // Drop the group in DS on a kill or flush. The killing branch has already executed, so
+  // every micro-op of that group is younger than it.
+  assign dispatch_fire = dispatch_pending_r && i_dispatch_valid && !kill && !i_flush;
 
   // Gather the completion ports
   always_comb begin
@@ -188,66 +226,93 @@ module fl_rob
       .o_head_complete      (head_complete),
       .o_head_exception     (head_exception),
       .o_head_must_be_oldest(head_must_be_oldest),
-      .o_head_serialize     (head_serialize),
-      .i_branch             (i_branch),
-      .i_kill               (kill),
-      .i_branch_index       (i_branch.rob_id.index),
+      .o_head_replay        (head_replay),
       .i_flush              (i_flush)
   );
 
   fl_rob_payload u_payload (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .i_write_valid  (write_valid),
-      .i_write_row    (write_row),
-      .i_write_uop    (write_uop),
-      .i_write_trap   (write_trap),
-      .i_write_cause  (write_cause),
-      .i_head         (head_r.index),
-      .i_retire       (retire),
-      .o_head_pc      (head_pc),
-      .o_head_word    (head_word),
-      .o_head_rd_valid(head_rd_valid),
-      .o_head_rd      (head_rd),
-      .o_head_prd     (head_prd),
-      .o_head_old_prd (head_old_prd),
-      .o_head_cluster (head_cluster),
-      .o_head_first   (head_first),
-      .o_head_last    (head_last),
-      .o_head_trap    (head_trap),
-      .o_head_cause   (head_cause)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_write_valid    (write_valid),
+      .i_write_row      (write_row),
+      .i_write_uop      (write_uop),
+      .i_write_trap     (write_trap),
+      .i_write_cause    (write_cause),
+      .i_head           (head_r.index),
+      .i_retire         (retire),
+      .o_head_pc        (head_pc),
+      .o_head_word      (head_word),
+      .o_head_rd_valid  (head_rd_valid),
+      .o_head_rd        (head_rd),
+      .o_head_prd       (head_prd),
+      .o_head_old_prd   (head_old_prd),
+      .o_head_cluster   (head_cluster),
+      .o_head_first     (head_first),
+      .o_head_last      (head_last),
+      .o_head_trap      (head_trap),
+      .o_head_cause     (head_cause),
+      .o_head_compressed(head_compressed),
+      .o_head_load      (head_load),
+      .o_head_store     (head_store),
+      .o_head_atomic    (head_atomic),
+      .o_head_serialize (head_serialize),
+      .o_head_refetch   (head_refetch),
+      .o_head_drain     (head_drain),
+      .o_head_csr       (head_csr),
+      .o_head_mret      (head_mret),
+      .o_head_sret      (head_sret),
+      .o_head_wfi       (head_wfi),
+      .o_head_sfence    (head_sfence)
   );
 
   // Find the committing run (C1). In a kill cycle the run stops at the branch, because
   // the entries behind it may already be complete on the wrong path.
   assign branch_offset = rob_distance(head_r, i_branch.rob_id);
+  assign open = !redirect_pending_r && !i_flush;
+
+  always_comb begin
+    for (int k = 0; k < COMMIT_WIDTH; k++) begin
+      live[k] = (rob_count_t'(k) < count_r) && head_valid[k] &&
+          !(kill && (rob_count_t'(k) > branch_offset));
+      ready[k] = live[k] && head_complete[k] && !head_replay[k] &&
+          ((k == 0) || !head_must_be_oldest[k]) && !(head_drain[k] && !i_store_drained) &&
+          !(head_wfi[k] && !i_wfi_wake);
+    end
+  end
+
+  // Take an interrupt in place of the oldest entry. A sent atomic or a WFI at the head
+  // commits first, and the interrupt goes to the entry after it.
+  assign irq_take = open && i_irq_valid && live[0] && !(head_atomic[0] && i_head_sent) &&
+      !head_wfi[0];
 
   always_comb begin
     logic run;
+    run = open && !irq_take;
     for (int k = 0; k < COMMIT_WIDTH; k++) begin
-      ready[k] = (rob_count_t'(k) < count_r) && head_valid[k] && head_complete[k] &&
-          ((k == 0) || !head_must_be_oldest[k]) && !(kill && (rob_count_t'(k) > branch_offset));
-    end
-    run = ready[0] && !trap_pending_r && !i_flush;
-    for (int k = 0; k < COMMIT_WIDTH; k++) begin
-      run     = run && ready[k];
-      take[k] = run;
-      run     = run && !head_exception[k] && !head_serialize[k];
+      replay_at[k] = run && live[k] && head_replay[k];
+      run          = run && ready[k];
+      take[k]      = run;
+      run          = run && !head_exception[k] && !head_serialize[k] && !(i_irq_valid && (k == 0));
     end
     leave        = take & ~head_exception;
     trap_at      = take & head_exception;
+    refetch_at   = leave & head_refetch;
     commit_count = count_ones(leave);
     for (int b = 0; b < ROB_BANKS; b++) begin
       retire[b] = leave[bank_t'(b)-head_r.index[BANK_W-1:0]];
     end
   end
 
-  // Select the trap cause and value per slot
+  // Select the trap cause and value per slot. An illegal instruction reported at execute
+  // (a CSR access) takes its word from the payload, because the cluster does not hold it.
   always_comb begin
     for (int k = 0; k < COMMIT_WIDTH; k++) begin
       if (head_trap[k]) begin
         slot_cause[k] = head_cause[k];
         slot_tval[k]  = decode_trap_value(head_cause[k], head_pc[k], head_word[k]);
+      end else if (record_cause_r == CAUSE_ILLEGAL_INSN) begin
+        slot_cause[k] = record_cause_r;
+        slot_tval[k]  = xlen_t'(head_word[k]);
       end else begin
         slot_cause[k] = record_cause_r;
         slot_tval[k]  = record_tval_r;
@@ -255,7 +320,7 @@ module fl_rob
     end
   end
 
-  // Build the commit, trace and trap outputs (C2)
+  // Build the commit, trace, trap and redirect outputs (C2)
   always_comb begin
     count_t rank;
     commit_nxt     = '0;
@@ -264,6 +329,7 @@ module fl_rob
     trap_cause_nxt = '0;
     trap_pc_nxt    = '0;
     trap_tval_nxt  = '0;
+    redirect_nxt   = '0;
     rank           = '0;
     for (int k = 0; k < COMMIT_WIDTH; k++) begin
       if (leave[k]) begin
@@ -272,6 +338,8 @@ module fl_rob
         commit_nxt[k].rd       = head_rd[k];
         commit_nxt[k].prd      = head_prd[k];
         commit_nxt[k].old_prd  = head_old_prd[k];
+        commit_nxt[k].load     = head_load[k];
+        commit_nxt[k].store    = head_store[k];
       end
       if (take[k] && (head_last[k] || head_exception[k])) begin
         trace_nxt[rank[SLOT_W-1:0]].valid    = 1'b1;
@@ -293,6 +361,32 @@ module fl_rob
         trap_pc_nxt    = head_pc[k];
         trap_tval_nxt  = slot_tval[k];
       end
+      if (replay_at[k]) begin
+        redirect_nxt.valid = 1'b1;
+        redirect_nxt.kind  = REDIRECT_REPLAY;
+        redirect_nxt.pc    = head_pc[k];
+      end
+      if (refetch_at[k]) begin
+        redirect_nxt.valid = 1'b1;
+        redirect_nxt.kind  = REDIRECT_SERIALIZE;
+        redirect_nxt.pc    = head_pc[k] + (head_compressed[k] ? xlen_t'(2) : xlen_t'(4));
+      end
+    end
+
+    // Report the interrupt as a trap record of the entry it replaces
+    if (irq_take) begin
+      trace_nxt[0].valid   = 1'b1;
+      trace_nxt[0].pc      = head_pc[0];
+      trace_nxt[0].word    = head_word[0];
+      trace_nxt[0].rd      = head_rd[0];
+      trace_nxt[0].prd     = head_prd[0];
+      trace_nxt[0].cluster = head_cluster[0];
+      trace_nxt[0].trap    = 1'b1;
+      trace_nxt[0].irq     = 1'b1;
+      trace_nxt[0].cause   = i_irq_cause;
+      trap_valid_nxt       = 1'b1;
+      trap_cause_nxt       = i_irq_cause;
+      trap_pc_nxt          = head_pc[0];
     end
   end
 
@@ -370,7 +464,7 @@ module fl_rob
       tail_r             <= '0;
       count_r            <= '0;
       free_r             <= rob_count_t'(ROB_DEPTH);
-      trap_pending_r     <= 1'b0;
+      redirect_pending_r <= 1'b0;
       dispatch_pending_r <= 1'b0;
       dispatch_base_r    <= '0;
       dispatch_count_r   <= '0;
@@ -379,52 +473,71 @@ module fl_rob
       record_cause_r     <= '0;
       record_tval_r      <= '0;
     end else begin
-      head_r             <= head_nxt;
-      tail_r             <= tail_nxt;
-      count_r            <= count_nxt;
-      free_r             <= free_nxt;
-      trap_pending_r     <= !i_flush && (trap_pending_r || trap_valid_nxt);
+      head_r <= head_nxt;
+      tail_r <= tail_nxt;
+      count_r <= count_nxt;
+      free_r <= free_nxt;
+      redirect_pending_r <= !i_flush &&
+          (redirect_pending_r || trap_valid_nxt || redirect_nxt.valid);
       dispatch_pending_r <= alloc_fire;
-      dispatch_base_r    <= tail_r;
-      dispatch_count_r   <= i_alloc_count;
-      record_valid_r     <= record_valid_nxt;
-      record_id_r        <= record_id_nxt;
-      record_cause_r     <= record_cause_nxt;
-      record_tval_r      <= record_tval_nxt;
+      dispatch_base_r <= tail_r;
+      dispatch_count_r <= i_alloc_count;
+      record_valid_r <= record_valid_nxt;
+      record_id_r <= record_id_nxt;
+      record_cause_r <= record_cause_nxt;
+      record_tval_r <= record_tval_nxt;
     end
   end
 
   // Commit output registers (C2)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      commit_r     <= '0;
-      trace_r      <= '0;
-      retired_r    <= '0;
-      trap_valid_r <= 1'b0;
-      trap_cause_r <= '0;
-      trap_pc_r    <= '0;
-      trap_tval_r  <= '0;
+      commit_r        <= '0;
+      trace_r         <= '0;
+      retired_r       <= '0;
+      trap_valid_r    <= 1'b0;
+      trap_irq_r      <= 1'b0;
+      trap_cause_r    <= '0;
+      trap_pc_r       <= '0;
+      trap_tval_r     <= '0;
+      redirect_r      <= '0;
+      commit_csr_r    <= 1'b0;
+      commit_mret_r   <= 1'b0;
+      commit_sret_r   <= 1'b0;
+      commit_sfence_r <= 1'b0;
     end else begin
-      commit_r     <= commit_nxt;
-      trace_r      <= trace_nxt;
-      retired_r    <= count_ones(leave & head_last);
-      trap_valid_r <= trap_valid_nxt;
-      trap_cause_r <= trap_cause_nxt;
-      trap_pc_r    <= trap_pc_nxt;
-      trap_tval_r  <= trap_tval_nxt;
+      commit_r        <= commit_nxt;
+      trace_r         <= trace_nxt;
+      retired_r       <= count_ones(leave & head_last);
+      trap_valid_r    <= trap_valid_nxt;
+      trap_irq_r      <= irq_take;
+      trap_cause_r    <= trap_cause_nxt;
+      trap_pc_r       <= trap_pc_nxt;
+      trap_tval_r     <= trap_tval_nxt;
+      redirect_r      <= redirect_nxt;
+      commit_csr_r    <= leave[0] && head_csr;
+      commit_mret_r   <= leave[0] && head_mret;
+      commit_sret_r   <= leave[0] && head_sret;
+      commit_sfence_r <= leave[0] && head_sfence;
     end
   end
 
-  assign o_tail       = tail_r;
-  assign o_free       = free_r;
-  assign o_head       = head_r;
-  assign o_commit     = commit_r;
-  assign o_trace      = trace_r;
-  assign o_retired    = retired_r;
-  assign o_trap_valid = trap_valid_r;
-  assign o_trap_cause = trap_cause_r;
-  assign o_trap_pc    = trap_pc_r;
-  assign o_trap_tval  = trap_tval_r;
+  assign o_tail            = tail_r;
+  assign o_free            = free_r;
+  assign o_head            = head_r;
+  assign o_commit          = commit_r;
+  assign o_trace           = trace_r;
+  assign o_retired         = retired_r;
+  assign o_trap_valid      = trap_valid_r;
+  assign o_trap_irq        = trap_irq_r;
+  assign o_trap_cause      = trap_cause_r;
+  assign o_trap_pc         = trap_pc_r;
+  assign o_trap_tval       = trap_tval_r;
+  assign o_commit_redirect = redirect_r;
+  assign o_commit_csr      = commit_csr_r;
+  assign o_commit_mret     = commit_mret_r;
+  assign o_commit_sret     = commit_sret_r;
+  assign o_commit_sfence   = commit_sfence_r;
 
   // Checks
 
@@ -529,8 +642,26 @@ module fl_rob
   assert property (@(posedge clk) disable iff (!rst_n) i_flush || (head_nxt == head_committed))
   else $error("fl_rob: head does not advance by the committed entries");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (take == '0) || !trap_pending_r)
-  else $error("fl_rob: commit after a trap");
+  assert property (@(posedge clk) disable iff (!rst_n) (take == '0) || !redirect_pending_r)
+  else $error("fl_rob: commit after a trap or redirect");
+
+  // At most one of trap and redirect, and nothing while one waits for its flush
+  assert property (@(posedge clk) disable iff (!rst_n) !(o_trap_valid && o_commit_redirect.valid))
+  else $error("fl_rob: trap and redirect in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(replay_at | refetch_at | trap_at))
+  else $error("fl_rob: more than one stop in the committing run");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !irq_take || (take == '0))
+  else $error("fl_rob: commit in an interrupt cycle");
+
+  // Entries that stop the run must be the oldest to execute
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((take & (head_serialize | head_drain | head_wfi | head_atomic)) & ~head_must_be_oldest) == '0)
+  else $error("fl_rob: serializing entry not marked oldest");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (take & head_replay) == '0)
+  else $error("fl_rob: commit of a replayed entry");
 
   assert property (@(posedge clk) disable iff (!rst_n) !o_trap_valid ||
       (trace_trap == (trace_valid & ~(trace_valid >> 1))))

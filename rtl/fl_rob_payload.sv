@@ -25,7 +25,19 @@ module fl_rob_payload
     output logic     [COMMIT_WIDTH-1:0]            o_head_first,
     output logic     [COMMIT_WIDTH-1:0]            o_head_last,
     output logic     [COMMIT_WIDTH-1:0]            o_head_trap,
-    output cause_t   [COMMIT_WIDTH-1:0]            o_head_cause
+    output cause_t   [COMMIT_WIDTH-1:0]            o_head_cause,
+    output logic     [COMMIT_WIDTH-1:0]            o_head_compressed,
+    output logic     [COMMIT_WIDTH-1:0]            o_head_load,
+    output logic     [COMMIT_WIDTH-1:0]            o_head_store,
+    output logic     [COMMIT_WIDTH-1:0]            o_head_atomic,
+    output logic     [COMMIT_WIDTH-1:0]            o_head_serialize,
+    output logic     [COMMIT_WIDTH-1:0]            o_head_refetch,
+    output logic     [COMMIT_WIDTH-1:0]            o_head_drain,
+    output logic                                   o_head_csr,
+    output logic                                   o_head_mret,
+    output logic                                   o_head_sret,
+    output logic     [COMMIT_WIDTH-1:0]            o_head_wfi,
+    output logic                                   o_head_sfence
 );
 
   typedef logic [BANK_W-1:0] bank_t;
@@ -43,7 +55,29 @@ module fl_rob_payload
     logic     last;
     logic     trap;
     cause_t   cause;
+    logic     compressed;
+    logic     load;
+    logic     store;
+    logic     atomic;
+    logic     serialize;
+    logic     refetch;
+    logic     drain;
+    logic     csr;
+    logic     mret;
+    logic     sret;
+    logic     wfi;
+    logic     sfence;
   } payload_t;
+
+  // A CSR access writes unless its source is x0 or its immediate is zero
+  function automatic logic csr_writes(op_e op, logic source_valid, logic [AREG_W-1:0] uimm);
+    case (op)
+      OP_CSRRW, OP_CSRRWI: return 1'b1;
+      OP_CSRRS, OP_CSRRC: return source_valid;
+      OP_CSRRSI, OP_CSRRCI: return uimm != '0;
+      default: return 1'b0;
+    endcase
+  endfunction
 
   localparam int PAYLOAD_W = $bits(payload_t);
 
@@ -62,17 +96,34 @@ module fl_rob_payload
 
     // Pack the dispatched micro-op
     always_comb begin
-      write_data[bank].pc       = i_write_uop[bank].pc;
-      write_data[bank].word     = i_write_uop[bank].word;
+      write_data[bank].pc = i_write_uop[bank].pc;
+      write_data[bank].word = i_write_uop[bank].word;
       write_data[bank].rd_valid = i_write_uop[bank].rd_valid;
-      write_data[bank].rd       = i_write_uop[bank].rd;
-      write_data[bank].prd      = i_write_uop[bank].prd;
-      write_data[bank].old_prd  = i_write_uop[bank].old_prd;
-      write_data[bank].cluster  = i_write_uop[bank].cluster;
-      write_data[bank].first    = i_write_uop[bank].first;
-      write_data[bank].last     = i_write_uop[bank].last;
-      write_data[bank].trap     = i_write_trap[bank];
-      write_data[bank].cause    = i_write_cause[bank];
+      write_data[bank].rd = i_write_uop[bank].rd;
+      write_data[bank].prd = i_write_uop[bank].prd;
+      write_data[bank].old_prd = i_write_uop[bank].old_prd;
+      write_data[bank].cluster = i_write_uop[bank].cluster;
+      write_data[bank].first = i_write_uop[bank].first;
+      write_data[bank].last = i_write_uop[bank].last;
+      write_data[bank].trap = i_write_trap[bank];
+      write_data[bank].cause = i_write_cause[bank];
+      write_data[bank].compressed = i_write_uop[bank].compressed;
+      write_data[bank].load = i_write_uop[bank].cls inside {UC_LOAD, UC_LR};
+      write_data[bank].store = i_write_uop[bank].cls inside {UC_STORE, UC_AMO, UC_SC};
+      write_data[bank].atomic = i_write_uop[bank].cls inside {UC_AMO, UC_LR, UC_SC};
+      write_data[bank].csr = i_write_uop[bank].cls == UC_CSR;
+      write_data[bank].mret = i_write_uop[bank].op == OP_MRET;
+      write_data[bank].sret = i_write_uop[bank].op == OP_SRET;
+      write_data[bank].wfi = i_write_uop[bank].op == OP_WFI;
+      write_data[bank].sfence = i_write_uop[bank].op == OP_SFENCE_VMA;
+      write_data[bank].drain = i_write_uop[bank].op inside {OP_FENCE, OP_FENCE_I, OP_SFENCE_VMA};
+      write_data[bank].refetch = (write_data[bank].csr && csr_writes(
+        i_write_uop[bank].op,
+        i_write_uop[bank].src1_valid || i_write_uop[bank].src2_valid,
+        i_write_uop[bank].imm[CSR_ADDR_W+:AREG_W]
+      )) || (i_write_uop[bank].op inside {OP_FENCE_I, OP_SFENCE_VMA});
+      write_data[bank].serialize = write_data[bank].refetch || write_data[bank].mret ||
+          write_data[bank].sret;
     end
 
     assign write_enable = rst_n && i_write_valid[bank];
@@ -114,22 +165,36 @@ module fl_rob_payload
     end
   end
 
+  // Flags read only at the oldest entry
+  assign o_head_csr    = window_r[i_head[BANK_W-1:0]].csr;
+  assign o_head_mret   = window_r[i_head[BANK_W-1:0]].mret;
+  assign o_head_sret   = window_r[i_head[BANK_W-1:0]].sret;
+  assign o_head_sfence = window_r[i_head[BANK_W-1:0]].sfence;
+
   // Rotate the window into position order
   always_comb begin
     for (int k = 0; k < COMMIT_WIDTH; k++) begin
       bank_t bank;
-      bank               = i_head[BANK_W-1:0] + bank_t'(k);
-      o_head_pc[k]       = window_r[bank].pc;
-      o_head_word[k]     = window_r[bank].word;
-      o_head_rd_valid[k] = window_r[bank].rd_valid;
-      o_head_rd[k]       = window_r[bank].rd;
-      o_head_prd[k]      = window_r[bank].prd;
-      o_head_old_prd[k]  = window_r[bank].old_prd;
-      o_head_cluster[k]  = window_r[bank].cluster;
-      o_head_first[k]    = window_r[bank].first;
-      o_head_last[k]     = window_r[bank].last;
-      o_head_trap[k]     = window_r[bank].trap;
-      o_head_cause[k]    = window_r[bank].cause;
+      bank                 = i_head[BANK_W-1:0] + bank_t'(k);
+      o_head_pc[k]         = window_r[bank].pc;
+      o_head_word[k]       = window_r[bank].word;
+      o_head_rd_valid[k]   = window_r[bank].rd_valid;
+      o_head_rd[k]         = window_r[bank].rd;
+      o_head_prd[k]        = window_r[bank].prd;
+      o_head_old_prd[k]    = window_r[bank].old_prd;
+      o_head_cluster[k]    = window_r[bank].cluster;
+      o_head_first[k]      = window_r[bank].first;
+      o_head_last[k]       = window_r[bank].last;
+      o_head_trap[k]       = window_r[bank].trap;
+      o_head_cause[k]      = window_r[bank].cause;
+      o_head_compressed[k] = window_r[bank].compressed;
+      o_head_load[k]       = window_r[bank].load;
+      o_head_store[k]      = window_r[bank].store;
+      o_head_atomic[k]     = window_r[bank].atomic;
+      o_head_serialize[k]  = window_r[bank].serialize;
+      o_head_refetch[k]    = window_r[bank].refetch;
+      o_head_drain[k]      = window_r[bank].drain;
+      o_head_wfi[k]        = window_r[bank].wfi;
     end
   end
 

@@ -7,49 +7,43 @@ module fl_rob_status
     localparam int ROW_W = ROB_IDX_W - BANK_W,
     localparam int COMPLETE_PORTS = NUM_CLUSTERS * (ALU_PORTS + 1)
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          i_alloc_valid,
-    input  logic          [     ROB_IDX_W-1:0]            i_alloc_base,
-    input  count_t                                        i_alloc_count,
-    input  logic          [     ROB_BANKS-1:0]            i_write_valid,
-    input  logic          [     ROB_BANKS-1:0][ROW_W-1:0] i_write_row,
-    input  uop_t          [     ROB_BANKS-1:0]            i_write_uop,
-    input  logic          [     ROB_BANKS-1:0]            i_write_trap,
-    input  complete_t     [COMPLETE_PORTS-1:0]            i_complete,
-    input  logic          [     ROB_IDX_W-1:0]            i_head,
-    input  logic          [     ROB_BANKS-1:0]            i_retire,
-    output logic          [  COMMIT_WIDTH-1:0]            o_head_valid,
-    output logic          [  COMMIT_WIDTH-1:0]            o_head_complete,
-    output logic          [  COMMIT_WIDTH-1:0]            o_head_exception,
-    output logic          [  COMMIT_WIDTH-1:0]            o_head_must_be_oldest,
-    output logic          [  COMMIT_WIDTH-1:0]            o_head_serialize,
-    input  branch_bcast_t                                 i_branch,
-    input  logic                                          i_kill,
-    input  logic          [     ROB_IDX_W-1:0]            i_branch_index,
-    input  logic                                          i_flush
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      i_alloc_valid,
+    input  logic      [     ROB_IDX_W-1:0]            i_alloc_base,
+    input  count_t                                    i_alloc_count,
+    input  logic      [     ROB_BANKS-1:0]            i_write_valid,
+    input  logic      [     ROB_BANKS-1:0][ROW_W-1:0] i_write_row,
+    input  uop_t      [     ROB_BANKS-1:0]            i_write_uop,
+    input  logic      [     ROB_BANKS-1:0]            i_write_trap,
+    input  complete_t [COMPLETE_PORTS-1:0]            i_complete,
+    input  logic      [     ROB_IDX_W-1:0]            i_head,
+    input  logic      [     ROB_BANKS-1:0]            i_retire,
+    output logic      [  COMMIT_WIDTH-1:0]            o_head_valid,
+    output logic      [  COMMIT_WIDTH-1:0]            o_head_complete,
+    output logic      [  COMMIT_WIDTH-1:0]            o_head_exception,
+    output logic      [  COMMIT_WIDTH-1:0]            o_head_must_be_oldest,
+    output logic      [  COMMIT_WIDTH-1:0]            o_head_replay,
+    input  logic                                      i_flush
 );
 
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [ROB_IDX_W-1:0] index_t;
 
-  logic   [ROB_DEPTH-1:0] valid_r;
-  logic   [ROB_DEPTH-1:0] complete_r;
-  logic   [ROB_DEPTH-1:0] exception_r;
-  logic   [ROB_DEPTH-1:0] must_be_oldest_r;
-  logic   [ROB_DEPTH-1:0] serialize_r;
-  bmask_t [ROB_DEPTH-1:0] bmask_r;
+  logic [ROB_DEPTH-1:0] valid_r;
+  logic [ROB_DEPTH-1:0] complete_r;
+  logic [ROB_DEPTH-1:0] exception_r;
+  logic [ROB_DEPTH-1:0] must_be_oldest_r;
+  logic [ROB_DEPTH-1:0] replay_r;
 
-  logic   [ROB_BANKS-1:0] alloc_bank_valid;
-  row_t   [ROB_BANKS-1:0] alloc_bank_row;
-  row_t   [ROB_BANKS-1:0] head_bank_row;
-  logic   [ROB_DEPTH-1:0] complete_set;
-  logic   [ROB_DEPTH-1:0] exception_set;
-  bmask_t                 clear_mask;
-  logic   [ROB_BANKS-1:0] write_complete;
-  logic   [ROB_BANKS-1:0] write_serialize;
-  bmask_t [ROB_BANKS-1:0] write_bmask;
+  logic [ROB_BANKS-1:0] alloc_bank_valid;
+  row_t [ROB_BANKS-1:0] alloc_bank_row;
+  row_t [ROB_BANKS-1:0] head_bank_row;
+  logic [ROB_DEPTH-1:0] complete_set;
+  logic [ROB_DEPTH-1:0] exception_set;
+  logic [ROB_DEPTH-1:0] replay_set;
+  logic [ROB_BANKS-1:0] write_complete;
 
   // Decode allocation and head rows per bank
   always_comb begin
@@ -66,33 +60,29 @@ module fl_rob_status
   always_comb begin
     complete_set  = '0;
     exception_set = '0;
+    replay_set    = '0;
     for (int p = 0; p < COMPLETE_PORTS; p++) begin
       if (i_complete[p].valid && (i_complete[p].rob_id.index < index_t'(ROB_DEPTH))) begin
         complete_set[i_complete[p].rob_id.index] = 1'b1;
         if (i_complete[p].exc_valid) begin
           exception_set[i_complete[p].rob_id.index] = 1'b1;
         end
+        if (i_complete[p].replay) begin
+          replay_set[i_complete[p].rob_id.index] = 1'b1;
+        end
       end
     end
   end
 
-  // Decode the branch broadcast
-  always_comb begin
-    clear_mask = i_branch.clear;
-  end
-
-  // Decode the dispatched fields per bank
+  // System micro-ops never issue, so they are complete at dispatch
   always_comb begin
     for (int b = 0; b < ROB_BANKS; b++) begin
       write_complete[b] = (i_write_uop[b].cls == UC_SYSTEM);
-      write_serialize[b] = (i_write_uop[b].cls == UC_CSR) || (i_write_uop[b].op == OP_MRET) ||
-          (i_write_uop[b].op == OP_SRET) || (i_write_uop[b].op == OP_FENCE_I) ||
-          (i_write_uop[b].op == OP_SFENCE_VMA);
-      write_bmask[b] = i_write_uop[b].bmask & ~clear_mask;
     end
   end
 
-  // Track liveness
+  // Track liveness. A kill leaves the flags of the removed entries as they are, because the
+  // tail alone bounds the live entries and allocation clears a flag before reuse.
   always_ff @(posedge clk) begin
     for (int row = 0; row < ROB_ROWS; row++) begin
       for (int bank = 0; bank < ROB_BANKS; bank++) begin
@@ -101,8 +91,7 @@ module fl_rob_status
         end else if (i_write_valid[bank] && (i_write_row[bank] == row_t'(row))) begin
           valid_r[row*ROB_BANKS+bank] <= 1'b1;
         end else if ((alloc_bank_valid[bank] && (alloc_bank_row[bank] == row_t'(row))) ||
-                     (i_retire[bank] && (head_bank_row[bank] == row_t'(row))) ||
-                     (i_kill && bmask_r[row*ROB_BANKS+bank][i_branch.kill_id])) begin
+                     (i_retire[bank] && (head_bank_row[bank] == row_t'(row)))) begin
           valid_r[row*ROB_BANKS+bank] <= 1'b0;
         end
       end
@@ -117,14 +106,14 @@ module fl_rob_status
           complete_r[row*ROB_BANKS+bank]       <= write_complete[bank];
           exception_r[row*ROB_BANKS+bank]      <= i_write_trap[bank];
           must_be_oldest_r[row*ROB_BANKS+bank] <= i_write_uop[bank].must_be_oldest;
-          serialize_r[row*ROB_BANKS+bank]      <= write_serialize[bank];
-          bmask_r[row*ROB_BANKS+bank]          <= write_bmask[bank];
+          replay_r[row*ROB_BANKS+bank]         <= 1'b0;
         end else begin
           complete_r[row*ROB_BANKS+bank] <= complete_r[row*ROB_BANKS+bank] ||
               complete_set[row*ROB_BANKS+bank];
           exception_r[row*ROB_BANKS+bank] <= exception_r[row*ROB_BANKS+bank] ||
               exception_set[row*ROB_BANKS+bank];
-          bmask_r[row*ROB_BANKS+bank] <= bmask_r[row*ROB_BANKS+bank] & ~clear_mask;
+          replay_r[row*ROB_BANKS+bank] <= replay_r[row*ROB_BANKS+bank] ||
+              replay_set[row*ROB_BANKS+bank];
         end
       end
     end
@@ -141,7 +130,7 @@ module fl_rob_status
       o_head_complete[k]       = complete_r[entry];
       o_head_exception[k]      = exception_r[entry];
       o_head_must_be_oldest[k] = must_be_oldest_r[entry];
-      o_head_serialize[k]      = serialize_r[entry];
+      o_head_replay[k]         = replay_r[entry];
     end
   end
 
@@ -150,7 +139,6 @@ module fl_rob_status
   logic [     ROB_BANKS-1:0] retire_unready;
   logic [     ROB_BANKS-1:0] write_live;
   logic [     ROB_BANKS-1:0] write_allocated;
-  logic                      kill_older;
 
   always_comb begin
     for (int p = 0; p < COMPLETE_PORTS; p++) begin
@@ -159,30 +147,11 @@ module fl_rob_status
     end
     for (int b = 0; b < ROB_BANKS; b++) begin
       retire_unready[b] = i_retire[b] &&
-          !(valid_r[{head_bank_row[b], bank_t'(b)}] && complete_r[{head_bank_row[b], bank_t'(b)}]);
+          !(valid_r[{head_bank_row[b], bank_t'(b)}] && complete_r[{head_bank_row[b], bank_t'(b)}] &&
+            !replay_r[{head_bank_row[b], bank_t'(b)}]);
       write_live[b] = i_write_valid[b] && valid_r[{i_write_row[b], bank_t'(b)}];
       write_allocated[b] = i_write_valid[b] && alloc_bank_valid[b] &&
           (i_write_row[b] == alloc_bank_row[b]);
-    end
-  end
-
-  // A killed entry must be younger than the branch
-  always_comb begin
-    int branch_offset;
-    branch_offset = int'(i_branch_index) - int'(i_head);
-    if (branch_offset < 0) begin
-      branch_offset = branch_offset + ROB_DEPTH;
-    end
-    kill_older = 1'b0;
-    for (int e = 0; e < ROB_DEPTH; e++) begin
-      int offset;
-      offset = e - int'(i_head);
-      if (offset < 0) begin
-        offset = offset + ROB_DEPTH;
-      end
-      if (i_kill && valid_r[e] && bmask_r[e][i_branch.kill_id] && (offset <= branch_offset)) begin
-        kill_older = 1'b1;
-      end
     end
   end
 
@@ -190,13 +159,11 @@ module fl_rob_status
   else $error("fl_rob_status: completion of an entry that is not live (ports %b)", complete_dead);
 
   assert property (@(posedge clk) disable iff (!rst_n) retire_unready == '0)
-  else $error("fl_rob_status: commit of an incomplete entry (banks %b)", retire_unready);
+  else
+    $error("fl_rob_status: commit of an incomplete or replayed entry (banks %b)", retire_unready);
 
   assert property (@(posedge clk) disable iff (!rst_n) write_live == '0)
   else $error("fl_rob_status: dispatch over a live entry (banks %b)", write_live);
-
-  assert property (@(posedge clk) disable iff (!rst_n) !kill_older)
-  else $error("fl_rob_status: branch kill of an entry not younger than the branch");
 
   assert property (@(posedge clk) disable iff (!rst_n) write_allocated == '0)
   else $error("fl_rob_status: allocation and dispatch of one entry in one cycle");

@@ -22,6 +22,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_tlb_resp'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_irq'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'retired'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'trap_*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'rob_redirect'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_csr'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_mret'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_sret'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_sfence'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'agu'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'resolve'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'ckpt_*"
@@ -31,5 +36,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'ckpt_*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'branch'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'depth'*"
 
-// The ROB takes the kill position from its own pointer input
-lint_off -rule UNUSEDSIGNAL -file "*/fl_rob_status.sv" -match "*'i_branch'*"
+// The ROB takes only the kill and its position from the branch broadcast, because the tail
+// alone bounds what a kill removes
+lint_off -rule UNUSEDSIGNAL -file "*/fl_rob.sv" -match "*'i_branch'*"

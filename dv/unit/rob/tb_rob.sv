@@ -9,28 +9,39 @@ module tb_rob;
   localparam int NO_CKPT = -1;
 
   // Design ports
-  logic                                            clk;
-  logic                                            rst_n;
-  logic                                            alloc_valid;
-  count_t                                          alloc_count;
-  rob_id_t                                         tail;
-  logic          [ ROB_COUNT_W-1:0]                free;
-  logic                                            dispatch_valid;
-  logic          [RENAME_WIDTH-1:0]                dispatch_slot_valid;
-  uop_t          [RENAME_WIDTH-1:0]                dispatch_uop;
-  complete_t     [NUM_CLUSTERS-1:0][ALU_PORTS-1:0] complete_alu;
-  complete_t     [NUM_CLUSTERS-1:0]                complete_mem;
-  rob_id_t                                         head;
-  commit_reg_t   [COMMIT_WIDTH-1:0]                commit;
-  trace_commit_t [COMMIT_WIDTH-1:0]                trace;
-  count_t                                          retired;
-  logic                                            trap_valid;
-  cause_t                                          trap_cause;
-  xlen_t                                           trap_pc;
-  xlen_t                                           trap_tval;
-  branch_event_t                                   branch;
-  rob_id_t                                         branch_rob_id;
-  logic                                            flush;
+  logic                                               clk;
+  logic                                               rst_n;
+  logic                                               alloc_valid;
+  count_t                                             alloc_count;
+  rob_id_t                                            tail;
+  logic             [ ROB_COUNT_W-1:0]                free;
+  logic                                               dispatch_valid;
+  logic             [RENAME_WIDTH-1:0]                dispatch_slot_valid;
+  uop_t             [RENAME_WIDTH-1:0]                dispatch_uop;
+  complete_t        [NUM_CLUSTERS-1:0][ALU_PORTS-1:0] complete_alu;
+  complete_t        [NUM_CLUSTERS-1:0]                complete_mem;
+  rob_id_t                                            head;
+  commit_reg_t      [COMMIT_WIDTH-1:0]                commit;
+  trace_commit_t    [COMMIT_WIDTH-1:0]                trace;
+  count_t                                             retired;
+  logic                                               trap_valid;
+  logic                                               trap_irq;
+  cause_t                                             trap_cause;
+  xlen_t                                              trap_pc;
+  xlen_t                                              trap_tval;
+  commit_redirect_t                                   commit_redirect;
+  logic                                               commit_csr;
+  logic                                               commit_mret;
+  logic                                               commit_sret;
+  logic                                               commit_sfence;
+  logic                                               store_drained;
+  logic                                               head_sent;
+  logic                                               irq_valid;
+  cause_t                                             irq_cause;
+  logic                                               wfi_wake;
+  branch_event_t                                      branch;
+  rob_id_t                                            branch_rob_id;
+  logic                                               flush;
 
   fl_rob dut (
       .clk                  (clk),
@@ -49,9 +60,20 @@ module tb_rob;
       .o_trace              (trace),
       .o_retired            (retired),
       .o_trap_valid         (trap_valid),
+      .o_trap_irq           (trap_irq),
       .o_trap_cause         (trap_cause),
       .o_trap_pc            (trap_pc),
       .o_trap_tval          (trap_tval),
+      .o_commit_redirect    (commit_redirect),
+      .o_commit_csr         (commit_csr),
+      .o_commit_mret        (commit_mret),
+      .o_commit_sret        (commit_sret),
+      .o_commit_sfence      (commit_sfence),
+      .i_store_drained      (store_drained),
+      .i_head_sent          (head_sent),
+      .i_irq_valid          (irq_valid),
+      .i_irq_cause          (irq_cause),
+      .i_wfi_wake           (wfi_wake),
       .i_branch             (branch_event_bcast(branch, branch_rob_id)),
       .i_flush              (flush)
   );
@@ -90,6 +112,10 @@ module tb_rob;
     int    w_fence;
     int    w_mret;
     int    w_amo;
+    int    w_wfi;
+    int    replay_permille;
+    int    irq_permille;
+    int    drain_percent;
   } config_t;
 
   // Model of one entry
@@ -101,6 +127,7 @@ module tb_rob;
     bit     exception;
     cause_t cause;
     xlen_t  tval;
+    bit     replay;
     int     ckpt;
     uop_t   uop;
   } entry_t;
@@ -124,6 +151,12 @@ module tb_rob;
     bit     complete_exc[PORTS];
     cause_t complete_cause[PORTS];
     xlen_t  complete_tval[PORTS];
+    bit     complete_replay[PORTS];
+    bit     store_drained;
+    bit     head_sent;
+    bit     irq_valid;
+    cause_t irq_cause;
+    bit     wfi_wake;
     bit     alloc;
     bit     dispatch;
   } cycle_t;
@@ -140,7 +173,7 @@ module tb_rob;
   bit [MAX_CHECKPOINTS-1:0] ckpt_busy;
   int model_head;
   int model_tail;
-  bit trap_pending;
+  bit redirect_pending;
   int flush_countdown;
   int reset_left;
   bit first_after_reset;
@@ -157,6 +190,13 @@ module tb_rob;
   xlen_t exp_trap_pc;
   xlen_t exp_trap_tval;
   bit exp_kill_limited;
+  int exp_commits;
+  bit exp_irq;
+  commit_redirect_t exp_redirect;
+  bit exp_csr;
+  bit exp_mret;
+  bit exp_sret;
+  bit exp_sfence;
 
   // Statistics
   int commit_histogram[COMMIT_WIDTH+1];
@@ -178,6 +218,13 @@ module tb_rob;
   int port_use[PORTS];
   int early_traps;
   int killed_exceptions;
+  int replay_count;
+  int refetch_count;
+  int irq_count;
+  int irq_deferred;
+  int drain_waits;
+  int wfi_waits;
+  int csr_reads;
   int checks;
   int tests_passed;
 
@@ -258,9 +305,38 @@ module tb_rob;
     return bits[$bits(rob_id_t)-1:0];
   endfunction
 
+  // A CSR access writes unless its register source is x0 or its immediate is zero
+  function automatic bit csr_writes(uop_t uop);
+    case (uop.op)
+      OP_CSRRW, OP_CSRRWI: return 1'b1;
+      OP_CSRRS, OP_CSRRC: return uop.src1_valid || uop.src2_valid;
+      default: return uop.imm[16:12] != 0;
+    endcase
+  endfunction
+
+  function automatic bit is_refetch(uop_t uop);
+    return ((uop.cls == UC_CSR) && csr_writes(uop)) || (uop.op == OP_FENCE_I) ||
+        (uop.op == OP_SFENCE_VMA);
+  endfunction
+
   function automatic bit is_serializing(uop_t uop);
-    return (uop.cls == UC_CSR) || (uop.op == OP_MRET) || (uop.op == OP_SRET) ||
-        (uop.op == OP_FENCE_I) || (uop.op == OP_SFENCE_VMA);
+    return is_refetch(uop) || (uop.op == OP_MRET) || (uop.op == OP_SRET);
+  endfunction
+
+  function automatic bit is_drain(uop_t uop);
+    return uop.op inside {OP_FENCE, OP_FENCE_I, OP_SFENCE_VMA};
+  endfunction
+
+  function automatic bit is_atomic(uop_t uop);
+    return uop.cls inside {UC_AMO, UC_LR, UC_SC};
+  endfunction
+
+  function automatic bit holds_lq(uop_t uop);
+    return uop.cls inside {UC_LOAD, UC_LR};
+  endfunction
+
+  function automatic bit holds_sq(uop_t uop);
+    return uop.cls inside {UC_STORE, UC_AMO, UC_SC};
   endfunction
 
   function automatic bit is_memory(uop_t uop);
@@ -309,7 +385,7 @@ module tb_rob;
     uop_t data;
     total = cfg.w_alu + cfg.w_load + cfg.w_store + cfg.w_branch + cfg.w_nop + cfg.w_ecall +
         cfg.w_ebreak + cfg.w_illegal + cfg.w_fetch_fault + cfg.w_csr + cfg.w_fence + cfg.w_mret +
-        cfg.w_amo;
+        cfg.w_amo + cfg.w_wfi;
     pick = $urandom_range(total - 1, 0);
     writes = 1'b0;
     oldest = 1'b0;
@@ -333,11 +409,28 @@ module tb_rob;
     end else if ((pick -= cfg.w_fetch_fault) < 0) begin
       {cls, op} = {UC_SYSTEM, OP_FETCH_FAULT};
     end else if ((pick -= cfg.w_csr) < 0) begin
-      {cls, op, writes, oldest} = {UC_CSR, OP_CSRRW, chance(70), 1'b1};
+      case ($urandom_range(
+          2, 0
+      ))
+        0: op = OP_CSRRW;
+        1: op = OP_CSRRS;
+        default: op = OP_CSRRSI;
+      endcase
+      {cls, writes, oldest} = {UC_CSR, chance(70), 1'b1};
     end else if ((pick -= cfg.w_fence) < 0) begin
       {cls, op, oldest} = {UC_SYSTEM, OP_FENCE, 1'b1};
     end else if ((pick -= cfg.w_mret) < 0) begin
-      {cls, op, oldest} = {UC_SYSTEM, chance(50) ? OP_MRET : OP_FENCE_I, 1'b1};
+      case ($urandom_range(
+          3, 0
+      ))
+        0: op = OP_MRET;
+        1: op = OP_SRET;
+        2: op = OP_FENCE_I;
+        default: op = OP_SFENCE_VMA;
+      endcase
+      {cls, oldest} = {UC_SYSTEM, 1'b1};
+    end else if ((pick -= cfg.w_wfi) < 0) begin
+      {cls, op, oldest} = {UC_SYSTEM, OP_WFI, 1'b1};
     end else begin
       {cls, op, writes, oldest} = {chance(50) ? UC_AMO : UC_SC, OP_AMOADD, chance(90), 1'b1};
       cracked = 1'b1;
@@ -345,6 +438,14 @@ module tb_rob;
     uop = base_uop(cls, op, writes);
     uop.must_be_oldest = oldest;
     uop.needs_ckpt = (cls == UC_BRANCH);
+
+    // Reads of a CSR have x0 or a zero immediate as their source
+    if (op == OP_CSRRS) begin
+      uop.src1_valid = chance(50);
+      uop.src2_valid = 1'b0;
+    end else if (op == OP_CSRRSI) begin
+      uop.imm[16:12] = chance(50) ? 5'($urandom_range(31, 1)) : 5'd0;
+    end
     if (op == OP_ILLEGAL) begin
       uop.exc_valid = 1'b1;
       uop.exc_cause = CAUSE_ILLEGAL_INSN;
@@ -375,7 +476,10 @@ module tb_rob;
     int port;
     port = ev.complete_count;
     ev.complete_rob[port] = rob_q[index].id;
-    ev.complete_exc[port] = is_memory(rob_q[index].uop) && chance_permille(cfg.exception_permille);
+    ev.complete_exc[port] = (is_memory(rob_q[index].uop) || rob_q[index].uop.cls == UC_CSR) &&
+        chance_permille(cfg.exception_permille);
+    ev.complete_replay[port] = holds_lq(rob_q[index].uop) && !ev.complete_exc[port] &&
+        chance_permille(cfg.replay_permille);
     ev.complete_cause[port] = '0;
     ev.complete_tval[port] = '0;
     if (ev.complete_exc[port]) begin
@@ -387,6 +491,7 @@ module tb_rob;
         2: ev.complete_cause[port] = CAUSE_LOAD_ACCESS;
         default: ev.complete_cause[port] = CAUSE_STORE_MISALIGNED;
       endcase
+      if (rob_q[index].uop.cls == UC_CSR) ev.complete_cause[port] = CAUSE_ILLEGAL_INSN;
       ev.complete_tval[port] = random_xlen();
     end
     ev.complete_count++;
@@ -413,7 +518,7 @@ module tb_rob;
     rst_n = 1'b1;
 
     // Flush from the trap path, or at random
-    if (trap_pending) begin
+    if (redirect_pending) begin
       if (flush_countdown == 0) begin
         ev.flush = 1'b1;
       end else begin
@@ -425,7 +530,7 @@ module tb_rob;
     end
 
     // Branch resolution: kill or clear
-    if (!trap_pending && !first_after_reset) begin
+    if (!redirect_pending && !first_after_reset) begin
       if (cfg.use_bmask) begin
         candidates.delete();
         foreach (active_q[i]) begin
@@ -485,6 +590,29 @@ module tb_rob;
       end
     end
 
+    // Late replay marks on loads that have completed
+    foreach (rob_q[i]) begin
+      if (rob_q[i].complete && holds_lq(
+              rob_q[i].uop
+          ) && !rob_q[i].replay && ev.complete_count < PORTS && chance_permille(
+              cfg.replay_permille
+          )) begin
+        ev.complete_rob[ev.complete_count] = rob_q[i].id;
+        ev.complete_exc[ev.complete_count] = 1'b0;
+        ev.complete_cause[ev.complete_count] = '0;
+        ev.complete_tval[ev.complete_count] = '0;
+        ev.complete_replay[ev.complete_count] = 1'b1;
+        ev.complete_count++;
+      end
+    end
+
+    // Side inputs of the commit decision
+    ev.store_drained = chance(cfg.drain_percent);
+    ev.head_sent = chance(50);
+    ev.irq_valid = chance_permille(cfg.irq_permille);
+    ev.irq_cause = cause_t'(2 * $urandom_range(5, 0) + 1);
+    ev.wfi_wake = ev.irq_valid || chance(20);
+
     // Dispatch of last cycle's group
     ev.dispatch = (pending_q.size() > 0) && (!pending_dropped || chance(50));
     if (ev.dispatch && pending_dropped) dropped_dispatch_count++;
@@ -526,6 +654,7 @@ module tb_rob;
       value.exc_valid = ev.complete_exc[i];
       value.exc_cause = ev.complete_cause[i];
       value.tval = ev.complete_tval[i];
+      value.replay = ev.complete_replay[i];
       port_use[ports[i]]++;
       if (ports[i] < NUM_CLUSTERS * ALU_PORTS) begin
         complete_alu[ports[i]/ALU_PORTS][ports[i]%ALU_PORTS] = value;
@@ -538,6 +667,11 @@ module tb_rob;
     branch.id = ckpt_id_t'(ev.kill ? ev.kill_ckpt : ev.clear_ckpt);
     branch_rob_id = ev.kill ? to_rob_id(ev.kill_rob) : random_rob_id();
     flush = ev.flush;
+    store_drained = ev.store_drained;
+    head_sent = ev.head_sent;
+    irq_valid = ev.irq_valid;
+    irq_cause = ev.irq_cause;
+    wfi_wake = ev.wfi_wake;
   endtask
 
   function automatic int find_ckpt(int id);
@@ -575,33 +709,83 @@ module tb_rob;
     branch.id = ckpt_id_t'($urandom);
     branch_rob_id = random_rob_id();
     flush = 1'($urandom);
+    store_drained = 1'($urandom);
+    head_sent = 1'($urandom);
+    irq_valid = 1'($urandom);
+    irq_cause = cause_t'($urandom);
+    wfi_wake = 1'($urandom);
   endtask
 
   // Commit decision over the model queue, as seen in C1
   task automatic predict(cycle_t ev);
     int kill_position;
-    int commits;
     int records;
     exp_commit = '0;
     exp_trace = '0;
     exp_retired = 0;
     exp_take = 0;
+    exp_commits = 0;
     exp_trap = 1'b0;
+    exp_irq = 1'b0;
     exp_trap_cause = '0;
     exp_trap_pc = '0;
     exp_trap_tval = '0;
     exp_kill_limited = 1'b0;
-    if (ev.reset || ev.flush || trap_pending) return;
+    exp_redirect = '0;
+    exp_csr = 1'b0;
+    exp_mret = 1'b0;
+    exp_sret = 1'b0;
+    exp_sfence = 1'b0;
+    if (ev.reset || ev.flush || redirect_pending) return;
     kill_position = ev.kill ? find_entry(ev.kill_rob) : ROB_DEPTH;
-    commits = 0;
     records = 0;
+
+    // An interrupt replaces the oldest entry unless that is a sent atomic or a WFI
+    if (ev.irq_valid && rob_q.size() > 0 && rob_q[0].dispatched) begin
+      if ((is_atomic(rob_q[0].uop) && ev.head_sent) || rob_q[0].uop.op == OP_WFI) begin
+        irq_deferred++;
+      end else begin
+        exp_trap = 1'b1;
+        exp_irq = 1'b1;
+        exp_trap_cause = ev.irq_cause;
+        exp_trap_pc = rob_q[0].uop.pc;
+        exp_trap_tval = '0;
+        exp_trace[0] = '{
+            valid: 1'b1,
+            pc: rob_q[0].uop.pc,
+            word: rob_q[0].uop.word,
+            rd_valid: 1'b0,
+            rd: rob_q[0].uop.rd,
+            prd: rob_q[0].uop.prd,
+            cluster: rob_q[0].uop.cluster,
+            trap: 1'b1,
+            irq: 1'b1,
+            cause: ev.irq_cause
+        };
+        return;
+      end
+    end
+
     for (int k = 0; k < COMMIT_WIDTH && k < rob_q.size(); k++) begin
       entry_t entry;
       entry = rob_q[k];
-      if (!entry.dispatched || !entry.complete) break;
-      if (k > 0 && entry.uop.must_be_oldest) break;
+      if (!entry.dispatched) break;
       if (k > kill_position) begin
         exp_kill_limited = 1'b1;
+        break;
+      end
+      if (entry.replay) begin
+        exp_redirect = '{valid: 1'b1, kind: REDIRECT_REPLAY, pc: entry.uop.pc};
+        break;
+      end
+      if (!entry.complete) break;
+      if (k > 0 && entry.uop.must_be_oldest) break;
+      if (is_drain(entry.uop) && !ev.store_drained) begin
+        drain_waits++;
+        break;
+      end
+      if (entry.uop.op == OP_WFI && !ev.wfi_wake) begin
+        wfi_waits++;
         break;
       end
       exp_take++;
@@ -624,14 +808,16 @@ module tb_rob;
         };
         break;
       end
-      exp_commit[commits] = '{
+      exp_commit[exp_commits] = '{
           valid: 1'b1,
           rd_valid: entry.uop.rd_valid,
           rd: entry.uop.rd,
           prd: entry.uop.prd,
-          old_prd: entry.uop.old_prd
+          old_prd: entry.uop.old_prd,
+          load: holds_lq(entry.uop),
+          store: holds_sq(entry.uop)
       };
-      commits++;
+      exp_commits++;
       if (entry.uop.last) begin
         exp_trace[records] = '{
             valid: 1'b1,
@@ -648,7 +834,20 @@ module tb_rob;
         records++;
         exp_retired++;
       end
-      if (is_serializing(entry.uop)) break;
+      if (k == 0) begin
+        exp_csr = entry.uop.cls == UC_CSR;
+        exp_mret = entry.uop.op == OP_MRET;
+        exp_sret = entry.uop.op == OP_SRET;
+        exp_sfence = entry.uop.op == OP_SFENCE_VMA;
+      end
+      if (is_refetch(entry.uop)) begin
+        exp_redirect = '{
+            valid: 1'b1,
+            kind: REDIRECT_SERIALIZE,
+            pc: entry.uop.pc + (entry.uop.compressed ? 2 : 4)
+        };
+      end
+      if (is_serializing(entry.uop) || ev.irq_valid) break;
     end
   endtask
 
@@ -683,6 +882,23 @@ module tb_rob;
            exp_trap_tval
            ));
     end
+    if (trap_valid && (trap_irq !== exp_irq))
+      fail($sformatf("o_trap_irq %0b, expected %0b", trap_irq, exp_irq));
+    if (commit_redirect !== exp_redirect) begin
+      fail($sformatf("o_commit_redirect %p, expected %p", commit_redirect, exp_redirect));
+    end
+    if ({commit_csr, commit_mret, commit_sret, commit_sfence} !==
+        {exp_csr, exp_mret, exp_sret, exp_sfence}) begin
+      fail($sformatf(
+           "commit events %b, expected %b",
+           {
+             commit_csr, commit_mret, commit_sret, commit_sfence
+           },
+           {
+             exp_csr, exp_mret, exp_sret, exp_sfence
+           }
+           ));
+    end
     checks++;
   endtask
 
@@ -707,7 +923,7 @@ module tb_rob;
     ckpt_busy = '0;
     model_head = 0;
     model_tail = 0;
-    trap_pending = 1'b0;
+    redirect_pending = 1'b0;
     flush_countdown = 0;
   endtask
 
@@ -726,7 +942,7 @@ module tb_rob;
     int commits;
 
     // Commit
-    commits = exp_take - int'(exp_trap);
+    commits = exp_commits;
     commit_histogram[commits]++;
     for (int k = 0; k < commits; k++) begin
       entry_t entry;
@@ -737,13 +953,23 @@ module tb_rob;
       if (entry.ckpt != NO_CKPT) fail("branch committed with its checkpoint live");
     end
     model_head = id_add(model_head, commits);
-    if (exp_trap) begin
-      trap_pending = 1'b1;
-      flush_countdown = $urandom_range(5, 0);
+    if (exp_irq) begin
+      redirect_pending = 1'b1;
+      flush_countdown  = $urandom_range(5, 0);
+      irq_count++;
+    end else if (exp_trap) begin
+      redirect_pending = 1'b1;
+      flush_countdown  = $urandom_range(5, 0);
       trap_count++;
       trap_by_cause[exp_trap_cause]++;
       if (is_memory(rob_q[0].uop)) completion_traps++;
       if (!rob_q[0].uop.last) early_traps++;
+    end
+    if (exp_redirect.valid) begin
+      redirect_pending = 1'b1;
+      flush_countdown  = $urandom_range(5, 0);
+      if (exp_redirect.kind == REDIRECT_REPLAY) replay_count++;
+      else refetch_count++;
     end
     if (exp_kill_limited) kill_limited_count++;
 
@@ -757,7 +983,7 @@ module tb_rob;
       active_q.delete();
       ckpt_busy = '0;
       model_head = model_tail;
-      trap_pending = 1'b0;
+      redirect_pending = 1'b0;
       return;
     end
 
@@ -766,6 +992,7 @@ module tb_rob;
       int index;
       index = find_entry(ev.complete_rob[p]);
       rob_q[index].complete = 1'b1;
+      if (ev.complete_replay[p]) rob_q[index].replay = 1'b1;
       if (ev.complete_exc[p]) begin
         for (int younger = index + 1; younger < rob_q.size(); younger++) begin
           if (rob_q[younger].exception && is_memory(rob_q[younger].uop)) older_exception_count++;
@@ -773,6 +1000,7 @@ module tb_rob;
         rob_q[index].exception = 1'b1;
         rob_q[index].cause = ev.complete_cause[p];
         rob_q[index].tval = ev.complete_tval[p];
+        if (ev.complete_cause[p] == CAUSE_ILLEGAL_INSN) rob_q[index].tval = rob_q[index].uop.word;
       end
     end
 
@@ -922,6 +1150,7 @@ module tb_rob;
     result.group_max = RENAME_WIDTH;
     result.complete_percent = 100;
     result.latency_max = 1;
+    result.drain_percent = 100;
     return result;
   endfunction
 
@@ -951,6 +1180,10 @@ module tb_rob;
     result.w_fence = 1;
     result.w_mret = 1;
     result.w_amo = 3;
+    result.w_wfi = 1;
+    result.replay_permille = 10;
+    result.irq_permille = 3;
+    result.drain_percent = 70;
     return result;
   endfunction
 
@@ -1038,6 +1271,19 @@ module tb_rob;
     run_phase(phase, 1'b1);
     pass("kill");
 
+    // Replays, interrupts, drains and WFI
+    phase = traffic("redirects", 10000);
+    phase.w_load = 30;
+    phase.w_amo = 10;
+    phase.w_wfi = 3;
+    phase.w_csr = 6;
+    phase.w_fence = 4;
+    phase.replay_permille = 40;
+    phase.irq_permille = 20;
+    phase.drain_percent = 30;
+    run_phase(phase, 1'b1);
+    pass("redirects");
+
     // Everything at once, with resets in mid-traffic
     phase = traffic("mixed", 30000);
     phase.reset_permille = 3;
@@ -1065,6 +1311,9 @@ module tb_rob;
         oldest_commits, serialize_commits, cracked_retired, older_exception_count);
     $display("rob: %0d traps on a first micro-op, %0d exceptions removed by a kill", early_traps,
              killed_exceptions);
+    $display(
+        "rob: %0d replays, %0d refetches, %0d interrupts (%0d deferred), %0d drain waits, %0d WFI waits",
+        replay_count, refetch_count, irq_count, irq_deferred, drain_waits, wfi_waits);
     $display("rob: completions per port %p", port_use);
     foreach (port_use[p]) begin
       if (port_use[p] == 0) fail($sformatf("completion port %0d never used", p));
@@ -1075,7 +1324,9 @@ module tb_rob;
         early_traps == 0 || killed_exceptions == 0 || kill_count == 0 || kill_limited_count == 0 || clear_count == 0 || flush_count == 0 ||
         reset_count == 0 || first_cycle_allocs == 0 || oldest_commits == 0 ||
         serialize_commits == 0 || cracked_retired == 0 || older_exception_count == 0 ||
-        dropped_dispatch_count == 0) begin
+        dropped_dispatch_count == 0 || replay_count == 0 || refetch_count == 0 ||
+        irq_count == 0 || irq_deferred == 0 || drain_waits == 0 || wfi_waits == 0 ||
+        trap_by_cause[CAUSE_ILLEGAL_INSN] == 0) begin
       fail("a required event never happened");
     end
     pass("coverage of events");
