@@ -122,7 +122,6 @@ module fl_backend
   branch_bcast_t branch;
   logic flush;
   logic front_flush;
-  commit_redirect_t rob_redirect;
   commit_redirect_t trap_redirect;
   logic ckpt_save_valid;
   preg_t [ARCH_REGS-1:1] ckpt_map;
@@ -131,8 +130,7 @@ module fl_backend
   // Empty the front of the pipe on every redirect
   assign front_flush = flush || branch.kill;
 
-  // Commit redirects of the ROB and the CSR unit, which do not drive them yet
-  assign rob_redirect = '0;
+  // Trap and xRET redirects wait for the CSR unit
   assign trap_redirect = '0;
 
   // Ports of units not built yet

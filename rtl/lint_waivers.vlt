@@ -22,7 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_tlb_resp'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_irq'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'retired'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'trap_*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'rob_redirect'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_csr'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_mret'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_sret'*"
