@@ -1,0 +1,152 @@
+#!/usr/bin/env python3
+"""Register-file, wakeup and bypass share of the synthesized back end."""
+
+import argparse
+import re
+import sys
+
+SPLIT_MODULES = ("fl_regfile_copy", "fl_wakeup", "fl_bypass")
+AREA_LIMIT = 0.40
+
+HEADER_RE = re.compile(r"^=== (.+) ===$")
+AREA_RE = re.compile(r"^\s*Chip area for module '\\?(.+)': ([0-9.eE+-]+)$")
+TOP_AREA_RE = re.compile(r"^\s*Chip area for top module '\\?(.+)': ([0-9.eE+-]+)$")
+SUBMODULES_RE = re.compile(r"^\s*\d+\s+-\s+submodules$")
+SUBMODULE_RE = re.compile(r"^\s*(\d+)\s+-\s{3}(\S.*)$")
+
+
+def fail(message):
+    print(f"area split: FAIL: {message}")
+    sys.exit(2)
+
+
+def base_name(module):
+    # Take the source module name from an elaborated or parameterized name
+    name = module.lstrip("\\")
+    if name.startswith("$paramod"):
+        name = name.split("\\")[1]
+    return name.split("$")[0]
+
+
+def read_report(path):
+    modules = {}
+    top_name = None
+    top_area = None
+    current = None
+    in_submodules = False
+    with open(path, encoding="utf-8") as report:
+        for line in report:
+            line = line.rstrip("\n")
+            header = HEADER_RE.match(line)
+            if header:
+                current = header.group(1)
+                in_submodules = False
+                if current != "design hierarchy":
+                    modules[current] = {"area": None, "children": {}}
+                continue
+            top = TOP_AREA_RE.match(line)
+            if top:
+                top_name, top_area = top.group(1), float(top.group(2))
+                continue
+            if current is None or current == "design hierarchy":
+                continue
+            area = AREA_RE.match(line)
+            if area:
+                modules[current]["area"] = float(area.group(2))
+                in_submodules = False
+                continue
+            if SUBMODULES_RE.match(line):
+                in_submodules = True
+                continue
+            child = SUBMODULE_RE.match(line)
+            if in_submodules and child:
+                modules[current]["children"][child.group(2)] = int(child.group(1))
+            elif in_submodules and line.strip():
+                in_submodules = False
+    return modules, top_name, top_area
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("report", help="Yosys stat report of the synthesized netlist")
+    parser.add_argument("--top", default="fl_backend")
+    args = parser.parse_args()
+
+    print(f"area split: reading {args.report}")
+    modules, top_name, top_area = read_report(args.report)
+
+    # Check the report is complete
+    if args.top not in modules:
+        fail(f"top module {args.top} is not in the report")
+    for name, module in modules.items():
+        if module["area"] is None:
+            fail(f"module {name} has no area line")
+        for child in module["children"]:
+            if child not in modules:
+                fail(f"submodule {child} of {name} is not in the report")
+
+    # Order the modules so that every parent comes before its submodules
+    order = []
+    visited = set()
+
+    def visit(name):
+        visited.add(name)
+        for child in modules[name]["children"]:
+            if child not in visited:
+                visit(child)
+        order.append(name)
+
+    sys.setrecursionlimit(10000)
+    visit(args.top)
+    order.reverse()
+
+    # Count instances from the top down
+    instances = {name: 0 for name in order}
+    instances[args.top] = 1
+    for name in order:
+        for child, count in modules[name]["children"].items():
+            instances[child] += instances[name] * count
+
+    # Sum the area under every module
+    inclusive = {}
+    for name in reversed(order):
+        module = modules[name]
+        inclusive[name] = module["area"] + sum(
+            count * inclusive[child] for child, count in module["children"].items())
+
+    total = inclusive[args.top]
+    if top_name == args.top and top_area is not None and abs(total - top_area) > 1e-3 * top_area:
+        fail(f"summed area {total:.1f} disagrees with the reported total {top_area:.1f}")
+    if total <= 0:
+        fail("the top module has no cell area")
+
+    # Group by source module
+    groups = {}
+    for name in order:
+        group = groups.setdefault(base_name(name), {"instances": 0, "local": 0.0, "inclusive": 0.0})
+        group["instances"] += instances[name]
+        group["local"] += instances[name] * modules[name]["area"]
+        group["inclusive"] += instances[name] * inclusive[name]
+
+    print(f"area split: cell area by module, total {total:.1f} um^2")
+    print(f"{'module':<22} {'instances':>9} {'local_um2':>12} {'with_sub_um2':>13} {'share':>7}")
+    for name, group in sorted(groups.items(), key=lambda item: -item[1]["inclusive"]):
+        print(f"{name:<22} {group['instances']:>9} {group['local']:>12.1f} "
+              f"{group['inclusive']:>13.1f} {group['inclusive'] / total:>7.1%}")
+
+    # Add up the three structures the requirement limits
+    missing = [name for name in SPLIT_MODULES
+               if name not in groups or groups[name]["inclusive"] <= 0]
+    if missing:
+        fail("no cell area for " + ", ".join(missing))
+    split = sum(groups[name]["inclusive"] for name in SPLIT_MODULES)
+    share = split / total
+    print(f"area split: {' + '.join(SPLIT_MODULES)} = {split:.1f} of {total:.1f} um^2 = {share:.1%}")
+    if share >= AREA_LIMIT:
+        print(f"area split: FAIL: share {share:.1%} is not under {AREA_LIMIT:.0%}")
+        sys.exit(1)
+    print(f"area split: PASS: share {share:.1%} is under {AREA_LIMIT:.0%}")
+
+
+if __name__ == "__main__":
+    main()

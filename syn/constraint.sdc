@@ -1,0 +1,16 @@
+# 384 MHz core clock, in picoseconds
+
+set clk_period 2600
+set input_max [expr {$clk_period * 0.2}]
+set input_min [expr {$clk_period * 0.05}]
+set output_max [expr {$clk_period * 0.2}]
+set output_min 0
+
+create_clock -name core_clock -period $clk_period [get_ports clk]
+
+# Constrain every port other than the clock
+set non_clock_inputs [all_inputs -no_clocks]
+set_input_delay -max $input_max -clock core_clock $non_clock_inputs
+set_input_delay -min $input_min -clock core_clock $non_clock_inputs
+set_output_delay -max $output_max -clock core_clock [all_outputs]
+set_output_delay -min $output_min -clock core_clock [all_outputs]

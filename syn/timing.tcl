@@ -1,0 +1,57 @@
+# Setup timing of the synthesized netlist at the slow corner
+
+set top $::env(FL_TOP)
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# Read the slow-corner libraries
+puts "timing: reading the slow-corner libraries"
+foreach lib [list \
+    asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+    asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+    asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+    asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+    asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib] {
+  read_liberty $lib_dir/$lib
+}
+
+# Link the netlist and apply the shipped constraints
+puts "timing: linking $top"
+read_verilog $::env(FL_NETLIST)
+link_design $top
+read_sdc $::env(FL_SDC)
+
+# Drop paths from the reset port
+# The reset net is one unbuffered net to every register until placement buffers it,
+# so its paths are timed after placement only and data paths are timed here.
+set_false_path -from [get_ports rst_n]
+
+# Check the constraints cover the design
+puts "timing: constraint check"
+check_setup -verbose
+
+# Summarize setup slack
+puts "timing: setup summary"
+report_clock_properties
+report_wns -digits 1
+report_tns -digits 1
+
+# List the worst endpoints with their start points
+set endpoint_count 10
+puts "timing: $endpoint_count worst endpoints"
+puts [format "%-9s  %-70s  %s" "slack_ps" "startpoint" "endpoint"]
+foreach path [find_timing_paths -path_delay max -group_path_count $endpoint_count \
+    -endpoint_path_count 1 -sort_by_slack] {
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  puts [format "%9.1f  %-70s  %s" [get_property $path slack] $start $end]
+}
+
+# Show the worst paths in full
+puts "timing: worst paths"
+report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \
+  -fields {fanout} -digits 1
+
+# Summarize hold slack with ideal clocks
+puts "timing: hold summary"
+report_wns -min -digits 1
+exit
