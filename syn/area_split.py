@@ -11,6 +11,7 @@ AREA_LIMIT = 0.40
 HEADER_RE = re.compile(r"^=== (.+) ===$")
 AREA_RE = re.compile(r"^\s*Chip area for module '\\?(.+)': ([0-9.eE+-]+)$")
 TOP_AREA_RE = re.compile(r"^\s*Chip area for top module '\\?(.+)': ([0-9.eE+-]+)$")
+CELLS_RE = re.compile(r"^\s*(\d+)\s+[0-9.eE+-]+\s+cells$")
 SUBMODULES_RE = re.compile(r"^\s*\d+\s+-\s+submodules$")
 SUBMODULE_RE = re.compile(r"^\s*(\d+)\s+-\s{3}(\S.*)$")
 
@@ -42,13 +43,17 @@ def read_report(path):
                 current = header.group(1)
                 in_submodules = False
                 if current != "design hierarchy":
-                    modules[current] = {"area": None, "children": {}}
+                    modules[current] = {"area": None, "cells": 0, "children": {}}
                 continue
             top = TOP_AREA_RE.match(line)
             if top:
                 top_name, top_area = top.group(1), float(top.group(2))
                 continue
             if current is None or current == "design hierarchy":
+                continue
+            cells = CELLS_RE.match(line)
+            if cells:
+                modules[current]["cells"] = int(cells.group(1))
                 continue
             area = AREA_RE.match(line)
             if area:
@@ -70,6 +75,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("report", help="Yosys stat report of the synthesized netlist")
     parser.add_argument("--top", default="fl_backend")
+    parser.add_argument("--no-limit", action="store_true",
+                        help="list the modules of a unit without the subsystem's area limit")
     args = parser.parse_args()
 
     print(f"area split: reading {args.report}")
@@ -114,6 +121,13 @@ def main():
         inclusive[name] = module["area"] + sum(
             count * inclusive[child] for child, count in module["children"].items())
 
+    # Count the standard cells under one instance of every module
+    inclusive_cells = {}
+    for name in reversed(order):
+        module = modules[name]
+        inclusive_cells[name] = module["cells"] - sum(module["children"].values()) + sum(
+            count * inclusive_cells[child] for child, count in module["children"].items())
+
     total = inclusive[args.top]
     if top_name == args.top and top_area is not None and abs(total - top_area) > 1e-3 * top_area:
         fail(f"summed area {total:.1f} disagrees with the reported total {top_area:.1f}")
@@ -123,16 +137,23 @@ def main():
     # Group by source module
     groups = {}
     for name in order:
-        group = groups.setdefault(base_name(name), {"instances": 0, "local": 0.0, "inclusive": 0.0})
+        group = groups.setdefault(base_name(name),
+                                  {"instances": 0, "local": 0.0, "inclusive": 0.0, "cells": 0})
         group["instances"] += instances[name]
+        group["cells"] = max(group["cells"], inclusive_cells[name])
         group["local"] += instances[name] * modules[name]["area"]
         group["inclusive"] += instances[name] * inclusive[name]
 
     print(f"area split: cell area by module, total {total:.1f} um^2")
-    print(f"{'module':<22} {'instances':>9} {'local_um2':>12} {'with_sub_um2':>13} {'share':>7}")
+    print(f"{'module':<22} {'instances':>9} {'cells_each':>10} {'local_um2':>12} "
+          f"{'with_sub_um2':>13} {'share':>7}")
     for name, group in sorted(groups.items(), key=lambda item: -item[1]["inclusive"]):
-        print(f"{name:<22} {group['instances']:>9} {group['local']:>12.1f} "
+        print(f"{name:<22} {group['instances']:>9} {group['cells']:>10} {group['local']:>12.1f} "
               f"{group['inclusive']:>13.1f} {group['inclusive'] / total:>7.1%}")
+
+    if args.no_limit:
+        print(f"area split: PASS: {args.top} listed, no area limit applies to a unit")
+        return
 
     # Add up the three structures the requirement limits
     missing = [name for name in SPLIT_MODULES

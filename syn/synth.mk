@@ -4,29 +4,45 @@ SYNTH_TOP ?= fl_backend
 SYNTH_WORK = $(abspath $(BUILD))/synth
 SYNTH_RESULTS = $(SYNTH_WORK)/orfs/results/asap7/$(SYNTH_TOP)/base
 SYNTH_REPORTS = $(SYNTH_WORK)/orfs/reports/asap7/$(SYNTH_TOP)/base
+SYNTH_TIMING = $(SYNTH_WORK)/$(SYNTH_TOP)-timing.txt
+SYNTH_AREA = $(SYNTH_WORK)/$(SYNTH_TOP)-area.txt
 
-.PHONY: synth synth-netlist synth-timing synth-area synth-steer
-synth: synth-netlist synth-timing synth-area
+.PHONY: synth synth-netlist synth-timing synth-area synth-unit synth-steer
+synth: synth-netlist synth-area synth-timing
 
 # Synthesize with the stock flow, hierarchy kept
 synth-netlist:
-	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@echo "synth: OpenROAD flow synthesis of $(SYNTH_TOP) into $(SYNTH_WORK)/orfs"
-	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk FL_ROOT=$(CURDIR) \
-		FL_TOP=$(SYNTH_TOP) WORK_HOME=$(SYNTH_WORK)/orfs synth
+	@test -n "$(FLOW_HOME)" || { echo "synth: FAIL: FLOW_HOME is not set"; exit 1; }
+	@echo "synth: OpenROAD flow synthesis of $(SYNTH_TOP), log in $(SYNTH_WORK)/orfs/logs"
+	@mkdir -p $(SYNTH_WORK)
+	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk FL_ROOT=$(CURDIR) \
+		FL_TOP=$(SYNTH_TOP) WORK_HOME=$(SYNTH_WORK)/orfs synth > $(SYNTH_WORK)/$(SYNTH_TOP)-flow.txt 2>&1 \
+		|| { tail -30 $(SYNTH_WORK)/$(SYNTH_TOP)-flow.txt; echo "synth: FAIL: flow synthesis of $(SYNTH_TOP)"; exit 1; }
+	@echo "synth: netlist of $(SYNTH_TOP) written"
 
 # Time the netlist at the slow corner
 synth-timing: synth-netlist
-	@echo "synth: OpenSTA at the slow corner, report in $(SYNTH_WORK)/timing.txt"
-	FL_TOP=$(SYNTH_TOP) FL_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v FL_SDC=$(CURDIR)/syn/constraint.sdc \
-		sta -no_splash -exit syn/timing.tcl > $(SYNTH_WORK)/timing.txt 2>&1 \
-		|| { tail -20 $(SYNTH_WORK)/timing.txt; echo "synth: timing run failed"; exit 1; }
-	@sed -n '/timing: setup summary/,/timing: worst paths/p' $(SYNTH_WORK)/timing.txt
+	@echo "synth: OpenSTA of $(SYNTH_TOP) at the slow corner, report in $(SYNTH_TIMING)"
+	@FL_TOP=$(SYNTH_TOP) FL_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v FL_SDC=$(CURDIR)/syn/constraint.sdc \
+		sta -no_splash -exit syn/timing.tcl > $(SYNTH_TIMING) 2>&1 \
+		|| { tail -20 $(SYNTH_TIMING); echo "synth: FAIL: timing run of $(SYNTH_TOP)"; exit 1; }
+	@sed -n '/timing: setup summary/,/timing: worst paths/p' $(SYNTH_TIMING)
+	@grep -q '^timing: PASS' $(SYNTH_TIMING) || { echo "synth: FAIL: $(SYNTH_TOP) has negative setup slack"; exit 1; }
+	@echo "synth: PASS: $(SYNTH_TOP) meets 384 MHz at the slow corner before placement"
 
 # Split the cell area by module
 synth-area: synth-netlist
-	python3 syn/area_split.py --top $(SYNTH_TOP) $(SYNTH_REPORTS)/synth_stat.txt \
-		> $(SYNTH_WORK)/area_split.txt; status=$$?; cat $(SYNTH_WORK)/area_split.txt; exit $$status
+	@python3 syn/area_split.py --top $(SYNTH_TOP) $(SYNTH_REPORTS)/synth_stat.txt > $(SYNTH_AREA); \
+		status=$$?; cat $(SYNTH_AREA); exit $$status
+
+# Synthesize and time one unit, for example make synth-unit UNIT=fl_sched
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: FAIL: name the unit, for example UNIT=fl_sched"; exit 1; }
+	@$(MAKE) --no-print-directory synth-netlist SYNTH_TOP=$(UNIT)
+	@python3 syn/area_split.py --top $(UNIT) --no-limit $(SYNTH_WORK)/orfs/reports/asap7/$(UNIT)/base/synth_stat.txt \
+		> $(SYNTH_WORK)/$(UNIT)-area.txt || { cat $(SYNTH_WORK)/$(UNIT)-area.txt; exit 1; }
+	@cat $(SYNTH_WORK)/$(UNIT)-area.txt
+	@$(MAKE) --no-print-directory synth-timing SYNTH_TOP=$(UNIT)
 
 synth-steer:
-	sh syn/steer/run.sh
+	@$(MAKE) --no-print-directory synth-unit UNIT=fl_steer

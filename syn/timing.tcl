@@ -54,4 +54,12 @@ report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \
 # Summarize hold slack with ideal clocks
 puts "timing: hold summary"
 report_wns -min -digits 1
+
+# Judge setup slack on the data pins
+set worst [worst_slack -max]
+if {$worst < 0} {
+  puts [format "timing: FAIL: worst setup slack %.1f ps" $worst]
+} else {
+  puts [format "timing: PASS: worst setup slack %.1f ps" $worst]
+}
 exit
