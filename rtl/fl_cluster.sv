@@ -30,7 +30,7 @@ module fl_cluster
   localparam int OPERAND_LANES = READ_LANES / 2;
   localparam int FIRST_LANE = 0;
   localparam int SECOND_LANE = OPERAND_LANES;
-  localparam int MUL_TRACK_DEPTH = MUL_STAGES - 1;
+  localparam int MUL_TRACK_DEPTH = MUL_STAGES;
 
   typedef struct packed {
     logic   valid;
@@ -231,7 +231,7 @@ module fl_cluster
   end
 
   // Track multiply and divide checkpoints
-  // The shared unit's results carry no branch mask. Multiplies return exactly two cycles
+  // The shared unit's results carry no branch mask. Multiplies return exactly three cycles
   // after their request and a cluster has at most one divide outstanding, so the masks
   // are kept here to kill the result in WB and in the forward stage.
   mul_track_t [MUL_TRACK_DEPTH-1:0] mul_track_nxt;
@@ -451,6 +451,6 @@ module fl_cluster
   assert property (@(posedge clk) disable iff (!rst_n) muldiv_from_mul && !bmask_killed(
       muldiv_bmask, i_branch, i_flush
   ) |-> i_muldiv_result.valid)
-  else $error("cluster %0d product missing two cycles after its request", CLUSTER_ID);
+  else $error("cluster %0d product missing three cycles after its request", CLUSTER_ID);
 
 endmodule

@@ -3,14 +3,15 @@
 module fl_mul
   import fl_pkg::*;
 (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  muldiv_req_t    i_req,
-    input  logic           i_owner,
-    output muldiv_result_t o_result,
-    output logic           o_owner,
-    input  branch_bcast_t  i_branch,
-    input  logic           i_flush
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  muldiv_req_t          i_req,
+    input  logic                 i_owner,
+    output muldiv_result_t       o_result,
+    output logic                 o_owner,
+    output logic           [1:0] o_broadcast_owner,
+    input  branch_bcast_t        i_branch,
+    input  logic                 i_flush
 );
 
   localparam int BLOCK_W = 16;
@@ -35,9 +36,10 @@ module fl_mul
     xlen_t b;
   } stage_t;
 
+  stage_t operand_r;
+  stage_t operand_nxt;
   stage_t stage1_r;
   stage_t stage2_r;
-  stage_t stage1_nxt;
   block_product_t [BLOCKS-1:0][BLOCKS-1:0] partial_nxt;
   block_product_t [BLOCKS-1:0][BLOCKS-1:0] partial_r;
   product_t sum_nxt;
@@ -51,25 +53,34 @@ module fl_mul
     word_op = (i_req.op == OP_MULW);
     a_signed = (i_req.op == OP_MULH) || (i_req.op == OP_MULHSU);
     b_signed = (i_req.op == OP_MULH);
-    stage1_nxt = '0;
-    stage1_nxt.valid = i_req.valid;
-    stage1_nxt.owner = i_owner;
-    stage1_nxt.op = i_req.op;
-    stage1_nxt.rd_valid = i_req.rd_valid;
-    stage1_nxt.prd = i_req.prd;
-    stage1_nxt.rob_id = i_req.rob_id;
-    stage1_nxt.bmask = bmask_cleared(i_req.bmask, i_branch);
-    stage1_nxt.a = word_op ? zext_word(i_req.rs1_value) : i_req.rs1_value;
-    stage1_nxt.b = word_op ? zext_word(i_req.rs2_value) : i_req.rs2_value;
-    stage1_nxt.a_negative = a_signed && i_req.rs1_value[XLEN-1];
-    stage1_nxt.b_negative = b_signed && i_req.rs2_value[XLEN-1];
+    operand_nxt = '0;
+    operand_nxt.valid = i_req.valid && !bmask_killed(i_req.bmask, i_branch, i_flush);
+    operand_nxt.owner = i_owner;
+    operand_nxt.op = i_req.op;
+    operand_nxt.rd_valid = i_req.rd_valid;
+    operand_nxt.prd = i_req.prd;
+    operand_nxt.rob_id = i_req.rob_id;
+    operand_nxt.bmask = bmask_cleared(i_req.bmask, i_branch);
+    operand_nxt.a = word_op ? zext_word(i_req.rs1_value) : i_req.rs1_value;
+    operand_nxt.b = word_op ? zext_word(i_req.rs2_value) : i_req.rs2_value;
+    operand_nxt.a_negative = a_signed && i_req.rs1_value[XLEN-1];
+    operand_nxt.b_negative = b_signed && i_req.rs2_value[XLEN-1];
   end
 
-  // Form the unsigned 16x16 partial products
+  // Form the unsigned 16x16 partial products from the registered operands
   for (genvar row = 0; row < BLOCKS; row++) begin : g_row
     for (genvar column = 0; column < BLOCKS; column++) begin : g_column
       assign partial_nxt[row][column] =
-          stage1_nxt.a[row*BLOCK_W+:BLOCK_W] * stage1_nxt.b[column*BLOCK_W+:BLOCK_W];
+          operand_r.a[row*BLOCK_W+:BLOCK_W] * operand_r.b[column*BLOCK_W+:BLOCK_W];
+    end
+  end
+
+  // Name the cluster whose multiply broadcasts its tag now
+  // That multiply left EX one cycle ago, and its scheduler holds the ALU 1 tag for it unless it was killed.
+  always_comb begin
+    o_broadcast_owner = '0;
+    if (operand_r.valid && !bmask_killed(operand_r.bmask, i_branch, i_flush)) begin
+      o_broadcast_owner[operand_r.owner] = 1'b1;
     end
   end
 
@@ -110,11 +121,14 @@ module fl_mul
   // Pipeline registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage1_r <= '0;
-      stage2_r <= '0;
+      operand_r <= '0;
+      stage1_r  <= '0;
+      stage2_r  <= '0;
     end else begin
-      stage1_r <= stage1_nxt;
-      stage1_r.valid <= i_req.valid && !bmask_killed(stage1_nxt.bmask, i_branch, i_flush);
+      operand_r <= operand_nxt;
+      stage1_r <= operand_r;
+      stage1_r.bmask <= bmask_cleared(operand_r.bmask, i_branch);
+      stage1_r.valid <= operand_r.valid && !bmask_killed(operand_r.bmask, i_branch, i_flush);
       stage2_r <= stage1_r;
       stage2_r.bmask <= bmask_cleared(stage1_r.bmask, i_branch);
       stage2_r.valid <= stage1_r.valid && !bmask_killed(stage1_r.bmask, i_branch, i_flush);

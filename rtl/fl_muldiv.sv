@@ -17,7 +17,12 @@ module fl_muldiv
     input  logic                 i_flush
 );
 
-  logic [1:0] phase_r;
+  localparam int TURN = MUL_STAGES;
+  localparam int PHASE_W = $clog2(2 * TURN);
+
+  logic [PHASE_W-1:0] phase_r;
+  logic turn;
+  logic [1:0] turn_history_r;
   logic ex_owner;
   logic [1:0] is_mul;
   logic [1:0] is_div;
@@ -26,26 +31,29 @@ module fl_muldiv
   muldiv_result_t mul_result;
   muldiv_result_t div_result;
   logic mul_owner;
+  logic [1:0] mul_broadcast_owner;
   logic div_owner;
   logic div_done;
   wakeup_t div_done_tag;
 
-  // Give the pair's clusters turns of two cycles. A multiply selected in a
-  // cluster's turn claims ALU 1 two cycles later, which then falls in the
-  // other cluster's turn, so each cluster can issue a multiply every cycle
-  // of its own turn.
+  // Give the pair's clusters turns of three cycles. A multiply selected in a cluster's turn
+  // claims ALU 1 three cycles later, which then falls in the other cluster's turn, so each
+  // cluster can issue a multiply in every cycle of its own turn.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase_r <= '0;
+      turn_history_r <= '0;
     end else begin
-      phase_r <= phase_r + 1'b1;
+      phase_r <= (phase_r == PHASE_W'(2 * TURN - 1)) ? '0 : phase_r + 1'b1;
+      turn_history_r <= {turn_history_r[0], turn};
     end
   end
 
-  assign o_mul_slot = {phase_r[1], !phase_r[1]};
+  assign turn = (phase_r >= PHASE_W'(TURN));
+  assign o_mul_slot = {turn, !turn};
 
-  // Owner of the requests in EX, selected two cycles ago in the other turn
-  assign ex_owner   = !phase_r[1];
+  // Owner of the requests in EX, selected two cycles ago
+  assign ex_owner = turn_history_r[1];
 
   // Steer each request to its unit
   for (genvar k = 0; k < 2; k++) begin : g_classify
@@ -61,14 +69,15 @@ module fl_muldiv
   end
 
   fl_mul u_mul (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .i_req   (mul_req),
-      .i_owner (ex_owner),
-      .o_result(mul_result),
-      .o_owner (mul_owner),
-      .i_branch(i_branch),
-      .i_flush (i_flush)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_req            (mul_req),
+      .i_owner          (ex_owner),
+      .o_result         (mul_result),
+      .o_owner          (mul_owner),
+      .o_broadcast_owner(mul_broadcast_owner),
+      .i_branch         (i_branch),
+      .i_flush          (i_flush)
   );
 
   fl_div u_div (
@@ -77,7 +86,7 @@ module fl_muldiv
       .i_req      (div_req),
       .i_owner    (ex_owner),
       .i_issue    (|i_div_issue),
-      .i_owner_mul(is_mul),
+      .i_owner_mul(mul_broadcast_owner),
       .o_busy     (o_div_busy),
       .o_done     (div_done),
       .o_owner    (div_owner),

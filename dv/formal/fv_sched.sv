@@ -83,6 +83,7 @@ module fv_sched
   wakeup_t [RESULTS_PER_CLUSTER-1:0] lane1_r;
   wakeup_t [RESULTS_PER_CLUSTER-1:0] lane2_r;
   logic mul_in_ex_r;
+  logic mul_broadcast_r;
   divider_e divider_r;
   logic [1:0] divider_steps_r;
   preg_t divider_tag_r;
@@ -203,7 +204,7 @@ module fv_sched
       prd_clash = prd_clash || (u_dut.entry_valid_r[i] &&
           ((u_dut.payload_r[i].prd.index - prd_next_r) < PREG_IDX_W'(RENAME_WIDTH)));
     end
-    for (int d = 0; d < 2; d++) begin
+    for (int d = 0; d < MUL_STAGES; d++) begin
       prd_clash = prd_clash || (u_dut.mul_tag_r[d].reserve &&
           ((u_dut.mul_tag_r[d].tag.index - prd_next_r) < PREG_IDX_W'(RENAME_WIDTH)));
     end
@@ -248,7 +249,7 @@ module fv_sched
 
   always_comb begin
     div_done = '0;
-    div_done.valid = (divider_r == DIVIDER_DONE) && !mul_in_ex_r;
+    div_done.valid = (divider_r == DIVIDER_DONE) && !mul_broadcast_r;
     div_done.tag = divider_tag_r;
   end
 
@@ -288,7 +289,7 @@ module fv_sched
           divider_steps_r <= divider_steps_r - 1'b1;
         end
         DIVIDER_DONE: begin
-          if (!mul_in_ex_r) begin
+          if (!mul_broadcast_r) begin
             divider_r <= DIVIDER_WRITE1;
           end
         end
@@ -305,12 +306,14 @@ module fv_sched
     end
   end
 
-  // Note a multiply entering EX, which holds the divider result back
+  // Note a multiply in its tag broadcast cycle, which holds the divider result back
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mul_in_ex_r <= 1'b0;
+      mul_broadcast_r <= 1'b0;
     end else begin
       mul_in_ex_r <= issue[PORT_ALU1].valid && (issue[PORT_ALU1].cls == UC_MUL);
+      mul_broadcast_r <= mul_in_ex_r;
     end
   end
 

@@ -440,7 +440,9 @@ module tb_cluster;
       if (alu1_reserved[cluster].exists(ex_cycle)) return;
       if (!force_op && roll >= 80) return;
       kind = KIND_ALU;
-      if (!force_op && roll < 10 && !alu1_reserved[cluster].exists(now + 3)) kind = KIND_MUL;
+      if (!force_op && roll < 10 && !alu1_reserved[cluster].exists(now + 1 + MUL_STAGES)) begin
+        kind = KIND_MUL;
+      end
       if (!force_op && roll >= 10 && roll < 16 && pending_muldiv[cluster].size() == 0) begin
         kind = KIND_DIV;
       end
@@ -614,7 +616,7 @@ module tb_cluster;
       end
       KIND_MUL, KIND_DIV: begin
         op.value = (kind == KIND_MUL) ? op.rs1 * op.rs2 : (op.rs2 == 0) ? '1 : op.rs1 / op.rs2;
-        op.result_cycle = now + 3;
+        op.result_cycle = now + 1 + MUL_STAGES;
         if (kind == KIND_DIV) begin
           op.result_cycle = now + 3 + ($urandom() % 10);
           while (alu1_reserved[cluster].exists(op.result_cycle)) op.result_cycle++;

@@ -221,7 +221,7 @@ module tb_muldiv;
         item.req = req[k];
         item.req.bmask = clear(req[k].bmask);
         item.value = reference(req[k].op, req[k].rs1_value, req[k].rs2_value);
-        item.due = is_mul_op(req[k].op) ? cycle + 2 : -1;
+        item.due = is_mul_op(req[k].op) ? cycle + MUL_STAGES : -1;
         in_flight.push_back(item);
       end
     end
