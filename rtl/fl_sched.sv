@@ -32,7 +32,7 @@ module fl_sched
   localparam int PORT_W = $clog2(WRITE_PORTS);
   localparam int SLOT_COUNT_W = $clog2(RENAME_WIDTH + 1);
   localparam int ENTRY_COUNT_W = $clog2(SCHED_DEPTH + 1);
-  localparam int MUL_DELAY = 2;
+  localparam int MUL_DELAY = MUL_STAGES;
 
   // Port classes of an entry
   typedef struct packed {
@@ -116,6 +116,7 @@ module fl_sched
   // Pipeline state
   wakeup_t [RESULTS_PER_CLUSTER-1:0] neighbor1_r;
   wakeup_t [RESULTS_PER_CLUSTER-1:0] neighbor2_r;
+  wakeup_t [RESULTS_PER_CLUSTER-1:0] own_tag_r;
   mul_tag_t [MUL_DELAY-1:0] mul_tag_r;
   mul_tag_t [MUL_DELAY-1:0] mul_tag_nxt;
   entry_vector_t [PORTS-1:0] issue_grant_r;
@@ -133,6 +134,8 @@ module fl_sched
   preg_t [WRITE_PORTS-1:0] port_src2;
   logic [WRITE_PORTS-1:0] port_match1;
   logic [WRITE_PORTS-1:0] port_match2;
+  logic [WRITE_PORTS-1:0] port_late_match1;
+  logic [WRITE_PORTS-1:0] port_late_match2;
   entry_vector_t entry_write;
   logic [SCHED_DEPTH-1:0][PORT_W-1:0] entry_port;
 
@@ -311,6 +314,24 @@ module fl_sched
       .o_match2(port_match2)
   );
 
+  // Compare the micro-ops being written with the own tags of the last cycle
+  // Rename registers the tags before its busy table, so it misses the tags broadcast while the
+  // group was in R. The neighbors' tags of that cycle are already in neighbor1_r and neighbor2_r.
+  fl_wakeup #(
+      .CLUSTER_ID(CLUSTER_ID),
+      .ENTRIES   (WRITE_PORTS)
+  ) u_wakeup_late (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .i_src1  (port_src1),
+      .i_src2  (port_src2),
+      .i_own   (own_tag_r),
+      .i_lane1 ('0),
+      .i_lane2 ('0),
+      .o_match1(port_late_match1),
+      .o_match2(port_late_match2)
+  );
+
   // Build the requests
   // The kill stays out of the requests, which keeps the mask check off the wakeup-select
   // loop. A killed micro-op can still be picked, and it is dropped on its way into RR.
@@ -391,9 +412,11 @@ module fl_sched
       entry_valid_nxt[i] = (entry_valid_r[i] && !issued[i] && !entry_kill[i]) || entry_write[i];
       if (entry_write[i]) begin
         src1_ready_nxt[i] = port_uop[entry_port[i]].src1_ready ||
-            !port_uop[entry_port[i]].src1_valid || port_match1[entry_port[i]];
+            !port_uop[entry_port[i]].src1_valid || port_match1[entry_port[i]] ||
+            port_late_match1[entry_port[i]];
         src2_ready_nxt[i] = port_uop[entry_port[i]].src2_ready ||
-            !port_uop[entry_port[i]].src2_valid || port_match2[entry_port[i]];
+            !port_uop[entry_port[i]].src2_valid || port_match2[entry_port[i]] ||
+            port_late_match2[entry_port[i]];
         oldest_only_nxt[i] = port_uop[entry_port[i]].must_be_oldest;
         class_nxt[i] = class_of(port_uop[entry_port[i]].cls);
         payload_nxt[i] = payload_of(port_uop[entry_port[i]]);
@@ -471,6 +494,7 @@ module fl_sched
       older_r <= '0;
       neighbor1_r <= '0;
       neighbor2_r <= '0;
+      own_tag_r <= '0;
       mul_tag_r <= '0;
       issue_grant_r <= '0;
       issue_src1_lane_r <= '0;
@@ -481,6 +505,10 @@ module fl_sched
       older_r <= older_nxt;
       neighbor1_r <= i_flush ? '0 : i_wakeup_lane1;
       neighbor2_r <= i_flush ? '0 : i_wakeup_lane2;
+      for (int p = 0; p < PORTS; p++) begin
+        own_tag_r[p] <= own_tag[p];
+        own_tag_r[p].valid <= own_tag[p].valid && !drop_all;
+      end
       mul_tag_r <= mul_tag_nxt;
       issue_grant_r <= issue_grant_nxt;
       issue_src1_lane_r <= grant_src1_lane;

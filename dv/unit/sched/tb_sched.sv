@@ -18,7 +18,7 @@ module tb_sched
   localparam int RECENT_LIMIT = 12;
   localparam int NEVER = 32'h3fff_ffff;
   localparam int LONG_AGO = -1000;
-  localparam int MUL_TAG_DELAY = 2;
+  localparam int MUL_TAG_DELAY = MUL_STAGES;
   localparam int DRAIN_LIMIT = 4000;
   localparam int PHASES = 8;
   localparam int UOP_WORDS = ($bits(uop_t) + 31) / 32;
@@ -563,9 +563,8 @@ module tb_sched
     end
     b = preg_bcast[p.subset][p.index];
     flag = b != NEVER && b <= now - 1;
-    if (flag && int'(p.subset) != int'(OWN) && b == now - 1 && !prev_drop && chance(
-            late_ready_pct
-        )) begin
+    // Rename registers the tags, so a tag of its own cycle may still read busy
+    if (flag && b == now - 1 && !prev_drop && chance(late_ready_pct)) begin
       flag = 1'b0;
     end
   endfunction
