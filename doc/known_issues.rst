@@ -85,13 +85,6 @@ Weaknesses found by review
 
    * - Item
      - Reason
-   * - Wakeup tags into the busy table
-     - The scheduler's tags reach rename's busy table after about 2.4 ns of logic before any wire from the four
-       clusters, measured on the unit netlists before placement. Registering the tags at rename's input needs the
-       scheduler to compare entries written in DS with the previous cycle's own tags as well.
-   * - Multiplier first stage
-     - The bypass in EX and the first partial-product stage of the shared multiplier together take about 2.4 ns
-       before the wire to the shared unit.
    * - Branch kill in rename and steering
      - Rename and steering have no branch broadcast input, so a kill in the cycle a group is renamed would lose the
        group. Recovery must add it, and must fill in the branch masks, before it drives the broadcast.

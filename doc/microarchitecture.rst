@@ -95,6 +95,11 @@ The decode queue holds 32 micro-ops. When a micro-op is written, each of its sou
 nearest of the seven preceding micro-ops that writes the same architectural register, or zero when none does. This
 moves every register-number comparison out of steering and rename.
 
+The queue is stored in 16 banks by position, two entries each, because a bundle can write 16 micro-ops. Each bank
+has one write and one read per cycle. A write is rotated by the tail's bank index, so lane k of the write reaches
+its own bank with no per-bank crossbar. A read takes one entry from each bank, folds the two banks that share a
+column of the 8-wide head window into one, and rotates the window into head order. Empty head slots read as zero.
+
 Steering
 --------
 
@@ -131,8 +136,10 @@ need exceeds a list's count waits in R.
 
 The map table holds 31 entries of 9 bits. A source whose producer is inside the group takes the producer's new
 register, and every other source reads the map table. Rename also keeps a busy bit per physical register, set at
-allocation and cleared when the register's tag is broadcast, and gives the scheduler each source's readiness with a
-bypass of the tags broadcast in the same cycle. A group goes only when every scheduler has room for it: the
+allocation and cleared when the register's tag is broadcast, and gives the scheduler each source's readiness. The
+tags are registered at rename's input, because they leave select late in the cycle and still have to cross the
+block. Rename therefore sees the tags of the previous cycle, with a bypass of those tags around the busy table, and
+the scheduler catches the tags of the cycle in which the group was in R. A group goes only when every scheduler has room for it: the
 scheduler's registered occupancy, plus the entries of the group in DS, plus the group's own entries for that
 cluster, must not exceed the scheduler depth.
 
@@ -165,7 +172,8 @@ Scheduler
 Each cluster's scheduler holds 28 entries. An operand on the first-operand lanes of cluster c compares its tag with
 the three result tags (ALU 0, ALU 1, load) of cluster c and of cluster c xor 1, and one on the second-operand lanes
 with those of c and c xor 2. The neighbor's tags pass through a register before they reach the comparators, so a
-neighbor's dependent issues one cycle later than an own-cluster dependent.
+neighbor's dependent issues one cycle later than an own-cluster dependent. A micro-op written in DS is also compared
+with the cluster's own tags of the previous cycle, which rename did not see.
 
 Select picks up to two ALU micro-ops and one memory micro-op, oldest first. Branches, jumps and CSR accesses go only
 to ALU 0, multiplies and divides only to ALU 1. Select first takes the oldest ready micro-op that either ALU can take,
@@ -177,14 +185,16 @@ is read in RR. A branch kill stays out of the wakeup-select loop: a micro-op kil
 its port, its lanes and its tag broadcast in that cycle and is dropped in RR. Only micro-ops that the same kill
 removes can name its register.
 
-The multiplier of a cluster pair accepts one micro-op per cycle, and the two clusters of the pair take turns of two
-cycles each. The multiply's tag is broadcast on the ALU 1 tag two cycles after its select, and ALU 1 selects nothing
-in that cycle, which keeps ALU 1's write port free for the product. That cycle always falls in the other cluster's
-turn, so a cluster can select a multiply in every cycle of its own turn. With turns of one cycle, each multiply would
-block the cluster's next turn and the pair would reach only half the multiplier's rate. The divider takes one divide
+The multiplier of a cluster pair accepts one micro-op per cycle, and the two clusters of the pair take turns of three
+cycles each. The operands are registered at the shared unit's input after the bypass in EX, so the three multiplier
+stages form the 16 by 16 partial products, add them, and correct the signs. The multiply's tag is broadcast on the
+ALU 1 tag three cycles after its select, and ALU 1 selects nothing in that cycle, which keeps ALU 1's write port free
+for the product two cycles later. That cycle always falls in the other cluster's turn, so a cluster can select a
+multiply in every cycle of its own turn. With shorter turns, each multiply would block a cycle of the cluster's own
+turn and the pair would lose part of the multiplier's rate. The divider takes one divide
 at a time under the same turns. When it is done, it tells the owning scheduler, which keeps ALU 1 free in that cycle and
 broadcasts the divide's tag, and the quotient arrives two cycles later. A multiply killed after its select still
-keeps ALU 1 free two cycles later, and a divide result may take that slot. A multiply or divide whose destination is
+keeps ALU 1 free three cycles later, and a divide result may take that slot. A multiply or divide whose destination is
 x0 has no effect, so decode turns it into a no-op and every divide result has a real tag.
 
 Register file and bypass

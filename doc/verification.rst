@@ -32,7 +32,10 @@ Make targets
    * - ``make model``
      - the Murphi models of the load-store chapter, outside CI
    * - ``make synth``
-     - synthesis and timing of the steering unit with the OpenROAD flow, outside CI
+     - synthesis of the whole back end with the OpenROAD flow, its area split by module against the 40% limit, and
+       its setup timing at the slow corner, outside CI
+   * - ``make synth-unit UNIT=name``
+     - synthesis and setup timing of one unit on its own, with its cell count per module, outside CI
 
 Unit tests
 ----------

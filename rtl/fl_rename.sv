@@ -216,6 +216,9 @@ module fl_rename
   );
 
   // Track busy registers
+  // The tags are registered first, because they leave select late and cross the block. The
+  // scheduler compares a group in DS with its own tags of the previous cycle to cover the gap.
+  wakeup_t [NUM_CLUSTERS-1:0][RESULTS_PER_CLUSTER-1:0] wakeup_r;
   logic [NUM_CLUSTERS-1:0][SUBSET_SIZE-1:0] busy_r;
   logic [NUM_CLUSTERS-1:0][SUBSET_SIZE-1:0] busy_nxt;
 
@@ -235,8 +238,8 @@ module fl_rename
     busy_nxt = busy_r;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       for (int r = 0; r < RESULTS_PER_CLUSTER; r++) begin
-        if (i_wakeup[c][r].valid) begin
-          busy_nxt[i_wakeup[c][r].tag.subset][i_wakeup[c][r].tag.index] = 1'b0;
+        if (wakeup_r[c][r].valid) begin
+          busy_nxt[wakeup_r[c][r].tag.subset][wakeup_r[c][r].tag.index] = 1'b0;
         end
       end
     end
@@ -252,9 +255,11 @@ module fl_rename
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy_r <= '0;
+      wakeup_r <= '0;
+      busy_r   <= '0;
     end else begin
-      busy_r <= busy_nxt;
+      wakeup_r <= i_wakeup;
+      busy_r   <= busy_nxt;
     end
   end
 
@@ -307,7 +312,7 @@ module fl_rename
       end else if (src1_present[s]) begin
         renamed[s].psrc1 = source_preg[2*s];
         renamed[s].src1_ready = !busy_r[source_preg[2*s].subset][source_preg[2*s].index] ||
-            woken(source_preg[2*s], i_wakeup);
+            woken(source_preg[2*s], wakeup_r);
       end
 
       renamed[s].psrc2 = '0;
@@ -318,7 +323,7 @@ module fl_rename
       end else if (src2_present[s]) begin
         renamed[s].psrc2 = source_preg[2*s+1];
         renamed[s].src2_ready = !busy_r[source_preg[2*s+1].subset][source_preg[2*s+1].index] ||
-            woken(source_preg[2*s+1], i_wakeup);
+            woken(source_preg[2*s+1], wakeup_r);
       end
 
       renamed[s].prd = writer[s] ? new_prd[s] : '0;

@@ -169,6 +169,7 @@ module tb_rename
   bit restore_now;
   Checkpoint restore_target;
   bit woken[NUM_CLUSTERS][SUBSET_LIMIT];
+  bit woken_late[NUM_CLUSTERS][SUBSET_LIMIT];
 
   // Statistics
   longint checks;
@@ -219,6 +220,7 @@ module tb_rename
       for (int x = 0; x < SUBSET_LIMIT; x++) begin
         busy[c][x] = 1'b0;
         live[c][x] = 1'b0;
+        woken_late[c][x] = 1'b0;
       end
     end
     for (int a = 1; a < ARCH_REGS; a++) begin
@@ -646,14 +648,14 @@ module tb_rename
         if (u.src1_valid && u.src1 != '0) begin
           u.psrc1 = map_m[u.src1];
           u.src1_ready = !fresh[u.psrc1.subset][u.psrc1.index] &&
-              (!busy[u.psrc1.subset][u.psrc1.index] || woken[u.psrc1.subset][u.psrc1.index]);
+              (!busy[u.psrc1.subset][u.psrc1.index] || woken_late[u.psrc1.subset][u.psrc1.index]);
         end
         u.psrc2 = '0;
         u.src2_ready = 1'b1;
         if (u.src2_valid && u.src2 != '0) begin
           u.psrc2 = map_m[u.src2];
           u.src2_ready = !fresh[u.psrc2.subset][u.psrc2.index] &&
-              (!busy[u.psrc2.subset][u.psrc2.index] || woken[u.psrc2.subset][u.psrc2.index]);
+              (!busy[u.psrc2.subset][u.psrc2.index] || woken_late[u.psrc2.subset][u.psrc2.index]);
         end
         u.prd = '0;
         u.old_prd = '0;
@@ -678,10 +680,10 @@ module tb_rename
       end
       exp_dispatch_uop[s] = u;
     end
-    // Mark the new registers busy after this cycle's wakeups
+    // Mark the new registers busy after the wakeups of the last cycle
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       for (int x = 0; x < SUBSET_LIMIT; x++) begin
-        busy[c][x] = (busy[c][x] && !woken[c][x]) || fresh[c][x];
+        busy[c][x] = (busy[c][x] && !woken_late[c][x]) || fresh[c][x];
       end
     end
   endfunction
@@ -777,7 +779,7 @@ module tb_rename
     end else begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         for (int x = 0; x < SUBSET_LIMIT; x++) begin
-          if (woken[c][x]) busy[c][x] = 1'b0;
+          if (woken_late[c][x]) busy[c][x] = 1'b0;
         end
       end
     end
@@ -847,6 +849,9 @@ module tb_rename
     end
 
     check_conservation();
+
+    // Rename registers this cycle's wakeups for the next one
+    woken_late = woken;
   endtask
 
   // One clock cycle of stimulus and checking, the only place the model runs
