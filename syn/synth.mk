@@ -26,7 +26,8 @@ synth-timing: synth-netlist
 	@FL_TOP=$(SYNTH_TOP) FL_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v FL_SDC=$(CURDIR)/syn/constraint.sdc \
 		sta -no_splash -exit syn/timing.tcl > $(SYNTH_TIMING) 2>&1 \
 		|| { tail -20 $(SYNTH_TIMING); echo "synth: FAIL: timing run of $(SYNTH_TOP)"; exit 1; }
-	@sed -n '/timing: setup summary/,/timing: worst paths/p' $(SYNTH_TIMING)
+	@sed -n "/timing: setup summary/,/timing: worst paths/p" $(SYNTH_TIMING) | grep -v "^timing: worst paths"
+	@grep '^timing: \(PASS\|FAIL\)' $(SYNTH_TIMING) || { echo "synth: FAIL: no slack verdict in the timing report"; exit 1; }
 	@grep -q '^timing: PASS' $(SYNTH_TIMING) || { echo "synth: FAIL: $(SYNTH_TOP) has negative setup slack"; exit 1; }
 	@echo "synth: PASS: $(SYNTH_TOP) meets 384 MHz at the slow corner before placement"
 

@@ -46,6 +46,30 @@ foreach path [find_timing_paths -path_delay max -group_path_count $endpoint_coun
   puts [format "%9.1f  %-70s  %s" [get_property $path slack] $start $end]
 }
 
+# Take the worst endpoint of each top-level instance from the worst endpoints overall
+set unit_path_count 20000
+set unit_worst [dict create]
+set last_slack ""
+foreach path [find_timing_paths -path_delay max -group_path_count $unit_path_count \
+    -endpoint_path_count 1 -sort_by_slack] {
+  set end [get_full_name [get_property $path endpoint]]
+  set unit "(ports)"
+  if {[string first "/" $end] >= 0} {
+    set unit [lindex [split $end "/"] 0]
+  }
+  set last_slack [get_property $path slack]
+  if {![dict exists $unit_worst $unit]} {
+    dict set unit_worst $unit [list $last_slack $end]
+  }
+}
+puts "timing: worst slack per top-level instance, among the $unit_path_count worst endpoints"
+dict for {unit entry} $unit_worst {
+  puts [format "%9.1f  %-24s  %s" [lindex $entry 0] $unit [lindex $entry 1]]
+}
+if {$last_slack ne ""} {
+  puts [format "timing: any endpoint not counted here has at least %.1f ps" $last_slack]
+}
+
 # Show the worst paths in full
 puts "timing: worst paths"
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \
