@@ -17,8 +17,11 @@ Features not built
        ordering chapter) but have no RTL yet. Loads, stores, AMOs, LR and SC never complete.
    * - Branch recovery
      - Checkpoints, the oldest-first mispredict pick and the kill broadcast have no RTL yet. A mispredicted branch
-       is reported by its branch unit and not recovered. Rename already saves and restores its state through its
-       checkpoint ports, which the top ties off.
+       is reported by its branch unit and not recovered. The recovery unit already turns redirects decided at
+       commit into the flush and the redirect.
+   * - Commit redirects
+     - The top ties the ROB's replay and serializing redirect and the CSR unit's trap and xRET redirect to zero,
+       because neither unit drives them yet. Until then no redirect decided at commit reaches the front end.
    * - CSR and trap unit
      - CSR accesses never complete, a trap stops commit, and interrupts are ignored.
 
@@ -85,22 +88,12 @@ Weaknesses found by review
 
    * - Item
      - Reason
-   * - Wakeup tags into the busy table
-     - The scheduler's tags reach rename's busy table after about 2.4 ns of logic before any wire from the four
-       clusters, measured on the unit netlists before placement. Registering the tags at rename's input needs the
-       scheduler to compare entries written in DS with the previous cycle's own tags as well.
-   * - Multiplier first stage
-     - The bypass in EX and the first partial-product stage of the shared multiplier together take about 2.4 ns
-       before the wire to the shared unit.
    * - Branch kill in rename and steering
      - Rename and steering have no branch broadcast input, so a kill in the cycle a group is renamed would lose the
        group. Recovery must add it, and must fill in the branch masks, before it drives the broadcast.
    * - Unused free-list window entries
      - A group holds at most four writers of one subset, so entries 4 to 7 of each free list's head window are never
        picked.
-   * - ROB branch masks
-     - The ROB keeps a branch mask per entry although the tail move alone decides which entries a kill removes (3,584
-       flops).
    * - Planted fault 31
      - Waived. It selects a bit beyond the declared width of the steering bias's rank counter. Simulation reads that
        bit as 0, so no test can see the fault, and eqy cannot prove it equivalent because the bit is undefined for

@@ -32,7 +32,10 @@ Make targets
    * - ``make model``
      - the Murphi models of the load-store chapter, outside CI
    * - ``make synth``
-     - synthesis and timing of the steering unit with the OpenROAD flow, outside CI
+     - synthesis of the whole back end with the OpenROAD flow, its area split by module against the 40% limit, and
+       its setup timing at the slow corner, outside CI
+   * - ``make synth-unit UNIT=name``
+     - synthesis and setup timing of one unit on its own, with its cell count per module, outside CI
 
 Unit tests
 ----------
@@ -57,7 +60,9 @@ Unit tests
        40, 41, 44, 88, 100 and 128, a group that waits for registers, flush and checkpoint restore
    * - ``test-rob``
      - ``fl_rob``
-     - commit order and width, trace records, traps, must-be-oldest entries, cracked instructions, kill and flush
+     - commit order and width, trace records, LQ and SQ release bits, traps, interrupts in place of the oldest entry
+       and after a sent atomic or a WFI, replay and serializing redirects, FENCE held for the store drain, must-be-oldest
+       entries, cracked instructions, kill and flush
    * - ``test-sched``
      - ``fl_sched``, ``fl_wakeup``
      - cycle-exact select against a model, readiness timing for own and neighbor tags, lanes, multiplier and divider

@@ -18,22 +18,21 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_steer.sv" -match "*'i_restore_bit0'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_irq'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'retired'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'trap_*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_csr'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_mret'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_sret'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_sfence'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'resolve'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'ckpt_*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'lq_tail'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'sq_tail'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'lq_free'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'sq_free'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'store_drained'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'head_sent'*"
 
 // The mask helpers read only the clear or kill fields of the branch broadcast,
 // and the queue pointer helpers take the depth as a plain int
 lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'branch'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'depth'*"
 
-// The ROB takes the kill position from its own pointer input
-lint_off -rule UNUSEDSIGNAL -file "*/fl_rob_status.sv" -match "*'i_branch'*"
+// The ROB takes only the kill and its position from the branch broadcast, because the tail
+// alone bounds what a kill removes
+lint_off -rule UNUSEDSIGNAL -file "*/fl_rob.sv" -match "*'i_branch'*"
 
 // The load-store unit takes only the kill and the queue tails from the branch broadcast, and
 // carries whole micro-op and response records through its stages, each of which reads a few fields
