@@ -238,9 +238,8 @@ Times were measured with two checker threads on a shared eight-core machine.
 Counterexamples and directed tests
 ----------------------------------
 
-Each counterexample below becomes a directed LSU test. None of them can run
-until the LSU RTL exists, so until then they belong on the known-issues list
-as not runnable.
+Each counterexample below is a directed case of the LSU unit testbench
+(``dv/unit/lsu``).
 
 .. list-table::
    :header-rows: 1

@@ -402,6 +402,130 @@ The ROB holds FENCE, FENCE.I and SFENCE.VMA at its head until ``o_store_drained`
 completion with ``replay`` set, possibly after the load has completed. When the marked entry reaches commit, the ROB
 commits nothing from it on and raises a ``REDIRECT_REPLAY`` to that entry's PC, which flushes the back end.
 
+Memory pipes
+~~~~~~~~~~~~
+
+Each cluster feeds one pipe of three stages. A pipe whose cluster sends nothing in a cycle takes an LQ or SQ entry
+that must pass again instead, so a retry never holds up a cluster.
+
+.. list-table:: Pipe stages
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - A
+     - the ``agu_t`` of the cycle after EX, kill check, byte lanes and split, DTLB lookup of the first doubleword (or
+       of the second one for an access that crosses a page)
+   * - T
+     - DTLB answer, fault and miss decision, store address and data written to the SQ, byte-wise search of the
+       older stores for a load
+   * - S
+     - youngest older store per byte and the forwarded data, store check of the younger loads, cache request on the
+       pipe's own lane
+
+A load that needs a byte from an AMO or SC that the cache has not taken waits in the LQ and passes again once the
+SQ sends something. A DTLB miss and the second translation of an access that crosses a page also pass again. A
+rejected cache request is sent again from its LQ entry on a lane that no pipe uses, and it keeps its forwarded
+bytes, so it does not search again.
+
+Queues
+~~~~~~
+
+The LQ and SQ are flop arrays, because both are searched by address every cycle. Entries are live between the head
+and the tail. A kill sets the tail from ``branch_bcast_t`` and a flush sets the LQ tail to its head and the SQ tail
+to its commit pointer, so committed stores keep draining. A micro-op in a pipe is removed the same way, by comparing
+its own queue position with the new tail, so no branch mask is kept in the LSU. An access that is split keeps two
+doubleword addresses with disjoint byte lanes, and store data is kept rotated into the lanes of its doubleword, so
+one word serves both halves.
+
+.. list-table:: Queue entry state
+   :header-rows: 1
+
+   * - Queue
+     - Field
+     - Meaning
+   * - LQ
+     - ``passed``
+     - the load holds forwarded bytes or has a request pending, accepted or answered
+   * - LQ
+     - ``need``, ``sent``, ``got``
+     - per half: cache bytes are needed, the request was taken, the response arrived
+   * - LQ
+     - ``retry``, ``wait_store``, ``hold``
+     - the load must pass again now, after the next SQ event, or once the fence barrier clears
+   * - LQ
+     - ``replay``
+     - an ordering check marked the load
+   * - SQ
+     - ``accepted``, ``written``
+     - per half: the cache took the store, the store's response arrived
+   * - SQ
+     - ``done_pending``
+     - the completion is waiting for a port
+
+Ordering checks
+~~~~~~~~~~~~~~~
+
+A store, AMO or SC in S compares its doublewords with every younger load that has passed, and with the loads in S
+of all four pipes. A load or LR taken by the cache is compared in the next cycle with every younger load that has
+passed and was not taken in the same cycle. Each check marks only the first candidate after its own position. A
+mark reaches the ROB with the load's completion, or on its own if the load completed before it. A store completes a
+cycle after its address is written, so its marks never reach the ROB after its completion.
+
+Stores
+~~~~~~
+
+Committed stores go to the cache one per cycle in program order, on the first lane that no load uses. A store that
+has waited 16 cycles, an SQ at least half full, or an AMO, LR, SC or FENCE at the ROB head waiting for the drain
+takes lane 3 even from a load. The SQ frees up to two written stores from its head per cycle.
+
+Atomics and fences
+~~~~~~~~~~~~~~~~~~
+
+An AMO, LR or SC issues only at the ROB head, so the LSU keeps at most one of them. The data part writes its value
+to a register of its own and completes. The address part is translated like a store, and once the SQ holds no
+committed store it is sent on lane 0 with the highest priority. Its response gives the value for ``rd``, which goes
+out on the load port of its cluster ahead of any load. ``o_head_sent`` is high from acceptance until the result is
+sent.
+
+FENCE, FENCE.I, SFENCE.VMA and an AMO, LR or SC with ``aq`` set raise a barrier when they are dispatched. Loads
+younger than the oldest of them wait before their search until the youngest of them has left the ROB. A kill that
+removes only some of them keeps the barrier until the killing branch leaves the ROB.
+
+Results and latency
+~~~~~~~~~~~~~~~~~~~
+
+Each cluster picks one finished load per cycle from the LQ (W). The tag leaves in W, the LQ bytes are read and
+extended in W+1, the value leaves in W+2, and the completion in W+3, together with the register write. Completions
+of stores, data parts, faults of atomics and late replay marks take the ports that no load completion uses in that
+cycle.
+
+.. list-table:: Load-to-use latency, all hits
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - load in EX
+     - e
+   * - A, T, S (request taken)
+     - e+1, e+2, e+3
+   * - response, with a cache that answers in the next cycle
+     - e+4
+   * - tag broadcast (W)
+     - e+5
+   * - dependent in the same cluster in EX
+     - e+8
+
+A dependent in the load's own cluster therefore executes 8 cycles after the load, and one in a neighbor cluster 9
+cycles after it.
+
+Faults
+~~~~~~
+
+A DTLB page fault gives cause 13 for a load or LR and 15 for a store, AMO or SC, and a DTLB access fault or a cache
+error gives 5 or 7. A misaligned AMO or SC gives cause 6 and a misaligned LR cause 4, without a lookup. The tval is
+the address of the access, also when the second half of a split access faults.
+
 CSRs, traps and interrupts
 --------------------------
 

@@ -328,7 +328,8 @@ module fl_lq
       end
     end
     o_replay = '0;
-    o_replay.valid = found;
+    o_replay.valid = found && !i_flush &&
+        !(i_branch.kill && !before_bound(id[replay_index], i_branch.lq_tail));
     o_replay.rob_id = rob_id_r[replay_index];
     o_replay.replay = 1'b1;
   end

@@ -385,6 +385,14 @@ module fl_lsu
   assign o_head_sent = (atomic_state_r inside {ATOMIC_SENT, ATOMIC_DONE}) &&
       (atomic_r.rob_id == i_rob_head);
 
+  // Hold the head completion back in the cycle of a flush
+  complete_t misc_side;
+
+  always_comb begin
+    misc_side = misc_r;
+    misc_side.valid = misc_r.valid && !i_flush;
+  end
+
   // Hand the atomic result to the writeback
   pick_t atomic_pick;
 
@@ -525,7 +533,7 @@ module fl_lsu
       .o_sent_valid  (sent_valid),
       .o_sent_index  (sent_index),
       .i_sent_replay (sent_replay),
-      .i_side        ({sq_done, misc_r, lq_replay}),
+      .i_side        ({sq_done, misc_side, lq_replay}),
       .o_side_taken  (side_taken),
       .o_load_wakeup (o_load_wakeup),
       .o_load_result (o_load_result),

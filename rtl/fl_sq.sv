@@ -299,7 +299,8 @@ module fl_sq
     o_retry.footprint = footprint_r[retry_index];
 
     o_done = '0;
-    o_done.valid = done_found;
+    o_done.valid = done_found && !i_flush &&
+        !(i_branch.kill && !before_bound(id[done_index], i_branch.sq_tail));
     o_done.rob_id = rob_id_r[done_index];
     o_done.exc_valid = fault_r[done_index];
     o_done.exc_cause = cause_r[done_index];

@@ -130,6 +130,8 @@ module tb_lsu_smoke
   int tlb_miss_percent;
   int errors;
   int replays;
+  int kills;
+  int kill_permille;
   int forwarded_checks;
   int group_start[$];
   int group_size[$];
@@ -282,11 +284,12 @@ module tb_lsu_smoke
     dispatch_valid <= 1'b0;
     dispatch_slot_valid <= '0;
     flush <= 1'b0;
+    branch <= '0;
     commit <= '0;
     for (int c = 0; c < NUM_CLUSTERS; c++) agu[c] <= '0;
 
+    // Take completions and results, which a kill leaves to the older micro-ops
     if (rst_n && !flush) begin
-      // Take completions and results
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         if (complete[c].valid) begin
           int i;
@@ -316,6 +319,8 @@ module tb_lsu_smoke
         end
       end
 
+    end
+    if (rst_n && !flush && !branch.kill) begin
       // Commit in order, and replay from a marked load
       begin
         int k;
@@ -351,6 +356,26 @@ module tb_lsu_smoke
         end
       end
 
+      // Kill the younger part of the window now and then, as a mispredicted branch would
+      if (!flushing && next_alloc > next_commit + 1 && $urandom_range(999) < kill_permille) begin
+        int k;
+        k = $urandom_range(next_alloc, next_commit + 1);
+        if (k < next_alloc) begin
+          kills++;
+          branch.kill <= 1'b1;
+          branch.rob_id <= rob_of(k - 1);
+          branch.lq_tail <= ops[k].lq_id;
+          branch.sq_tail <= ops[k].sq_id;
+          for (int j = k; j < next_alloc; j++) begin
+            ops[j].state = ST_FREE;
+            ops[j].replay = 1'b0;
+            ops[j].value_seen = 1'b0;
+          end
+          next_alloc = k;
+          flushing = 1'b1;
+        end
+      end
+
       // Issue one dispatched micro-op per cluster
       if (!flushing) begin
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -382,7 +407,7 @@ module tb_lsu_smoke
       end
 
       // Dispatch the group allocated last cycle
-      if (last_group_size > 0 && !flushing) begin
+      if (last_group_size > 0) begin
         dispatch_valid <= 1'b1;
         for (int s = 0; s < last_group_size; s++) begin
           int i;
@@ -472,6 +497,9 @@ module tb_lsu_smoke
     int seed;
     errors = 0;
     replays = 0;
+    kills = 0;
+    kill_permille = 20;
+    if ($value$plusargs("kill=%d", kill_permille)) ;
     forwarded_checks = 0;
     cycle = 0;
     next_alloc = 0;
@@ -501,8 +529,8 @@ module tb_lsu_smoke
     dc_resp = '0;
     tlb_resp = '0;
     generate_program();
-    $display("lsu_smoke: %0d loads and stores over %0d bytes, stall %0d%%, miss %0d%%, TLB miss %0d%%",
-             OPS, REGION, stall_percent, miss_percent, tlb_miss_percent);
+    $display("lsu_smoke: %0d loads and stores over %0d bytes, stall %0d%%, miss %0d%%, TLB miss %0d%%, kill %0d per mille",
+             OPS, REGION, stall_percent, miss_percent, tlb_miss_percent, kill_permille);
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -516,7 +544,8 @@ module tb_lsu_smoke
     for (int a = 0; a < MEMORY; a++) begin
       if (memory[a] != reference[a]) fail($sformatf("memory at %h is %h, expected %h", a, memory[a], reference[a]));
     end
-    $display("lsu_smoke: %0d cycles, %0d load results, %0d replays", cycle, forwarded_checks, replays);
+    $display("lsu_smoke: %0d cycles, %0d load results, %0d replays, %0d kills", cycle, forwarded_checks,
+             replays, kills);
     if (errors == 0) $display("lsu_smoke: passed");
     else $fatal(1, "lsu_smoke: failed with %0d errors", errors);
     $finish;
