@@ -39,8 +39,11 @@ Tests expected to fail
      - needs the CSR and trap unit
    * - ``top-mispredict``
      - needs branch recovery
-   * - The eleven directed load-store tests of the verification plan
-     - need the load-store unit, so they are specified but not written
+   * - ``test-lsu``, all 40 runs
+     - The testbench and its ordering reference are written, but ``fl_lsu`` has no RTL yet, so every run stands on
+       the known-fail list of ``dv/unit/lsu/lsu.mk``. ``make test-lsu-known`` runs them and reports the result.
+   * - ``lsu_sfence_drain``
+     - not written, because SFENCE.VMA and the DTLB flush are outside ``fl_lsu``
    * - Interrupt tests
      - need the CSR unit and a program with a handler, so none is written
 

@@ -74,6 +74,11 @@ Unit tests
      - ``fl_muldiv``
      - every multiply and divide against 128-bit arithmetic, slot alternation, divider busy and writeback slot,
        kill and flush, reset in mid-traffic
+   * - ``test-lsu``
+     - ``fl_lsu``, ``fl_lq``, ``fl_sq``
+     - every committed load against the ordering reference, every store written once and in order, cache tag
+       rules, load port timing, completions and exceptions, queue tails and free counts, the drain age,
+       random traffic on nine seeds and the directed cases below, queue depths 64/48 and 16/12
    * - ``refmodel-test``
      - reference model
      - every program against the QEMU log, and 522 directed privileged-mode checks
@@ -107,41 +112,74 @@ Corner cases
    * - An interrupt on the cycle the oldest instruction faults
      - reference model directed checks only, because the CSR unit is not built
    * - An SC after a wrong-path store to its reservation
-     - not yet, because the load-store unit is not built
+     - ``lsu_sc_wrong_path_store`` in ``test-lsu``
    * - Subset sizes that are not multiples of 8
      - ``test-rename`` at 41, 44 and 100, and the top-level sweeps
 
-Load-store cases waiting for the load-store unit
-------------------------------------------------
+Load-store unit test
+--------------------
 
-These directed tests follow from the Murphi models and from the second review of the plan. Each is specified in the
-load-store chapter and cannot run until the load-store unit exists.
+``tb_lsu`` plays every neighbor of ``fl_lsu``: rename and dispatch in program order, the address generation of the
+four clusters, a ROB that commits, flushes and replays, the branch broadcast, a DTLB with misses and page faults, and
+a banked cache with stalls, misses, out-of-order responses on any lane, error responses, writes by another hart
+between cycles, and the LR/SC reservation. The ordering reference (``dv/unit/lsu/fl_lsu_ref.sv``) keeps every value
+that each memory byte has held. At commit, a load's byte must equal the youngest older store of this hart while that
+store is not yet written, and otherwise a value that was current at or after the latest of these events: the write
+of that store, the last completed FENCE or acquire, and the value that the previous committed load of the byte
+returned. The numbers that the checks use are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Load value on the load port
+     - exactly two cycles after its tag, on the cluster of its destination subset, never after the micro-op is
+       killed or flushed
+   * - Drain age
+     - the oldest committed store is presented within 18 cycles in which a load is taken instead (16 cycles of the
+       rule and 2 cycles of pipeline)
+   * - Watchdog
+     - a run fails after 3,000 cycles without a commit
+   * - Page fault value
+     - ``tval`` is the access address, or the first byte of the faulting page for a split access
+   * - Load throughput
+     - the stream of independent all-hit loads must retire four loads in every cycle of its steady window
+
+Each directed case below is a separate run of ``make test-lsu`` with its own pass or fail line.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
      - Case
-   * - ``lsu_same_cycle_store_load``
+   * - ``lsu_same_cycle_store_load_hit``, ``_miss``
      - an older store and a younger load to one address in the search stage in one cycle, the load hitting and
-       missing
+       missing, with full and partial overlap
    * - ``lsu_reset_outstanding``
-     - reset with misses outstanding, then a load in the first cycle after reset
+     - reset with misses and a store outstanding, then a load in the first cycle after reset
    * - ``lsu_kill_late_response``
-     - a missing wrong-path load killed, then correct-path loads, without a rename stall
-   * - ``lsu_two_lane_tags``
-     - two lanes accepted in one cycle get different tags
-   * - ``lsu_load_load_retry`` and ``lsu_load_load_forward``
-     - two loads of one address with a remote write between them, with a rejected lane and with forwarded bytes
+     - a missing wrong-path load killed, then correct-path loads, which must not wait for its response, and the
+       load queue's free count exact right after the kill
+   * - ``lsu_two_lane_tags_2``, ``_3``, ``_4``
+     - four loads presented in one cycle with two, three and four slots free
+   * - ``lsu_load_load_retry``
+     - older load rejected by the cache, younger accepted, remote write, older accepted
+   * - ``lsu_load_load_forward``
+     - younger load forwards from a committed store, the store drains, remote write, older load accepted
    * - ``lsu_acquire_forward``
-     - a load after an acquire AMO that could forward from an older store
+     - store, AMO with ``aq``, load of the stored bytes, remote write while the AMO waits for the drain
    * - ``lsu_fence_forward``
-     - a load after FENCE that could take all its bytes from the store queue
+     - the same with FENCE in place of the AMO
    * - ``lsu_store_then_spin``
-     - one store followed by a spin loop of loads, the store reaching the cache within a bound
+     - one store followed by 400 loads on every lane, the store written within the drain age
    * - ``lsu_drain_overlap``
-     - two overlapping committed stores drained in order
-   * - ``lsu_sfence_drain``
-     - a page-table store, SFENCE.VMA and a load through the page
+     - three committed stores to one byte drained while lane 0 is held not ready
    * - ``lsu_lr_remote_write``
-     - LR, a remote write to the reserved word, then SC, which must fail
+     - LR, a remote write to the reserved word, then SC, which must return 1
+   * - ``lsu_sc_wrong_path_store``
+     - LR, a wrong-path store to the reserved word that is killed, then SC, which must return 0
+   * - ``lsu_load_stream``
+     - 2,400 independent all-hit loads, reporting loads per cycle and the load-to-use latency
+   * - ``lsu_sfence_drain``
+     - not written, because SFENCE.VMA and the DTLB flush belong to the CSR unit, outside ``fl_lsu``

@@ -1,0 +1,2392 @@
+// Load-store unit test
+
+module tb_lsu;
+  import fl_pkg::*;
+  import fl_lsu_ref_pkg::*;
+
+  parameter int LQ_DEPTH = LQ_DEPTH_DEFAULT;
+  parameter int SQ_DEPTH = SQ_DEPTH_DEFAULT;
+
+  localparam int PAGE_SHIFT = 12;
+  localparam int PAGE_BYTES = 1 << PAGE_SHIFT;
+  localparam int VIRTUAL_PAGES = 6;
+  localparam int FAULT_PAGE = 5;
+  localparam int DRAIN_AGE = 16;
+  localparam int DRAIN_SLACK = 2;
+  localparam int AGU_DELAY = 4;
+  localparam int WATCHDOG_CYCLES = 3000;
+  localparam int RESULT_DELAY = 2;
+  localparam int PREG_QUARANTINE = 6;
+  localparam int CKPT_QUARANTINE = 3;
+  localparam u64_t VIRTUAL_BASE = 64'h0000_0000_8000_0000;
+  localparam paddr_t PHYSICAL_BASE = 56'h10_0000;
+
+  // Physical page of each virtual page. Pages 1 and 3 alias one frame, and
+  // the last page faults.
+  localparam int PAGE_FRAME[VIRTUAL_PAGES] = '{2, 0, 1, 0, 3, 4};
+
+  typedef enum {
+    K_LOAD,
+    K_STORE,
+    K_AMO,
+    K_LR,
+    K_SC,
+    K_FENCE,
+    K_ALU,
+    K_BRANCH
+  } kind_e;
+
+  // One instruction of a test listing
+  typedef struct {
+    kind_e kind;
+    mem_size_e size;
+    bit is_unsigned;
+    u64_t vaddr;
+    u64_t data;
+    op_e amo;
+    bit aq;
+    bit rl;
+    bit mispredict;
+    int cluster;
+    int gate;
+    int wrong_path;
+  } instr_t;
+
+  // Micro-op as the neighbor models track it
+  class micro_op;
+    int instr_index;
+    bit wrong_path;
+    instr_t instr;
+    bit data_part;
+    uop_t uop;
+    longint alloc_cycle;
+    longint dispatch_cycle;
+    longint head_cycle;
+    bit agu_done;
+    longint agu_cycle;
+    bit complete;
+    bit exc;
+    cause_t cause;
+    xlen_t tval;
+    bit replay;
+    bit wants_result;
+    bit woken;
+    bit result_seen;
+    xlen_t result;
+    longint wake_cycle;
+    longint result_cycle;
+    bit resolved;
+    longint resolve_cycle;
+    bit expect_exc;
+    cause_t expect_cause;
+    u64_t expect_tval_low;
+    u64_t expect_tval_high;
+    bit sent;
+    longint sent_cycle;
+    bit answered;
+    xlen_t expect_result;
+    piece_t atomic_piece;
+    int atomic_version[DC_BYTES];
+    bit atomic_wrote;
+    bit synced;
+    xlen_t atomic_data;
+    bit removed;
+    longint removed_cycle;
+  endclass
+
+  // Value due on a load port two cycles after its tag
+  typedef struct {
+    longint cycle;
+    preg_t prd;
+    micro_op owner;
+  } expected_result_t;
+
+  // Cache slot of an accepted request
+  typedef struct {
+    bit busy;
+    dc_req_t req;
+    longint accept_cycle;
+    longint due;
+    bit error;
+    logic [63:0] data;
+    int write_id;
+    micro_op atomic;
+  } slot_t;
+
+  // Run settings
+  typedef struct {
+    string name;
+    int seed;
+    int instructions;
+    int load_percent;
+    int store_percent;
+    int atomic_percent;
+    int fence_percent;
+    int branch_percent;
+    int mispredict_percent;
+    int misaligned_percent;
+    int fault_percent;
+    int dc_stall_percent;
+    int dc_miss_percent;
+    int dc_miss_latency;
+    int dc_hit_latency;
+    int dc_error_permille;
+    int remote_permille;
+    int tlb_miss_percent;
+    int flush_permille;
+    int reset_permille;
+    int alloc_bubble_percent;
+    int agu_idle_percent;
+    int commit_bubble_percent;
+    bit bank_conflicts;
+    bit oldest_first;
+    bit full_groups;
+  } settings_t;
+
+  // Design ports
+  logic clk;
+  logic rst_n;
+  lq_id_t lq_tail;
+  sq_id_t sq_tail;
+  lsq_count_t lq_free;
+  lsq_count_t sq_free;
+  logic alloc_valid;
+  count_t lq_alloc_count;
+  count_t sq_alloc_count;
+  logic dispatch_valid;
+  logic [RENAME_WIDTH-1:0] dispatch_slot_valid;
+  uop_t [RENAME_WIDTH-1:0] dispatch_uop;
+  agu_t [NUM_CLUSTERS-1:0] agu;
+  logic [DC_LANES-1:0] tlb_req_valid;
+  tlb_req_t [DC_LANES-1:0] tlb_req;
+  tlb_resp_t [DC_LANES-1:0] tlb_resp;
+  logic [DC_LANES-1:0] dc_req_valid;
+  logic [DC_LANES-1:0] dc_req_ready;
+  dc_req_t [DC_LANES-1:0] dc_req;
+  logic [DC_LANES-1:0] dc_resp_valid;
+  dc_resp_t [DC_LANES-1:0] dc_resp;
+  wakeup_t [NUM_CLUSTERS-1:0] load_wakeup;
+  result_t [NUM_CLUSTERS-1:0] load_result;
+  complete_t [NUM_CLUSTERS-1:0] complete;
+  rob_id_t rob_head;
+  commit_reg_t [COMMIT_WIDTH-1:0] commit;
+  logic store_drained;
+  logic head_sent;
+  mem_ctx_t mem_ctx;
+  branch_bcast_t branch;
+  logic flush;
+
+  fl_lsu #(
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .o_lq_tail        (lq_tail),
+      .o_sq_tail        (sq_tail),
+      .o_lq_free        (lq_free),
+      .o_sq_free        (sq_free),
+      .i_alloc_valid    (alloc_valid),
+      .i_lq_alloc_count (lq_alloc_count),
+      .i_sq_alloc_count (sq_alloc_count),
+      .i_dispatch_valid (dispatch_valid),
+      .i_dispatch_slot_valid(dispatch_slot_valid),
+      .i_dispatch_uop   (dispatch_uop),
+      .i_agu            (agu),
+      .o_tlb_req_valid  (tlb_req_valid),
+      .o_tlb_req        (tlb_req),
+      .i_tlb_resp       (tlb_resp),
+      .o_dc_req_valid   (dc_req_valid),
+      .i_dc_req_ready   (dc_req_ready),
+      .o_dc_req         (dc_req),
+      .i_dc_resp_valid  (dc_resp_valid),
+      .i_dc_resp        (dc_resp),
+      .o_load_wakeup    (load_wakeup),
+      .o_load_result    (load_result),
+      .o_complete       (complete),
+      .i_rob_head       (rob_head),
+      .i_commit         (commit),
+      .o_store_drained  (store_drained),
+      .o_head_sent      (head_sent),
+      .i_mem_ctx        (mem_ctx),
+      .i_branch         (branch),
+      .i_flush          (flush)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  settings_t run;
+  fl_lsu_ref memory;
+  instr_t listing[$];
+  instr_t wrong_paths[int][$];
+  longint cycle;
+  bit failed;
+
+  // Random source of the run
+  u64_t random_state;
+
+  function automatic u64_t random_next();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 7;
+    random_state ^= random_state << 17;
+    return random_state;
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    if (high <= low) return low;
+    return low + int'(random_next() % u64_t'(high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return random_range(0, 99) < percent;
+  endfunction
+
+  function automatic bit chance_permille(int permille);
+    return random_range(0, 999) < permille;
+  endfunction
+
+  function automatic void fail(string message);
+    $display("[%0d] lsu %s: error: %s", cycle, run.name, message);
+    $display("lsu %s: failed", run.name);
+    $fatal(1, "lsu: test failed");
+  endfunction
+
+  // Front end, ROB and rename state
+  micro_op rob[$];
+  micro_op ds_group[$];
+  rob_id_t next_rob_id;
+  lq_id_t lq_tail_expected;
+  sq_id_t sq_tail_expected;
+  lq_id_t lq_commit_position;
+  sq_id_t sq_commit_position;
+  bit tails_known;
+  int fetch_index;
+  int done_index;
+  bit on_wrong_path;
+  int wrong_path_branch;
+  int wrong_path_position;
+  int preg_free[NUM_CLUSTERS][$];
+  int preg_release_index[$];
+  longint preg_release_cycle[$];
+  cluster_t preg_release_subset[$];
+  bit [MAX_CHECKPOINTS-1:0] ckpt_busy;
+  longint ckpt_ready_cycle[MAX_CHECKPOINTS];
+  int gate_open[int];
+  int gate_resolve_hold[int];
+  bit stopping;
+  longint last_progress_cycle;
+
+  // Cycle decisions
+  bit flush_now;
+  string flush_reason;
+  int restart_index;
+  micro_op commit_now[$];
+  bit kill_now;
+  micro_op kill_branch;
+  bmask_t clear_now;
+  micro_op clear_branches[$];
+  micro_op alloc_group[$];
+  micro_op agu_now[NUM_CLUSTERS];
+
+  // Reset control
+  int reset_left;
+  int reset_cycle_count;
+  bit after_reset;
+
+  // Cache state
+  slot_t slots[DC_TAGS];
+  bit [DC_TAGS-1:0] responding;
+  bit [DC_LANES-1:0] lane_stall;
+  bit reservation_valid;
+  paddr_t reservation_word;
+  int miss_word_latency[paddr_t];
+  bit hold_stores;
+  bit hold_atomics;
+  logic [DC_LANES-1:0] hold_lanes;
+  int hold_load_mask;
+  int store_latency;
+  bit error_words_enabled;
+  longint error_response_cycle[paddr_t];
+
+  // DTLB state
+  bit [DC_LANES-1:0] tlb_pending;
+  tlb_req_t [DC_LANES-1:0] tlb_pending_req;
+
+  // Load port expectations
+  expected_result_t result_due[$];
+
+  bit check_lq_exact;
+
+  // Drain age watch
+  int drain_watch_id;
+  int drain_passed_over;
+
+  // Statistics
+  longint loads_checked;
+  longint bytes_checked;
+  longint stores_written;
+  longint atomics_done;
+  longint replays;
+  longint traps;
+  longint kills;
+  longint flushes;
+  longint resets;
+  longint remote_writes;
+  longint commits;
+  longint cache_accepts;
+  longint cache_rejects;
+  longint tlb_misses;
+  longint max_drain_passed_over;
+  longint stream_results[$];
+  longint latency_tag_sum;
+  longint latency_value_sum;
+  longint latency_count;
+  int latency_tag_min;
+
+  // Counters that directed tests wait on
+  int accepted_loads_with_mask[int];
+  int accepted_stores;
+  int accepted_atomics;
+  int answered_stores;
+
+  // Address helpers
+
+  function automatic bit page_faults(u64_t vaddr);
+    int page;
+    page = int'((vaddr - VIRTUAL_BASE) >> PAGE_SHIFT);
+    return page == FAULT_PAGE;
+  endfunction
+
+  function automatic paddr_t translate(u64_t vaddr);
+    int page;
+    page = int'((vaddr - VIRTUAL_BASE) >> PAGE_SHIFT);
+    return PHYSICAL_BASE + paddr_t'(PAGE_FRAME[page] * PAGE_BYTES) +
+        paddr_t'(vaddr[PAGE_SHIFT-1:0]);
+  endfunction
+
+  function automatic int size_bytes(mem_size_e size);
+    return 1 << int'(size);
+  endfunction
+
+  function automatic bit misaligned(u64_t vaddr, mem_size_e size);
+    return (vaddr & u64_t'(size_bytes(size) - 1)) != 0;
+  endfunction
+
+  // Split an access into its aligned words
+  function automatic void access_pieces(u64_t vaddr, mem_size_e size, u64_t data,
+                                        ref piece_t pieces[$]);
+    int count;
+    pieces.delete();
+    count = size_bytes(size);
+    for (int position = 0; position < count; position++) begin
+      paddr_t address;
+      address = translate(vaddr + u64_t'(position));
+      if (pieces.size() == 0 || pieces[$].word != address[PADDR_W-1:3]) begin
+        piece_t piece;
+        piece.word = address[PADDR_W-1:3];
+        piece.mask = '0;
+        piece.data = '0;
+        pieces.push_back(piece);
+      end
+      pieces[$].mask[address[2:0]] = 1'b1;
+      pieces[$].data[address[2:0]*8+:8] = data[position*8+:8];
+    end
+  endfunction
+
+  function automatic xlen_t extend(xlen_t value, mem_size_e size, bit is_unsigned);
+    case (size)
+      SIZE_B: return is_unsigned ? xlen_t'(value[7:0]) : {{56{value[7]}}, value[7:0]};
+      SIZE_H: return is_unsigned ? xlen_t'(value[15:0]) : {{48{value[15]}}, value[15:0]};
+      SIZE_W: return is_unsigned ? xlen_t'(value[31:0]) : {{32{value[31]}}, value[31:0]};
+      default: return value;
+    endcase
+  endfunction
+
+  function automatic amo_op_e cache_amo(op_e op);
+    case (op)
+      OP_AMOSWAP: return AMO_SWAP;
+      OP_AMOADD: return AMO_ADD;
+      OP_AMOXOR: return AMO_XOR;
+      OP_AMOAND: return AMO_AND;
+      OP_AMOOR: return AMO_OR;
+      OP_AMOMIN: return AMO_MIN;
+      OP_AMOMAX: return AMO_MAX;
+      OP_AMOMINU: return AMO_MINU;
+      default: return AMO_MAXU;
+    endcase
+  endfunction
+
+  function automatic logic [63:0] amo_apply(amo_op_e op, mem_size_e size, logic [63:0] old_value,
+                                            logic [63:0] operand);
+    logic [63:0] a;
+    logic [63:0] b;
+    logic [63:0] value;
+    a = (size == SIZE_W) ? {{32{old_value[31]}}, old_value[31:0]} : old_value;
+    b = (size == SIZE_W) ? {{32{operand[31]}}, operand[31:0]} : operand;
+    case (op)
+      AMO_SWAP: value = b;
+      AMO_ADD: value = a + b;
+      AMO_XOR: value = a ^ b;
+      AMO_AND: value = a & b;
+      AMO_OR: value = a | b;
+      AMO_MIN: value = ($signed(a) < $signed(b)) ? a : b;
+      AMO_MAX: value = ($signed(a) > $signed(b)) ? a : b;
+      AMO_MINU: value = (a < b) ? a : b;
+      default: value = (a > b) ? a : b;
+    endcase
+    return value;
+  endfunction
+
+  // Program generation
+
+  function automatic u64_t random_vaddr(mem_size_e size, bit allow_misaligned);
+    int page;
+    u64_t offset;
+    page = random_range(0, VIRTUAL_PAGES - 2);
+    if (chance(run.fault_percent)) page = FAULT_PAGE;
+    if (chance(50)) offset = u64_t'(random_range(0, 63));
+    else offset = u64_t'(random_range(PAGE_BYTES - 40, PAGE_BYTES - 1));
+    if (!(allow_misaligned && chance(run.misaligned_percent))) begin
+      offset = offset & ~u64_t'(size_bytes(size) - 1);
+    end
+    if (offset + u64_t'(size_bytes(size)) > u64_t'(PAGE_BYTES) && page == VIRTUAL_PAGES - 1) begin
+      offset = u64_t'(PAGE_BYTES - size_bytes(size));
+    end
+    return VIRTUAL_BASE + u64_t'(page * PAGE_BYTES) + offset;
+  endfunction
+
+  function automatic instr_t blank_instr(kind_e kind);
+    instr_t instr;
+    instr.kind = kind;
+    instr.size = SIZE_D;
+    instr.is_unsigned = 0;
+    instr.vaddr = VIRTUAL_BASE;
+    instr.data = 0;
+    instr.amo = OP_AMOSWAP;
+    instr.aq = 0;
+    instr.rl = 0;
+    instr.mispredict = 0;
+    instr.cluster = -1;
+    instr.gate = 0;
+    instr.wrong_path = -1;
+    return instr;
+  endfunction
+
+  function automatic instr_t random_instr(bit wrong_path);
+    instr_t instr;
+    int pick;
+    pick = random_range(0, 99);
+    if (pick < run.load_percent) begin
+      instr = blank_instr(K_LOAD);
+      instr.size = mem_size_e'(random_range(0, 3));
+      instr.is_unsigned = (instr.size != SIZE_D) && chance(50);
+    end else if (pick < run.load_percent + run.store_percent) begin
+      instr = blank_instr(K_STORE);
+      instr.size = mem_size_e'(random_range(0, 3));
+    end else if (pick < run.load_percent + run.store_percent + run.atomic_percent) begin
+      int which;
+      which = random_range(0, 2);
+      instr = blank_instr(which == 0 ? K_AMO : (which == 1 ? K_LR : K_SC));
+      instr.size = chance(50) ? SIZE_W : SIZE_D;
+      instr.amo = op_e'(int'(OP_AMOSWAP) + random_range(0, 8));
+      instr.aq = chance(50);
+      instr.rl = chance(30);
+    end else if (pick < run.load_percent + run.store_percent + run.atomic_percent +
+                 run.fence_percent) begin
+      instr = blank_instr(K_FENCE);
+    end else if (pick < run.load_percent + run.store_percent + run.atomic_percent +
+                 run.fence_percent + run.branch_percent) begin
+      instr = blank_instr(K_BRANCH);
+      instr.mispredict = !wrong_path && chance(run.mispredict_percent);
+    end else begin
+      instr = blank_instr(K_ALU);
+    end
+    instr.vaddr = random_vaddr(instr.size, instr.kind inside {K_LOAD, K_STORE} ||
+                               chance(5));
+    instr.data = random_next();
+    return instr;
+  endfunction
+
+  function automatic void random_program();
+    listing.delete();
+    for (int index = 0; index < run.instructions; index++) listing.push_back(random_instr(0));
+  endfunction
+
+  // Settings
+
+  function automatic settings_t quiet_settings(string name);
+    settings_t quiet;
+    quiet.name = name;
+    quiet.seed = 1;
+    quiet.instructions = 0;
+    quiet.load_percent = 0;
+    quiet.store_percent = 0;
+    quiet.atomic_percent = 0;
+    quiet.fence_percent = 0;
+    quiet.branch_percent = 0;
+    quiet.mispredict_percent = 0;
+    quiet.misaligned_percent = 0;
+    quiet.fault_percent = 0;
+    quiet.dc_stall_percent = 0;
+    quiet.dc_miss_percent = 0;
+    quiet.dc_miss_latency = 40;
+    quiet.dc_hit_latency = 1;
+    quiet.dc_error_permille = 0;
+    quiet.remote_permille = 0;
+    quiet.tlb_miss_percent = 0;
+    quiet.flush_permille = 0;
+    quiet.reset_permille = 0;
+    quiet.alloc_bubble_percent = 0;
+    quiet.agu_idle_percent = 0;
+    quiet.commit_bubble_percent = 0;
+    quiet.bank_conflicts = 1;
+    quiet.oldest_first = 1;
+    quiet.full_groups = 1;
+    return quiet;
+  endfunction
+
+  function automatic int plusarg_int(string name, int fallback);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  function automatic settings_t random_settings(string name, int seed);
+    settings_t random_run;
+    random_run = quiet_settings(name);
+    random_run.seed = seed;
+    random_run.instructions = plusarg_int("instructions", 3000);
+    random_run.load_percent = 40;
+    random_run.store_percent = 30;
+    random_run.atomic_percent = 4;
+    random_run.fence_percent = 2;
+    random_run.branch_percent = 8;
+    random_run.mispredict_percent = 25;
+    random_run.misaligned_percent = 10;
+    random_run.fault_percent = 2;
+    random_run.dc_stall_percent = plusarg_int("dc_stall", 15);
+    random_run.dc_miss_percent = plusarg_int("dc_miss", 10);
+    random_run.dc_miss_latency = plusarg_int("dc_miss_latency", 40);
+    random_run.dc_hit_latency = 3;
+    random_run.dc_error_permille = plusarg_int("dc_error", 3);
+    random_run.remote_permille = plusarg_int("remote", 150);
+    random_run.tlb_miss_percent = plusarg_int("tlb_miss", 5);
+    random_run.flush_permille = plusarg_int("flush", 3);
+    random_run.reset_permille = plusarg_int("reset", 1);
+    random_run.alloc_bubble_percent = 20;
+    random_run.agu_idle_percent = 15;
+    random_run.commit_bubble_percent = 15;
+    random_run.bank_conflicts = 1;
+    random_run.oldest_first = 0;
+    random_run.full_groups = 0;
+    return random_run;
+  endfunction
+
+  // Physical registers
+
+  function automatic preg_t take_preg(cluster_t subset);
+    preg_t preg;
+    int position;
+    if (preg_free[subset].size() == 0) fail("testbench ran out of physical registers");
+    position = random_range(0, preg_free[subset].size() - 1);
+    preg.subset = subset;
+    preg.index = PREG_IDX_W'(preg_free[subset][position]);
+    preg_free[subset].delete(position);
+    return preg;
+  endfunction
+
+  function automatic void release_preg(micro_op op);
+    if (!op.uop.rd_valid) return;
+    preg_release_index.push_back(int'(op.uop.prd.index));
+    preg_release_subset.push_back(op.uop.prd.subset);
+    preg_release_cycle.push_back(cycle + PREG_QUARANTINE);
+  endfunction
+
+  function automatic void recycle_pregs();
+    while (preg_release_cycle.size() > 0 && preg_release_cycle[0] <= cycle) begin
+      preg_free[preg_release_subset[0]].push_back(preg_release_index[0]);
+      void'(preg_release_cycle.pop_front());
+      void'(preg_release_index.pop_front());
+      void'(preg_release_subset.pop_front());
+    end
+  endfunction
+
+  function automatic void reset_pregs();
+    for (int subset = 0; subset < NUM_CLUSTERS; subset++) begin
+      preg_free[subset].delete();
+      for (int index = 0; index < SUBSET_SIZE_DEFAULT; index++) preg_free[subset].push_back(index);
+    end
+    preg_release_index.delete();
+    preg_release_cycle.delete();
+    preg_release_subset.delete();
+  endfunction
+
+  // Micro-op shapes
+
+  function automatic bit is_memory(micro_op op);
+    return op.uop.cls inside {UC_LOAD, UC_STORE, UC_AMO, UC_LR, UC_SC, UC_STDATA};
+  endfunction
+
+  function automatic bit holds_lq(micro_op op);
+    return op.uop.cls inside {UC_LOAD, UC_LR};
+  endfunction
+
+  function automatic bit holds_sq(micro_op op);
+    return op.uop.cls inside {UC_STORE, UC_AMO, UC_SC};
+  endfunction
+
+  function automatic bit is_atomic(micro_op op);
+    return op.uop.cls inside {UC_AMO, UC_LR, UC_SC};
+  endfunction
+
+  function automatic string describe(micro_op op);
+    return $sformatf("%s rob %0d.%0d instr %0d%s va %h", op.uop.cls.name(), op.uop.rob_id.wrap,
+                     op.uop.rob_id.index, op.instr_index, op.wrong_path ? " (wrong path)" : "",
+                     op.instr.vaddr);
+  endfunction
+
+  // Exception that the DTLB and alignment rules give the access
+  function automatic void expect_exception(micro_op op);
+    u64_t last;
+    op.expect_exc = 0;
+    op.expect_cause = '0;
+    if (!(op.uop.cls inside {UC_LOAD, UC_STORE, UC_AMO, UC_LR, UC_SC})) return;
+    last = op.instr.vaddr + u64_t'(size_bytes(op.instr.size) - 1);
+    op.expect_tval_low = op.instr.vaddr;
+    op.expect_tval_high = op.instr.vaddr;
+    if (is_atomic(op) && misaligned(op.instr.vaddr, op.instr.size)) begin
+      op.expect_exc = 1;
+      op.expect_cause = (op.uop.cls == UC_LR) ? CAUSE_LOAD_MISALIGNED : CAUSE_STORE_MISALIGNED;
+    end else if (page_faults(op.instr.vaddr) || page_faults(last)) begin
+      op.expect_exc = 1;
+      op.expect_cause = (op.uop.cls inside {UC_LOAD, UC_LR}) ? CAUSE_LOAD_PAGE : CAUSE_STORE_PAGE;
+      if (!page_faults(op.instr.vaddr)) op.expect_tval_high = last & ~u64_t'(PAGE_BYTES - 1);
+    end
+  endfunction
+
+  function automatic micro_op new_op(int instr_index, instr_t instr, bit wrong_path, bit data_part);
+    micro_op op;
+    op = new();
+    op.instr_index = instr_index;
+    op.wrong_path = wrong_path;
+    op.instr = instr;
+    op.data_part = data_part;
+    op.uop = '0;
+    op.uop.pc = wrong_path ? 64'hdead_0000 + u64_t'(random_range(0, 4095) * 4) :
+        64'h1000 + u64_t'(instr_index * 4);
+    op.uop.mem_size = instr.size;
+    op.uop.mem_unsigned = instr.is_unsigned;
+    op.uop.aq = instr.aq;
+    op.uop.rl = instr.rl;
+    op.uop.first = !(data_part == 0 && instr.kind inside {K_AMO, K_SC});
+    op.uop.last = !data_part;
+    op.dispatch_cycle = -1;
+    op.head_cycle = -1;
+    op.wake_cycle = -1;
+    op.sent_cycle = -1;
+    case (instr.kind)
+      K_LOAD: begin
+        op.uop.cls = UC_LOAD;
+        op.uop.op = OP_LOAD;
+        op.uop.rd_valid = 1;
+      end
+      K_STORE: begin
+        op.uop.cls = UC_STORE;
+        op.uop.op = OP_STORE;
+      end
+      K_AMO, K_SC: begin
+        if (data_part) begin
+          op.uop.cls = UC_STDATA;
+          op.uop.op = OP_STDATA;
+        end else begin
+          op.uop.cls = (instr.kind == K_AMO) ? UC_AMO : UC_SC;
+          op.uop.op = (instr.kind == K_AMO) ? instr.amo : OP_SC;
+          op.uop.rd_valid = 1;
+          op.uop.must_be_oldest = 1;
+        end
+      end
+      K_LR: begin
+        op.uop.cls = UC_LR;
+        op.uop.op = OP_LR;
+        op.uop.rd_valid = 1;
+        op.uop.must_be_oldest = 1;
+      end
+      K_FENCE: begin
+        op.uop.cls = UC_SYSTEM;
+        op.uop.op = OP_FENCE;
+        op.uop.must_be_oldest = 1;
+      end
+      K_BRANCH: begin
+        op.uop.cls = UC_BRANCH;
+        op.uop.op = OP_BNE;
+        op.uop.needs_ckpt = 1;
+      end
+      default: begin
+        op.uop.cls = UC_ALU;
+        op.uop.op = OP_ADD;
+        op.uop.rd_valid = chance(50);
+      end
+    endcase
+    if (op.uop.rd_valid) op.uop.rd = areg_t'(random_range(1, ARCH_REGS - 1));
+    op.wants_result = op.uop.rd_valid && op.uop.cls inside {UC_LOAD, UC_LR, UC_AMO, UC_SC};
+    expect_exception(op);
+    return op;
+  endfunction
+
+  // Next instruction of the correct or wrong path, or none
+  function automatic bit fetch_next(output int instr_index, output instr_t instr,
+                                    output bit wrong_path);
+    wrong_path = on_wrong_path;
+    if (on_wrong_path) begin
+      instr_index = wrong_path_branch;
+      if (wrong_paths.exists(wrong_path_branch)) begin
+        if (wrong_path_position >= wrong_paths[wrong_path_branch].size()) return 0;
+        instr = wrong_paths[wrong_path_branch][wrong_path_position];
+      end else begin
+        instr = random_instr(1);
+      end
+      return 1;
+    end
+    if (fetch_index >= listing.size()) return 0;
+    instr_index = fetch_index;
+    instr = listing[fetch_index];
+    return 1;
+  endfunction
+
+  function automatic void fetch_advance(instr_t instr);
+    if (on_wrong_path) begin
+      wrong_path_position++;
+    end else begin
+      if (instr.kind == K_BRANCH && instr.mispredict) begin
+        on_wrong_path = 1;
+        wrong_path_branch = fetch_index;
+        wrong_path_position = 0;
+      end
+      fetch_index++;
+    end
+  endfunction
+
+  function automatic bmask_t live_mask();
+    bmask_t mask;
+    mask = '0;
+    foreach (rob[position]) begin
+      if (rob[position].uop.cls == UC_BRANCH && !rob[position].resolved) begin
+        mask[rob[position].uop.ckpt] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic int free_ckpt();
+    for (int id = 0; id < MAX_CHECKPOINTS; id++) begin
+      if (!ckpt_busy[id] && ckpt_ready_cycle[id] <= cycle) return id;
+    end
+    return -1;
+  endfunction
+
+  // Rename a group in R
+  function automatic void plan_allocation();
+    int limit;
+    int loads;
+    int stores;
+    bmask_t mask;
+    lq_id_t lq_position;
+    sq_id_t sq_position;
+    alloc_group.delete();
+    if (stopping || flush_now || kill_now || !rst_n || reset_left > 0) return;
+    if (chance(run.alloc_bubble_percent)) return;
+    limit = run.full_groups ? RENAME_WIDTH : random_range(1, RENAME_WIDTH);
+    loads = 0;
+    stores = 0;
+    mask = live_mask();
+    lq_position = lq_tail_expected;
+    sq_position = sq_tail_expected;
+    while (alloc_group.size() < limit) begin
+      int instr_index;
+      instr_t instr;
+      bit wrong_path;
+      int uop_count;
+      int need_loads;
+      int need_stores;
+      micro_op ops[$];
+      if (!fetch_next(instr_index, instr, wrong_path)) break;
+      uop_count = (instr.kind inside {K_AMO, K_SC}) ? 2 : 1;
+      need_loads = (instr.kind inside {K_LOAD, K_LR}) ? 1 : 0;
+      need_stores = (instr.kind inside {K_STORE, K_AMO, K_SC}) ? 1 : 0;
+      if (alloc_group.size() + uop_count > limit) break;
+      if (rob.size() + alloc_group.size() + uop_count > ROB_DEPTH) break;
+      if (loads + need_loads > int'(lq_free) || stores + need_stores > int'(sq_free)) break;
+      if (instr.kind == K_BRANCH && free_ckpt() < 0) break;
+      if (uop_count == 2) ops.push_back(new_op(instr_index, instr, wrong_path, 1));
+      ops.push_back(new_op(instr_index, instr, wrong_path, 0));
+      foreach (ops[k]) begin
+        micro_op op;
+        cluster_t cluster;
+        op = ops[k];
+        cluster = cluster_t'(instr.cluster >= 0 ? instr.cluster : random_range(0, NUM_CLUSTERS - 1));
+        op.uop.cluster = cluster;
+        if (op.uop.rd_valid) op.uop.prd = take_preg(cluster);
+        op.uop.rob_id = next_rob_id;
+        next_rob_id = rob_advance(next_rob_id, 1);
+        op.uop.bmask = mask;
+        op.uop.lq_id = lq_position;
+        op.uop.sq_id = sq_position;
+        if (holds_lq(op)) lq_position = lsq_advance(lq_position, 1, LQ_DEPTH);
+        if (holds_sq(op)) sq_position = lsq_advance(sq_position, 1, SQ_DEPTH);
+        if (op.uop.cls == UC_BRANCH) begin
+          int id;
+          id = free_ckpt();
+          op.uop.ckpt = ckpt_id_t'(id);
+          ckpt_busy[id] = 1;
+          op.resolve_cycle = -1;
+        end
+        op.alloc_cycle = cycle;
+        op.atomic_data = '0;
+        alloc_group.push_back(op);
+      end
+      if (ops.size() == 2) ops[1].atomic_data = instr.data;
+      loads += need_loads;
+      stores += need_stores;
+      fetch_advance(instr);
+      if (instr.kind == K_BRANCH) break;
+    end
+    if (alloc_group.size() > 0) begin
+      lq_tail_expected = lq_position;
+      sq_tail_expected = sq_position;
+    end
+    lq_alloc_count = count_t'(loads);
+    sq_alloc_count = count_t'(stores);
+  endfunction
+
+  // ROB
+
+  function automatic int rob_position(rob_id_t id);
+    if (rob.size() == 0) return -1;
+    for (int position = 0; position < rob.size(); position++) begin
+      if (rob[position].uop.rob_id == id) return position;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit ready_to_commit(micro_op op, int position);
+    if (op.replay || (op.complete && op.exc)) return 0;
+    case (op.uop.cls)
+      UC_ALU: return op.complete;
+      UC_BRANCH: return op.resolved;
+      UC_SYSTEM: return position == 0 && store_drained && op.synced;
+      default: return op.complete && (!op.wants_result || op.result_seen || op.exc);
+    endcase
+  endfunction
+
+  // Decide this cycle's commits or flush from last cycle's state
+  function automatic void plan_commit();
+    int limit;
+    micro_op head;
+    commit_now.delete();
+    flush_now = 0;
+    if (!rst_n || reset_left > 0 || rob.size() == 0) return;
+    head = rob[0];
+    if (head.replay) begin
+      if (head.uop.cls != UC_LOAD) fail({"replay mark on ", describe(head)});
+      flush_now = 1;
+      flush_reason = "replay";
+      restart_index = head.instr_index;
+      return;
+    end
+    if (head.complete && head.exc) begin
+      flush_now = 1;
+      flush_reason = "trap";
+      restart_index = head.instr_index + 1;
+      return;
+    end
+    if (head.uop.first && !head.wrong_path && !(head.sent || head_sent) &&
+        chance_permille(run.flush_permille)) begin
+      flush_now = 1;
+      flush_reason = "interrupt";
+      restart_index = head.instr_index;
+      return;
+    end
+    if (chance(run.commit_bubble_percent)) return;
+    limit = run.full_groups ? COMMIT_WIDTH : random_range(1, COMMIT_WIDTH);
+    for (int position = 0; position < rob.size() && position < limit; position++) begin
+      if (!ready_to_commit(rob[position], position)) break;
+      if (rob[position].uop.must_be_oldest && position != 0) break;
+      commit_now.push_back(rob[position]);
+    end
+  endfunction
+
+  // Branch unit: clears due this cycle and at most one kill, oldest first
+  function automatic void plan_branches();
+    clear_now = '0;
+    clear_branches.delete();
+    kill_now = 0;
+    kill_branch = null;
+    if (!rst_n || reset_left > 0 || flush_now) return;
+    foreach (rob[position]) begin
+      micro_op op;
+      op = rob[position];
+      if (op.uop.cls != UC_BRANCH || op.resolved || op.dispatch_cycle < 0) continue;
+      if (op.resolve_cycle < 0 || op.resolve_cycle > cycle) continue;
+      if (gate_resolve_hold.exists(op.instr_index) && !op.wrong_path) continue;
+      if (op.instr.mispredict && !op.wrong_path) begin
+        if (!kill_now) begin
+          kill_now = 1;
+          kill_branch = op;
+        end
+      end else begin
+        clear_now[op.uop.ckpt] = 1'b1;
+        clear_branches.push_back(op);
+      end
+    end
+  endfunction
+
+  function automatic bit gate_allows(micro_op op);
+    if (op.instr.gate == 0 || op.wrong_path) return 1;
+    return gate_open.exists(op.instr.gate);
+  endfunction
+
+  // Address generation of each cluster
+  function automatic void plan_agu();
+    foreach (agu_now[cluster]) agu_now[cluster] = null;
+    if (!rst_n || reset_left > 0) return;
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      micro_op ready[$];
+      if (chance(run.agu_idle_percent)) continue;
+      foreach (rob[position]) begin
+        micro_op op;
+        op = rob[position];
+        if (!is_memory(op) || op.agu_done || op.uop.cluster != cluster_t'(cluster)) continue;
+        if (op.dispatch_cycle < 0 || cycle < op.dispatch_cycle + AGU_DELAY) continue;
+        if (!gate_allows(op)) continue;
+        if (op.uop.must_be_oldest && (position != 0 || op.head_cycle < 0 || op.head_cycle >= cycle))
+          continue;
+        ready.push_back(op);
+        if (run.oldest_first) break;
+      end
+      if (ready.size() > 0) agu_now[cluster] = ready[random_range(0, ready.size() - 1)];
+    end
+  endfunction
+
+  // Drive every input of the cycle
+  function automatic void drive_inputs();
+    alloc_valid = 0;
+    lq_alloc_count = '0;
+    sq_alloc_count = '0;
+    dispatch_valid = 0;
+    dispatch_slot_valid = '0;
+    dispatch_uop = '0;
+    agu = '0;
+    commit = '0;
+    branch = '0;
+    flush = 0;
+    rob_head = (rob.size() > 0) ? rob[0].uop.rob_id : next_rob_id;
+
+    // Commit or flush
+    flush = flush_now;
+    foreach (commit_now[slot]) begin
+      micro_op op;
+      op = commit_now[slot];
+      commit[slot].valid = 1;
+      commit[slot].rd_valid = op.uop.rd_valid;
+      commit[slot].rd = op.uop.rd;
+      commit[slot].prd = op.uop.prd;
+      commit[slot].load = holds_lq(op);
+      commit[slot].store = holds_sq(op);
+    end
+
+    // Branch broadcast
+    branch.clear = clear_now;
+    if (kill_now) begin
+      branch.kill = 1;
+      branch.kill_id = kill_branch.uop.ckpt;
+      branch.rob_id = kill_branch.uop.rob_id;
+      branch.lq_tail = kill_branch.uop.lq_id;
+      branch.sq_tail = kill_branch.uop.sq_id;
+    end
+
+    // Group in DS
+    if (!flush_now && ds_group.size() > 0) begin
+      dispatch_valid = 1;
+      foreach (ds_group[slot]) begin
+        dispatch_slot_valid[slot] = 1;
+        dispatch_uop[slot] = ds_group[slot].uop;
+      end
+    end
+
+    // Group in R
+    if (alloc_group.size() > 0) begin
+      alloc_valid = 1;
+      lq_alloc_count = count_t'(0);
+      sq_alloc_count = count_t'(0);
+      foreach (alloc_group[k]) begin
+        if (holds_lq(alloc_group[k])) lq_alloc_count++;
+        if (holds_sq(alloc_group[k])) sq_alloc_count++;
+      end
+    end
+
+    // Address generation
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      micro_op op;
+      op = agu_now[cluster];
+      if (op == null) continue;
+      agu[cluster].valid = 1;
+      agu[cluster].cls = op.uop.cls;
+      agu[cluster].op = op.uop.op;
+      agu[cluster].mem_size = op.uop.mem_size;
+      agu[cluster].mem_unsigned = op.uop.mem_unsigned;
+      agu[cluster].vaddr = op.data_part ? random_next() : op.instr.vaddr;
+      agu[cluster].data = (op.uop.cls inside {UC_STORE, UC_STDATA}) ? op.instr.data : random_next();
+      agu[cluster].rd_valid = op.uop.rd_valid;
+      agu[cluster].prd = op.uop.prd;
+      agu[cluster].rob_id = op.uop.rob_id;
+      agu[cluster].bmask = op.uop.bmask;
+      agu[cluster].lq_id = op.uop.lq_id;
+      agu[cluster].sq_id = op.uop.sq_id;
+    end
+  endfunction
+
+  // DTLB
+
+  function automatic void drive_tlb();
+    for (int lane = 0; lane < DC_LANES; lane++) begin
+      if (tlb_pending[lane]) begin
+        u64_t vaddr;
+        vaddr = tlb_pending_req[lane].vaddr;
+        tlb_resp[lane] = '0;
+        if (chance(run.tlb_miss_percent)) begin
+          tlb_resp[lane].miss = 1;
+          tlb_misses++;
+        end else if (vaddr < VIRTUAL_BASE ||
+                     vaddr >= VIRTUAL_BASE + u64_t'(VIRTUAL_PAGES * PAGE_BYTES)) begin
+          tlb_resp[lane].access_fault = 1;
+        end else if (page_faults(vaddr)) begin
+          tlb_resp[lane].page_fault = 1;
+        end else begin
+          tlb_resp[lane].paddr = translate(vaddr);
+        end
+      end else begin
+        tlb_resp[lane] = tlb_resp_t'({random_next(), random_next()});
+      end
+    end
+  endfunction
+
+  function automatic void take_tlb_lookups();
+    for (int lane = 0; lane < DC_LANES; lane++) begin
+      tlb_pending[lane] = rst_n && tlb_req_valid[lane];
+      tlb_pending_req[lane] = tlb_req[lane];
+      if (!(rst_n && tlb_req_valid[lane])) continue;
+      if (tlb_req[lane].priv != mem_ctx.priv || tlb_req[lane].sum != mem_ctx.sum ||
+          tlb_req[lane].mxr != mem_ctx.mxr || tlb_req[lane].satp_mode != mem_ctx.satp_mode ||
+          tlb_req[lane].asid != mem_ctx.asid) begin
+        fail($sformatf("DTLB lane %0d lookup does not carry the translation context", lane));
+      end
+    end
+  endfunction
+
+  // Data cache
+
+  function automatic void drive_responses();
+    int lanes[DC_LANES];
+    int due[$];
+    int sent;
+    dc_resp_valid = '0;
+    dc_resp = '0;
+    responding = '0;
+    foreach (lanes[k]) lanes[k] = k;
+    lanes.shuffle();
+    for (int tag = 0; tag < DC_TAGS; tag++) begin
+      if (slots[tag].busy && slots[tag].due <= cycle) due.push_back(tag);
+    end
+    due.shuffle();
+    sent = 0;
+    foreach (due[k]) begin
+      int tag;
+      if (sent == DC_LANES) break;
+      tag = due[k];
+      dc_resp_valid[lanes[sent]] = 1;
+      dc_resp[lanes[sent]].tag = dc_tag_t'(tag);
+      dc_resp[lanes[sent]].data = slots[tag].data;
+      dc_resp[lanes[sent]].error = slots[tag].error;
+      responding[tag] = 1;
+      sent++;
+    end
+  endfunction
+
+  function automatic int bank(paddr_t paddr);
+    return int'(paddr[5:3]);
+  endfunction
+
+  function automatic bit request_held(dc_req_t req);
+    if (req.op == DC_STORE && hold_stores) return 1;
+    if (req.op inside {DC_AMO, DC_LR, DC_SC} && hold_atomics) return 1;
+    if (req.op == DC_LOAD && hold_load_mask >= 0 && int'(req.mask) == hold_load_mask) return 1;
+    return 0;
+  endfunction
+
+  function automatic void drive_ready();
+    for (int lane = 0; lane < DC_LANES; lane++) begin
+      dc_req_ready[lane] = rst_n && reset_left == 0 && !lane_stall[lane] && !hold_lanes[lane];
+      if (dc_req_valid[lane] && request_held(dc_req[lane])) dc_req_ready[lane] = 0;
+      if (run.bank_conflicts) begin
+        for (int older = 0; older < lane; older++) begin
+          if (dc_req_valid[older] && dc_req_ready[older] && dc_req_valid[lane] &&
+              bank(dc_req[older].paddr) == bank(dc_req[lane].paddr)) begin
+            dc_req_ready[lane] = 0;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic bit cache_idle();
+    foreach (slots[tag]) if (slots[tag].busy) return 0;
+    return 1;
+  endfunction
+
+  function automatic int busy_slots();
+    int count;
+    count = 0;
+    foreach (slots[tag]) if (slots[tag].busy) count++;
+    return count;
+  endfunction
+
+  function automatic void remote_write(paddr_t address, byte unsigned value);
+    void'(memory.write_byte(address, value));
+    if (reservation_valid && reservation_word == address[PADDR_W-1:3]) reservation_valid = 0;
+    remote_writes++;
+  endfunction
+
+  function automatic paddr_t random_hot_byte();
+    int frame;
+    int offset;
+    frame = random_range(0, 3);
+    offset = chance(50) ? random_range(0, 63) : random_range(PAGE_BYTES - 40, PAGE_BYTES - 1);
+    return PHYSICAL_BASE + paddr_t'(frame * PAGE_BYTES + offset);
+  endfunction
+
+  // Check the head atomic that the cache takes and perform it
+  function automatic void take_atomic(int tag, dc_req_t req);
+    micro_op head;
+    piece_t pieces[$];
+    logic [63:0] word_value;
+    logic [63:0] operand;
+    int shift;
+    head = (rob.size() > 0) ? rob[0] : null;
+    if (head == null || !is_atomic(head) || !head.agu_done || head.sent) begin
+      fail($sformatf("cache took %s to %h while the ROB head is no atomic waiting to go", req.op.name(),
+                     req.paddr));
+    end
+    if ((req.op == DC_AMO) != (head.uop.cls == UC_AMO) || (req.op == DC_LR) != (head.uop.cls == UC_LR))
+      fail($sformatf("cache took %s for %s", req.op.name(), describe(head)));
+    if (head.expect_exc) fail({"cache took an access that faults: ", describe(head)});
+    if (!memory.drained()) fail({"atomic sent before every older store was written: ", describe(head)});
+    access_pieces(head.instr.vaddr, head.instr.size, head.atomic_data, pieces);
+    if (req.paddr[PADDR_W-1:3] != pieces[0].word || req.mask != pieces[0].mask) begin
+      fail($sformatf("atomic request word %h mask %b, expected word %h mask %b", req.paddr >> 3,
+                     req.mask, pieces[0].word, pieces[0].mask));
+    end
+    if (req.op == DC_AMO && req.amo != cache_amo(head.uop.op))
+      fail($sformatf("AMO request carries %s for %s", req.amo.name(), head.uop.op.name()));
+    if (req.op != DC_LR && ((req.data ^ pieces[0].data) & memory.byte_mask(req.mask)) != 0)
+      fail($sformatf("atomic data %h, expected %h", req.data, pieces[0].data));
+    head.sent = 1;
+    head.sent_cycle = cycle;
+    head.atomic_piece = pieces[0];
+    foreach (head.atomic_version[lane]) head.atomic_version[lane] = -1;
+    if (head.uop.aq) memory.synchronize(memory.event_count);
+    word_value = memory.read_word(pieces[0].word);
+    shift = int'(req.paddr[2:0]) * 8;
+    slots[tag].data = word_value;
+    case (req.op)
+      DC_LR: begin
+        head.expect_result = extend(word_value >> shift, head.instr.size, 0);
+        for (int lane = 0; lane < DC_BYTES; lane++) begin
+          if (req.mask[lane]) begin
+            head.atomic_version[lane] =
+                memory.current_version(byte_address(pieces[0].word, lane));
+          end
+        end
+        reservation_valid = 1;
+        reservation_word = pieces[0].word;
+      end
+      DC_SC: begin
+        head.atomic_wrote = reservation_valid && reservation_word == pieces[0].word;
+        head.expect_result = head.atomic_wrote ? 0 : 1;
+        slots[tag].data = head.expect_result;
+        reservation_valid = 0;
+        if (head.atomic_wrote) begin
+          for (int lane = 0; lane < DC_BYTES; lane++) begin
+            if (req.mask[lane]) begin
+              head.atomic_version[lane] = memory.write_byte(byte_address(pieces[0].word, lane),
+                                                            pieces[0].data[lane*8+:8]);
+            end
+          end
+        end
+      end
+      default: begin
+        logic [63:0] result;
+        head.expect_result = extend(word_value >> shift, head.instr.size, 0);
+        operand = head.atomic_data;
+        result = amo_apply(cache_amo(head.uop.op), head.instr.size, word_value >> shift, operand);
+        result = result << shift;
+        head.atomic_wrote = 1;
+        head.atomic_piece.data = result;
+        for (int lane = 0; lane < DC_BYTES; lane++) begin
+          if (req.mask[lane]) begin
+            memory.note_exact_read(byte_address(pieces[0].word, lane),
+                                   memory.current_version(byte_address(pieces[0].word, lane)));
+            head.atomic_version[lane] = memory.write_byte(byte_address(pieces[0].word, lane),
+                                                          result[lane*8+:8]);
+          end
+        end
+        if (reservation_valid && reservation_word == pieces[0].word) reservation_valid = 0;
+      end
+    endcase
+    slots[tag].atomic = head;
+    accepted_atomics++;
+  endfunction
+
+  // Take the requests of every ready lane, lane 0 first
+  function automatic void take_requests();
+    bit [DC_TAGS-1:0] offered;
+    offered = '0;
+    for (int lane = 0; lane < DC_LANES; lane++) begin
+      if (!dc_req_valid[lane]) continue;
+      if (offered[dc_req[lane].tag])
+        fail($sformatf("two lanes offer tag %0d in one cycle", dc_req[lane].tag));
+      offered[dc_req[lane].tag] = 1;
+      if (dc_req[lane].mask == '0) fail($sformatf("lane %0d offers a request with no bytes", lane));
+    end
+    for (int lane = 0; lane < DC_LANES; lane++) begin
+      dc_req_t req;
+      int tag;
+      int latency;
+      paddr_t word;
+      if (!dc_req_valid[lane]) continue;
+      if (!dc_req_ready[lane]) begin
+        cache_rejects++;
+        continue;
+      end
+      req = dc_req[lane];
+      tag = int'(req.tag);
+      word = req.paddr[PADDR_W-1:3];
+      if (slots[tag].busy) begin
+        fail($sformatf("cache takes tag %0d on lane %0d while it is outstanding%s", tag, lane,
+                       responding[tag] ? " (its response arrives in this cycle)" : ""));
+      end
+      cache_accepts++;
+      slots[tag].busy = 1;
+      slots[tag].req = req;
+      slots[tag].accept_cycle = cycle;
+      slots[tag].error = 0;
+      slots[tag].write_id = -1;
+      slots[tag].atomic = null;
+      latency = random_range(1, run.dc_hit_latency);
+      if (chance(run.dc_miss_percent)) latency = random_range(run.dc_miss_latency / 2, run.dc_miss_latency);
+      if (miss_word_latency.exists(word)) latency = miss_word_latency[word];
+      case (req.op)
+        DC_LOAD: begin
+          logic [63:0] noise;
+          noise = random_next();
+          slots[tag].data = (memory.read_word(word) & memory.byte_mask(req.mask)) |
+              (noise & ~memory.byte_mask(req.mask));
+          slots[tag].error = chance_permille(run.dc_error_permille);
+          if (!accepted_loads_with_mask.exists(int'(req.mask))) accepted_loads_with_mask[int'(req.mask)] = 0;
+          accepted_loads_with_mask[int'(req.mask)]++;
+        end
+        DC_STORE: begin
+          piece_t piece;
+          piece.word = word;
+          piece.mask = req.mask;
+          piece.data = req.data;
+          slots[tag].write_id = memory.accept_store(piece);
+          if (slots[tag].write_id < 0) fail(memory.error);
+          slots[tag].data = random_next();
+          if (reservation_valid && reservation_word == word) reservation_valid = 0;
+          if (store_latency > 0) latency = store_latency;
+          stores_written++;
+          accepted_stores++;
+        end
+        default: take_atomic(tag, req);
+      endcase
+      slots[tag].due = cycle + latency;
+    end
+  endfunction
+
+  // Responses of this cycle free their slots for the next one
+  function automatic void finish_responses();
+    for (int tag = 0; tag < DC_TAGS; tag++) begin
+      if (!responding[tag]) continue;
+      if (slots[tag].write_id >= 0) begin
+        memory.answer_store(slots[tag].write_id);
+        answered_stores++;
+      end
+      if (slots[tag].atomic != null) slots[tag].atomic.answered = 1;
+      if (slots[tag].req.op == DC_LOAD && slots[tag].error) begin
+        error_response_cycle[slots[tag].req.paddr[PADDR_W-1:3]] = cycle;
+      end
+      slots[tag].busy = 0;
+    end
+  endfunction
+
+  // Load port
+
+  function automatic micro_op find_by_preg(preg_t prd);
+    foreach (rob[position]) begin
+      if (rob[position].wants_result && rob[position].uop.prd == prd) return rob[position];
+    end
+    return null;
+  endfunction
+
+  function automatic void check_load_port();
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      bit found;
+      if (load_wakeup[cluster].valid) begin
+        micro_op op;
+        expected_result_t due;
+        op = find_by_preg(load_wakeup[cluster].tag);
+        if (op == null) fail($sformatf("cluster %0d wakes up %0d.%0d, which no live load writes",
+                                       cluster, load_wakeup[cluster].tag.subset,
+                                       load_wakeup[cluster].tag.index));
+        if (op.woken) fail({"second wakeup for ", describe(op)});
+        if (load_wakeup[cluster].tag.subset != cluster_t'(cluster))
+          fail($sformatf("wakeup of subset %0d on cluster %0d", load_wakeup[cluster].tag.subset,
+                         cluster));
+        op.woken = 1;
+        op.wake_cycle = cycle;
+        due.cycle = cycle + RESULT_DELAY;
+        due.prd = load_wakeup[cluster].tag;
+        due.owner = op;
+        result_due.push_back(due);
+      end
+      found = 0;
+      for (int k = 0; k < result_due.size(); k++) begin
+        if (result_due[k].cycle != cycle || result_due[k].prd.subset != cluster_t'(cluster)) continue;
+        found = 1;
+        if (!load_result[cluster].valid) begin
+          if (!result_due[k].owner.removed)
+            fail({"no value two cycles after the tag of ", describe(result_due[k].owner)});
+        end else if (load_result[cluster].prd != result_due[k].prd) begin
+          fail($sformatf("cluster %0d value for %0d.%0d, but the tag two cycles earlier was %0d.%0d",
+                         cluster, load_result[cluster].prd.subset, load_result[cluster].prd.index,
+                         result_due[k].prd.subset, result_due[k].prd.index));
+        end else if (result_due[k].owner.removed && result_due[k].owner.removed_cycle < cycle) begin
+          fail({"value sent for a removed micro-op: ", describe(result_due[k].owner)});
+        end else begin
+          micro_op op;
+          op = result_due[k].owner;
+          op.result_seen = 1;
+          op.result = load_result[cluster].value;
+          op.result_cycle = cycle;
+          if (op.agu_done) begin
+            latency_tag_sum += op.wake_cycle - op.agu_cycle;
+            latency_value_sum += cycle - op.agu_cycle;
+            latency_count++;
+            if (latency_tag_min < 0 || op.wake_cycle - op.agu_cycle < latency_tag_min)
+              latency_tag_min = int'(op.wake_cycle - op.agu_cycle);
+          end
+          stream_results.push_back(cycle);
+        end
+      end
+      if (!found && load_result[cluster].valid) begin
+        fail($sformatf("cluster %0d value for %0d.%0d without a tag two cycles earlier", cluster,
+                       load_result[cluster].prd.subset, load_result[cluster].prd.index));
+      end
+    end
+    while (result_due.size() > 0 && result_due[0].cycle <= cycle) void'(result_due.pop_front());
+  endfunction
+
+  // Completions towards the ROB
+  function automatic void check_completions();
+    for (int lane = 0; lane < NUM_CLUSTERS; lane++) begin
+      micro_op op;
+      int position;
+      if (!complete[lane].valid) continue;
+      position = rob_position(complete[lane].rob_id);
+      if (position < 0) fail($sformatf("completion of ROB entry %0d.%0d, which is not live",
+                                       complete[lane].rob_id.wrap, complete[lane].rob_id.index));
+      op = rob[position];
+      if (!is_memory(op)) fail({"LSU completes ", describe(op)});
+      if (complete[lane].replay) begin
+        op.replay = 1;
+        if (!holds_lq(op)) fail({"replay mark on ", describe(op)});
+        continue;
+      end
+      if (!op.agu_done) fail({"completion before address generation: ", describe(op)});
+      if (complete[lane].exc_valid) begin
+        bit error_seen;
+        error_seen = 0;
+        if (op.uop.cls == UC_LOAD && complete[lane].exc_cause == CAUSE_LOAD_ACCESS) begin
+          piece_t pieces[$];
+          access_pieces(op.instr.vaddr, op.instr.size, 0, pieces);
+          foreach (pieces[k]) begin
+            if (error_response_cycle.exists(pieces[k].word) &&
+                error_response_cycle[pieces[k].word] >= op.dispatch_cycle) error_seen = 1;
+          end
+          if (!error_seen) fail({"load access fault without an error response: ", describe(op)});
+        end else if (!op.expect_exc || complete[lane].exc_cause != op.expect_cause) begin
+          fail($sformatf("%s completes with cause %0d, expected %s", describe(op),
+                         complete[lane].exc_cause,
+                         op.expect_exc ? $sformatf("cause %0d", op.expect_cause) : "no exception"));
+        end else if (complete[lane].tval != op.expect_tval_low &&
+                     complete[lane].tval != op.expect_tval_high) begin
+          fail($sformatf("%s faults with tval %h, expected %h", describe(op), complete[lane].tval,
+                         op.expect_tval_high));
+        end
+        op.exc = 1;
+        op.cause = complete[lane].exc_cause;
+        op.tval = complete[lane].tval;
+      end else if (op.expect_exc) begin
+        fail($sformatf("%s completes without its cause %0d", describe(op), op.expect_cause));
+      end
+      if (!op.complete) op.complete = 1;
+    end
+  endfunction
+
+  // Ordering reference at commit
+  function automatic void commit_load(micro_op op);
+    int count;
+    if (op.exc) return;
+    if (!op.result_seen) fail({"load commits without its value: ", describe(op)});
+    count = size_bytes(op.instr.size);
+    if (op.result != extend(op.result, op.instr.size, op.instr.is_unsigned)) begin
+      fail($sformatf("%s value %h is not extended for its size", describe(op), op.result));
+    end
+    for (int position = 0; position < count; position++) begin
+      paddr_t address;
+      address = translate(op.instr.vaddr + u64_t'(position));
+      if (!memory.check_load_byte(address, op.result[position*8+:8])) begin
+        fail({describe(op), ": ", memory.error});
+      end
+      bytes_checked++;
+    end
+    loads_checked++;
+  endfunction
+
+  function automatic void commit_atomic(micro_op op);
+    if (op.exc) return;
+    if (!op.sent || !op.answered) fail({"atomic commits before the cache answered: ", describe(op)});
+    if (op.uop.rd_valid && op.result != op.expect_result) begin
+      fail($sformatf("%s returns %h, expected %h", describe(op), op.result, op.expect_result));
+    end
+    if (op.uop.cls == UC_LR) begin
+      for (int lane = 0; lane < DC_BYTES; lane++) begin
+        if (op.atomic_version[lane] >= 0)
+          memory.note_exact_read(byte_address(op.atomic_piece.word, lane), op.atomic_version[lane]);
+      end
+    end else if (op.atomic_wrote) begin
+      memory.commit_atomic_write(op.atomic_piece, op.atomic_version);
+    end
+    if (op.uop.cls == UC_SC) sc_results.push_back(op.result);
+    atomics_done++;
+  endfunction
+
+  function automatic void apply_commit();
+    foreach (commit_now[slot]) begin
+      micro_op op;
+      op = rob.pop_front();
+      if (op != commit_now[slot]) fail("testbench committed out of order");
+      case (op.uop.cls)
+        UC_LOAD: commit_load(op);
+        UC_STORE: begin
+          piece_t pieces[$];
+          access_pieces(op.instr.vaddr, op.instr.size, op.instr.data, pieces);
+          foreach (pieces[k]) memory.commit_store(pieces[k], u64_t'(cycle), commits);
+        end
+        UC_AMO, UC_LR, UC_SC: commit_atomic(op);
+        default: ;
+      endcase
+      if (holds_lq(op)) lq_commit_position = lsq_advance(lq_commit_position, 1, LQ_DEPTH);
+      if (holds_sq(op)) sq_commit_position = lsq_advance(sq_commit_position, 1, SQ_DEPTH);
+      if (op.uop.cls == UC_BRANCH) free_ckpt_of(op);
+      release_preg(op);
+      op.removed = 1;
+      op.removed_cycle = cycle;
+      if (op.uop.last) done_index = op.instr_index + 1;
+      commits++;
+      last_progress_cycle = cycle;
+    end
+  endfunction
+
+  function automatic void free_ckpt_of(micro_op op);
+    if (ckpt_busy[op.uop.ckpt]) begin
+      ckpt_busy[op.uop.ckpt] = 0;
+      ckpt_ready_cycle[op.uop.ckpt] = cycle + CKPT_QUARANTINE;
+    end
+  endfunction
+
+  function automatic void remove_op(micro_op op);
+    op.removed = 1;
+    op.removed_cycle = cycle;
+    release_preg(op);
+    if (op.uop.cls == UC_BRANCH) free_ckpt_of(op);
+  endfunction
+
+  // Flush, kill and clear take effect at the end of the cycle
+  function automatic void apply_recovery();
+    if (flush_now) begin
+      if (rob.size() > 0) next_rob_id = rob[0].uop.rob_id;
+      while (rob.size() > 0) remove_op(rob.pop_back());
+      ds_group.delete();
+      lq_tail_expected = lq_commit_position;
+      sq_tail_expected = sq_commit_position;
+      fetch_index = restart_index;
+      done_index = restart_index;
+      on_wrong_path = 0;
+      flushes++;
+      if (flush_reason == "replay") replays++;
+      if (flush_reason == "trap") traps++;
+      last_progress_cycle = cycle;
+      return;
+    end
+    if (kill_now) begin
+      while (rob.size() > 0 && rob[$].uop.bmask[kill_branch.uop.ckpt]) remove_op(rob.pop_back());
+      foreach (rob[position]) begin
+        if (rob[position].uop.bmask[kill_branch.uop.ckpt]) fail("testbench kill left a younger entry");
+      end
+      if (rob.size() == 0 || rob[$] != kill_branch) fail("testbench kill did not end at the branch");
+      next_rob_id = rob_advance(kill_branch.uop.rob_id, 1);
+      lq_tail_expected = kill_branch.uop.lq_id;
+      sq_tail_expected = kill_branch.uop.sq_id;
+      kill_branch.resolved = 1;
+      free_ckpt_of(kill_branch);
+      for (int k = ds_group.size() - 1; k >= 0; k--) begin
+        if (ds_group[k].removed) ds_group.delete(k);
+      end
+      fetch_index = kill_branch.instr_index + 1;
+      on_wrong_path = 0;
+      kills++;
+    end
+    foreach (clear_branches[k]) begin
+      clear_branches[k].resolved = 1;
+      free_ckpt_of(clear_branches[k]);
+    end
+    if (clear_now != '0) begin
+      foreach (rob[position]) rob[position].uop.bmask &= ~clear_now;
+    end
+  endfunction
+
+  // Queue pointers and free counts, as rename reads them
+  function automatic void check_queue_counts();
+    int loads_live;
+    int stores_live;
+    if (!tails_known) begin
+      lq_tail_expected = lq_tail;
+      sq_tail_expected = sq_tail;
+      lq_commit_position = lq_tail;
+      sq_commit_position = sq_tail;
+      tails_known = 1;
+      if (int'(lq_free) != LQ_DEPTH || int'(sq_free) != SQ_DEPTH) begin
+        fail($sformatf("after reset the queues report %0d and %0d free entries", lq_free, sq_free));
+      end
+      return;
+    end
+    if (lq_tail != lq_tail_expected || sq_tail != sq_tail_expected) begin
+      fail($sformatf("queue tails are %0d.%0d and %0d.%0d, expected %0d.%0d and %0d.%0d",
+                     lq_tail.wrap, lq_tail.index, sq_tail.wrap, sq_tail.index,
+                     lq_tail_expected.wrap, lq_tail_expected.index, sq_tail_expected.wrap,
+                     sq_tail_expected.index));
+    end
+    loads_live = 0;
+    stores_live = 0;
+    foreach (rob[position]) begin
+      if (holds_lq(rob[position])) loads_live++;
+      if (holds_sq(rob[position]) && !(is_atomic(rob[position]) && rob[position].answered))
+        stores_live++;
+    end
+    stores_live += memory.entries_unanswered();
+    if (check_lq_exact && int'(lq_free) != LQ_DEPTH - loads_live) begin
+      fail($sformatf("load queue reports %0d free entries, expected exactly %0d", lq_free,
+                     LQ_DEPTH - loads_live));
+    end
+    if (int'(lq_free) > LQ_DEPTH - loads_live) begin
+      fail($sformatf("load queue reports %0d free entries with %0d loads live", lq_free, loads_live));
+    end
+    if (int'(sq_free) > SQ_DEPTH - stores_live) begin
+      fail($sformatf("store queue reports %0d free entries with %0d stores live", sq_free,
+                     stores_live));
+    end
+  endfunction
+
+  // Drain rules: the oldest waiting store is not passed over for long, and
+  // drained means that nothing is waiting or outstanding
+  function automatic void check_drain();
+    bit presented;
+    bit load_taken;
+    int oldest;
+    if (store_drained && memory.unanswered > 0) begin
+      bit old_store;
+      old_store = 0;
+      foreach (memory.writes[id]) begin
+        if (!memory.writes[id].answered && memory.writes[id].commit_cycle < u64_t'(cycle))
+          old_store = 1;
+      end
+      if (old_store) fail("store drained is high while a committed store is not written");
+    end
+    if (memory.waiting.size() == 0) begin
+      drain_watch_id = -1;
+      drain_passed_over = 0;
+      return;
+    end
+    oldest = memory.waiting[0];
+    if (oldest != drain_watch_id) begin
+      drain_watch_id = oldest;
+      drain_passed_over = 0;
+    end
+    presented = 0;
+    load_taken = 0;
+    for (int lane = 0; lane < DC_LANES; lane++) begin
+      if (!dc_req_valid[lane]) continue;
+      if (dc_req[lane].op == DC_STORE && dc_req[lane].paddr[PADDR_W-1:3] ==
+          memory.writes[oldest].piece.word && dc_req[lane].mask == memory.writes[oldest].piece.mask)
+        presented = 1;
+      if (dc_req[lane].op == DC_LOAD && dc_req_ready[lane]) load_taken = 1;
+    end
+    if (presented) drain_passed_over = 0;
+    else if (load_taken) drain_passed_over++;
+    if (drain_passed_over > max_drain_passed_over) max_drain_passed_over = drain_passed_over;
+    if (drain_passed_over > DRAIN_AGE + DRAIN_SLACK) begin
+      fail($sformatf("oldest committed store to word %h passed over by loads for %0d cycles",
+                     memory.writes[oldest].piece.word, drain_passed_over));
+    end
+  endfunction
+
+  function automatic void check_head_sent();
+    micro_op head;
+    bit head_atomic_sent;
+    head = (rob.size() > 0) ? rob[0] : null;
+    head_atomic_sent = head != null && is_atomic(head) && head.sent;
+    if (head_sent && !head_atomic_sent && !last_head_atomic_sent)
+      fail("head sent is high while no atomic at the head was taken by the cache");
+    if (!head_sent && head_atomic_sent && head.sent_cycle < cycle - 1)
+      fail({"head sent is low after the cache took ", describe(head)});
+    last_head_atomic_sent = head_atomic_sent;
+  endfunction
+
+  bit last_head_atomic_sent;
+
+  // Outputs must be quiet while reset is applied
+  function automatic void check_reset_quiet();
+    if (dc_req_valid != '0 || tlb_req_valid != '0) fail("cache or DTLB request during reset");
+    foreach (load_wakeup[cluster]) begin
+      if (load_wakeup[cluster].valid || load_result[cluster].valid || complete[cluster].valid)
+        fail("load port or completion during reset");
+    end
+  endfunction
+
+  function automatic void enter_reset();
+    while (rob.size() > 0) remove_op(rob.pop_back());
+    ds_group.delete();
+    result_due.delete();
+    foreach (slots[tag]) slots[tag].busy = 0;
+    reservation_valid = 0;
+    memory.reset();
+    tlb_pending = '0;
+    fetch_index = done_index;
+    on_wrong_path = 0;
+    next_rob_id = '0;
+    ckpt_busy = '0;
+    tails_known = 0;
+    drain_watch_id = -1;
+    drain_passed_over = 0;
+    resets++;
+    last_progress_cycle = cycle;
+  endfunction
+
+  // Mark what the cycle did to the tracked micro-ops
+  function automatic void note_cycle();
+    foreach (rob[position]) begin
+      if (position == 0 && rob[position].head_cycle < 0) rob[position].head_cycle = cycle;
+    end
+    if (!flush_now) begin
+      foreach (ds_group[k]) begin
+        ds_group[k].dispatch_cycle = cycle;
+        if (ds_group[k].uop.cls == UC_BRANCH) begin
+          ds_group[k].resolve_cycle = cycle + random_range(AGU_DELAY, AGU_DELAY + 20);
+        end
+        if (ds_group[k].uop.cls inside {UC_ALU, UC_SYSTEM}) ds_group[k].complete = 1;
+      end
+    end
+    ds_group.delete();
+    foreach (agu_now[cluster]) begin
+      if (agu_now[cluster] != null) begin
+        agu_now[cluster].agu_done = 1;
+        agu_now[cluster].agu_cycle = cycle;
+      end
+    end
+    if (!flush_now) begin
+      foreach (alloc_group[k]) begin
+        rob.push_back(alloc_group[k]);
+        ds_group.push_back(alloc_group[k]);
+      end
+    end
+
+    // FENCE completes at the head once every older store is written
+    if (rob.size() > 0 && rob[0].uop.cls == UC_SYSTEM && !rob[0].synced && memory.drained()) begin
+      rob[0].synced = 1;
+      memory.synchronize(cycle_start_events);
+    end
+  endfunction
+
+  u64_t cycle_start_events;
+
+  // One clock cycle of every neighbor
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    recycle_pregs();
+
+    // Reset in progress
+    if (reset_left > 0) begin
+      rst_n = 0;
+      drive_inputs_idle();
+      #1;
+      if (reset_cycle_count > 0) check_reset_quiet();
+      reset_cycle_count++;
+      reset_left--;
+      if (reset_left == 0) after_reset = 1;
+      return;
+    end
+    rst_n = 1;
+    reset_cycle_count = 0;
+    if (after_reset) begin
+      after_reset = 0;
+      tails_known = 0;
+    end
+
+    // Outputs that depend on state only
+    check_queue_counts();
+
+    // Plan the cycle from the state of the last one
+    cycle_start_events = memory.event_count;
+    plan_commit();
+    plan_branches();
+    plan_allocation();
+    plan_agu();
+    drive_inputs();
+    drive_tlb();
+    drive_responses();
+    #1;
+    drive_ready();
+    #1;
+
+    // What the LSU did in this cycle
+    check_load_port();
+    check_completions();
+    take_tlb_lookups();
+    check_head_sent();
+    finish_responses_before_requests();
+    check_drain();
+    if (chance_permille(run.remote_permille)) begin
+      paddr_t address;
+      address = random_hot_byte();
+      remote_write(address, memory.read_byte(address) ^ byte'(random_range(1, 255)));
+    end
+    take_requests();
+    finish_responses();
+    apply_commit();
+    note_cycle();
+    apply_recovery();
+    if (cycle - last_progress_cycle > WATCHDOG_CYCLES) begin
+      fail($sformatf("nothing committed for %0d cycles (%0d in the ROB, head %s)", WATCHDOG_CYCLES,
+                     rob.size(), rob.size() > 0 ? describe(rob[0]) : "none"));
+    end
+
+    // Start a reset in mid-traffic
+    if (chance_permille(run.reset_permille)) begin
+      reset_left = random_range(1, 3);
+      enter_reset();
+    end
+  endtask
+
+  // Stores answered in this cycle count as written for atomics that go now
+  function automatic void finish_responses_before_requests();
+    for (int tag = 0; tag < DC_TAGS; tag++) begin
+      if (responding[tag] && slots[tag].write_id >= 0) begin
+        memory.answer_store(slots[tag].write_id);
+        answered_stores++;
+        slots[tag].write_id = -1;
+      end
+    end
+  endfunction
+
+  function automatic void drive_inputs_idle();
+    alloc_valid = 0;
+    lq_alloc_count = '0;
+    sq_alloc_count = '0;
+    dispatch_valid = 0;
+    dispatch_slot_valid = '0;
+    dispatch_uop = '0;
+    agu = '0;
+    commit = '0;
+    branch = '0;
+    flush = 0;
+    rob_head = '0;
+    dc_resp_valid = '0;
+    dc_resp = '0;
+    dc_req_ready = '0;
+    responding = '0;
+    for (int lane = 0; lane < DC_LANES; lane++) tlb_resp[lane] = tlb_resp_t'({random_next(), random_next()});
+  endfunction
+
+  // Random stalls of each lane, drawn per cycle
+  always @(posedge clk) begin
+    for (int lane = 0; lane < DC_LANES; lane++) lane_stall[lane] <= chance(run.dc_stall_percent);
+  end
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic assert_reset(int count);
+    reset_left = count;
+    enter_reset();
+  endtask
+
+  // Run every neighbor from one process, so the cycle code exists once
+  bit engine_running;
+
+  initial begin
+    wait (engine_running);
+    forever step();
+  end
+
+  // Run until the listing has retired and every store is written
+  task automatic run_program();
+    longint limit;
+    engine_running = 1;
+    while (done_index < listing.size() || rob.size() > 0) @(posedge clk);
+    stopping = 1;
+    limit = 0;
+    while (!(memory.drained() && memory.waiting.size() == 0 && cache_idle() && store_drained)) begin
+      @(posedge clk);
+      limit++;
+      if (limit > WATCHDOG_CYCLES) fail("stores did not drain after the listing ended");
+    end
+    repeat (4) @(posedge clk);
+    stopping = 0;
+  endtask
+
+  function automatic void start_run();
+    random_state = u64_t'(run.seed) * 64'h2545_F491_4F6C_DD1D + 64'h1234_5678;
+    void'(random_next());
+    memory = new();
+    rob.delete();
+    ds_group.delete();
+    alloc_group.delete();
+    commit_now.delete();
+    result_due.delete();
+    next_rob_id = '0;
+    tails_known = 0;
+    fetch_index = 0;
+    done_index = 0;
+    on_wrong_path = 0;
+    reset_pregs();
+    ckpt_busy = '0;
+    foreach (ckpt_ready_cycle[id]) ckpt_ready_cycle[id] = 0;
+    foreach (slots[tag]) slots[tag].busy = 0;
+    responding = '0;
+    lane_stall = '0;
+    reservation_valid = 0;
+    hold_stores = 0;
+    hold_atomics = 0;
+    hold_lanes = '0;
+    hold_load_mask = -1;
+    store_latency = 0;
+    tlb_pending = '0;
+    drain_watch_id = -1;
+    drain_passed_over = 0;
+    stopping = 0;
+    flush_now = 0;
+    kill_now = 0;
+    latency_tag_min = -1;
+    check_lq_exact = 0;
+    last_head_atomic_sent = 0;
+    loads_checked = 0;
+    bytes_checked = 0;
+    stores_written = 0;
+    atomics_done = 0;
+    replays = 0;
+    traps = 0;
+    kills = 0;
+    flushes = 0;
+    resets = 0;
+    remote_writes = 0;
+    commits = 0;
+    cache_accepts = 0;
+    cache_rejects = 0;
+    tlb_misses = 0;
+    max_drain_passed_over = 0;
+    latency_tag_sum = 0;
+    latency_value_sum = 0;
+    latency_count = 0;
+    accepted_stores = 0;
+    accepted_atomics = 0;
+    answered_stores = 0;
+    last_progress_cycle = 0;
+    mem_ctx.priv = PRIV_S;
+    mem_ctx.sum = 0;
+    mem_ctx.mxr = 0;
+    mem_ctx.satp_mode = 4'd8;
+    mem_ctx.asid = 16'h0005;
+  endfunction
+
+  // Directed programs
+
+  function automatic instr_t memory_instr(kind_e kind, mem_size_e size, u64_t vaddr, u64_t data,
+                                          int cluster, int gate);
+    instr_t instr;
+    instr = blank_instr(kind);
+    instr.size = size;
+    instr.vaddr = vaddr;
+    instr.data = data;
+    instr.cluster = cluster;
+    instr.gate = gate;
+    return instr;
+  endfunction
+
+  function automatic u64_t page_address(int page, int offset);
+    return VIRTUAL_BASE + u64_t'(page * PAGE_BYTES + offset);
+  endfunction
+
+  task automatic open_gate(int gate);
+    gate_open[gate] = 1;
+  endtask
+
+  task automatic wait_dispatched(int instr_index, int extra);
+    bit seen;
+    seen = 0;
+    while (!seen) begin
+      @(posedge clk);
+      foreach (rob[position]) begin
+        if (rob[position].instr_index == instr_index && !rob[position].wrong_path &&
+            rob[position].dispatch_cycle >= 0)
+          seen = 1;
+      end
+      if (done_index > instr_index) seen = 1;
+    end
+    wait_cycles(extra);
+  endtask
+
+  function automatic micro_op find_instr(int instr_index);
+    foreach (rob[position]) begin
+      if (rob[position].instr_index == instr_index && !rob[position].wrong_path &&
+          !rob[position].data_part)
+        return rob[position];
+    end
+    return null;
+  endfunction
+
+  task automatic wait_until_committed(int instr_index);
+    while (done_index <= instr_index) @(posedge clk);
+  endtask
+
+  task automatic wait_until_complete(int instr_index);
+    micro_op op;
+    op = null;
+    while (op == null || !(op.complete || op.replay)) begin
+      @(posedge clk);
+      op = find_instr(instr_index);
+      if (op == null && done_index > instr_index) return;
+    end
+  endtask
+
+  // A store and a younger load to the same bytes meet in the search stage
+  task automatic directed_same_cycle(bit miss);
+    u64_t address;
+    address = page_address(0, 16);
+    if (miss) run.dc_miss_percent = 100;
+    run.dc_miss_latency = 30;
+    listing.push_back(memory_instr(K_STORE, SIZE_D, address, 64'h1122_3344_5566_7788, 0, 1));
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, address, 0, 1, 1));
+    listing.push_back(memory_instr(K_STORE, SIZE_W, address + 36, 64'h0bad_cafe, 2, 2));
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, address + 32, 0, 3, 2));
+    listing.push_back(memory_instr(K_STORE, SIZE_H, address + 2, 64'h7e57, 1, 3));
+    listing.push_back(memory_instr(K_LOAD, SIZE_W, address, 0, 0, 3));
+    listing[1].is_unsigned = 1;
+    fork
+      begin
+        wait_dispatched(5, AGU_DELAY + 2);
+        open_gate(1);
+        wait_cycles(1);
+        open_gate(2);
+        wait_cycles(2);
+        open_gate(3);
+      end
+      run_program();
+    join
+  endtask
+
+  // Misses and a store outstanding when reset is applied, then a load in
+  // the first cycle after it
+  task automatic directed_reset_outstanding();
+    run.dc_miss_percent = 100;
+    run.dc_miss_latency = 200;
+    listing.push_back(memory_instr(K_STORE, SIZE_D, page_address(2, 56), 64'h5a5a_0001, 1, 0));
+    listing.push_back(memory_instr(K_STORE, SIZE_W, page_address(1, 4), 64'h5a5a_0002, 2, 0));
+    for (int k = 0; k < 6; k++) begin
+      listing.push_back(memory_instr(K_LOAD, SIZE_D, page_address(k % 4, 8 * k), 0, k % 4, 0));
+    end
+    for (int k = 0; k < 6; k++) begin
+      listing.push_back(memory_instr(K_LOAD, SIZE_D, page_address(k % 4, 8 * k), 0, k % 4, 0));
+    end
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, page_address(2, 56), 0, 3, 0));
+    fork
+      begin
+        while (!(accepted_stores > 0 && busy_slots() >= 4)) @(posedge clk);
+        if (slots_held_by_store() == 0) fail("reset test found no store outstanding");
+        $display("lsu %s: reset with %0d requests outstanding", run.name, busy_slots());
+        run.dc_miss_latency = 4;
+        run.dc_miss_percent = 0;
+        assert_reset(2);
+      end
+      run_program();
+    join
+    if (resets != 1) fail("reset test did not reset");
+  endtask
+
+  function automatic int slots_held_by_store();
+    int count;
+    count = 0;
+    foreach (slots[tag]) if (slots[tag].busy && slots[tag].req.op == DC_STORE) count++;
+    return count;
+  endfunction
+
+  // A missing wrong-path load is killed, and correct-path loads follow
+  task automatic directed_kill_late_response();
+    instr_t branch_instr;
+    int kill_cycle;
+    run.dc_miss_latency = 4;
+    miss_word_latency[translate(page_address(4, 8)) >> 3] = 150;
+    branch_instr = blank_instr(K_BRANCH);
+    branch_instr.mispredict = 1;
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, page_address(0, 0), 0, 0, 0));
+    listing.push_back(branch_instr);
+    for (int k = 0; k < 40; k++) begin
+      listing.push_back(memory_instr(K_LOAD, SIZE_D, page_address(k % 4, 8 * (k % 8)), 0, k % 4,
+                                     0));
+    end
+    wrong_paths[1].push_back(memory_instr(K_LOAD, SIZE_D, page_address(4, 8), 0, 2, 0));
+    wrong_paths[1].push_back(memory_instr(K_LOAD, SIZE_W, page_address(4, 12), 0, 1, 0));
+    gate_resolve_hold[1] = 1;
+    fork
+      begin
+        while (!(accepted_loads_with_mask.exists(8'hff) && busy_slots() > 0 &&
+                 slot_word_busy(translate(page_address(4, 8)) >> 3)))
+          @(posedge clk);
+        gate_resolve_hold.delete(1);
+        while (kills == 0) @(posedge clk);
+        kill_cycle = int'(cycle);
+        wait_cycles(1);
+        check_lq_exact = 1;
+        wait_cycles(6);
+        check_lq_exact = 0;
+        wait_until_committed(listing.size() - 1);
+        if (!slot_word_busy(translate(page_address(4, 8)) >> 3)) begin
+          fail("correct-path loads waited for the killed load's response");
+        end
+        $display("lsu %s: correct path retired %0d cycles after the kill, late response pending",
+                 run.name, int'(cycle) - kill_cycle);
+      end
+      run_program();
+    join
+  endtask
+
+  function automatic int live_loads();
+    int count;
+    count = 0;
+    foreach (rob[position]) if (holds_lq(rob[position])) count++;
+    return count;
+  endfunction
+
+  function automatic bit slot_word_busy(paddr_t word);
+    foreach (slots[tag]) if (slots[tag].busy && slots[tag].req.paddr[PADDR_W-1:3] == word) return 1;
+    return 0;
+  endfunction
+
+  // Four loads in one cycle with only a few slots free
+  task automatic directed_two_lane_tags(int free_slots);
+    int busy;
+    busy = DC_TAGS - free_slots;
+    for (int k = 0; k < busy; k++) begin
+      u64_t address;
+      address = page_address(k % 4, 8 * k);
+      miss_word_latency[translate(address) >> 3] = 60;
+      listing.push_back(memory_instr(K_LOAD, SIZE_D, address, 0, k % 4, 0));
+    end
+    for (int k = 0; k < DC_LANES; k++) begin
+      listing.push_back(memory_instr(K_LOAD, SIZE_D, page_address(k, PAGE_BYTES - 32 + 8 * k), 0,
+                                     k, 1));
+    end
+    fork
+      begin
+        while (busy_slots() < busy && done_index < busy) @(posedge clk);
+        $display("lsu %s: %0d slots busy when four loads are released", run.name, busy_slots());
+        open_gate(1);
+      end
+      run_program();
+    join
+  endtask
+
+  // Older load rejected, younger accepted, then another hart writes
+  task automatic directed_load_load_retry();
+    u64_t address;
+    address = page_address(0, 24);
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, address, 0, 0, 1));
+    listing.push_back(memory_instr(K_LOAD, SIZE_B, address + 1, 0, 1, 2));
+    hold_load_mask = 8'hff;
+    fork
+      begin
+        wait_dispatched(1, AGU_DELAY + 2);
+        open_gate(1);
+        wait_cycles(3);
+        open_gate(2);
+        while (!accepted_loads_with_mask.exists(8'h02)) @(posedge clk);
+        remote_write(translate(address + 1), memory.read_byte(translate(address + 1)) ^ 8'h5a);
+        wait_cycles(2);
+        hold_load_mask = -1;
+      end
+      run_program();
+    join
+  endtask
+
+  // A younger load forwards from a committed store that drains before an
+  // older load of the byte reaches the cache
+  task automatic directed_load_load_forward();
+    u64_t address;
+    address = page_address(2, 40);
+    listing.push_back(memory_instr(K_STORE, SIZE_B, address + 1, 64'h3c, 0, 0));
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, address, 0, 1, 2));
+    listing.push_back(memory_instr(K_LOAD, SIZE_B, address + 1, 0, 2, 1));
+    hold_stores = 1;
+    fork
+      begin
+        wait_dispatched(2, AGU_DELAY + 2);
+        open_gate(1);
+        wait_until_committed(0);
+        wait_until_complete(2);
+        wait_cycles(2);
+        hold_stores = 0;
+        while (answered_stores == 0) @(posedge clk);
+        remote_write(translate(address + 1), 8'hc3);
+        wait_cycles(1);
+        open_gate(2);
+      end
+      run_program();
+    join
+  endtask
+
+  // Store, acquire AMO or FENCE, and a load of the stored bytes, with a
+  // remote write while the AMO or FENCE waits for the drain
+  task automatic directed_forward_barrier(bit use_fence);
+    u64_t address;
+    instr_t barrier;
+    address = page_address(0, 48);
+    if (use_fence) begin
+      barrier = blank_instr(K_FENCE);
+    end else begin
+      barrier = memory_instr(K_AMO, SIZE_D, page_address(2, 8), 64'h10, 3, 0);
+      barrier.amo = OP_AMOADD;
+      barrier.aq = 1;
+    end
+    listing.push_back(memory_instr(K_STORE, SIZE_D, address, 64'h0102_0304_0506_0708, 0, 0));
+    listing.push_back(barrier);
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, address, 0, 1, 1));
+    hold_stores = 1;
+    store_latency = 6;
+    fork
+      begin
+        wait_dispatched(2, AGU_DELAY + 1);
+        open_gate(1);
+        wait_until_committed(0);
+        wait_cycles(6);
+        hold_stores = 0;
+        while (accepted_stores == 0) @(posedge clk);
+        wait_cycles(1);
+        remote_write(translate(address + 2), 8'hee);
+        $display("lsu %s: remote write while the %s waits", run.name, use_fence ? "FENCE" : "AMO");
+      end
+      run_program();
+    join
+  endtask
+
+  // One store, then loads on every lane
+  task automatic directed_store_then_spin();
+    listing.push_back(memory_instr(K_STORE, SIZE_D, page_address(0, 8), 64'h5eed, 0, 0));
+    for (int k = 0; k < 400; k++) begin
+      listing.push_back(memory_instr(K_LOAD, SIZE_D, page_address(k % 4, 8 * (k % 8)), 0, k % 4,
+                                     0));
+    end
+    run.bank_conflicts = 0;
+    fork
+      begin
+        wait_until_committed(0);
+        begin
+          longint committed_at;
+          committed_at = cycle;
+          while (accepted_stores == 0) begin
+            @(posedge clk);
+            if (cycle - committed_at > DRAIN_AGE + 8)
+              fail($sformatf("the store waited %0d cycles behind loads", cycle - committed_at));
+          end
+          $display("lsu %s: store written %0d cycles after commit", run.name, cycle - committed_at);
+        end
+      end
+      run_program();
+    join
+  endtask
+
+  // Two committed stores to one byte while lane 0 is not ready
+  task automatic directed_drain_overlap();
+    listing.push_back(memory_instr(K_STORE, SIZE_B, page_address(1, 3), 64'h11, 0, 0));
+    listing.push_back(memory_instr(K_STORE, SIZE_H, page_address(1, 2), 64'h2222, 1, 0));
+    listing.push_back(memory_instr(K_STORE, SIZE_B, page_address(1, 3), 64'h33, 2, 0));
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, page_address(1, 0), 0, 3, 1));
+    hold_stores = 1;
+    fork
+      begin
+        wait_until_committed(2);
+        wait_cycles(2);
+        hold_lanes = 4'b0001;
+        hold_stores = 0;
+        wait_cycles(8);
+        hold_lanes = '0;
+        open_gate(1);
+      end
+      run_program();
+    join
+  endtask
+
+  // LR, a remote write to the reserved word, then SC, which fails
+  task automatic directed_lr_remote_write(bit wrong_path_store);
+    instr_t lr;
+    instr_t sc;
+    instr_t branch_instr;
+    u64_t address;
+    address = page_address(2, 16);
+    lr = memory_instr(K_LR, SIZE_D, address, 0, 0, 0);
+    sc = memory_instr(K_SC, SIZE_D, address, 64'hfeed_f00d, 1, 0);
+    listing.push_back(lr);
+    if (wrong_path_store) begin
+      branch_instr = blank_instr(K_BRANCH);
+      branch_instr.mispredict = 1;
+      listing.push_back(branch_instr);
+      wrong_paths[1].push_back(memory_instr(K_STORE, SIZE_D, address, 64'hbad, 2, 0));
+      wrong_paths[1].push_back(memory_instr(K_STORE, SIZE_W, address + 4, 64'hbad, 3, 0));
+    end
+    for (int k = 0; k < 4; k++) listing.push_back(blank_instr(K_ALU));
+    listing.push_back(sc);
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, address, 0, 2, 0));
+    fork
+      begin
+        if (!wrong_path_store) begin
+          while (accepted_atomics == 0) @(posedge clk);
+          remote_write(translate(address + 5), 8'h77);
+        end
+        wait_until_committed(listing.size() - 2);
+      end
+      run_program();
+    join
+    if (sc_results.size() != 1) fail("SC did not retire once");
+    if (sc_results[0] != (wrong_path_store ? 0 : 1)) begin
+      fail($sformatf("SC wrote %0d, expected %0d", sc_results[0], wrong_path_store ? 0 : 1));
+    end
+  endtask
+
+  xlen_t sc_results[$];
+
+  // Independent all-hit loads on every cluster
+  task automatic directed_load_stream();
+    int count;
+    longint first;
+    longint last;
+    int in_window;
+    real rate;
+    count = 2400;
+    run.bank_conflicts = 0;
+    for (int k = 0; k < count; k++) begin
+      listing.push_back(memory_instr(K_LOAD, SIZE_D, page_address(k % 4, 8 * ((k / 4) % 8)), 0,
+                                     k % 4, 0));
+    end
+    run_program();
+    first = stream_results[200];
+    last = stream_results[count - 201];
+    in_window = 0;
+    foreach (stream_results[k]) if (stream_results[k] >= first && stream_results[k] <= last) in_window++;
+    rate = real'(in_window) / real'(last - first + 1);
+    $display("lsu %s: %0.2f loads per cycle over %0d cycles (target 4.00)", run.name, rate,
+             last - first + 1);
+    $display("lsu %s: load-to-use from address generation: tag after %0.2f cycles (least %0d), value after %0.2f",
+             run.name, real'(latency_tag_sum) / real'(latency_count), latency_tag_min,
+             real'(latency_value_sum) / real'(latency_count));
+    if (in_window < 4 * int'(last - first + 1) - 4) fail("four loads per cycle not sustained");
+  endtask
+
+  // Random traffic
+  task automatic random_traffic();
+    random_program();
+    run_program();
+  endtask
+
+  function automatic void report();
+    $display("lsu %s: %0d commits, %0d loads (%0d bytes) checked, %0d stores written, %0d atomics",
+             run.name, commits, loads_checked, bytes_checked, stores_written, atomics_done);
+    $display("lsu %s: %0d replays, %0d traps, %0d kills, %0d flushes, %0d resets, %0d remote writes",
+             run.name, replays, traps, kills, flushes, resets, remote_writes);
+    $display("lsu %s: cache took %0d requests and rejected %0d, %0d DTLB misses, longest pass-over %0d",
+             run.name, cache_accepts, cache_rejects, tlb_misses, max_drain_passed_over);
+  endfunction
+
+  // Stop a run that hangs outside the cycle loop
+  initial begin
+    longint limit;
+    limit = longint'(plusarg_int("max_cycles", 200000));
+    #(limit * 10);
+    fail($sformatf("run did not end within %0d cycles", limit));
+  end
+
+  initial begin
+    string test;
+    int seed;
+    rst_n = 0;
+    cycle = 0;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    seed = plusarg_int("seed", 1);
+    $display("lsu: test %s, seed %0d, LQ_DEPTH %0d, SQ_DEPTH %0d", test, seed, LQ_DEPTH, SQ_DEPTH);
+    run = (test == "random") ? random_settings($sformatf("random_%0d", seed), seed) :
+        quiet_settings(test);
+    run.seed = seed;
+    start_run();
+    drive_inputs_idle();
+    reset_left = 3;
+    enter_reset();
+    resets = 0;
+    case (test)
+      "random": random_traffic();
+      "lsu_same_cycle_store_load_hit": directed_same_cycle(0);
+      "lsu_same_cycle_store_load_miss": directed_same_cycle(1);
+      "lsu_reset_outstanding": directed_reset_outstanding();
+      "lsu_kill_late_response": directed_kill_late_response();
+      "lsu_two_lane_tags_2": directed_two_lane_tags(2);
+      "lsu_two_lane_tags_3": directed_two_lane_tags(3);
+      "lsu_two_lane_tags_4": directed_two_lane_tags(4);
+      "lsu_load_load_retry": directed_load_load_retry();
+      "lsu_load_load_forward": directed_load_load_forward();
+      "lsu_acquire_forward": directed_forward_barrier(0);
+      "lsu_fence_forward": directed_forward_barrier(1);
+      "lsu_store_then_spin": directed_store_then_spin();
+      "lsu_drain_overlap": directed_drain_overlap();
+      "lsu_lr_remote_write": directed_lr_remote_write(0);
+      "lsu_sc_wrong_path_store": directed_lr_remote_write(1);
+      "lsu_load_stream": directed_load_stream();
+      default: fail({"unknown test ", test});
+    endcase
+    report();
+    $display("lsu %s: passed", run.name);
+    $finish;
+  end
+
+endmodule
