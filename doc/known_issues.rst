@@ -12,9 +12,12 @@ Features not built
 
    * - Item
      - Reason
-   * - Load-store unit
-     - The load and store queues, the four memory pipes and the cache and DTLB ports are designed (load-store
-       ordering chapter) but have no RTL yet. Loads, stores, AMOs, LR and SC never complete.
+   * - Store drain width
+     - The load-store ordering chapter lets the drain take every cache lane that no load uses. The SQ sends one
+       committed store per cycle, in program order, so a burst of stores drains at one per cycle.
+   * - Access fault of a committed store
+     - A cache error on a store arrives after the store has committed, so no precise exception can be raised. The
+       LSU frees the entry and drops the error.
    * - Branch recovery
      - Checkpoints, the oldest-first mispredict pick and the kill broadcast have no RTL yet. A mispredicted branch
        is reported by its branch unit and not recovered. The recovery unit already turns redirects decided at
@@ -36,8 +39,10 @@ Tests expected to fail
 
    * - Test
      - Reason
-   * - ``top-mem_ldst``, ``top-mem_amo``, ``top-lsu-stress``, ``top-page-fault``, ``top-reset-miss``
-     - need the load-store unit
+   * - ``top-mem_amo``
+     - stops committing at the load that follows ``amoadd.w x0`` to the same doubleword, not yet understood
+   * - ``top-lsu-stress``, ``top-page-fault``, ``top-reset-miss``
+     - not yet run against the load-store unit, and the page fault needs the trap unit
    * - ``top-priv_trap``
      - needs the CSR and trap unit
    * - ``top-mispredict``

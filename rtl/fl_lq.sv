@@ -36,6 +36,7 @@ module fl_lq
     input  logic     i_retry_taken,
     input  logic     i_store_event,
     input  logic     i_hold_active,
+    input  rob_id_t  i_rob_head,
 
     // Results for the load ports
     input  logic       [NUM_CLUSTERS-1:0] i_pick_block,
@@ -328,8 +329,7 @@ module fl_lq
       end
     end
     o_replay = '0;
-    o_replay.valid = found && !i_flush &&
-        !(i_branch.kill && !before_bound(id[replay_index], i_branch.lq_tail));
+    o_replay.valid = found;
     o_replay.rob_id = rob_id_r[replay_index];
     o_replay.replay = 1'b1;
   end
@@ -395,7 +395,7 @@ module fl_lq
         wait_store_r[e] <= 1'b0;
         retry_r[e] <= 1'b1;
       end
-      if (!i_hold_active && hold_r[e]) begin
+      if ((!i_hold_active || (rob_id_r[e] == i_rob_head)) && hold_r[e]) begin
         hold_r[e] <= 1'b0;
         retry_r[e] <= 1'b1;
       end
@@ -421,8 +421,10 @@ module fl_lq
             retry_r[i_update[p].index] <= i_store_event;
           end
           PASS_HOLD: begin
-            hold_r[i_update[p].index]  <= i_hold_active;
-            retry_r[i_update[p].index] <= !i_hold_active;
+            hold_r[i_update[p].index] <= i_hold_active &&
+                (rob_id_r[i_update[p].index] != i_rob_head);
+            retry_r[i_update[p].index] <= !i_hold_active ||
+                (rob_id_r[i_update[p].index] == i_rob_head);
           end
           PASS_FAULT: begin
             fault_r[i_update[p].index] <= !lr_r[i_update[p].index];

@@ -86,8 +86,10 @@ module fl_lsu
 
   // Track fences and acquires
   // Loads younger than the oldest pending FENCE, SFENCE.VMA or acquiring atomic wait before
-  // their search until the youngest of them has left the ROB. A kill that removes only the
-  // younger ones keeps the barrier up to the killing branch, which leaves the ROB after them.
+  // their search until the youngest of them has left the ROB. Once the oldest has left, the
+  // barrier follows the ROB head, because the ones between are not kept. The load at the head
+  // never waits, which keeps a load between two barriers from waiting on the younger one.
+  // A kill that removes only the younger ones keeps the barrier up to the killing branch.
   logic    barrier_active_r;
   rob_id_t barrier_first_r;
   rob_id_t barrier_last_r;
@@ -130,6 +132,8 @@ module fl_lsu
       barrier_last_r <= barrier_last;
     end else if (barrier_active_r && rob_older(barrier_last_r, i_rob_head)) begin
       barrier_active_r <= 1'b0;
+    end else if (barrier_active_r && rob_older(barrier_first_r, i_rob_head)) begin
+      barrier_first_r <= i_rob_head;
     end
   end
 
@@ -142,6 +146,7 @@ module fl_lsu
   pipe_op_t atomic_r;
 
   // Queues
+  pipe_op_t [PIPES-1:0] stdata;
   lq_update_t [PIPES-1:0] lq_update;
   sq_update_t [PIPES-1:0] sq_update;
   probe_t [PIPES-1:0] probe;
@@ -198,6 +203,7 @@ module fl_lsu
       .i_retry_taken        (lq_retry_taken),
       .i_store_event        (store_event || store_event_r),
       .i_hold_active        (barrier_active_r),
+      .i_rob_head           (i_rob_head),
       .i_pick_block         (pick_block),
       .o_pick               (pick),
       .i_read_index         (read_index),
@@ -225,6 +231,7 @@ module fl_lsu
       .i_dispatch_slot_valid(i_dispatch_slot_valid),
       .i_dispatch_uop       (i_dispatch_uop),
       .i_update             (sq_update),
+      .i_stdata             (stdata),
       .i_probe              (probe),
       .o_probe_hit          (probe_hit),
       .o_data               (sq_data),
@@ -285,7 +292,6 @@ module fl_lsu
   end
 
   // Pipes
-  pipe_op_t [PIPES-1:0] stdata;
   pipe_op_t [PIPES-1:0] atomic_in;
   complete_t [PIPES-1:0] atomic_fault;
   logic [PIPES-1:0] pipe_req_valid;
@@ -323,8 +329,7 @@ module fl_lsu
     );
   end
 
-  // Atomic at the head and the store data it takes
-  xlen_t atomic_data_r;
+  // Atomic at the head
   xlen_t atomic_value_r;
   logic atomic_error_r;
   complete_t misc_r;
@@ -347,12 +352,6 @@ module fl_lsu
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < PIPES; c++) begin
-      if (stdata[c].valid) begin
-        atomic_data_r <= stdata[c].data;
-        misc_r <= '0;
-        misc_r.valid <= 1'b1;
-        misc_r.rob_id <= stdata[c].rob_id;
-      end
       if (atomic_fault[c].valid) begin
         misc_r <= atomic_fault[c];
       end
@@ -382,16 +381,20 @@ module fl_lsu
     end
   end
 
-  assign o_head_sent = (atomic_state_r inside {ATOMIC_SENT, ATOMIC_DONE}) &&
-      (atomic_r.rob_id == i_rob_head);
+  // Keep the sent mark until the atomic leaves the ROB head
+  logic head_sent_r;
 
-  // Hold the head completion back in the cycle of a flush
-  complete_t misc_side;
-
-  always_comb begin
-    misc_side = misc_r;
-    misc_side.valid = misc_r.valid && !i_flush;
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_flush) begin
+      head_sent_r <= 1'b0;
+    end else if (atomic_lane_accept) begin
+      head_sent_r <= 1'b1;
+    end else if (atomic_r.rob_id != i_rob_head) begin
+      head_sent_r <= 1'b0;
+    end
   end
+
+  assign o_head_sent = head_sent_r && (atomic_r.rob_id == i_rob_head);
 
   // Hand the atomic result to the writeback
   pick_t atomic_pick;
@@ -448,7 +451,7 @@ module fl_lsu
       o_dc_req[0].paddr = {atomic_r.footprint.dword[0], atomic_r.vaddr[2:0]};
       o_dc_req[0].size = atomic_r.size;
       o_dc_req[0].mask = atomic_r.footprint.lanes[0];
-      o_dc_req[0].data = to_lanes(atomic_data_r, atomic_r.vaddr[2:0]);
+      o_dc_req[0].data = to_lanes(sq_data[atomic_r.sq_id.index], atomic_r.vaddr[2:0]);
       o_dc_req[0].amo = amo_of(atomic_r.op);
       lane_owner[0].store = atomic_r.cls != UC_LR;
       lane_owner[0].atomic = 1'b1;
@@ -533,7 +536,7 @@ module fl_lsu
       .o_sent_valid  (sent_valid),
       .o_sent_index  (sent_index),
       .i_sent_replay (sent_replay),
-      .i_side        ({sq_done, misc_side, lq_replay}),
+      .i_side        ({sq_done, misc_r, lq_replay}),
       .o_side_taken  (side_taken),
       .o_load_wakeup (o_load_wakeup),
       .o_load_result (o_load_result),
@@ -554,10 +557,9 @@ module fl_lsu
       o_dc_req_valid[0] && (o_dc_req[0].op inside {DC_AMO, DC_LR, DC_SC}) |-> o_store_drained)
   else $error("lsu: atomic sent before the older stores were written");
   assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({stdata[0].valid, stdata[1].valid, stdata[2].valid, stdata[3].valid,
-                atomic_fault[0].valid, atomic_fault[1].valid, atomic_fault[2].valid,
+      $onehot0({atomic_fault[0].valid, atomic_fault[1].valid, atomic_fault[2].valid,
                 atomic_fault[3].valid}))
-  else $error("lsu: two head micro-ops finish in one cycle");
+  else $error("lsu: two head micro-ops fault in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n)
       (|{atomic_in[0].valid, atomic_in[1].valid, atomic_in[2].valid, atomic_in[3].valid}) |->
       atomic_state_r == ATOMIC_IDLE)

@@ -41,6 +41,8 @@ module fl_lsu_writeback
   endfunction
 
   // Choose the result of each cluster (W)
+  // A kill or flush removes a micro-op at the end of its cycle, so each stage still sends in
+  // that cycle and only the stage registers drop what it removed.
   stage_t [NUM_CLUSTERS-1:0] w_stage;
   stage_t [NUM_CLUSTERS-1:0] r_stage_r;
   stage_t [NUM_CLUSTERS-1:0] v_stage_r;
@@ -56,7 +58,6 @@ module fl_lsu_writeback
       end else begin
         w_stage[c].pick = i_pick[c];
       end
-      w_stage[c].pick.valid = w_stage[c].pick.valid && !stage_removed(w_stage[c], i_branch, i_flush);
 
       o_load_wakeup[c].valid = w_stage[c].pick.valid && w_stage[c].pick.rd_valid &&
           !w_stage[c].pick.fault;
@@ -70,8 +71,6 @@ module fl_lsu_writeback
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       o_read_index[c] = r_stage_r[c].pick.id.index;
       r_stage[c] = r_stage_r[c];
-      r_stage[c].pick.valid = r_stage_r[c].pick.valid &&
-          !stage_removed(r_stage_r[c], i_branch, i_flush);
       if (!r_stage_r[c].atomic) begin
         r_stage[c].value = load_extend(from_lanes(i_read_data[c], r_stage_r[c].pick.vaddr[2:0]),
                                        r_stage_r[c].pick.size, r_stage_r[c].pick.is_unsigned);
@@ -79,24 +78,28 @@ module fl_lsu_writeback
     end
   end
 
-  // Send the value (W+2) and the completion (W+3)
-  stage_t [NUM_CLUSTERS-1:0] v_stage;
+  // Send the value (W+2)
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      v_stage[c] = v_stage_r[c];
-      v_stage[c].pick.valid = v_stage_r[c].pick.valid &&
-          !stage_removed(v_stage_r[c], i_branch, i_flush);
-      o_load_result[c].valid = v_stage[c].pick.valid && v_stage[c].pick.rd_valid &&
-          !v_stage[c].pick.fault;
-      o_load_result[c].prd = v_stage[c].pick.prd;
-      o_load_result[c].value = v_stage[c].value;
+      o_load_result[c].valid = v_stage_r[c].pick.valid && v_stage_r[c].pick.rd_valid &&
+          !v_stage_r[c].pick.fault;
+      o_load_result[c].prd = v_stage_r[c].pick.prd;
+      o_load_result[c].value = v_stage_r[c].value;
     end
   end
 
   always_ff @(posedge clk) begin
     r_stage_r <= w_stage;
     v_stage_r <= r_stage;
-    c_stage_r <= v_stage;
+    c_stage_r <= v_stage_r;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      r_stage_r[c].pick.valid <= w_stage[c].pick.valid &&
+          !stage_removed(w_stage[c], i_branch, i_flush);
+      v_stage_r[c].pick.valid <= r_stage_r[c].pick.valid &&
+          !stage_removed(r_stage_r[c], i_branch, i_flush);
+      c_stage_r[c].pick.valid <= v_stage_r[c].pick.valid &&
+          !stage_removed(v_stage_r[c], i_branch, i_flush);
+    end
     if (!rst_n) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         r_stage_r[c].pick.valid <= 1'b0;
@@ -111,8 +114,7 @@ module fl_lsu_writeback
   // own, so a mark never reaches the ROB ahead of the completion.
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      o_sent_valid[c] = c_stage_r[c].pick.valid && !c_stage_r[c].atomic &&
-          !stage_removed(c_stage_r[c], i_branch, i_flush);
+      o_sent_valid[c] = c_stage_r[c].pick.valid && !c_stage_r[c].atomic;
       o_sent_index[c] = c_stage_r[c].pick.id.index;
     end
   end
@@ -125,7 +127,7 @@ module fl_lsu_writeback
       o_complete[c] = '0;
       assigned = 1'b0;
       if (c_stage_r[c].pick.valid) begin
-        o_complete[c].valid = !stage_removed(c_stage_r[c], i_branch, i_flush);
+        o_complete[c].valid = 1'b1;
         o_complete[c].rob_id = c_stage_r[c].pick.rob_id;
         o_complete[c].exc_valid = c_stage_r[c].pick.fault;
         o_complete[c].exc_cause = c_stage_r[c].pick.cause;

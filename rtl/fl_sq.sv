@@ -18,8 +18,9 @@ module fl_sq
     input  logic       [RENAME_WIDTH-1:0]   i_dispatch_slot_valid,
     input  uop_t       [RENAME_WIDTH-1:0]   i_dispatch_uop,
 
-    // Translated addresses and data from the pipes
+    // Translated addresses and data from the pipes, and the data parts of AMO and SC
     input sq_update_t [PIPES-1:0] i_update,
+    input pipe_op_t   [PIPES-1:0] i_stdata,
 
     // Load searches
     input  probe_t [PIPES-1:0]            i_probe,
@@ -75,6 +76,8 @@ module fl_sq
   logic       [DEPTH-1:0] addr_valid_r;
   logic       [DEPTH-1:0] retry_r;
   logic       [DEPTH-1:0] done_pending_r;
+  logic       [DEPTH-1:0] stdata_pending_r;
+  rob_id_t    [DEPTH-1:0] stdata_rob_r;
   logic       [DEPTH-1:0] fault_r;
   cause_t     [DEPTH-1:0] cause_r;
   logic       [DEPTH-1:0][HALVES-1:0] accepted_r;
@@ -277,7 +280,7 @@ module fl_sq
         retry_index = index_t'(e);
         retry_found = 1'b1;
       end
-      if (live[e] && done_pending_r[e]) begin
+      if (live[e] && (done_pending_r[e] || stdata_pending_r[e])) begin
         done_index = index_t'(e);
         done_found = 1'b1;
       end
@@ -298,11 +301,11 @@ module fl_sq
     o_retry.sq_id = id[retry_index];
     o_retry.footprint = footprint_r[retry_index];
 
+    // Send the data part's completion ahead of the address part's
     o_done = '0;
-    o_done.valid = done_found && !i_flush &&
-        !(i_branch.kill && !before_bound(id[done_index], i_branch.sq_tail));
-    o_done.rob_id = rob_id_r[done_index];
-    o_done.exc_valid = fault_r[done_index];
+    o_done.valid = done_found;
+    o_done.rob_id = stdata_pending_r[done_index] ? stdata_rob_r[done_index] : rob_id_r[done_index];
+    o_done.exc_valid = fault_r[done_index] && !stdata_pending_r[done_index];
     o_done.exc_cause = cause_r[done_index];
     o_done.tval = vaddr_r[done_index];
   end
@@ -325,7 +328,13 @@ module fl_sq
     for (int p = 0; p < PIPES; p++) begin
       if (i_update[p].valid) begin
         vaddr_r[i_update[p].index] <= i_update[p].vaddr;
-        data_r[i_update[p].index]  <= i_update[p].data;
+        if (!i_update[p].atomic) begin
+          data_r[i_update[p].index] <= i_update[p].data;
+        end
+      end
+      if (i_stdata[p].valid) begin
+        data_r[i_stdata[p].sq_id.index] <= i_stdata[p].data;
+        stdata_rob_r[i_stdata[p].sq_id.index] <= i_stdata[p].rob_id;
       end
     end
   end
@@ -336,6 +345,7 @@ module fl_sq
         addr_valid_r[e] <= 1'b0;
         retry_r[e] <= 1'b0;
         done_pending_r[e] <= 1'b0;
+        stdata_pending_r[e] <= 1'b0;
         fault_r[e] <= 1'b0;
         accepted_r[e] <= '0;
         written_r[e] <= '0;
@@ -363,7 +373,14 @@ module fl_sq
     if (i_retry_taken) begin
       retry_r[retry_index] <= 1'b0;
     end
-    if (i_done_taken) begin
+    for (int p = 0; p < PIPES; p++) begin
+      if (i_stdata[p].valid) begin
+        stdata_pending_r[i_stdata[p].sq_id.index] <= 1'b1;
+      end
+    end
+    if (i_done_taken && stdata_pending_r[done_index]) begin
+      stdata_pending_r[done_index] <= 1'b0;
+    end else if (i_done_taken) begin
       done_pending_r[done_index] <= 1'b0;
     end
     if (o_drain.valid && i_drain_accept) begin
@@ -381,6 +398,7 @@ module fl_sq
       addr_valid_r <= '0;
       retry_r <= '0;
       done_pending_r <= '0;
+      stdata_pending_r <= '0;
       accepted_r <= '0;
       written_r <= '0;
     end

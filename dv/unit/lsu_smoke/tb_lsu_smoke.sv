@@ -288,14 +288,17 @@ module tb_lsu_smoke
     commit <= '0;
     for (int c = 0; c < NUM_CLUSTERS; c++) agu[c] <= '0;
 
-    // Take completions and results, which a kill leaves to the older micro-ops
-    if (rst_n && !flush) begin
+    // Take completions and results
+    // A kill or flush removes micro-ops at the end of its cycle, so the design may still
+    // answer for them in that cycle.
+    if (rst_n) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         if (complete[c].valid) begin
           int i;
           i = index_of(complete[c].rob_id);
-          if (i < 0) fail("completion for a micro-op not in flight");
-          else begin
+          if (i < 0) begin
+            if (!flush && !branch.kill) fail("completion for a micro-op not in flight");
+          end else begin
             if (complete[c].exc_valid) fail($sformatf("op %0d raised cause %0d", i, complete[c].exc_cause));
             if (complete[c].replay) ops[i].replay = 1'b1;
             if (ops[i].state == ST_ISSUED) ops[i].state = ST_COMPLETE;
@@ -308,8 +311,12 @@ module tb_lsu_smoke
           for (int i = next_commit; i < next_alloc; i++) begin
             if (!ops[i].store && ops[i].state == ST_ISSUED && prd_of(i) == load_result[c].prd) found = i;
           end
-          if (found < 0) fail($sformatf("load result for p%0d.%0d with no load issued", load_result[c].prd.subset, load_result[c].prd.index));
-          else begin
+          if (found < 0) begin
+            if (!flush && !branch.kill) begin
+              fail($sformatf("load result for p%0d.%0d with no load issued", load_result[c].prd.subset,
+                             load_result[c].prd.index));
+            end
+          end else begin
             // Check the value at commit, because a load marked for replay may read early
             ops[found].value_seen = 1'b1;
             if (load_result[c].prd.subset != cluster_t'(c)) fail("load result on the wrong cluster");
