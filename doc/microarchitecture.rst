@@ -489,8 +489,10 @@ out on the load port of its cluster ahead of any load. ``o_head_sent`` is high f
 sent.
 
 FENCE, FENCE.I, SFENCE.VMA and an AMO, LR or SC with ``aq`` set raise a barrier when they are dispatched. Loads
-younger than the oldest of them wait before their search until the youngest of them has left the ROB. A kill that
-removes only some of them keeps the barrier until the killing branch leaves the ROB.
+younger than the oldest of them wait before their search until the youngest of them has left the ROB. The LSU keeps
+only the oldest and the youngest, so once the oldest has left, every load behind the ROB head waits, and the load
+at the head never does. A load between two barriers therefore never waits for the younger one. A kill that removes
+only some of them keeps the barrier until the killing branch leaves the ROB.
 
 Results and latency
 ~~~~~~~~~~~~~~~~~~~

@@ -377,20 +377,6 @@ module fl_lq
   // Step the entry state
   always_ff @(posedge clk) begin
     for (int e = 0; e < DEPTH; e++) begin
-      if (allocate[e]) begin
-        retry_r[e] <= 1'b0;
-        wait_store_r[e] <= 1'b0;
-        hold_r[e] <= 1'b0;
-        passed_r[e] <= 1'b0;
-        fault_r[e] <= 1'b0;
-        need_r[e] <= '0;
-        sent_r[e] <= '0;
-        got_r[e] <= '0;
-        done_r[e] <= 1'b0;
-        sent_done_r[e] <= 1'b0;
-        replay_r[e] <= 1'b0;
-        replay_sent_r[e] <= 1'b0;
-      end
       if (i_store_event && wait_store_r[e]) begin
         wait_store_r[e] <= 1'b0;
         retry_r[e] <= 1'b1;
@@ -460,6 +446,24 @@ module fl_lq
     end
     if (i_replay_taken) begin
       replay_sent_r[replay_index] <= 1'b1;
+    end
+
+    // Clear new entries last, over any stale update of the entry they replace
+    for (int e = 0; e < DEPTH; e++) begin
+      if (allocate[e]) begin
+        retry_r[e] <= 1'b0;
+        wait_store_r[e] <= 1'b0;
+        hold_r[e] <= 1'b0;
+        passed_r[e] <= 1'b0;
+        fault_r[e] <= 1'b0;
+        need_r[e] <= '0;
+        sent_r[e] <= '0;
+        got_r[e] <= '0;
+        done_r[e] <= 1'b0;
+        sent_done_r[e] <= 1'b0;
+        replay_r[e] <= 1'b0;
+        replay_sent_r[e] <= 1'b0;
+      end
     end
     if (!rst_n) begin
       retry_r <= '0;

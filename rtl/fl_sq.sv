@@ -340,18 +340,6 @@ module fl_sq
   end
 
   always_ff @(posedge clk) begin
-    for (int e = 0; e < DEPTH; e++) begin
-      if (allocate[e]) begin
-        addr_valid_r[e] <= 1'b0;
-        retry_r[e] <= 1'b0;
-        done_pending_r[e] <= 1'b0;
-        stdata_pending_r[e] <= 1'b0;
-        fault_r[e] <= 1'b0;
-        accepted_r[e] <= '0;
-        written_r[e] <= '0;
-        footprint_r[e].have <= '0;
-      end
-    end
     for (int p = 0; p < PIPES; p++) begin
       if (i_update[p].valid) begin
         footprint_r[i_update[p].index] <= i_update[p].footprint;
@@ -392,6 +380,20 @@ module fl_sq
     for (int l = 0; l < DC_LANES; l++) begin
       if (i_resp[l].valid && i_resp[l].store) begin
         written_r[i_resp[l].index][i_resp[l].half] <= 1'b1;
+      end
+    end
+
+    // Clear new entries last, over any stale update of the entry they replace
+    for (int e = 0; e < DEPTH; e++) begin
+      if (allocate[e]) begin
+        addr_valid_r[e] <= 1'b0;
+        retry_r[e] <= 1'b0;
+        done_pending_r[e] <= 1'b0;
+        stdata_pending_r[e] <= 1'b0;
+        fault_r[e] <= 1'b0;
+        accepted_r[e] <= '0;
+        written_r[e] <= '0;
+        footprint_r[e].have <= '0;
       end
     end
     if (!rst_n) begin
