@@ -41,8 +41,8 @@ Tests expected to fail
      - Reason
    * - ``top-mem_amo``
      - stops committing at the load that follows ``amoadd.w x0`` to the same doubleword, not yet understood
-   * - ``top-lsu-stress``, ``top-page-fault``, ``top-reset-miss``
-     - not yet run against the load-store unit, and the page fault needs the trap unit
+   * - ``top-lsu-stress``
+     - runs ``mem_amo``, which fails as above
    * - ``top-priv_trap``
      - needs the CSR and trap unit
    * - ``top-mispredict``

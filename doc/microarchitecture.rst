@@ -520,6 +520,8 @@ cycle.
 
 A dependent in the load's own cluster therefore executes 8 cycles after the load, and one in a neighbor cluster 9
 cycles after it.
+The ``lsu_load_stream`` case of ``make test-lsu`` measures 4.00 independent all-hit loads per cycle, with the tag
+4 cycles and the value 6 cycles after address generation.
 
 Faults
 ~~~~~~

@@ -174,16 +174,14 @@ top-page-fault: $(call tb_needs,default,mem_ldst)
 
 top-reset-miss: $(call tb_needs,default,mem_ldst)
 	@$(call tb_execute,top-reset-miss,$(TB_RESET_MISS_JOBS),mem_ldst)
+TOP_TESTS += top-page-fault top-reset-miss
 
 # Expected failures, each with its reason, reported by test-known
-KNOWN_FAIL_TESTS := top-mem_amo top-priv_trap top-mispredict \
-	top-lsu-stress top-page-fault top-reset-miss
+KNOWN_FAIL_TESTS := top-mem_amo top-priv_trap top-mispredict top-lsu-stress
 TB_REASON_top-mem_amo := AMO, LR and SC need the load-store unit
 TB_REASON_top-priv_trap := CSR access and trap return need the CSR and trap unit
 TB_REASON_top-mispredict := a mispredict is not recovered without branch recovery
 TB_REASON_top-lsu-stress := cache stalls, misses and bank conflicts need the load-store unit
-TB_REASON_top-page-fault := a DTLB page fault needs the load-store unit and the trap unit
-TB_REASON_top-reset-miss := a reset with misses outstanding needs the load-store unit
 
 .PHONY: test-known
 test-known:
