@@ -39,17 +39,14 @@ Tests expected to fail
 
    * - Test
      - Reason
-   * - ``top-mem_amo``
-     - stops committing at the load that follows ``amoadd.w x0`` to the same doubleword, not yet understood
-   * - ``top-lsu-stress``
-     - runs ``mem_amo``, which fails as above
    * - ``top-priv_trap``
      - needs the CSR and trap unit
    * - ``top-mispredict``
      - needs branch recovery
    * - ``test-lsu``, all 40 runs
-     - The testbench and its ordering reference are written, but ``fl_lsu`` has no RTL yet, so every run stands on
-       the known-fail list of ``dv/unit/lsu/lsu.mk``. ``make test-lsu-known`` runs them and reports the result.
+     - Every run still stands on the known-fail list of ``dv/unit/lsu/lsu.mk``. Against ``fl_lsu``, the 16
+       directed cases pass on the default build (seed 1). The random runs on seeds 1 to 6 stop on the testbench's
+       own check that a kill ends at its branch, before any LSU error. The small build has not been run.
    * - ``lsu_sfence_drain``
      - not written, because SFENCE.VMA and the DTLB flush are outside ``fl_lsu``
    * - Interrupt tests
@@ -73,6 +70,10 @@ Targets and measurements
        ``chain_cross`` and 100% for ``swap_forms``. The last three are dependent chains whose sources fix the
        cluster, so the bias cannot move them. The IPC kernel issues runs of 25 operations that read one register,
        and each run has only three legal clusters, so a window of 128 cannot spread them evenly.
+   * - Load-store unit timing and area
+     - ``make synth`` has not been run with the load-store unit. Its longest paths are expected in the S stage
+       (youngest older store per byte over 48 entries, then the lane and tag choice) and in the LQ order checks,
+       which compare eight addresses with every LQ entry in one cycle.
    * - Area split
      - The share of the register-file copies, wakeup comparators and bypass muxes in ``make synth`` has not been
        measured for the full design yet.

@@ -147,7 +147,7 @@ module fl_lq
   // discards every younger entry anyway. Store checks also see the loads in the search stage
   // of every pipe in the same cycle, which did not yet see the store's address.
   probe_t [CHECKS-1:0] check;
-  logic [CHECKS-1:0][DEPTH-1:0] candidate;
+  logic [CHECKS-1:0][DEPTH-1:0] mark_one;
   logic [DEPTH-1:0] mark;
   accept_t [DC_LANES-1:0] accepted_r;
   logic [DEPTH-1:0] accepted_now_r;
@@ -179,17 +179,20 @@ module fl_lq
       check[PIPES+l].footprint.dword[0] = accepted_r[l].dword;
       check[PIPES+l].footprint.lanes[0] = accepted_r[l].lanes;
     end
+  end
 
-    mark = '0;
-    for (int k = 0; k < CHECKS; k++) begin
-      logic found;
-      index_t oldest;
+  for (genvar k = 0; k < CHECKS; k++) begin : g_check
+    logic [DEPTH-1:0] candidate;
+    logic found;
+    index_t oldest;
+
+    always_comb begin
       for (int e = 0; e < DEPTH; e++) begin
-        candidate[k][e] = check[k].valid && live[e] && passed_r[e] && !lr_r[e] &&
-            !before_bound(id[e], check[k].bound) && (|footprint_overlap(footprint_r[e],
-                                                                        check[k].footprint));
+        candidate[e] = check[k].valid && live[e] && passed_r[e] && !lr_r[e] &&
+            !before_bound(id[e], check[k].bound) &&
+            (|footprint_overlap(footprint_r[e], check[k].footprint));
         if (k >= PIPES) begin
-          candidate[k][e] = candidate[k][e] && !accepted_now_r[e];
+          candidate[e] = candidate[e] && !accepted_now_r[e];
         end
       end
       if (k < PIPES) begin
@@ -197,7 +200,7 @@ module fl_lq
           if (check[k].valid && i_update[q].valid && !lr_r[i_update[q].index] &&
               !before_bound(id[i_update[q].index], check[k].bound) &&
               (|footprint_overlap(i_update[q].footprint, check[k].footprint))) begin
-            candidate[k][i_update[q].index] = 1'b1;
+            candidate[i_update[q].index] = 1'b1;
           end
         end
       end
@@ -206,22 +209,30 @@ module fl_lq
       found  = 1'b0;
       oldest = '0;
       for (int e = DEPTH - 1; e >= 0; e--) begin
-        if (candidate[k][e] && (index_t'(e) >= check[k].bound.index)) begin
+        if (candidate[e] && (index_t'(e) >= check[k].bound.index)) begin
           found  = 1'b1;
           oldest = index_t'(e);
         end
       end
       if (!found) begin
         for (int e = DEPTH - 1; e >= 0; e--) begin
-          if (candidate[k][e]) begin
+          if (candidate[e]) begin
             found  = 1'b1;
             oldest = index_t'(e);
           end
         end
       end
+      mark_one[k] = '0;
       if (found) begin
-        mark[oldest] = 1'b1;
+        mark_one[k][oldest] = 1'b1;
       end
+    end
+  end
+
+  always_comb begin
+    mark = '0;
+    for (int k = 0; k < CHECKS; k++) begin
+      mark |= mark_one[k];
     end
   end
 

@@ -69,7 +69,7 @@ tb_execute = rm -rf $(BUILD)/tb_logs/$(1); mkdir -p $(BUILD)/tb_logs/$(1); \
 	echo "$(1): $$passed passed, $$failed failed"; test $$failed -eq 0
 
 # Each case program with a stressed front end and cache
-TB_CASE_KNOWN_FAIL := mem_amo priv_trap
+TB_CASE_KNOWN_FAIL := priv_trap
 define tb_case
 .PHONY: top-$(1)
 top-$(1): $(call tb_needs,default,$(1))
@@ -174,14 +174,12 @@ top-page-fault: $(call tb_needs,default,mem_ldst)
 
 top-reset-miss: $(call tb_needs,default,mem_ldst)
 	@$(call tb_execute,top-reset-miss,$(TB_RESET_MISS_JOBS),mem_ldst)
-TOP_TESTS += top-page-fault top-reset-miss
+TOP_TESTS += top-lsu-stress top-page-fault top-reset-miss
 
 # Expected failures, each with its reason, reported by test-known
-KNOWN_FAIL_TESTS := top-mem_amo top-priv_trap top-mispredict top-lsu-stress
-TB_REASON_top-mem_amo := AMO, LR and SC need the load-store unit
+KNOWN_FAIL_TESTS := top-priv_trap top-mispredict
 TB_REASON_top-priv_trap := CSR access and trap return need the CSR and trap unit
 TB_REASON_top-mispredict := a mispredict is not recovered without branch recovery
-TB_REASON_top-lsu-stress := cache stalls, misses and bank conflicts need the load-store unit
 
 .PHONY: test-known
 test-known:
