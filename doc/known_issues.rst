@@ -39,6 +39,11 @@ Tests expected to fail
      - needs the CSR and trap unit
    * - ``top-mispredict``
      - needs branch recovery
+   * - ``top-br-rand``, ``top-br-nested``, ``top-br-jalr``, ``top-br-ckpt``, ``top-corner-pick``
+     - need branch recovery, because the front end follows its chosen mispredicts down the wrong path and the
+       block commits that path until it recovers
+   * - ``top-priv``
+     - needs the CSR and trap unit
    * - The eleven directed load-store tests of the verification plan
      - need the load-store unit, so they are specified but not written
    * - Interrupt tests

@@ -113,6 +113,11 @@ package fl_ref_pkg;
   localparam u64_t MIDELEG_MASK = 64'h0000_0000_0000_0222;
   localparam u64_t MIE_MASK = 64'h0000_0000_0000_0AAA;
   localparam u64_t MIP_SOFT_MASK = 64'h0000_0000_0000_0222;
+  localparam u64_t MCOUNTINHIBIT_MASK = 64'h0000_0000_0000_0005;
+
+  // Counter bits of mcountinhibit and the counter enables
+  localparam int COUNTER_CY = 0;
+  localparam int COUNTER_IR = 2;
 
   // RV64 with A, C, I, M, S and U
   localparam u64_t MISA_VALUE = 64'h8000_0000_0014_1105;
@@ -379,6 +384,7 @@ package fl_ref_pkg;
     u64_t minstret;
     logic [31:0] mcounteren;
     logic [31:0] scounteren;
+    logic [31:0] mcountinhibit;
 
     // Interrupt lines
     bit line_mei;
@@ -446,6 +452,7 @@ package fl_ref_pkg;
       minstret = '0;
       mcounteren = '0;
       scounteren = '0;
+      mcountinhibit = '0;
       {line_mei, line_mti, line_msi, line_sei} = '0;
       resv_valid = 0;
       fault_armed = 0;
@@ -620,6 +627,7 @@ package fl_ref_pkg;
         CSR_MCAUSE: return mcause;
         CSR_MTVAL: return mtval;
         CSR_MIP: return read_mip();
+        CSR_MCOUNTINHIBIT: return u64_t'(mcountinhibit);
         CSR_MCYCLE, CSR_CYCLE: return mcycle;
         CSR_MINSTRET, CSR_INSTRET: return minstret;
         default: return '0;
@@ -649,6 +657,7 @@ package fl_ref_pkg;
         CSR_MCAUSE: mcause = value;
         CSR_MTVAL: mtval = value;
         CSR_MIP: mip_soft = value & MIP_SOFT_MASK;
+        CSR_MCOUNTINHIBIT: mcountinhibit = value[31:0] & MCOUNTINHIBIT_MASK[31:0];
         CSR_MCYCLE: begin
           mcycle = value;
           cycle_written = 1;
@@ -971,6 +980,7 @@ package fl_ref_pkg;
       logic [2:0] funct3;
       u64_t operand;
       u64_t old;
+      u64_t base;
       bit writes;
       funct3 = insn[14:12];
       addr   = insn[31:20];
@@ -1019,11 +1029,15 @@ package fl_ref_pkg;
         return;
       end
       old = csr_read(addr);
+      base = old;
+
+      // A set or clear of mip works on the software SEIP bit, not the line
+      if (addr == CSR_MIP) base[IRQ_SEI] = mip_soft[IRQ_SEI];
       if (writes) begin
         case (funct3[1:0])
           2'b01:   csr_write(addr, operand);
-          2'b10:   csr_write(addr, old | operand);
-          default: csr_write(addr, old & ~operand);
+          2'b10:   csr_write(addr, base | operand);
+          default: csr_write(addr, base & ~operand);
         endcase
       end
       write_rd(insn[11:7], old);
@@ -1181,9 +1195,9 @@ package fl_ref_pkg;
           rec.store_mask = 8'((32'd1 << st_size) - 32'd1);
         end
         pc = next_pc;
-        if (!instret_written) minstret++;
+        if (!instret_written && !mcountinhibit[COUNTER_IR]) minstret++;
       end
-      if (!cycle_written) mcycle++;
+      if (!cycle_written && !mcountinhibit[COUNTER_CY]) mcycle++;
       rec.next_pc = pc;
       return rec;
     endfunction

@@ -143,13 +143,32 @@ module tb_ref_model;
     if (errors == 0) $display("%s: %0d instructions match the golden trace", name, count);
   endtask
 
-  // Run a program that checks itself and exits with a0 = 0 on success
+  // Run a program that checks itself and exits with a0 = 0 on success. The
+  // doorbell hint slti x0, x0, COMMAND drives the interrupt lines as the
+  // top-level interrupt source does, with one instruction standing for one
+  // cycle.
   task automatic run_selfcheck(string hex_path);
     fl_commit_t rec;
     int count;
+    int due[$];
+    logic [4:0] change[$];
+    logic [3:0] lines;
     model.reset(model.load_hex(hex_path));
+    lines = '0;
     for (count = 1; count <= STEP_LIMIT; count++) begin
+      for (int i = due.size() - 1; i >= 0; i--) begin
+        if (due[i] <= count) begin
+          lines = change[i][4] ? (lines | change[i][3:0]) : (lines & ~change[i][3:0]);
+          due.delete(i);
+          change.delete(i);
+        end
+      end
+      model.set_irq_lines(lines[3], lines[2], lines[1], lines[0]);
       if (!model.take_interrupt(rec)) rec = model.step();
+      if (!rec.trap && rec.insn[19:0] == 20'h0_2013) begin
+        due.push_front(count + 1 + int'(rec.insn[30:25]));
+        change.push_front(rec.insn[24:20]);
+      end
       if (rec.trap && rec.insn == 32'h73 && model.get_reg(17) == 93) break;
       if (count % PROGRESS_EVERY == 0) $display("%s: %0d instructions", name, count);
     end
@@ -431,6 +450,35 @@ module tb_ref_model;
     model.set_reg(5, 64'd500);
     rec = exec_word(csr_insn(CSR_MINSTRET, 3'b001, 5'd5, 5'd0));
     check("minstret write wins over the count", model.csr_peek(CSR_MINSTRET), 64'd500);
+
+    // mcountinhibit stops each counter on its own bit
+    fresh(LEVEL_M);
+    model.set_reg(5, 64'hFFFF_FFFF);
+    rec = exec_word(csr_insn(CSR_MCOUNTINHIBIT, 3'b001, 5'd5, 5'd0));
+    check("mcountinhibit keeps CY and IR", model.csr_peek(CSR_MCOUNTINHIBIT), 64'h5);
+    model.csr_poke(CSR_MINSTRET, 64'd10);
+    model.csr_poke(CSR_MCYCLE, 64'd20);
+    rec = exec_word(32'h0000_0013);
+    check("minstret inhibited", model.csr_peek(CSR_MINSTRET), 64'd10);
+    check("mcycle inhibited", model.csr_peek(CSR_MCYCLE), 64'd20);
+    rec = exec_word(csr_insn(CSR_MCOUNTINHIBIT, 3'b111, 5'd1, 5'd0));
+    check("mcountinhibit CY clear", model.csr_peek(CSR_MCOUNTINHIBIT), 64'h4);
+    rec = exec_word(32'h0000_0013);
+    check("minstret still inhibited", model.csr_peek(CSR_MINSTRET), 64'd10);
+    check("mcycle counts again", model.csr_peek(CSR_MCYCLE), 64'd22);
+    fresh(LEVEL_S);
+    word = csr_insn(CSR_MCOUNTINHIBIT, 3'b010, 5'd0, 5'd7);
+    rec  = exec_word(word);
+    check_trap("mcountinhibit from S", rec, EXC_ILLEGAL, u64_t'(word), LEVEL_M);
+
+    // A set of mip leaves the external line out of the software SEIP bit
+    fresh(LEVEL_M);
+    model.set_irq_lines(0, 0, 0, 1);
+    model.set_reg(5, 64'h2);
+    rec = exec_word(csr_insn(CSR_MIP, 3'b010, 5'd5, 5'd7));
+    check("mip read shows the SEI line", model.get_reg(7), 64'h200);
+    model.set_irq_lines(0, 0, 0, 0);
+    check("mip after the line drops", model.csr_peek(CSR_MIP), 64'h2);
 
     // Read-modify-write forms and their zero-source reads
     fresh(LEVEL_M);

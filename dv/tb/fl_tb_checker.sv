@@ -31,6 +31,8 @@ module fl_tb_checker
   localparam logic [31:0] ECALL = 32'h0000_0073;
   localparam int EXIT_SYSCALL = 93;
   localparam int IRQ_HISTORY = 4;
+  localparam int LINE_HISTORY = 8;
+  localparam int COUNTER_SLACK = 16;
 
   // One line of the golden trace
   typedef struct {
@@ -59,6 +61,13 @@ module fl_tb_checker
   bit written[PREGS];
   u64_t stored_bytes[$];
   irq_t irq_history[IRQ_HISTORY];
+  irq_t line_history[LINE_HISTORY];
+
+  // Last mcycle value that the block read or the program wrote
+  bit cycle_known;
+  u64_t cycle_value;
+  longint unsigned cycle_time;
+  bit cycle_inhibit_changed;
 
   // Run state
   bit in_reset;
@@ -125,6 +134,9 @@ module fl_tb_checker
     golden_index = 0;
     foreach (written[i]) written[i] = 0;
     foreach (irq_history[i]) irq_history[i] = '0;
+    foreach (line_history[i]) line_history[i] = '0;
+    cycle_known = 0;
+    cycle_inhibit_changed = 0;
     stored_bytes.delete();
     done = 0;
     retired = 0;
@@ -213,6 +225,69 @@ module fl_tb_checker
     end
   endfunction
 
+  // CSR number of a Zicsr instruction, or -1
+  function automatic int csr_number(u32_t word, output bit writes);
+    writes = 0;
+    if (word[6:0] != OPC_SYSTEM || word[13:12] == 2'b00) return -1;
+    writes = (word[13:12] == 2'b01) || (word[19:15] != 0);
+    return int'(word[31:20]);
+  endfunction
+
+  // The model sees neither clock cycles nor the lines between interrupts. Check
+  // a read of mcycle against the cycles that passed since the last known value,
+  // pick for mip and sip the recent line levels that explain the value read, and
+  // give both to the model before it steps.
+  function automatic void sync_time_csrs(trace_commit_t commit);
+    int number;
+    bit writes;
+    u64_t seen;
+    u64_t limit;
+    bit inhibited;
+    number = csr_number(commit.word, writes);
+    if (number < 0 || commit.trap || !commit.rd_valid) return;
+    seen = last_value[commit.prd];
+    if (number == int'(CSR_MIP) || number == int'(CSR_SIP)) begin
+      for (int i = LINE_HISTORY - 1; i >= 0; i--) begin
+        model.set_irq_lines(line_history[i].m_ext, line_history[i].m_timer,
+                            line_history[i].m_soft, line_history[i].s_ext);
+        if (model.csr_peek(12'(number)) == seen) return;
+      end
+    end else if (number == int'(CSR_MCYCLE) || number == int'(CSR_CYCLE)) begin
+      if (cycle_known) begin
+        inhibited = model.csr_peek(CSR_MCOUNTINHIBIT) & 64'h1 && !cycle_inhibit_changed;
+        limit = cycle_value + u64_t'(cycle - cycle_time) + u64_t'(COUNTER_SLACK);
+        checks++;
+        if (inhibited && seen != cycle_value) begin
+          fail($sformatf("mcycle at pc %h moved from %0d to %0d while inhibited", commit.pc,
+                         cycle_value, seen));
+        end else if (!inhibited && (seen < cycle_value || seen > limit ||
+                                    (seen == cycle_value && !cycle_inhibit_changed))) begin
+          fail($sformatf("mcycle at pc %h read %0d, expected above %0d and at most %0d",
+                         commit.pc, seen, cycle_value, limit));
+        end
+      end
+      cycle_known = 1;
+      cycle_value = seen;
+      cycle_time = cycle;
+      cycle_inhibit_changed = 0;
+      model.csr_poke(CSR_MCYCLE, seen);
+    end
+  endfunction
+
+  // Note counter writes once the model has applied them
+  function automatic void note_counter_writes(trace_commit_t commit);
+    int number;
+    bit writes;
+    number = csr_number(commit.word, writes);
+    if (number < 0 || commit.trap || !writes) return;
+    if (number == int'(CSR_MCOUNTINHIBIT)) cycle_inhibit_changed = 1;
+    if (number == int'(CSR_MCYCLE)) begin
+      cycle_known = 1;
+      cycle_value = model.csr_peek(CSR_MCYCLE);
+      cycle_time = cycle;
+    end
+  endfunction
+
   // Check one commit record against the reference model
   function automatic void check_commit(trace_commit_t commit);
     fl_commit_t expected;
@@ -234,7 +309,9 @@ module fl_tb_checker
       end
     end else begin
       arm_faults(model);
+      sync_time_csrs(commit);
       expected = model.step();
+      note_counter_writes(commit);
     end
 
     // Instruction, trap and cause
@@ -374,6 +451,8 @@ module fl_tb_checker
         if (i_redirect_valid && i_bundle_ready) fail("bundle ready in a redirect cycle");
         for (int i = IRQ_HISTORY - 1; i > 0; i--) irq_history[i] = irq_history[i-1];
         irq_history[0] = i_irq;
+        for (int i = LINE_HISTORY - 1; i > 0; i--) line_history[i] = line_history[i-1];
+        line_history[0] = i_irq;
 
         // Commits first, slot 0 oldest, because their writes came in earlier cycles
         for (int slot = 0; slot < COMMIT_WIDTH; slot++) begin

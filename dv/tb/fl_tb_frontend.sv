@@ -33,14 +33,20 @@ module fl_tb_frontend
     bit fault;
     bit correct;
     bit leaves_path;
+    bit exit_call;
     redirect_kind_e expect_kind;
   } entry_t;
 
   // Settings
   string hex_path;
+  string mispredict_list;
   int bubble_percent;
   int partial_percent;
   int mispredict_percent;
+  int wrong_flip_percent;
+  int mispredict_minimum;
+  bit diverge_ok;
+  bit listed[u64_t];
 
   // Correct path, learned from a model that runs ahead
   fl_ref_model path;
@@ -67,6 +73,9 @@ module fl_tb_frontend
   longint unsigned delivered;
   longint unsigned delivered_wrong;
   longint unsigned mispredicts_chosen;
+  longint unsigned wrong_flips;
+  longint unsigned nested;
+  longint unsigned diverged;
   longint unsigned redirects;
   longint unsigned resyncs;
 
@@ -75,15 +84,36 @@ module fl_tb_frontend
     bubble_percent = plusarg_int("fe_bubble", 0);
     partial_percent = plusarg_int("fe_partial", 0);
     mispredict_percent = plusarg_int("mispredict", 0);
+    wrong_flip_percent = plusarg_int("wrong_flip", 0);
+    mispredict_minimum = plusarg_int("mispredict_min", 0);
+    diverge_ok = plusarg_int("fe_diverge_ok", 0) != 0;
+    if ($value$plusargs("mispredict_list=%s", mispredict_list)) read_list(mispredict_list);
     random = new(plusarg_int("seed", 1), 1);
     in_reset = 0;
     delivered = 0;
     delivered_wrong = 0;
     mispredicts_chosen = 0;
+    wrong_flips = 0;
+    nested = 0;
+    diverged = 0;
     redirects = 0;
     resyncs = 0;
     restart();
   end
+
+  // Read the PCs whose branches and jumps are always mispredicted
+  function automatic void read_list(string path);
+    int fd;
+    string line;
+    u64_t address;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "front end: cannot open mispredict list %s", path);
+    while ($fgets(line, fd) > 0) begin
+      if ($sscanf(line, "%h", address) == 1) listed[address] = 1;
+    end
+    $fclose(fd);
+    if (listed.num() == 0) $fatal(1, "front end: mispredict list %s is empty", path);
+  endfunction
 
   // Start the program again from its entry point
   function automatic void restart();
@@ -96,14 +126,56 @@ module fl_tb_frontend
     resync = 0;
   endfunction
 
+  // Static targets of a branch or JAL
+  function automatic u64_t branch_target(u32_t word, u64_t pc);
+    return pc + {{52{word[31]}}, word[7], word[30:25], word[11:8], 1'b0};
+  endfunction
+
+  function automatic u64_t jal_target(u32_t word, u64_t pc);
+    return pc + {{44{word[31]}}, word[19:12], word[20], word[30:21], 1'b0};
+  endfunction
+
   // Pick a next PC that differs from the actual one
   function automatic u64_t wrong_prediction(u32_t word, u64_t pc, u64_t fall_through, u64_t actual);
-    u64_t target;
+    u64_t guess;
     if (word[6:0] == OPC_BRANCH) begin
-      target = pc + {{52{word[31]}}, word[7], word[30:25], word[11:8], 1'b0};
-      return (actual == fall_through) ? target : fall_through;
+      return (actual == fall_through) ? branch_target(word, pc) : fall_through;
+    end
+
+    // Send a JALR to a nearby instruction half the time
+    if (word[6:0] == OPC_JALR && random.chance(50)) begin
+      guess = actual + u64_t'(longint'(random.range(-16, 15)) * 4);
+      if (guess == actual) guess = actual + 64'd64;
+      return guess;
     end
     return (actual == fall_through) ? fall_through + 64'd4 : fall_through;
+  endfunction
+
+  // Predict along a wrong path. A control instruction that could reach the PC
+  // that the pending redirect names is sent there, because a redirect to that
+  // PC from a younger wrong-path instruction could not be told apart from the
+  // one the front end waits for.
+  function automatic u64_t wrong_path_prediction(u32_t word, u64_t pc, u64_t fall_through,
+                                                 bit waiting, u64_t waited_pc);
+    u64_t target;
+    bit flip;
+    flip = listed.exists(pc) || random.chance(wrong_flip_percent);
+    case (word[6:0])
+      OPC_BRANCH: begin
+        target = branch_target(word, pc);
+        if (waiting && (target == waited_pc || fall_through == waited_pc)) return waited_pc;
+        if (flip) wrong_flips++;
+        return flip ? target : fall_through;
+      end
+      OPC_JAL: begin
+        target = jal_target(word, pc);
+        if (waiting && target == waited_pc) return target;
+        if (flip) wrong_flips++;
+        return flip ? fall_through : target;
+      end
+      OPC_JALR: return waiting ? waited_pc : fall_through;
+      default: return fall_through;
+    endcase
   endfunction
 
   // Step the path model by one instruction
@@ -118,6 +190,7 @@ module fl_tb_frontend
     entry.compressed = record.compressed;
     entry.actual_npc = record.next_pc;
     entry.correct = 1;
+    entry.exit_call = record.trap && record.expanded == 32'h0000_0073 && path.get_reg(17) == 64'd93;
     entry.fault = record.trap && (record.cause == EXC_FETCH_PAGE ||
                                   record.cause == EXC_FETCH_ACCESS);
     if (entry.fault) entry.word = random.next();
@@ -128,7 +201,8 @@ module fl_tb_frontend
       entry.pred_npc = fall_through;
       entry.leaves_path = 1;
       entry.expect_kind = REDIRECT_TRAP;
-    end else if (is_control(entry.word) && random.chance(mispredict_percent)) begin
+    end else if (is_control(entry.word) &&
+                 (listed.exists(record.pc) || random.chance(mispredict_percent))) begin
       entry.pred_npc = wrong_prediction(entry.word, record.pc, fall_through, record.next_pc);
       entry.leaves_path = 1;
       entry.expect_kind = REDIRECT_MISPREDICT;
@@ -140,16 +214,19 @@ module fl_tb_frontend
     return entry;
   endfunction
 
-  // Fetch from the image along a wrong path, predicting fall-through
-  function automatic entry_t wrong_entry(u64_t pc);
+  // Fetch from the image along a wrong path
+  function automatic entry_t wrong_entry(u64_t pc, bit waiting, u64_t waited_pc);
     entry_t entry;
+    u64_t fall_through;
     fetch_word(path, pc, entry.word, entry.compressed);
+    fall_through = pc + (entry.compressed ? 64'd2 : 64'd4);
     entry.pc = pc;
-    entry.pred_npc = pc + (entry.compressed ? 64'd2 : 64'd4);
+    entry.pred_npc = wrong_path_prediction(entry.word, pc, fall_through, waiting, waited_pc);
     entry.actual_npc = entry.pred_npc;
     entry.fault = 0;
     entry.correct = 0;
     entry.leaves_path = 0;
+    entry.exit_call = 0;
     entry.expect_kind = REDIRECT_MISPREDICT;
     return entry;
   endfunction
@@ -158,6 +235,8 @@ module fl_tb_frontend
   function automatic void form_bundle(bit full);
     entry_t entry;
     bit wrong;
+    bit waiting;
+    u64_t waited_pc;
     u64_t pc;
     int index;
     int count;
@@ -170,6 +249,8 @@ module fl_tb_frontend
 
     // Collect the next instructions in program order
     wrong = on_wrong_path;
+    waiting = expect_valid && expect_kind == REDIRECT_MISPREDICT;
+    waited_pc = expect_pc;
     pc = wrong_pc;
     index = 0;
     while (offered.size() < count) begin
@@ -180,9 +261,11 @@ module fl_tb_frontend
         if (entry.leaves_path) begin
           wrong = 1;
           pc = entry.pred_npc;
+          waiting = entry.expect_kind == REDIRECT_MISPREDICT;
+          waited_pc = entry.actual_npc;
         end
       end else begin
-        entry = wrong_entry(pc);
+        entry = wrong_entry(pc, waiting, waited_pc);
         pc = entry.pred_npc;
       end
       offered.push_back(entry);
@@ -222,6 +305,7 @@ module fl_tb_frontend
       delivered++;
       if (offered[i].correct) begin
         void'(correct_queue.pop_front());
+        if (offered[i].exit_call) check_minimum();
         if (offered[i].leaves_path) begin
           on_wrong_path = 1;
           wrong_pc = offered[i].pred_npc;
@@ -238,6 +322,15 @@ module fl_tb_frontend
     offered.delete();
   endfunction
 
+  // The program's exit call was taken, so every chosen mispredict before it
+  // was delivered
+  function automatic void check_minimum();
+    if (mispredicts_chosen < longint'(mispredict_minimum)) begin
+      fail($sformatf("only %0d mispredicts were chosen before the exit call, %0d wanted",
+                     mispredicts_chosen, mispredict_minimum));
+    end
+  endfunction
+
   // Follow a redirect from the block
   function automatic void redirect(u64_t pc, redirect_kind_e kind);
     redirects++;
@@ -248,11 +341,16 @@ module fl_tb_frontend
         expect_valid  = 0;
       end else begin
         // A younger wrong-path branch resolved first
+        nested++;
         wrong_pc = pc;
       end
       return;
     end
-    if (kind == REDIRECT_MISPREDICT) begin
+
+    // Programs that read mcycle or mip may branch where the path model did not
+    if (kind == REDIRECT_MISPREDICT && diverge_ok) begin
+      diverged++;
+    end else if (kind == REDIRECT_MISPREDICT) begin
       fail($sformatf("mispredict redirect to %h while the front end is on the correct path", pc));
     end
 
@@ -296,7 +394,10 @@ module fl_tb_frontend
   final begin
     $display("%s: front end delivered %0d instructions (%0d on wrong paths), %0d mispredicts",
              test_name, delivered, delivered_wrong, mispredicts_chosen);
-    $display("%s: front end saw %0d redirects, %0d resynchronized", test_name, redirects, resyncs);
+    $display("%s: front end flipped %0d wrong-path predictions, saw %0d nested redirects",
+             test_name, wrong_flips, nested);
+    $display("%s: front end saw %0d redirects, %0d resynchronized, %0d after a divergence",
+             test_name, redirects, resyncs, diverged);
   end
 
 endmodule

@@ -69,7 +69,7 @@ tb_execute = rm -rf $(BUILD)/tb_logs/$(1); mkdir -p $(BUILD)/tb_logs/$(1); \
 	echo "$(1): $$passed passed, $$failed failed"; test $$failed -eq 0
 
 # Each case program with a stressed front end and cache
-TB_CASE_KNOWN_FAIL := mem_ldst mem_amo priv_trap
+TB_CASE_KNOWN_FAIL := mem_ldst mem_amo priv_trap $(PRIV_CASE_KNOWN_FAIL)
 define tb_case
 .PHONY: top-$(1)
 top-$(1): $(call tb_needs,default,$(1))
@@ -177,7 +177,7 @@ top-reset-miss: $(call tb_needs,default,mem_ldst)
 
 # Expected failures, each with its reason, reported by test-known
 KNOWN_FAIL_TESTS := top-mem_ldst top-mem_amo top-priv_trap top-mispredict \
-	top-lsu-stress top-page-fault top-reset-miss
+	top-lsu-stress top-page-fault top-reset-miss $(PRIV_KNOWN_FAIL)
 TB_REASON_top-mem_ldst := loads and stores need the load-store unit
 TB_REASON_top-mem_amo := AMO, LR and SC need the load-store unit
 TB_REASON_top-priv_trap := CSR access and trap return need the CSR and trap unit

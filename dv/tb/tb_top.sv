@@ -99,9 +99,10 @@ module tb_top;
   );
 
   fl_tb_irq irq_source (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .o_irq(irq)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_trace_commit(trace_commit),
+      .o_irq         (irq)
   );
 
   fl_tb_checker #(

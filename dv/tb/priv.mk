@@ -1,0 +1,133 @@
+# Top-level tests of branch recovery, traps, CSRs and interrupts
+
+# This file is read before tb.mk, so prerequisites name the testbench builds
+# and programs directly. Recipes use the run helpers of tb.mk.
+PRIV_FULL_RUN := $(filter all test,$(MAKECMDGOALS))$(if $(MAKECMDGOALS),,all)
+priv_bin = $(BUILD)/tb_$(1)/Vtb_$(1)
+priv_needs = $(if $(PRIV_FULL_RUN),tb-build,$(foreach config,$(1),$(call priv_bin,$(config)))) \
+	$(foreach p,$(2),$(PROG_DIR)/$(p).hex $(if $(filter $(p),$(MACHINE_PROGS)),,$(PROG_DIR)/$(p).trace)) \
+	$(foreach p,$(3),$(PROG_DIR)/$(p).mp)
+
+# Programs that start from reset in M mode and check themselves
+PRIV_MACHINE_PROGS :=
+MACHINE_PROGS += $(PRIV_MACHINE_PROGS)
+
+# Programs that QEMU runs in user mode
+PRIV_USER_PROGS := br_nested br_jalr br_ckpt corner_pick
+BR_RAND_SEEDS := 1 2 3 4 5 6 7 8
+BR_RAND_PROGS := $(addprefix br_rand_,$(BR_RAND_SEEDS))
+.SECONDARY: $(foreach p,$(PRIV_MACHINE_PROGS) $(PRIV_USER_PROGS) $(BR_RAND_PROGS) priv_trap, \
+	$(PROG_DIR)/$(p).elf) $(foreach p,$(BR_RAND_PROGS),$(PROG_DIR)/$(p).S)
+
+# Random branchy programs
+$(PROG_DIR)/br_rand_%.S: $(SCRIPT_DIR)/gen_branch.py $(SCRIPT_DIR)/gen_alu.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< --seed $* -o $@
+
+# Branches at mp_ labels are always mispredicted
+$(PROG_DIR)/%.mp: $(PROG_DIR)/%.elf
+	$(patsubst %gcc,%nm,$(RISCV_CC)) $< | awk '$$3 ~ /^mp_/ {print $$1}' > $@
+	@test -s $@ || { echo "priv: $< has no mp_ label"; exit 1; }
+
+# The reference model on every program of this file
+PRIV_REF_USER := $(PRIV_USER_PROGS) $(BR_RAND_PROGS)
+PRIV_REF_MACHINE := $(PRIV_MACHINE_PROGS)
+.PHONY: refmodel-priv
+refmodel-priv: $(REFMODEL_SIM) $(foreach p,$(PRIV_REF_USER),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace) \
+		$(foreach p,$(PRIV_REF_MACHINE),$(PROG_DIR)/$(p).hex)
+	@passed=0; failed=0; \
+	for p in $(PRIV_REF_USER); do \
+	  if $(REFMODEL_SIM) +verilator+quiet +name=$$p +hex=$(PROG_DIR)/$$p.hex \
+	      +trace=$(PROG_DIR)/$$p.trace; \
+	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "refmodel-priv: $$p failed"; fi; \
+	done; \
+	for p in $(PRIV_REF_MACHINE); do \
+	  if $(REFMODEL_SIM) +verilator+quiet +name=$$p +hex=$(PROG_DIR)/$$p.hex; \
+	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "refmodel-priv: $$p failed"; fi; \
+	done; \
+	echo "refmodel-priv: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+UNIT_TESTS += refmodel-priv
+
+# Stimulus of the recovery tests: a stressed front end and cache, and
+# wrong-path branches that go the other way some of the time
+BR_STRESS = $(TB_STRESS) +wrong_flip=20
+priv_list = +mispredict_list=$(PROG_DIR)/$(1).mp
+
+# Random mispredict rates over random branchy programs and the branchy cases
+BR_RAND_RATES := 5 10 25 50 75 100 15 35
+BR_RAND_JOBS = $(foreach n,$(BR_RAND_SEEDS),$(call tb_job,top-br-rand,default,br_rand_$(n),br_rand_$(n), \
+	$(BR_STRESS) +mispredict=$(word $(n),$(BR_RAND_RATES)) +mispredict_min=1 +seed=$(n))) \
+	$(foreach p,c_mix chain_local,$(call tb_job,top-br-rand,default,$(p),$(p), \
+	  $(BR_STRESS) +mispredict=30 +mispredict_min=1 +seed=9))
+.PHONY: top-br-rand
+top-br-rand: $(call priv_needs,default,$(BR_RAND_PROGS) c_mix chain_local)
+	@$(call tb_execute,top-br-rand,$(BR_RAND_JOBS),$(BR_RAND_PROGS) c_mix chain_local)
+
+# Nested, back-to-back and same-cycle mispredicts, also with two checkpoints
+BR_NESTED_RUNS := nested_1 nested_2 nested_3 nested_s40d8
+BR_NESTED_JOBS = \
+	$(call tb_job,top-br-nested,default,nested_1,br_nested,$(BR_STRESS) $(call priv_list,br_nested) \
+	  +mispredict_min=100 +seed=1) \
+	$(call tb_job,top-br-nested,default,nested_2,br_nested,$(TB_CLEAN) $(call priv_list,br_nested) \
+	  +wrong_flip=60 +mispredict_min=100 +seed=2) \
+	$(call tb_job,top-br-nested,default,nested_3,br_nested,$(BR_STRESS) $(call priv_list,br_nested) \
+	  +mispredict=50 +wrong_flip=50 +mispredict_min=100 +seed=3) \
+	$(call tb_job,top-br-nested,s40d8,nested_s40d8,br_nested,$(BR_STRESS) \
+	  $(call priv_list,br_nested) +mispredict_min=100 +seed=4)
+.PHONY: top-br-nested
+top-br-nested: $(call priv_needs,default s40d8,br_nested,br_nested)
+	@$(call tb_execute,top-br-nested,$(BR_NESTED_JOBS),$(BR_NESTED_RUNS))
+
+# JALR through tables and returns, with wrong targets
+BR_JALR_RUNS := jalr_1 jalr_2
+BR_JALR_JOBS = \
+	$(call tb_job,top-br-jalr,default,jalr_1,br_jalr,$(BR_STRESS) $(call priv_list,br_jalr) \
+	  +mispredict_min=50 +seed=1) \
+	$(call tb_job,top-br-jalr,default,jalr_2,br_jalr,$(TB_CLEAN) +mispredict=40 +wrong_flip=40 \
+	  +mispredict_min=50 +seed=2)
+.PHONY: top-br-jalr
+top-br-jalr: $(call priv_needs,default,br_jalr,br_jalr)
+	@$(call tb_execute,top-br-jalr,$(BR_JALR_JOBS),$(BR_JALR_RUNS))
+
+# Rename stalled on checkpoints, at 16 and at 2
+BR_CKPT_RUNS := ckpt_default ckpt_s40d8
+BR_CKPT_JOBS = \
+	$(call tb_job,top-br-ckpt,default,ckpt_default,br_ckpt,$(TB_CLEAN) $(call priv_list,br_ckpt) \
+	  +mispredict=10 +mispredict_min=20 +seed=1) \
+	$(call tb_job,top-br-ckpt,s40d8,ckpt_s40d8,br_ckpt,$(BR_STRESS) $(call priv_list,br_ckpt) \
+	  +mispredict=10 +mispredict_min=20 +seed=2)
+.PHONY: top-br-ckpt
+top-br-ckpt: $(call priv_needs,default s40d8,br_ckpt,br_ckpt)
+	@$(call tb_execute,top-br-ckpt,$(BR_CKPT_JOBS),$(BR_CKPT_RUNS))
+
+# A mispredict in the group whose writers empty a free-list window
+CORNER_PICK_RUNS := pick_default pick_s40d8 pick_s41
+CORNER_PICK_JOBS = \
+	$(call tb_job,top-corner-pick,default,pick_default,corner_pick,$(TB_CLEAN) \
+	  $(call priv_list,corner_pick) +mispredict_min=64 +seed=1) \
+	$(call tb_job,top-corner-pick,s40d8,pick_s40d8,corner_pick,$(BR_STRESS) \
+	  $(call priv_list,corner_pick) +mispredict_min=64 +seed=2) \
+	$(call tb_job,top-corner-pick,s41,pick_s41,corner_pick,$(TB_CLEAN) \
+	  $(call priv_list,corner_pick) +mispredict_min=64 +seed=3)
+.PHONY: top-corner-pick
+top-corner-pick: $(call priv_needs,default s40d8 s41,corner_pick,corner_pick)
+	@$(call tb_execute,top-corner-pick,$(CORNER_PICK_JOBS),$(CORNER_PICK_RUNS))
+
+# Machine-mode programs: exceptions, CSR rules, delegation and returns
+PRIV_PROGS := priv_trap
+PRIV_JOBS = $(foreach p,$(PRIV_PROGS),$(call tb_job,top-priv,default,$(p),$(p), \
+	$(TB_STRESS) +mispredict=10 +seed=5))
+.PHONY: top-priv
+top-priv: $(call priv_needs,default,$(PRIV_PROGS))
+	@$(call tb_execute,top-priv,$(PRIV_JOBS),$(PRIV_PROGS))
+
+# Expected failures, reported by test-known through tb.mk
+PRIV_CASE_KNOWN_FAIL := $(PRIV_MACHINE_PROGS)
+PRIV_KNOWN_FAIL := top-br-rand top-br-nested top-br-jalr top-br-ckpt top-corner-pick top-priv
+TB_REASON_top-br-rand := a mispredict is not recovered without branch recovery
+TB_REASON_top-br-nested := a mispredict is not recovered without branch recovery
+TB_REASON_top-br-jalr := a mispredict is not recovered without branch recovery
+TB_REASON_top-br-ckpt := a mispredict is not recovered without branch recovery
+TB_REASON_top-corner-pick := a mispredict is not recovered without branch recovery
+TB_REASON_top-priv := CSR access, traps and returns need the CSR and trap unit
