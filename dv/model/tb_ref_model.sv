@@ -11,6 +11,7 @@ module tb_ref_model;
   localparam u64_t STVEC = 64'h3000;
   localparam int PROGRESS_EVERY = 5000;
   localparam int STEP_LIMIT = 2_000_000;
+  localparam int WFI_LIMIT = 10_000;
 
   fl_ref_model model;
   string name;
@@ -143,6 +144,28 @@ module tb_ref_model;
     if (errors == 0) $display("%s: %0d instructions match the golden trace", name, count);
   endtask
 
+  // Doorbell line changes waiting for their cycle
+  int doorbell_due[$];
+  logic [4:0] doorbell_change[$];
+  logic [3:0] doorbell_lines;
+
+  // Apply the line changes that are due, oldest first
+  function automatic void apply_doorbells(int now);
+    for (int i = doorbell_due.size() - 1; i >= 0; i--) begin
+      if (doorbell_due[i] <= now) begin
+        if (doorbell_change[i][4]) doorbell_lines = doorbell_lines | doorbell_change[i][3:0];
+        else doorbell_lines = doorbell_lines & ~doorbell_change[i][3:0];
+        doorbell_due.delete(i);
+        doorbell_change.delete(i);
+      end
+    end
+    model.set_irq_lines(doorbell_lines[3], doorbell_lines[2], doorbell_lines[1], doorbell_lines[0]);
+  endfunction
+
+  function automatic bit wakes_wfi();
+    return (model.csr_peek(CSR_MIP) & model.csr_peek(CSR_MIE)) != 0;
+  endfunction
+
   // Run a program that checks itself and exits with a0 = 0 on success. The
   // doorbell hint slti x0, x0, COMMAND drives the interrupt lines as the
   // top-level interrupt source does, with one instruction standing for one
@@ -150,24 +173,28 @@ module tb_ref_model;
   task automatic run_selfcheck(string hex_path);
     fl_commit_t rec;
     int count;
-    int due[$];
-    logic [4:0] change[$];
-    logic [3:0] lines;
+    int waited;
+    bit verbose;
+    bit is_wfi;
+    verbose = $test$plusargs("verbose");
     model.reset(model.load_hex(hex_path));
-    lines = '0;
+    doorbell_due.delete();
+    doorbell_change.delete();
+    doorbell_lines = '0;
     for (count = 1; count <= STEP_LIMIT; count++) begin
-      for (int i = due.size() - 1; i >= 0; i--) begin
-        if (due[i] <= count) begin
-          lines = change[i][4] ? (lines | change[i][3:0]) : (lines & ~change[i][3:0]);
-          due.delete(i);
-          change.delete(i);
-        end
+      apply_doorbells(count);
+
+      // A WFI waits for a pending enabled interrupt, and one that wakes retires first
+      is_wfi = model.read_mem(model.pc, 4) == 64'h1050_0073;
+      for (waited = 0; is_wfi && !wakes_wfi() && waited < WFI_LIMIT; waited++) begin
+        count++;
+        apply_doorbells(count);
       end
-      model.set_irq_lines(lines[3], lines[2], lines[1], lines[0]);
-      if (!model.take_interrupt(rec)) rec = model.step();
+      if (is_wfi || !model.take_interrupt(rec)) rec = model.step();
+      if (verbose) $display("%s: %s", name, describe(rec));
       if (!rec.trap && rec.insn[19:0] == 20'h0_2013) begin
-        due.push_front(count + 1 + int'(rec.insn[30:25]));
-        change.push_front(rec.insn[24:20]);
+        doorbell_due.push_front(count + 1 + int'(rec.insn[30:25]));
+        doorbell_change.push_front(rec.insn[24:20]);
       end
       if (rec.trap && rec.insn == 32'h73 && model.get_reg(17) == 93) break;
       if (count % PROGRESS_EVERY == 0) $display("%s: %0d instructions", name, count);

@@ -9,11 +9,11 @@ priv_needs = $(if $(PRIV_FULL_RUN),tb-build,$(foreach config,$(1),$(call priv_bi
 	$(foreach p,$(3),$(PROG_DIR)/$(p).mp)
 
 # Programs that start from reset in M mode and check themselves
-PRIV_MACHINE_PROGS :=
+PRIV_MACHINE_PROGS := priv_exc priv_csr irq_timer irq_nested corner_irq_fault corner_irq_wfi
 MACHINE_PROGS += $(PRIV_MACHINE_PROGS)
 
 # Programs that QEMU runs in user mode
-PRIV_USER_PROGS := br_nested br_jalr br_ckpt corner_pick
+PRIV_USER_PROGS := br_nested br_jalr br_ckpt corner_pick corner_sc_wrong_path
 BR_RAND_SEEDS := 1 2 3 4 5 6 7 8
 BR_RAND_PROGS := $(addprefix br_rand_,$(BR_RAND_SEEDS))
 .SECONDARY: $(foreach p,$(PRIV_MACHINE_PROGS) $(PRIV_USER_PROGS) $(BR_RAND_PROGS) priv_trap, \
@@ -115,19 +115,47 @@ top-corner-pick: $(call priv_needs,default s40d8 s41,corner_pick,corner_pick)
 	@$(call tb_execute,top-corner-pick,$(CORNER_PICK_JOBS),$(CORNER_PICK_RUNS))
 
 # Machine-mode programs: exceptions, CSR rules, delegation and returns
-PRIV_PROGS := priv_trap
+PRIV_PROGS := priv_trap priv_exc priv_csr
 PRIV_JOBS = $(foreach p,$(PRIV_PROGS),$(call tb_job,top-priv,default,$(p),$(p), \
-	$(TB_STRESS) +mispredict=10 +seed=5))
+	$(TB_STRESS) +mispredict=10 +fe_diverge_ok=1 +seed=5))
 .PHONY: top-priv
 top-priv: $(call priv_needs,default,$(PRIV_PROGS))
 	@$(call tb_execute,top-priv,$(PRIV_JOBS),$(PRIV_PROGS))
 
+# Interrupt programs with handlers, lines driven by the programs' doorbells
+IRQ_PROGS := irq_timer irq_nested
+IRQ_JOBS = $(foreach p,$(IRQ_PROGS),$(call tb_job,top-irq,default,$(p),$(p), \
+	$(TB_STRESS) +mispredict=10 +fe_diverge_ok=1 +seed=6))
+.PHONY: top-irq
+top-irq: $(call priv_needs,default,$(IRQ_PROGS))
+	@$(call tb_execute,top-irq,$(IRQ_JOBS),$(IRQ_PROGS))
+
+# An interrupt on the cycle the oldest instruction faults, and against a
+# woken WFI
+CORNER_IRQ_PROGS := corner_irq_fault corner_irq_wfi
+CORNER_IRQ_JOBS = $(foreach p,$(CORNER_IRQ_PROGS),$(call tb_job,top-corner-irq,default,$(p),$(p), \
+	$(TB_CLEAN) +fe_diverge_ok=1 +seed=7))
+.PHONY: top-corner-irq
+top-corner-irq: $(call priv_needs,default,$(CORNER_IRQ_PROGS))
+	@$(call tb_execute,top-corner-irq,$(CORNER_IRQ_JOBS),$(CORNER_IRQ_PROGS))
+
+# An SC after a wrong-path store to its reservation
+CORNER_SC_JOBS = $(call tb_job,top-corner-sc,default,corner_sc_wrong_path,corner_sc_wrong_path, \
+	$(BR_STRESS) $(call priv_list,corner_sc_wrong_path) +mispredict_min=32 +seed=8)
+.PHONY: top-corner-sc
+top-corner-sc: $(call priv_needs,default,corner_sc_wrong_path,corner_sc_wrong_path)
+	@$(call tb_execute,top-corner-sc,$(CORNER_SC_JOBS),corner_sc_wrong_path)
+
 # Expected failures, reported by test-known through tb.mk
-PRIV_CASE_KNOWN_FAIL := $(PRIV_MACHINE_PROGS)
-PRIV_KNOWN_FAIL := top-br-rand top-br-nested top-br-jalr top-br-ckpt top-corner-pick top-priv
+PRIV_CASE_KNOWN_FAIL := $(PRIV_MACHINE_PROGS) corner_sc_wrong_path
+PRIV_KNOWN_FAIL := top-br-rand top-br-nested top-br-jalr top-br-ckpt top-corner-pick top-priv \
+	top-irq top-corner-irq top-corner-sc
 TB_REASON_top-br-rand := a mispredict is not recovered without branch recovery
 TB_REASON_top-br-nested := a mispredict is not recovered without branch recovery
 TB_REASON_top-br-jalr := a mispredict is not recovered without branch recovery
 TB_REASON_top-br-ckpt := a mispredict is not recovered without branch recovery
 TB_REASON_top-corner-pick := a mispredict is not recovered without branch recovery
-TB_REASON_top-priv := CSR access, traps and returns need the CSR and trap unit
+TB_REASON_top-priv := CSR access, traps and returns need the CSR and trap unit, and mispredicts need recovery
+TB_REASON_top-irq := interrupts need the CSR and trap unit, and mispredicts need recovery
+TB_REASON_top-corner-irq := interrupts need the CSR and trap unit
+TB_REASON_top-corner-sc := LR, SC and the wrong-path store need the load-store unit and branch recovery

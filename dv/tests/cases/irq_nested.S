@@ -1,0 +1,112 @@
+# A timer handler that lets an external interrupt nest through MPIE
+# The timer handler saves mepc and mstatus, enables interrupts again and
+# raises the external line. The external handler returns to it with MIE set
+# from MPIE, and the timer handler restores its state and returns to the
+# program. The program exits with a0 = 0, or with the number of the failed
+# check.
+  .option norvc
+
+  .equ ROUNDS, 8
+
+  .macro expect reg, value
+  addi  s11, s11, 1
+  li    t6, \value
+  bne   \reg, t6, fail
+  .endm
+
+  .text
+  .globl _start
+_start:
+  li    s5, 0
+  li    s6, 0
+  li    s7, 0
+  li    s8, 0
+  li    s11, 0
+  la    t0, mhandler
+  csrw  mtvec, t0
+  li    t0, 0x880
+  csrw  mie, t0
+  csrsi mstatus, 8
+
+  # Each round waits for both handlers
+  li    s10, ROUNDS
+round:
+  slti  x0, x0, 0x14 | (12 << 5)
+  li    t2, 4000
+1:
+  bne   s5, s8, 2f
+  addi  t2, t2, -1
+  bnez  t2, 1b
+  j     fail
+2:
+  addi  s8, s8, 1
+  expect s7, 0x070b
+  li    s7, 0
+  csrr  t1, mstatus
+  andi  t1, t1, 8
+  expect t1, 8
+  addi  s10, s10, -1
+  bnez  s10, round
+
+  csrci mstatus, 8
+  expect s5, ROUNDS
+  expect s6, ROUNDS
+  li    a0, 0
+  li    a7, 93
+  ecall
+
+fail:
+  csrci mstatus, 8
+  mv    a0, s11
+  li    a7, 93
+  ecall
+
+  .balign 4
+mhandler:
+  csrr  t0, mcause
+  bgez  t0, unexpected
+  andi  t0, t0, 0x3f
+  slli  s7, s7, 8
+  or    s7, s7, t0
+  li    t1, 11
+  beq   t0, t1, external
+  li    t1, 7
+  bne   t0, t1, unexpected
+
+  # Timer: lower its line, save state, then let the external line in
+  slti  x0, x0, 4
+  csrr  s2, mepc
+  csrr  s3, mstatus
+  csrsi mstatus, 8
+  slti  x0, x0, 0x18
+  addi  t3, s5, 1
+  li    t2, 4000
+1:
+  beq   s6, t3, 2f
+  addi  t2, t2, -1
+  bnez  t2, 1b
+  j     fail
+2:
+  csrci mstatus, 8
+  csrw  mepc, s2
+  csrw  mstatus, s3
+  addi  s5, s5, 1
+  mret
+
+  # External: MPIE holds the timer handler's MIE, and MPP is M
+external:
+  slti  x0, x0, 8
+  csrr  t1, mstatus
+  srli  t2, t1, 7
+  andi  t2, t2, 1
+  beqz  t2, fail
+  srli  t2, t1, 11
+  andi  t2, t2, 3
+  li    t3, 3
+  bne   t2, t3, fail
+  addi  s6, s6, 1
+  mret
+
+unexpected:
+  li    s11, 1000
+  j     fail
