@@ -78,7 +78,11 @@ Unit tests
        kill and flush, reset in mid-traffic
    * - ``refmodel-test``
      - reference model
-     - every program against the QEMU log, and 522 directed privileged-mode checks
+     - every program against the QEMU log, and 537 directed privileged-mode checks
+   * - ``refmodel-priv``
+     - reference model
+     - the recovery, privileged, interrupt and corner-case programs, user-mode ones against the QEMU log and
+       machine-mode ones by their own checks
 
 Top-level tests
 ---------------
@@ -91,6 +95,76 @@ fails a run that stops committing.
 
 The programs live in ``dv/tests/cases``. ``dv/tb/tb.mk`` lists the top-level targets, the parameter sweeps and the
 tests that are expected to fail until the missing units exist.
+
+Front end, recovery and interrupts
+----------------------------------
+
+The front-end model runs its own copy of the reference model ahead of fetch to learn the correct path. A test
+chooses where it mispredicts in three ways: a rate over every branch and jump (``+mispredict=PERCENT``), a list of
+PCs whose branches and jumps are always mispredicted (``+mispredict_list=FILE``, built from the program's ``mp_``
+labels), and a rate at which a branch on a wrong path goes the other way (``+wrong_flip=PERCENT``). After a
+mispredict the model fetches the real program bytes at the predicted address and predicts along that wrong path
+until the block redirects it. A wrong JALR target is a nearby instruction half of the time. On a wrong path, a
+branch or jump that could reach the PC of the pending redirect is predicted to go there, because a redirect to that
+PC from a younger wrong-path branch would look the same as the one the model waits for. ``+mispredict_min=N``
+fails a run that reaches its exit call with fewer than N chosen mispredicts.
+
+A mispredict redirect while the model is on the correct path is an error, unless ``+fe_diverge_ok=1`` is given.
+Programs that read mcycle or mip can branch differently in the block and in the model's copy, so their targets set
+it, and the model then waits for the committed state as it does after a trap.
+
+The checker compares the value that the block read from mcycle with the cycles that passed since the last read or
+write, with 16 cycles of slack for the distance between the read and the commit. A read while mcountinhibit.CY is
+set must return the previous value. For a read of mip or sip, the checker gives the model the line levels of the
+last eight cycles that explain the value read.
+
+A program drives the interrupt lines with the hint ``slti x0, x0, COMMAND``, which the interrupt source model sees
+on the commit trace. It is a no-op for the block, QEMU and the reference model.
+
+.. list-table:: Doorbell command
+   :header-rows: 1
+
+   * - Bits
+     - Meaning
+   * - 3:0
+     - the lines ``m_ext``, ``m_timer``, ``m_soft`` and ``s_ext``, in that order from bit 3
+   * - 4
+     - 1 raises the lines and 0 lowers them
+   * - 10:5
+     - delay in cycles from the commit of the hint to the change
+
+In ``refmodel-priv`` the reference model plays the interrupt source itself, with one instruction for one cycle, and
+a WFI waits there until an interrupt is pending and enabled in mie.
+
+.. list-table:: Recovery and privileged targets (``dv/tb/priv.mk``)
+   :header-rows: 1
+
+   * - Target
+     - Programs and stimulus
+   * - ``top-br-rand``
+     - eight random branchy programs (``dv/scripts/gen_branch.py``) at mispredict rates from 5% to 100%, and
+       ``c_mix`` and ``chain_local`` at 30%
+   * - ``top-br-nested``
+     - ``br_nested.S``: back-to-back mispredicts, a mispredict behind a divide with a younger one that resolves
+       first, and two branches on one multiply result, also with two checkpoints and subset size 40
+   * - ``top-br-jalr``
+     - ``br_jalr.S``: calls through a jump table, computed jumps and returns, with wrong JALR targets
+   * - ``top-br-ckpt``
+     - ``br_ckpt.S``: 48 branches behind two divides, so rename waits for checkpoints, at 16 and at 2 checkpoints
+   * - ``top-corner-pick``
+     - ``corner_pick.S``: a mispredicted branch in the group of four writers that take a whole free-list window,
+       at subset sizes 88, 40 and 41
+   * - ``top-priv``
+     - ``priv_trap.S``, ``priv_exc.S`` and ``priv_csr.S``: every exception that needs no memory access in M, S and
+       U mode with and without delegation, MRET and SRET, illegal CSR accesses, WARL fields, satp modes, counter
+       enables, minstret, mcycle and mcountinhibit
+   * - ``top-irq``
+     - ``irq_timer.S`` and ``irq_nested.S``: timer, software and external interrupts, masking by mstatus.MIE and
+       mie, WFI, priority, vectored mode, and an external interrupt nested in the timer handler through MPIE
+   * - ``top-corner-irq``
+     - ``corner_irq_fault.S`` and ``corner_irq_wfi.S``: 64 rounds each, one cycle of delay apart
+   * - ``top-corner-sc``
+     - ``corner_sc_wrong_path.S`` against QEMU
 
 Corner cases
 ------------
@@ -105,11 +179,18 @@ Corner cases
    * - A two-source instruction with both sources in one subset
      - ``test-steer`` (directed), ``dyadic_same.S`` at the top level
    * - A mispredict while an exact-count pick is in flight
-     - not yet, because branch recovery is not built
+     - ``top-corner-pick``. Each round has four writers of one cluster and the mispredicted branch in one group,
+       and both paths then write the same subset again.
    * - An interrupt on the cycle the oldest instruction faults
-     - reference model directed checks only, because the CSR unit is not built
+     - ``top-corner-irq`` (``corner_irq_fault.S``), which requires that at least one round took the interrupt in
+       place of the faulting instruction and that every fault was then taken once, and the reference model's
+       directed checks
+   * - An interrupt against a woken WFI
+     - ``top-corner-irq`` (``corner_irq_wfi.S``), which fails if mepc ever holds the WFI
+   * - An interrupt against a sent AMO or SC
+     - not written yet, because it needs the load-store unit
    * - An SC after a wrong-path store to its reservation
-     - not yet, because the load-store unit is not built
+     - ``top-corner-sc``
    * - Subset sizes that are not multiples of 8
      - ``test-rename`` at 41, 44 and 100, and the top-level sweeps
 
