@@ -42,23 +42,19 @@ Tests expected to fail
    * - ``top-br-rand``, ``top-br-nested``, ``top-br-jalr``, ``top-br-ckpt``, ``top-corner-pick``
      - need branch recovery, because the front end follows its chosen mispredicts down the wrong path and the
        block commits that path until it recovers
-   * - ``top-priv``, ``top-irq``
+   * - ``top-priv``, ``top-priv-rand``, ``top-irq``
      - need the CSR and trap unit, and branch recovery for the mispredicts that they also choose
    * - ``top-corner-irq``
      - needs the CSR and trap unit
    * - ``top-corner-sc``
      - needs the load-store unit for LR, SC and the wrong-path store, and branch recovery
-   * - ``top-priv_exc``, ``top-priv_csr``, ``top-irq_timer``, ``top-irq_nested``, ``top-corner_irq_fault``,
-       ``top-corner_irq_wfi``, ``top-corner_sc_wrong_path``
+   * - ``top-priv_exc``, ``top-priv_csr``, ``top-irq_timer``, ``top-irq_nested``, ``top-irq_deleg``,
+       ``top-corner_irq_fault``, ``top-corner_irq_wfi``, ``top-corner_sc_wrong_path``
      - the plain per-program runs of the programs above, left out of ``make test`` for the same reasons
    * - The eleven directed load-store tests of the verification plan
      - need the load-store unit, so they are specified but not written
    * - An interrupt against a sent AMO or SC
      - needs the load-store unit, so the program is not written yet
-   * - Delegated interrupt programs
-     - The timer, software and external interrupts delegated to S, and the supervisor timer and software bits of
-       mip, are covered by the reference model's directed checks and by one supervisor software interrupt in
-       ``priv_trap.S`` only. A program with handlers for each is not written yet.
 
 Targets and measurements
 ------------------------

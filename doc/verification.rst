@@ -158,9 +158,14 @@ a WFI waits there until an interrupt is pending and enabled in mie.
      - ``priv_trap.S``, ``priv_exc.S`` and ``priv_csr.S``: every exception that needs no memory access in M, S and
        U mode with and without delegation, MRET and SRET, illegal CSR accesses, WARL fields, satp modes, counter
        enables, minstret, mcycle and mcountinhibit
+   * - ``top-priv-rand``
+     - six random machine-mode programs (``dv/scripts/gen_priv.py``) of CSR accesses in every form, illegal and
+       read-only CSRs, mode changes through MRET and SRET, ECALL, EBREAK, illegal words, random delegation, and
+       doorbells that raise every line at random delays, checked against the reference model at every commit
    * - ``top-irq``
-     - ``irq_timer.S`` and ``irq_nested.S``: timer, software and external interrupts, masking by mstatus.MIE and
-       mie, WFI, priority, vectored mode, and an external interrupt nested in the timer handler through MPIE
+     - ``irq_timer.S``, ``irq_nested.S`` and ``irq_deleg.S``: timer, software and external interrupts, masking by
+       mstatus.MIE and mie, WFI, priority, vectored mode, an external interrupt nested in the timer handler through
+       MPIE, and the delegated SSI, STI and SEI in M, S and U mode
    * - ``top-corner-irq``
      - ``corner_irq_fault.S`` and ``corner_irq_wfi.S``: 64 rounds each, one cycle of delay apart
    * - ``top-corner-sc``

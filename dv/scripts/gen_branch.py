@@ -12,8 +12,8 @@ WRITABLE = [r for r in range(2, 32) if r not in RESERVED]
 BRANCHES = "beq bne blt bge bltu bgeu".split()
 
 
-def operation(rng):
-    rd = f"x{rng.choice(WRITABLE)}"
+def operation(rng, writable=WRITABLE):
+    rd = f"x{rng.choice(writable)}"
     rs1, rs2 = f"x{rng.randrange(32)}", f"x{rng.randrange(32)}"
     roll = rng.random()
     if roll < 0.45:

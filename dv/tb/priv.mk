@@ -9,18 +9,25 @@ priv_needs = $(if $(PRIV_FULL_RUN),tb-build,$(foreach config,$(1),$(call priv_bi
 	$(foreach p,$(3),$(PROG_DIR)/$(p).mp)
 
 # Programs that start from reset in M mode and check themselves
-PRIV_MACHINE_PROGS := priv_exc priv_csr irq_timer irq_nested corner_irq_fault corner_irq_wfi
-MACHINE_PROGS += $(PRIV_MACHINE_PROGS)
+PRIV_MACHINE_PROGS := priv_exc priv_csr irq_timer irq_nested irq_deleg corner_irq_fault corner_irq_wfi
+PRIV_RAND_SEEDS := 1 2 3 4 5 6
+PRIV_RAND_PROGS := $(addprefix priv_rand_,$(PRIV_RAND_SEEDS))
+MACHINE_PROGS += $(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS)
 
 # Programs that QEMU runs in user mode
 PRIV_USER_PROGS := br_nested br_jalr br_ckpt corner_pick corner_sc_wrong_path
 BR_RAND_SEEDS := 1 2 3 4 5 6 7 8
 BR_RAND_PROGS := $(addprefix br_rand_,$(BR_RAND_SEEDS))
-.SECONDARY: $(foreach p,$(PRIV_MACHINE_PROGS) $(PRIV_USER_PROGS) $(BR_RAND_PROGS) priv_trap, \
-	$(PROG_DIR)/$(p).elf) $(foreach p,$(BR_RAND_PROGS),$(PROG_DIR)/$(p).S)
+.SECONDARY: $(foreach p,$(PRIV_MACHINE_PROGS) $(PRIV_USER_PROGS) $(BR_RAND_PROGS) $(PRIV_RAND_PROGS) \
+	priv_trap,$(PROG_DIR)/$(p).elf) $(foreach p,$(BR_RAND_PROGS) $(PRIV_RAND_PROGS),$(PROG_DIR)/$(p).S)
 
 # Random branchy programs
 $(PROG_DIR)/br_rand_%.S: $(SCRIPT_DIR)/gen_branch.py $(SCRIPT_DIR)/gen_alu.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< --seed $* -o $@
+
+# Random machine-mode programs with CSR accesses, traps and interrupts
+$(PROG_DIR)/priv_rand_%.S: $(SCRIPT_DIR)/gen_priv.py $(SCRIPT_DIR)/gen_branch.py $(SCRIPT_DIR)/gen_alu.py
 	@mkdir -p $(@D)
 	$(PYTHON) $< --seed $* -o $@
 
@@ -31,7 +38,7 @@ $(PROG_DIR)/%.mp: $(PROG_DIR)/%.elf
 
 # The reference model on every program of this file
 PRIV_REF_USER := $(PRIV_USER_PROGS) $(BR_RAND_PROGS)
-PRIV_REF_MACHINE := $(PRIV_MACHINE_PROGS)
+PRIV_REF_MACHINE := $(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS)
 .PHONY: refmodel-priv
 refmodel-priv: $(REFMODEL_SIM) $(foreach p,$(PRIV_REF_USER),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace) \
 		$(foreach p,$(PRIV_REF_MACHINE),$(PROG_DIR)/$(p).hex)
@@ -122,8 +129,15 @@ PRIV_JOBS = $(foreach p,$(PRIV_PROGS),$(call tb_job,top-priv,default,$(p),$(p), 
 top-priv: $(call priv_needs,default,$(PRIV_PROGS))
 	@$(call tb_execute,top-priv,$(PRIV_JOBS),$(PRIV_PROGS))
 
+# Random machine-mode programs, checked against the reference model at every commit
+PRIV_RAND_JOBS = $(foreach n,$(PRIV_RAND_SEEDS),$(call tb_job,top-priv-rand,default,priv_rand_$(n), \
+	priv_rand_$(n),$(TB_STRESS) +mispredict=10 +fe_diverge_ok=1 +seed=$(n)))
+.PHONY: top-priv-rand
+top-priv-rand: $(call priv_needs,default,$(PRIV_RAND_PROGS))
+	@$(call tb_execute,top-priv-rand,$(PRIV_RAND_JOBS),$(PRIV_RAND_PROGS))
+
 # Interrupt programs with handlers, lines driven by the programs' doorbells
-IRQ_PROGS := irq_timer irq_nested
+IRQ_PROGS := irq_timer irq_nested irq_deleg
 IRQ_JOBS = $(foreach p,$(IRQ_PROGS),$(call tb_job,top-irq,default,$(p),$(p), \
 	$(TB_STRESS) +mispredict=10 +fe_diverge_ok=1 +seed=6))
 .PHONY: top-irq
@@ -149,13 +163,14 @@ top-corner-sc: $(call priv_needs,default,corner_sc_wrong_path,corner_sc_wrong_pa
 # Expected failures, reported by test-known through tb.mk
 PRIV_CASE_KNOWN_FAIL := $(PRIV_MACHINE_PROGS) corner_sc_wrong_path
 PRIV_KNOWN_FAIL := top-br-rand top-br-nested top-br-jalr top-br-ckpt top-corner-pick top-priv \
-	top-irq top-corner-irq top-corner-sc
+	top-priv-rand top-irq top-corner-irq top-corner-sc
 TB_REASON_top-br-rand := a mispredict is not recovered without branch recovery
 TB_REASON_top-br-nested := a mispredict is not recovered without branch recovery
 TB_REASON_top-br-jalr := a mispredict is not recovered without branch recovery
 TB_REASON_top-br-ckpt := a mispredict is not recovered without branch recovery
 TB_REASON_top-corner-pick := a mispredict is not recovered without branch recovery
 TB_REASON_top-priv := CSR access, traps and returns need the CSR and trap unit, and mispredicts need recovery
+TB_REASON_top-priv-rand := CSR access, traps and interrupts need the CSR and trap unit, and mispredicts need recovery
 TB_REASON_top-irq := interrupts need the CSR and trap unit, and mispredicts need recovery
 TB_REASON_top-corner-irq := interrupts need the CSR and trap unit
 TB_REASON_top-corner-sc := LR, SC and the wrong-path store need the load-store unit and branch recovery
