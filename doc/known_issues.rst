@@ -46,15 +46,15 @@ Tests expected to fail
      - need the CSR and trap unit, and branch recovery for the mispredicts that they also choose
    * - ``top-corner-irq``
      - needs the CSR and trap unit
+   * - ``top-corner-irq-atomic``
+     - needs the load-store unit for the AMO, LR and SC
    * - ``top-corner-sc``
      - needs the load-store unit for LR, SC and the wrong-path store, and branch recovery
    * - ``top-priv_exc``, ``top-priv_csr``, ``top-irq_timer``, ``top-irq_nested``, ``top-irq_deleg``,
-       ``top-corner_irq_fault``, ``top-corner_irq_wfi``, ``top-corner_sc_wrong_path``
+       ``top-corner_irq_fault``, ``top-corner_irq_wfi``, ``top-corner_irq_atomic``, ``top-corner_sc_wrong_path``
      - the plain per-program runs of the programs above, left out of ``make test`` for the same reasons
    * - The eleven directed load-store tests of the verification plan
      - need the load-store unit, so they are specified but not written
-   * - An interrupt against a sent AMO or SC
-     - needs the load-store unit, so the program is not written yet
 
 Targets and measurements
 ------------------------

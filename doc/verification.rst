@@ -168,6 +168,9 @@ a WFI waits there until an interrupt is pending and enabled in mie.
        MPIE, and the delegated SSI, STI and SEI in M, S and U mode
    * - ``top-corner-irq``
      - ``corner_irq_fault.S`` and ``corner_irq_wfi.S``: 64 rounds each, one cycle of delay apart
+   * - ``top-corner-irq-atomic``
+     - ``corner_irq_atomic.S``: 48 rounds of an AMO and an LR/SC pair against a timer interrupt one cycle later
+       each round, with cache misses and stalls
    * - ``top-corner-sc``
      - ``corner_sc_wrong_path.S`` against QEMU
 
@@ -193,7 +196,8 @@ Corner cases
    * - An interrupt against a woken WFI
      - ``top-corner-irq`` (``corner_irq_wfi.S``), which fails if mepc ever holds the WFI
    * - An interrupt against a sent AMO or SC
-     - not written yet, because it needs the load-store unit
+     - ``top-corner-irq-atomic``, where the checker compares every AMO and SC result with the reference model and
+       the program checks that each AMO applied once
    * - An SC after a wrong-path store to its reservation
      - ``top-corner-sc``
    * - Subset sizes that are not multiples of 8

@@ -9,7 +9,8 @@ priv_needs = $(if $(PRIV_FULL_RUN),tb-build,$(foreach config,$(1),$(call priv_bi
 	$(foreach p,$(3),$(PROG_DIR)/$(p).mp)
 
 # Programs that start from reset in M mode and check themselves
-PRIV_MACHINE_PROGS := priv_exc priv_csr irq_timer irq_nested irq_deleg corner_irq_fault corner_irq_wfi
+PRIV_MACHINE_PROGS := priv_exc priv_csr irq_timer irq_nested irq_deleg corner_irq_fault corner_irq_wfi \
+	corner_irq_atomic
 PRIV_RAND_SEEDS := 1 2 3 4 5 6
 PRIV_RAND_PROGS := $(addprefix priv_rand_,$(PRIV_RAND_SEEDS))
 MACHINE_PROGS += $(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS)
@@ -153,6 +154,13 @@ CORNER_IRQ_JOBS = $(foreach p,$(CORNER_IRQ_PROGS),$(call tb_job,top-corner-irq,d
 top-corner-irq: $(call priv_needs,default,$(CORNER_IRQ_PROGS))
 	@$(call tb_execute,top-corner-irq,$(CORNER_IRQ_JOBS),$(CORNER_IRQ_PROGS))
 
+# An interrupt against a sent AMO and a sent SC
+CORNER_ATOMIC_JOBS = $(call tb_job,top-corner-irq-atomic,default,corner_irq_atomic,corner_irq_atomic, \
+	+fe_bubble=0 +fe_partial=0 +dc_miss=20 +dc_stall=10 +fe_diverge_ok=1 +seed=9)
+.PHONY: top-corner-irq-atomic
+top-corner-irq-atomic: $(call priv_needs,default,corner_irq_atomic)
+	@$(call tb_execute,top-corner-irq-atomic,$(CORNER_ATOMIC_JOBS),corner_irq_atomic)
+
 # An SC after a wrong-path store to its reservation
 CORNER_SC_JOBS = $(call tb_job,top-corner-sc,default,corner_sc_wrong_path,corner_sc_wrong_path, \
 	$(BR_STRESS) $(call priv_list,corner_sc_wrong_path) +mispredict_min=32 +seed=8)
@@ -163,7 +171,7 @@ top-corner-sc: $(call priv_needs,default,corner_sc_wrong_path,corner_sc_wrong_pa
 # Expected failures, reported by test-known through tb.mk
 PRIV_CASE_KNOWN_FAIL := $(PRIV_MACHINE_PROGS) corner_sc_wrong_path
 PRIV_KNOWN_FAIL := top-br-rand top-br-nested top-br-jalr top-br-ckpt top-corner-pick top-priv \
-	top-priv-rand top-irq top-corner-irq top-corner-sc
+	top-priv-rand top-irq top-corner-irq top-corner-irq-atomic top-corner-sc
 TB_REASON_top-br-rand := a mispredict is not recovered without branch recovery
 TB_REASON_top-br-nested := a mispredict is not recovered without branch recovery
 TB_REASON_top-br-jalr := a mispredict is not recovered without branch recovery
@@ -173,4 +181,5 @@ TB_REASON_top-priv := CSR access, traps and returns need the CSR and trap unit, 
 TB_REASON_top-priv-rand := CSR access, traps and interrupts need the CSR and trap unit, and mispredicts need recovery
 TB_REASON_top-irq := interrupts need the CSR and trap unit, and mispredicts need recovery
 TB_REASON_top-corner-irq := interrupts need the CSR and trap unit
+TB_REASON_top-corner-irq-atomic := the AMO, LR and SC need the load-store unit
 TB_REASON_top-corner-sc := LR, SC and the wrong-path store need the load-store unit and branch recovery
