@@ -49,15 +49,18 @@ Tests expected to fail
      - need the CSR and trap unit, and branch recovery for the mispredicts that they also choose
    * - ``top-corner-irq``
      - needs the CSR and trap unit
-   * - ``top-corner-irq-atomic``
-     - needs the load-store unit for the AMO, LR and SC
+   * - ``top-corner-irq-atomic``, ``top-priv-mem``
+     - need the load-store unit for the AMO, LR, SC and the split accesses
    * - ``top-corner-sc``
      - needs the load-store unit for LR, SC and the wrong-path store, and branch recovery
-   * - ``top-priv_exc``, ``top-priv_csr``, ``top-irq_timer``, ``top-irq_nested``, ``top-irq_deleg``,
+   * - ``top-priv_exc``, ``top-priv_csr``, ``top-priv_mem_exc``, ``top-irq_timer``, ``top-irq_nested``, ``top-irq_deleg``,
        ``top-corner_irq_fault``, ``top-corner_irq_wfi``, ``top-corner_irq_atomic``, ``top-corner_sc_wrong_path``
      - the plain per-program runs of the programs above, left out of ``make test`` for the same reasons
    * - The eleven directed load-store tests of the verification plan
      - need the load-store unit, so they are specified but not written
+   * - Fetch access fault and load and store access faults at the top level
+     - The front-end model injects only fetch page faults and the cache model's error response is not driven by any
+       test yet, so causes 1, 5 and 7 are covered by the reference model's directed checks only.
 
 Targets and measurements
 ------------------------

@@ -133,6 +133,11 @@ on the commit trace. It is a no-op for the block, QEMU and the reference model.
    * - 10:5
      - delay in cycles from the commit of the hint to the change
 
+Fetch page faults are injected by ``+fetch_fault_pc`` (``top-fetch-fault``), and load and store page faults by the
+DTLB model (``top-page-fault``). A fetch access fault (cause 1) and the load and store access faults (causes 5
+and 7) have no top-level test yet, because neither model injects them. A misaligned fetch (cause 0) cannot occur,
+because compressed instructions are supported.
+
 In ``refmodel-priv`` the reference model plays the interrupt source itself, with one instruction for one cycle, and
 a WFI waits there until an interrupt is pending and enabled in mie.
 
@@ -155,9 +160,12 @@ a WFI waits there until an interrupt is pending and enabled in mie.
      - ``corner_pick.S``: a mispredicted branch in the group of four writers that take a whole free-list window,
        at subset sizes 88, 40 and 41
    * - ``top-priv``
-     - ``priv_trap.S``, ``priv_exc.S`` and ``priv_csr.S``: every exception that needs no memory access in M, S and
-       U mode with and without delegation, MRET and SRET, illegal CSR accesses, WARL fields, satp modes, counter
-       enables, minstret, mcycle and mcountinhibit
+     - ``priv_trap.S``, ``priv_exc.S`` and ``priv_csr.S``: illegal instructions in 32-bit and compressed form,
+       breakpoints and ECALL from M, S and U mode with and without delegation, MRET and SRET, illegal CSR accesses,
+       WARL fields, satp modes, counter enables, minstret, mcycle and mcountinhibit
+   * - ``top-priv-mem``
+     - ``priv_mem_exc.S``: misaligned LR (cause 4), SC and AMO (cause 6) in M mode and delegated from U, and
+       misaligned loads and stores that complete
    * - ``top-priv-rand``
      - six random machine-mode programs (``dv/scripts/gen_priv.py``) of CSR accesses in every form, illegal and
        read-only CSRs, mode changes through MRET and SRET, ECALL, EBREAK, illegal words, random delegation, and

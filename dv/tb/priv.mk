@@ -9,8 +9,8 @@ priv_needs = $(if $(PRIV_FULL_RUN),tb-build,$(foreach config,$(1),$(call priv_bi
 	$(foreach p,$(3),$(PROG_DIR)/$(p).mp)
 
 # Programs that start from reset in M mode and check themselves
-PRIV_MACHINE_PROGS := priv_exc priv_csr irq_timer irq_nested irq_deleg corner_irq_fault corner_irq_wfi \
-	corner_irq_atomic
+PRIV_MACHINE_PROGS := priv_exc priv_csr priv_mem_exc irq_timer irq_nested irq_deleg corner_irq_fault \
+	corner_irq_wfi corner_irq_atomic
 PRIV_RAND_SEEDS := 1 2 3 4 5 6
 PRIV_RAND_PROGS := $(addprefix priv_rand_,$(PRIV_RAND_SEEDS))
 MACHINE_PROGS += $(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS)
@@ -130,6 +130,13 @@ PRIV_JOBS = $(foreach p,$(PRIV_PROGS),$(call tb_job,top-priv,default,$(p),$(p), 
 top-priv: $(call priv_needs,default,$(PRIV_PROGS))
 	@$(call tb_execute,top-priv,$(PRIV_JOBS),$(PRIV_PROGS))
 
+# Misaligned atomics, which trap, and misaligned loads and stores, which do not
+PRIV_MEM_JOBS = $(call tb_job,top-priv-mem,default,priv_mem_exc,priv_mem_exc,$(TB_STRESS) \
+	+fe_diverge_ok=1 +seed=5)
+.PHONY: top-priv-mem
+top-priv-mem: $(call priv_needs,default,priv_mem_exc)
+	@$(call tb_execute,top-priv-mem,$(PRIV_MEM_JOBS),priv_mem_exc)
+
 # Random machine-mode programs, checked against the reference model at every commit
 PRIV_RAND_JOBS = $(foreach n,$(PRIV_RAND_SEEDS),$(call tb_job,top-priv-rand,default,priv_rand_$(n), \
 	priv_rand_$(n),$(TB_STRESS) +mispredict=10 +fe_diverge_ok=1 +seed=$(n)))
@@ -171,13 +178,14 @@ top-corner-sc: $(call priv_needs,default,corner_sc_wrong_path,corner_sc_wrong_pa
 # Expected failures, reported by test-known through tb.mk
 PRIV_CASE_KNOWN_FAIL := $(PRIV_MACHINE_PROGS) corner_sc_wrong_path
 PRIV_KNOWN_FAIL := top-br-rand top-br-nested top-br-jalr top-br-ckpt top-corner-pick top-priv \
-	top-priv-rand top-irq top-corner-irq top-corner-irq-atomic top-corner-sc
+	top-priv-mem top-priv-rand top-irq top-corner-irq top-corner-irq-atomic top-corner-sc
 TB_REASON_top-br-rand := a mispredict is not recovered without branch recovery
 TB_REASON_top-br-nested := a mispredict is not recovered without branch recovery
 TB_REASON_top-br-jalr := a mispredict is not recovered without branch recovery
 TB_REASON_top-br-ckpt := a mispredict is not recovered without branch recovery
 TB_REASON_top-corner-pick := a mispredict is not recovered without branch recovery
 TB_REASON_top-priv := CSR access, traps and returns need the CSR and trap unit, and mispredicts need recovery
+TB_REASON_top-priv-mem := misaligned atomics and split accesses need the load-store unit and the CSR unit
 TB_REASON_top-priv-rand := CSR access, traps and interrupts need the CSR and trap unit, and mispredicts need recovery
 TB_REASON_top-irq := interrupts need the CSR and trap unit, and mispredicts need recovery
 TB_REASON_top-corner-irq := interrupts need the CSR and trap unit
