@@ -173,7 +173,8 @@ a WFI waits there until an interrupt is pending and enabled in mie.
    * - ``top-irq``
      - ``irq_timer.S``, ``irq_nested.S`` and ``irq_deleg.S``: timer, software and external interrupts, masking by
        mstatus.MIE and mie, WFI, priority, vectored mode, an external interrupt nested in the timer handler through
-       MPIE, and the delegated SSI, STI and SEI in M, S and U mode
+       MPIE, and the delegated SSI, STI and SEI in M, S and U mode, and ``irq_timer.S`` again with a reset in
+       mid-program while lines may be raised
    * - ``top-corner-irq``
      - ``corner_irq_fault.S`` and ``corner_irq_wfi.S``: 64 rounds each, one cycle of delay apart
    * - ``top-corner-irq-atomic``

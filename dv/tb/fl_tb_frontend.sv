@@ -203,8 +203,9 @@ module fl_tb_frontend
       entry.expect_kind = REDIRECT_TRAP;
     end else if (is_control(entry.word) &&
                  (listed.exists(record.pc) || random.chance(mispredict_percent))) begin
+      // A branch to its own fall-through cannot be mispredicted
       entry.pred_npc = wrong_prediction(entry.word, record.pc, fall_through, record.next_pc);
-      entry.leaves_path = 1;
+      entry.leaves_path = entry.pred_npc != record.next_pc;
       entry.expect_kind = REDIRECT_MISPREDICT;
     end else begin
       entry.pred_npc = record.next_pc;

@@ -146,11 +146,14 @@ top-priv-rand: $(call priv_needs,default,$(PRIV_RAND_PROGS))
 
 # Interrupt programs with handlers, lines driven by the programs' doorbells
 IRQ_PROGS := irq_timer irq_nested irq_deleg
+IRQ_RUNS := $(IRQ_PROGS) irq_timer_reset
 IRQ_JOBS = $(foreach p,$(IRQ_PROGS),$(call tb_job,top-irq,default,$(p),$(p), \
-	$(TB_STRESS) +mispredict=10 +fe_diverge_ok=1 +seed=6))
+	$(TB_STRESS) +mispredict=10 +fe_diverge_ok=1 +seed=6)) \
+	$(call tb_job,top-irq,default,irq_timer_reset,irq_timer,$(TB_STRESS) +fe_diverge_ok=1 \
+	  +reset_at=400 +seed=7)
 .PHONY: top-irq
 top-irq: $(call priv_needs,default,$(IRQ_PROGS))
-	@$(call tb_execute,top-irq,$(IRQ_JOBS),$(IRQ_PROGS))
+	@$(call tb_execute,top-irq,$(IRQ_JOBS),$(IRQ_RUNS))
 
 # An interrupt on the cycle the oldest instruction faults, and against a
 # woken WFI
