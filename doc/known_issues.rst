@@ -33,8 +33,11 @@ Tests expected to fail
 
    * - Test
      - Reason
-   * - ``top-mem_ldst``, ``top-mem_amo``, ``top-lsu-stress``, ``top-page-fault``, ``top-reset-miss``
+   * - ``top-mem_ldst``, ``top-mem_amo``, ``top-mem_forward``, ``top-mem_load_rate``, ``top-lsu-stress``,
+       ``top-rand-mem``, ``top-sweep-mem-s40d8``, ``top-reset-miss``, ``top-load-rate``
      - need the load-store unit
+   * - ``top-page-fault``
+     - needs the load-store unit and the trap unit
    * - ``top-priv_trap``
      - needs the CSR and trap unit
    * - ``top-mispredict``

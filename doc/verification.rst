@@ -90,6 +90,96 @@ fails a run that stops committing.
 The programs live in ``dv/tests/cases``. ``dv/tb/tb.mk`` lists the top-level targets, the parameter sweeps and the
 tests that are expected to fail until the missing units exist.
 
+Memory checks
+~~~~~~~~~~~~~
+
+Every top-level run checks memory at the cache port as well as at commit, so a load that returns a stale byte is
+caught both in its destination value and in the stores around it. The checks below apply to every program.
+
+* A committed load's value must equal the reference model's, which reads memory in program order. This is the
+  invariant that a load returns the youngest older store's bytes.
+* Each committed store queues its bytes in program order. Each byte of a ``DC_STORE`` that the cache takes must be
+  the oldest queued byte of its address, with the same value, so a store that reaches the cache before it commits,
+  out of order with an overlapping store, or twice, fails.
+* Two stores to overlapping bytes must never be offered in one cycle.
+* An AMO, LR or SC must reach the cache only when no committed store is queued or unanswered. Its request is matched
+  with the next atomic to commit, and op, address, size, mask, data and AMO operation must agree with the model.
+* After the exit call, the run waits until every queued store has been written (at most ``+drain_limit`` cycles,
+  5,000 by default), and then compares every stored byte of the cache's memory with the model's.
+* The golden trace's store fields are compared with the model's stores. A trace line that cannot be read fails the
+  run.
+
+Random mixed programs come from ``dv/scripts/gen_rand.py``. On a fixed seed, it mixes ALU, multiply and divide, Zba
+and Zbb operations, loads and stores of every size (a fifth of them misaligned), AMOs, LR and SC pairs, forward
+branches and jumps, FENCE and short counted loops. Some addresses are computed through a multiply or divide so that
+stores resolve after younger loads. Region A takes every access and region B only loads, so a fault on region B's
+page always has cause 13. LR and SC pairs never have a write to their doubleword between them, because QEMU and the
+block keep the reservation differently. Even seeds let the assembler compress.
+
+.. list-table:: Memory targets
+   :header-rows: 1
+
+   * - Target
+     - Programs
+     - Stimulus
+   * - ``top-mem_ldst``, ``top-mem_amo``, ``top-mem_forward``, ``top-mem_load_rate``
+     - the memory cases
+     - the common stressed front end and cache
+   * - ``top-rand-mem``
+     - ``rand_mix_1`` to ``rand_mix_8``
+     - cache stalls, misses up to 80 cycles, 8, 4, 2 or 1 banks, out-of-order answers, DTLB misses
+   * - ``top-lsu-stress``
+     - ``mem_ldst``, ``mem_amo``
+     - 40% misses up to 60 cycles, 30% stalls, 20% DTLB misses
+   * - ``top-sweep-mem-s40d8``
+     - ``mem_ldst``, ``mem_forward``, ``rand_mix_1``, ``rand_mix_4``
+     - as ``top-rand-mem``, with a 16-entry load queue and a 12-entry store queue
+   * - ``top-page-fault``
+     - ``mem_ldst``, ``rand_mix_3``
+     - the DTLB faults one data page, and the run ends at the load page fault
+   * - ``top-reset-miss``
+     - ``mem_ldst``, ``rand_mix_2``
+     - a second reset once the cache holds four or six requests, and noise on the response lanes during reset and
+       in the cycle after it
+   * - ``top-load-rate``
+     - ``mem_load_rate``
+     - all hits in one or two cycles, and the committed loads per cycle are reported against the figure of four
+
+The default build has a 64-entry load queue and a 48-entry store queue, so ``top-rand-mem`` covers the top of both
+ranges.
+
+.. list-table:: Cache, DTLB and reset settings
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Effect
+   * - ``+dc_stall``
+     - 0
+     - percentage of cycles in which a lane is not ready
+   * - ``+dc_miss``, ``+dc_miss_latency``
+     - 0, 40
+     - percentage of misses, answered in half to all of the latency
+   * - ``+dc_hit_latency``
+     - 2
+     - hits are answered in one cycle up to this many
+   * - ``+dc_banks``
+     - 8
+     - banks selected by address bits 3 and up, where a younger lane to a bank in use is not ready
+   * - ``+dc_reset_noise``
+     - 0
+     - drive random answers during reset, which the block must ignore
+   * - ``+tlb_miss``, ``+tlb_fault_page``
+     - 0, none
+     - percentage of DTLB misses, and a page number whose accesses fault
+   * - ``+reset_at``, ``+reset_cycles``, ``+reset_outstanding``
+     - none, 4, 0
+     - the second reset starts at the first cycle from ``reset_at`` on at which the cache holds at least
+       ``reset_outstanding`` requests
+
+At a second reset the cache model abandons its outstanding requests and restores the program image, because the
+program and its golden trace start again from the beginning.
+
 Corner cases
 ------------
 

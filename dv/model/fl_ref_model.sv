@@ -139,6 +139,76 @@ package fl_ref_pkg;
     u64_t next_pc;
   } fl_commit_t;
 
+  // One line of a golden trace: PC, word, rd, value, and the address, data
+  // and byte count of a store
+  typedef struct {
+    u64_t pc;
+    u32_t word;
+    int rd;
+    u64_t value;
+    bit store;
+    u64_t store_addr;
+    u64_t store_data;
+    int store_bytes;
+  } trace_line_t;
+
+  // Split a golden-trace line into fields and check each one. Fields are
+  // counted first, because $sscanf returns -1 for a line shorter than its
+  // format.
+  function automatic bit parse_trace_line(string line, output trace_line_t entry);
+    string fields[$];
+    string field;
+    u64_t number[7];
+    bit decimal;
+    byte character;
+    entry = '{default: 0};
+
+    // Split on blanks
+    field = "";
+    for (int i = 0; i < line.len(); i++) begin
+      character = line[i];
+      if (character inside {" ", "\t", "\n", "\r"}) begin
+        if (field.len() != 0) fields.push_back(field);
+        field = "";
+      end else begin
+        field = {field, string'(character)};
+      end
+    end
+    if (field.len() != 0) fields.push_back(field);
+    if (fields.size() != 4 && fields.size() != 7) return 0;
+
+    // Every field is a number of at most 16 digits, rd and the byte count decimal
+    foreach (fields[i]) begin
+      decimal = (i == 2 || i == 6);
+      if (fields[i].len() > 16) return 0;
+      for (int j = 0; j < fields[i].len(); j++) begin
+        character = fields[i][j];
+        if (!(character inside {["0" : "9"]}) &&
+            (decimal || !(character inside {["a" : "f"], ["A" : "F"]}))) begin
+          return 0;
+        end
+      end
+      if (decimal ? $sscanf(fields[i], "%d", number[i]) != 1 :
+                    $sscanf(fields[i], "%h", number[i]) != 1) begin
+        return 0;
+      end
+    end
+
+    entry.pc = number[0];
+    entry.word = number[1][31:0];
+    entry.rd = int'(number[2]);
+    entry.value = number[3];
+    entry.store = (fields.size() == 7);
+    if (number[1] > 64'hFFFF_FFFF || number[2] > 31) return 0;
+    if (entry.store) begin
+      entry.store_addr = number[4];
+      entry.store_data = number[5];
+      entry.store_bytes = int'(number[6]);
+      if (!(number[6] inside {1, 2, 4, 8})) return 0;
+    end
+    return 1;
+  endfunction
+
   // Instruction formats
   function automatic u32_t enc_r(logic [6:0] funct7, logic [4:0] rs2, logic [4:0] rs1,
                                  logic [2:0] funct3, logic [4:0] rd, logic [6:0] opcode);

@@ -84,6 +84,7 @@ module tb_ref_model;
   // Compare the model against a golden trace, line by line
   task automatic run_golden(string hex_path, string trace_path);
     int fd;
+    trace_line_t entry;
     bit has_store;
     int count;
     string line;
@@ -104,10 +105,20 @@ module tb_ref_model;
     while (errors == 0) begin
       if ($fgets(line, fd) == 0) break;
 
-      // Read the store fields separately, because a short line makes $sscanf return -1
-      if ($sscanf(line, "%h %h %d %h", pc, word, rd, value) != 4) continue;
-      has_store = ($sscanf(line, "%h %h %d %h %h %h %d", pc, word, rd, value, store_addr,
-                           store_data, store_bytes) == 7);
+      // A line that cannot be read is an error, never skipped
+      if (!parse_trace_line(line, entry)) begin
+        errors++;
+        $display("FAIL %s: trace line %0d cannot be read: %s", name, count + 1, line);
+        break;
+      end
+      pc = entry.pc;
+      word = u64_t'(entry.word);
+      rd = entry.rd;
+      value = entry.value;
+      has_store = entry.store;
+      store_addr = entry.store_addr;
+      store_data = entry.store_data;
+      store_bytes = entry.store_bytes;
       rec = model.step();
       count++;
       is_last = (word == 64'h73);

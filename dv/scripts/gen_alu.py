@@ -25,9 +25,13 @@ def value(rng):
     return rng.getrandbits(width) - (1 << (width - 1)) * rng.getrandbits(1)
 
 
-def instruction(rng):
-    rd = f"x{rng.randrange(1, 32)}"
-    rs1, rs2 = f"x{rng.randrange(32)}", f"x{rng.randrange(32)}"
+def instruction(rng, dests=None, sources=None):
+    """Pick one operation, writing one of dests and reading sources (default every register)."""
+    rd = f"x{rng.choice(dests) if dests else rng.randrange(1, 32)}"
+    if sources:
+        rs1, rs2 = f"x{rng.choice(sources)}", f"x{rng.choice(sources)}"
+    else:
+        rs1, rs2 = f"x{rng.randrange(32)}", f"x{rng.randrange(32)}"
     roll = rng.random()
     if roll < 0.45:
         return f"{rng.choice(TWO_SOURCE)} {rd}, {rs1}, {rs2}"

@@ -17,6 +17,10 @@ module fl_tb_checker
     input logic                                                 i_bundle_ready,
     input logic                                                 i_redirect_valid,
     input logic          [                        DC_LANES-1:0] i_dc_req_valid,
+    input logic          [                        DC_LANES-1:0] i_dc_req_ready,
+    input dc_req_t       [                        DC_LANES-1:0] i_dc_req,
+    input logic          [                        DC_LANES-1:0] i_dc_resp_valid,
+    input dc_resp_t      [                        DC_LANES-1:0] i_dc_resp,
     input logic          [                        DC_LANES-1:0] i_tlb_req_valid,
     input tlb_flush_t                                           i_tlb_flush,
     input irq_t                                                 i_irq,
@@ -32,13 +36,17 @@ module fl_tb_checker
   localparam int EXIT_SYSCALL = 93;
   localparam int IRQ_HISTORY = 4;
 
-  // One line of the golden trace
+  // Committed store byte on its way to the cache
   typedef struct {
+    logic [7:0] value;
     u64_t pc;
-    u32_t word;
-    int   rd;
-    u64_t value;
-  } golden_t;
+  } store_byte_t;
+
+  // AMO, LR or SC request taken by the cache, waiting for its commit
+  typedef struct {
+    dc_req_t request;
+    longint unsigned cycle;
+  } atomic_t;
 
   // Settings
   string hex_path;
@@ -49,16 +57,26 @@ module fl_tb_checker
   int reset_at;
   int stop_cause;
   int ipc_target;
+  int load_rate_target;
   int drain_cycles;
+  int drain_limit;
 
   // Reference state
   fl_ref_model model;
-  golden_t golden[$];
+  trace_line_t golden[$];
   int golden_index;
   logic [63:0] last_value[PREGS];
   bit written[PREGS];
   u64_t stored_bytes[$];
   irq_t irq_history[IRQ_HISTORY];
+
+  // Memory traffic seen at the cache port
+  store_byte_t store_queue[u64_t][$];
+  int store_pending;
+  atomic_t atomic_queue[$];
+  bit store_outstanding[DC_TAGS];
+  longint unsigned stores_checked;
+  longint unsigned atomics_checked;
 
   // Run state
   bit in_reset;
@@ -71,6 +89,7 @@ module fl_tb_checker
 
   // Measurements since the last reset
   longint unsigned retired;
+  longint unsigned loads;
   longint unsigned first_commit_cycle;
   longint unsigned end_cycle;
   int group_count[NUM_CLUSTERS];
@@ -88,30 +107,37 @@ module fl_tb_checker
     reset_at = plusarg_int("reset_at", -1);
     stop_cause = plusarg_int("stop_at_trap", -1);
     ipc_target = plusarg_int("ipc_target", 0);
+    load_rate_target = plusarg_int("load_rate_target", 0);
     drain_cycles = plusarg_int("drain", 50);
+    drain_limit = plusarg_int("drain_limit", 5000);
     if (has_golden) read_golden();
     in_reset = 0;
     resets   = 0;
     checks   = 0;
     commits  = 0;
+    stores_checked = 0;
+    atomics_checked = 0;
     restart();
   end
 
-  // Read the golden trace once
+  // Read the golden trace once. A line that cannot be read stops the run,
+  // because skipping it would shift every later comparison.
   function automatic void read_golden();
     int fd;
+    int line_number;
     string line;
-    golden_t entry;
-    u64_t word;
+    trace_line_t entry;
     fd = $fopen(trace_path, "r");
     if (fd == 0) $fatal(1, "checker: cannot open trace %s", trace_path);
+    line_number = 0;
     while ($fgets(
         line, fd
     ) > 0) begin
-      if ($sscanf(line, "%h %h %d %h", entry.pc, word, entry.rd, entry.value) == 4) begin
-        entry.word = word[31:0];
-        golden.push_back(entry);
+      line_number++;
+      if (!parse_trace_line(line, entry)) begin
+        $fatal(1, "checker: trace %s line %0d cannot be read: %s", trace_path, line_number, line);
       end
+      golden.push_back(entry);
     end
     $fclose(fd);
     if (golden.size() == 0) $fatal(1, "checker: trace %s is empty", trace_path);
@@ -126,8 +152,13 @@ module fl_tb_checker
     foreach (written[i]) written[i] = 0;
     foreach (irq_history[i]) irq_history[i] = '0;
     stored_bytes.delete();
+    store_queue.delete();
+    store_pending = 0;
+    atomic_queue.delete();
+    foreach (store_outstanding[i]) store_outstanding[i] = 0;
     done = 0;
     retired = 0;
+    loads = 0;
     groups = 0;
     unbalanced_groups = 0;
     group_size = 0;
@@ -190,9 +221,10 @@ module fl_tb_checker
   endfunction
 
   // Compare with the next line of the golden trace
-  function automatic void check_golden(trace_commit_t commit);
-    golden_t line;
+  function automatic void check_golden(trace_commit_t commit, fl_commit_t expected);
+    trace_line_t line;
     u32_t word;
+    bit amo;
     if (golden_index >= golden.size()) begin
       fail($sformatf("commit at pc %h past the end of the golden trace", commit.pc));
       return;
@@ -211,6 +243,86 @@ module fl_tb_checker
     if (line.rd != 0) begin
       expect_equal("golden value", last_value[commit.prd], line.value, commit.pc);
     end
+
+    // Stores of the model against the trace, which leaves out AMO stores
+    amo = expected.expanded[6:0] == OPC_AMO && expected.expanded[31:27] inside {
+        5'b00000, 5'b00001, 5'b00100, 5'b01000, 5'b01100, 5'b10000, 5'b10100, 5'b11000, 5'b11100
+    };
+    if (line.store) begin
+      expect_equal("golden store", u64_t'(expected.store), 64'd1, commit.pc);
+      expect_equal("golden store address", expected.store_addr, line.store_addr, commit.pc);
+      expect_equal("golden store data", expected.store_data, line.store_data, commit.pc);
+      expect_equal("golden store mask", u64_t'(expected.store_mask),
+                   (64'd1 << line.store_bytes) - 64'd1, commit.pc);
+    end else if (!amo) begin
+      expect_equal("golden store", u64_t'(expected.store), 64'd0, commit.pc);
+    end
+  endfunction
+
+  // Queue the bytes of a committed store for the cache port
+  function automatic void expect_store(fl_commit_t expected);
+    u64_t addr;
+    for (int i = 0; i < 8; i++) begin
+      if (expected.store_mask[i]) begin
+        addr = expected.store_addr + u64_t'(i);
+        store_queue[addr].push_back('{value: expected.store_data[i*8+:8], pc: expected.pc});
+        store_pending++;
+      end
+    end
+  endfunction
+
+  // Match the oldest AMO, LR or SC request with the one that commits
+  function automatic void check_atomic(fl_commit_t expected, u64_t addr, u64_t operand);
+    atomic_t taken;
+    dc_op_e op;
+    logic [2:0] funct3;
+    logic [4:0] funct5;
+    int unsigned size;
+    logic [7:0] mask;
+    funct3 = expected.expanded[14:12];
+    funct5 = expected.expanded[31:27];
+    size = (funct3 == 3'b011) ? 8 : 4;
+    mask = 8'((32'd1 << size) - 32'd1) << addr[2:0];
+    op = (funct5 == 5'b00010) ? DC_LR : (funct5 == 5'b00011) ? DC_SC : DC_AMO;
+    checks++;
+    if (atomic_queue.size() == 0) begin
+      fail($sformatf("atomic at pc %h committed without a cache request", expected.pc));
+      return;
+    end
+    taken = atomic_queue.pop_front();
+    atomics_checked++;
+    expect_equal("atomic op", u64_t'(taken.request.op), u64_t'(op), expected.pc);
+    expect_equal("atomic address", u64_t'(taken.request.paddr), addr & u64_t'({PADDR_W{1'b1}}),
+                 expected.pc);
+    expect_equal("atomic size", u64_t'(taken.request.size), (size == 8) ? 64'd3 : 64'd2,
+                 expected.pc);
+    expect_equal("atomic mask", u64_t'(taken.request.mask), u64_t'(mask), expected.pc);
+    if (op == DC_LR) return;
+    for (int i = 0; i < 8; i++) begin
+      if (mask[i]) begin
+        expect_equal($sformatf("atomic data byte %0d", i), u64_t'(taken.request.data[i*8+:8]),
+                     u64_t'(operand[(i-int'(addr[2:0]))*8+:8]), expected.pc);
+      end
+    end
+    if (op == DC_AMO) begin
+      expect_equal("atomic operation", u64_t'(taken.request.amo), u64_t'(amo_code(funct5)),
+                   expected.pc);
+    end
+  endfunction
+
+  // AMO operation named by funct5
+  function automatic amo_op_e amo_code(logic [4:0] funct5);
+    case (funct5)
+      5'b00001: return AMO_SWAP;
+      5'b00000: return AMO_ADD;
+      5'b00100: return AMO_XOR;
+      5'b01100: return AMO_AND;
+      5'b01000: return AMO_OR;
+      5'b10000: return AMO_MIN;
+      5'b10100: return AMO_MAX;
+      5'b11000: return AMO_MINU;
+      default:  return AMO_MAXU;
+    endcase
   endfunction
 
   // Check one commit record against the reference model
@@ -219,6 +331,11 @@ module fl_tb_checker
     irq_t lines;
     bit fetch_fault;
     bit exit_call;
+    bit is_store;
+    bit compressed;
+    u32_t word;
+    u64_t access_addr;
+    u64_t operand;
     last_progress = cycle;
     commits++;
 
@@ -234,6 +351,10 @@ module fl_tb_checker
       end
     end else begin
       arm_faults(model);
+      access_addr = '0;
+      void'(data_access(model, access_addr, is_store));
+      fetch_word(model, model.pc, word, compressed);
+      operand  = model.get_reg(int'(word[24:20]));
       expected = model.step();
     end
 
@@ -272,15 +393,23 @@ module fl_tb_checker
       end
     end
 
+    // Plain stores go to the cache after commit, atomics before it
+    if (!expected.trap && expected.expanded[6:0] == OPC_AMO) begin
+      check_atomic(expected, access_addr, operand);
+    end else if (expected.store) begin
+      expect_store(expected);
+    end
+
     // The golden trace has no traps other than the exit call
     exit_call = commit.trap && !commit.irq && expected.expanded == ECALL &&
         model.get_reg(17) == u64_t'(EXIT_SYSCALL);
-    if (has_golden && (!commit.trap || exit_call)) check_golden(commit);
+    if (has_golden && (!commit.trap || exit_call)) check_golden(commit, expected);
 
     // Measurements
     if (!commit.trap) begin
       if (retired == 0) first_commit_cycle = cycle;
       retired++;
+      if (expected.expanded[6:0] == OPC_LOAD) loads++;
       count_cluster(commit.cluster);
       if (retired % 64'(PROGRESS_EVERY) == 0) begin
         $display("%s: %0d instructions retired by cycle %0d", test_name, retired, cycle);
@@ -298,6 +427,7 @@ module fl_tb_checker
   // Report the run once the program has ended
   function automatic void finish_program(bit at_exit);
     real ipc;
+    real load_rate;
     real share;
     done = 1;
     done_cycle = cycle;
@@ -314,6 +444,7 @@ module fl_tb_checker
     end
     ipc   = (retired == 0) ? 0.0 : real'(retired) / real'(end_cycle - first_commit_cycle + 1);
     share = (groups == 0) ? 0.0 : 100.0 * real'(unbalanced_groups) / real'(groups);
+    load_rate = (loads == 0) ? 0.0 : real'(loads) / real'(end_cycle - first_commit_cycle + 1);
     if (at_exit) $display("%s: exit call at cycle %0d", test_name, cycle);
     else $display("%s: trap cause %0d at cycle %0d", test_name, stop_cause, cycle);
     $display("%s: %0d instructions retired in %0d cycles from cycle %0d", test_name, retired,
@@ -325,10 +456,80 @@ module fl_tb_checker
       $display("%s: ipc target %0.2f missed, reported and not failed", test_name,
                real'(ipc_target) / 100.0);
     end
+    if (load_rate_target > 0) begin
+      $display("%s: loads per cycle: %0.2f (%0d loads)", test_name, load_rate, loads);
+      if (load_rate * 100.0 >= real'(load_rate_target)) begin
+        $display("%s: load rate target %0.2f met", test_name, real'(load_rate_target) / 100.0);
+      end else begin
+        $display("%s: load rate target %0.2f missed, reported and not failed", test_name,
+                 real'(load_rate_target) / 100.0);
+      end
+    end
     $display("%s: unbalance: %0.1f%% (%0d of %0d groups of %0d outside %0d..%0d)", test_name,
              share, unbalanced_groups, groups, UNBALANCE_WINDOW, GROUP_LOW, GROUP_HIGH);
     $display("%s: clusters: %0d %0d %0d %0d", test_name, cluster_total[0], cluster_total[1],
              cluster_total[2], cluster_total[3]);
+  endfunction
+
+  // Check the stores and atomics that the cache takes in this cycle
+  function automatic void monitor_cache();
+    u64_t addr;
+    store_byte_t expected;
+
+    // Tags of answered stores are free again
+    for (int lane = 0; lane < DC_LANES; lane++) begin
+      if (i_dc_resp_valid[lane]) store_outstanding[i_dc_resp[lane].tag] = 0;
+    end
+
+    // Two stores to one byte are never offered together
+    for (int lane = 0; lane < DC_LANES; lane++) begin
+      for (int other = 0; other < lane; other++) begin
+        checks++;
+        if (i_dc_req_valid[lane] && i_dc_req_valid[other] && i_dc_req[lane].op == DC_STORE &&
+            i_dc_req[other].op == DC_STORE &&
+            i_dc_req[lane].paddr[PADDR_W-1:3] == i_dc_req[other].paddr[PADDR_W-1:3] &&
+            (i_dc_req[lane].mask & i_dc_req[other].mask) != 0) begin
+          fail($sformatf("stores to overlapping bytes %h offered on lanes %0d and %0d together",
+                         i_dc_req[lane].paddr, other, lane));
+        end
+      end
+    end
+
+    for (int lane = 0; lane < DC_LANES; lane++) begin
+      if (!(i_dc_req_valid[lane] && i_dc_req_ready[lane])) continue;
+      case (i_dc_req[lane].op)
+        // Each byte must be the oldest committed one not yet written there
+        DC_STORE: begin
+          store_outstanding[i_dc_req[lane].tag] = 1;
+          for (int i = 0; i < DC_BYTES; i++) begin
+            if (!i_dc_req[lane].mask[i]) continue;
+            addr = {8'd0, i_dc_req[lane].paddr[PADDR_W-1:3], 3'(i)};
+            checks++;
+            if (!store_queue.exists(addr) || store_queue[addr].size() == 0) begin
+              fail($sformatf("cache store to byte %h, which no committed store is waiting to write",
+                             addr));
+              continue;
+            end
+            expected = store_queue[addr].pop_front();
+            store_pending--;
+            expect_equal($sformatf("cache store byte %h", addr), u64_t'(i_dc_req[lane].data[i*8+:8]),
+                         u64_t'(expected.value), expected.pc);
+          end
+          stores_checked++;
+        end
+
+        // Atomics wait at the head until every older store has been written
+        DC_AMO, DC_LR, DC_SC: begin
+          checks++;
+          if (store_pending != 0 || store_outstanding.or() != 0) begin
+            fail($sformatf("atomic sent to %h while %0d committed store bytes are unwritten",
+                           i_dc_req[lane].paddr, store_pending));
+          end
+          atomic_queue.push_back('{request: i_dc_req[lane], cycle: cycle});
+        end
+        default: ;
+      endcase
+    end
   endfunction
 
   // Compare every byte that the program stored with the cache's memory
@@ -399,8 +600,23 @@ module fl_tb_checker
           end
         end
 
-        // End, watchdog and timeout
-        if (done && cycle >= done_cycle + longint'(drain_cycles)) begin
+        monitor_cache();
+
+        // End once every committed store has been written, or give up
+        if (done && cycle >= done_cycle + longint'(drain_cycles) &&
+            ((store_pending == 0 && store_outstanding.or() == 0) ||
+             cycle >= done_cycle + longint'(drain_limit))) begin
+          checks++;
+          if (store_pending != 0) begin
+            fail($sformatf("%0d committed store bytes never reached the cache", store_pending));
+          end
+          checks++;
+          if (atomic_queue.size() != 0) begin
+            fail($sformatf("%0d atomic requests never committed, the first to %h",
+                           atomic_queue.size(), atomic_queue[0].request.paddr));
+          end
+          $display("%s: %0d cache stores and %0d atomics checked", test_name, stores_checked,
+                   atomics_checked);
           check_memory();
           if (commits == 0) fail("no commit was checked");
           if (error_count != 0) $fatal(1, "%s: FAILED with %0d errors", test_name, error_count);

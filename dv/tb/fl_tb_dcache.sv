@@ -35,12 +35,16 @@ module fl_tb_dcache
   int miss_percent;
   int hit_latency;
   int miss_latency;
+  int banks;
+  bit reset_noise;
 
   fl_tb_random random;
   pending_t pending[$];
   logic [DC_TAGS-1:0] outstanding;
   logic [DC_TAGS-1:0] arriving;
   logic [DC_LANES-1:0] stall;
+  bit in_reset;
+  bit running;
 
   // Reservation of LR and SC
   bit reservation_valid;
@@ -51,6 +55,7 @@ module fl_tb_dcache
   longint unsigned bank_conflicts;
   longint unsigned misses;
   longint unsigned stores;
+  longint unsigned abandoned;
 
   initial begin
     if (!$value$plusargs("hex=%s", hex_path)) $fatal(1, "data cache: give +hex=IMAGE");
@@ -58,6 +63,9 @@ module fl_tb_dcache
     miss_percent = plusarg_int("dc_miss", 0);
     hit_latency = plusarg_int("dc_hit_latency", 2);
     miss_latency = plusarg_int("dc_miss_latency", 40);
+    banks = plusarg_int("dc_banks", 8);
+    reset_noise = plusarg_int("dc_reset_noise", 0) != 0;
+    if (!(banks inside {1, 2, 4, 8})) $fatal(1, "data cache: +dc_banks must be 1, 2, 4 or 8");
     random = new(plusarg_int("seed", 1), 2);
     data_memory = new();
     data_memory.load_hex(hex_path);
@@ -65,6 +73,9 @@ module fl_tb_dcache
     bank_conflicts = 0;
     misses = 0;
     stores = 0;
+    abandoned = 0;
+    in_reset = 0;
+    running = 0;
     stall = '0;
     outstanding = '0;
     arriving = '0;
@@ -72,7 +83,7 @@ module fl_tb_dcache
   end
 
   function automatic logic [BANK_W-1:0] bank(logic [PADDR_W-1:0] paddr);
-    return paddr[3+:BANK_W];
+    return paddr[3+:BANK_W] & BANK_W'(banks - 1);
   endfunction
 
   // Drop a lane's ready on a stall or when an older lane uses its bank
@@ -195,17 +206,41 @@ module fl_tb_dcache
 
   initial begin
     logic [DC_LANES-1:0] next_stall;
+    dc_resp_t [DC_LANES-1:0] noise;
     forever begin
       @(posedge clk);
       if (!rst_n) begin
         // Abandon everything, because the block shares the reset
+        if (!in_reset && running) begin
+          $display("%s: data cache reset with %0d requests outstanding", test_name,
+                   $countones(outstanding));
+          abandoned += longint'($countones(outstanding));
+
+          // Restore the image, so the program starts again on the memory the
+          // golden trace assumes
+          data_memory.clear();
+          data_memory.load_hex(hex_path);
+        end
+        in_reset = 1;
         pending.delete();
         outstanding = '0;
         arriving = '0;
         reservation_valid = 0;
-        o_resp_valid <= '0;
         stall <= '0;
+
+        // Noise answers reach the block during reset and in the cycle after
+        if (reset_noise) begin
+          for (int lane = 0; lane < DC_LANES; lane++) begin
+            noise[lane] = dc_resp_t'({random.next(), random.next(), random.next()});
+          end
+          o_resp_valid <= DC_LANES'(random.next());
+          o_resp <= noise;
+        end else begin
+          o_resp_valid <= '0;
+        end
       end else begin
+        in_reset = 0;
+        running  = 1;
         // A tag is free again in the cycle its answer arrives
         outstanding &= ~arriving;
         for (int lane = 0; lane < DC_LANES; lane++) begin
@@ -222,6 +257,8 @@ module fl_tb_dcache
   final begin
     $display("%s: data cache took %0d requests (%0d misses, %0d writes), %0d bank conflicts",
              test_name, requests, misses, stores, bank_conflicts);
+    if (abandoned != 0) $display("%s: data cache abandoned %0d requests at reset", test_name,
+                                 abandoned);
   end
 
 endmodule

@@ -69,7 +69,8 @@ tb_execute = rm -rf $(BUILD)/tb_logs/$(1); mkdir -p $(BUILD)/tb_logs/$(1); \
 	echo "$(1): $$passed passed, $$failed failed"; test $$failed -eq 0
 
 # Each case program with a stressed front end and cache
-TB_CASE_KNOWN_FAIL := mem_ldst mem_amo priv_trap
+TB_MEM_CASES := $(filter mem_% lsu_%,$(TB_CASES))
+TB_CASE_KNOWN_FAIL := $(TB_MEM_CASES) priv_trap
 define tb_case
 .PHONY: top-$(1)
 top-$(1): $(call tb_needs,default,$(1))
@@ -154,9 +155,18 @@ TB_MISPREDICT_JOBS = $(foreach p,chain_local c_mix,$(call tb_job,top-mispredict,
 TB_LSU_JOBS = $(foreach p,mem_ldst mem_amo,$(call tb_job,top-lsu-stress,default,$(p),$(p), \
 	+fe_bubble=5 +dc_stall=30 +dc_miss=40 +dc_miss_latency=60 +tlb_miss=20 +seed=5))
 TB_PAGE_FAULT_JOBS = $(call tb_job,top-page-fault,default,mem_ldst,mem_ldst, \
-	$(TB_STRESS) +tlb_fault_page=$$FAULT_PAGE +stop_at_trap=13)
-TB_RESET_MISS_JOBS = $(call tb_job,top-reset-miss,default,mem_ldst,mem_ldst, \
-	+dc_miss=90 +dc_miss_latency=200 +reset_at=120)
+	  $(TB_STRESS) +tlb_fault_page=$$FAULT_PAGE +stop_at_trap=13) \
+	$(call tb_job,top-page-fault,default,rand_mix_3,rand_mix_3, \
+	  $(TB_STRESS) +tlb_fault_page=$$MIX_FAULT_PAGE +stop_at_trap=13 +seed=6)
+
+# The second reset waits until the cache holds four requests, and the cache
+# answers with noise during reset and in the cycle after it
+TB_RESET_MISS_JOBS = \
+	$(call tb_job,top-reset-miss,default,mem_ldst,mem_ldst, \
+	  +dc_miss=90 +dc_miss_latency=200 +reset_at=120 +reset_outstanding=4 +dc_reset_noise=1) \
+	$(call tb_job,top-reset-miss,default,rand_mix_2,rand_mix_2, \
+	  $(TB_STRESS) +dc_miss=60 +dc_miss_latency=150 +reset_at=400 +reset_outstanding=6 \
+	  +reset_cycles=1 +dc_reset_noise=1 +seed=7)
 
 .PHONY: top-mispredict top-lsu-stress top-page-fault top-reset-miss
 top-mispredict: $(call tb_needs,default,chain_local c_mix)
@@ -165,26 +175,56 @@ top-mispredict: $(call tb_needs,default,chain_local c_mix)
 top-lsu-stress: $(call tb_needs,default,mem_ldst mem_amo)
 	@$(call tb_execute,top-lsu-stress,$(TB_LSU_JOBS),mem_ldst mem_amo)
 
-# The page of the program's data table faults, so its first load traps
-top-page-fault: $(call tb_needs,default,mem_ldst)
-	@address=$$($(patsubst %gcc,%nm,$(RISCV_CC)) $(PROG_DIR)/mem_ldst.elf | \
-	  awk '$$3 == "table" {print $$1}'); \
-	FAULT_PAGE=$$(printf '%x' $$((0x$$address >> 12))); export FAULT_PAGE; \
-	$(call tb_execute,top-page-fault,$(TB_PAGE_FAULT_JOBS),mem_ldst)
+# The page of a program's data symbol faults, so its first access there traps
+tb_fault_page = $$(printf '%x' $$((0x$$($(patsubst %gcc,%nm,$(RISCV_CC)) $(PROG_DIR)/$(1).elf | \
+	awk '$$3 == "$(2)" {print $$1}') >> 12)))
+top-page-fault: $(call tb_needs,default,mem_ldst rand_mix_3)
+	@FAULT_PAGE=$(call tb_fault_page,mem_ldst,table); export FAULT_PAGE; \
+	MIX_FAULT_PAGE=$(call tb_fault_page,rand_mix_3,region_b); export MIX_FAULT_PAGE; \
+	$(call tb_execute,top-page-fault,$(TB_PAGE_FAULT_JOBS),mem_ldst rand_mix_3)
 
-top-reset-miss: $(call tb_needs,default,mem_ldst)
-	@$(call tb_execute,top-reset-miss,$(TB_RESET_MISS_JOBS),mem_ldst)
+top-reset-miss: $(call tb_needs,default,mem_ldst rand_mix_2)
+	@$(call tb_execute,top-reset-miss,$(TB_RESET_MISS_JOBS),mem_ldst rand_mix_2)
+
+# Random mixed programs on a busy cache: misses, stalls, bank conflicts with
+# fewer banks, out-of-order answers and DTLB misses
+TB_RAND_MEM_STRESS := +fe_bubble=10 +fe_partial=20 +dc_stall=20 +dc_miss=25 \
+	+dc_miss_latency=80 +dc_hit_latency=4 +tlb_miss=10
+TB_RAND_MEM_JOBS = $(foreach n,$(RAND_MIX_SEEDS),$(call tb_job,top-rand-mem,default,rand_mix_$(n), \
+	rand_mix_$(n),$(TB_RAND_MEM_STRESS) +dc_banks=$(word $(n),8 4 2 1 8 4 2 1) +seed=$(n)))
+.PHONY: top-rand-mem
+top-rand-mem: $(call tb_needs,default,$(RAND_MIX_PROGS))
+	@$(call tb_execute,top-rand-mem,$(TB_RAND_MEM_JOBS),$(RAND_MIX_PROGS))
+
+# The smallest load and store queues (16 and 12 entries) under the same traffic
+TB_SWEEP_MEM_PROGS := mem_ldst mem_forward rand_mix_1 rand_mix_4
+TB_SWEEP_MEM_JOBS = $(foreach p,$(TB_SWEEP_MEM_PROGS),$(call tb_job,top-sweep-mem-s40d8,s40d8, \
+	$(p),$(p),$(TB_RAND_MEM_STRESS) +seed=9))
+.PHONY: top-sweep-mem-s40d8
+top-sweep-mem-s40d8: $(call tb_needs,s40d8,$(TB_SWEEP_MEM_PROGS))
+	@$(call tb_execute,top-sweep-mem-s40d8,$(TB_SWEEP_MEM_JOBS),$(TB_SWEEP_MEM_PROGS))
+
+# Committed loads per cycle on independent loads with an all-hit cache. The
+# plan's figure of four is reported, and a miss stands on the known-issues list.
+TB_LOAD_RATE_JOBS = $(call tb_job,top-load-rate,default,mem_load_rate,mem_load_rate, \
+	$(TB_CLEAN) +dc_hit_latency=1 +load_rate_target=400)
+.PHONY: top-load-rate
+top-load-rate: $(call tb_needs,default,mem_load_rate)
+	@$(call tb_execute,top-load-rate,$(TB_LOAD_RATE_JOBS),mem_load_rate)
 
 # Expected failures, each with its reason, reported by test-known
-KNOWN_FAIL_TESTS := top-mem_ldst top-mem_amo top-priv_trap top-mispredict \
-	top-lsu-stress top-page-fault top-reset-miss
-TB_REASON_top-mem_ldst := loads and stores need the load-store unit
+KNOWN_FAIL_TESTS := $(addprefix top-,$(TB_MEM_CASES)) top-priv_trap top-mispredict \
+	top-lsu-stress top-page-fault top-reset-miss top-rand-mem top-sweep-mem-s40d8 top-load-rate
+$(foreach p,$(TB_MEM_CASES),$(eval TB_REASON_top-$(p) := loads and stores need the load-store unit))
 TB_REASON_top-mem_amo := AMO, LR and SC need the load-store unit
 TB_REASON_top-priv_trap := CSR access and trap return need the CSR and trap unit
 TB_REASON_top-mispredict := a mispredict is not recovered without branch recovery
 TB_REASON_top-lsu-stress := cache stalls, misses and bank conflicts need the load-store unit
 TB_REASON_top-page-fault := a DTLB page fault needs the load-store unit and the trap unit
 TB_REASON_top-reset-miss := a reset with misses outstanding needs the load-store unit
+TB_REASON_top-rand-mem := random loads, stores and atomics need the load-store unit
+TB_REASON_top-sweep-mem-s40d8 := the smallest queues need the load-store unit
+TB_REASON_top-load-rate := the load rate needs the load-store unit
 
 .PHONY: test-known
 test-known:

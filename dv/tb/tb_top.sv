@@ -38,6 +38,8 @@ module tb_top;
   // Reset plan
   int                                reset_cycles;
   int                                reset_at;
+  int                                reset_outstanding;
+  longint                            reset_start;
 
   fl_backend #(
       .SUBSET_SIZE    (SUBSET_SIZE),
@@ -113,6 +115,10 @@ module tb_top;
       .i_bundle_ready  (bundle_ready),
       .i_redirect_valid(redirect_valid),
       .i_dc_req_valid  (dc_req_valid),
+      .i_dc_req_ready  (dc_req_ready),
+      .i_dc_req        (dc_req),
+      .i_dc_resp_valid (dc_resp_valid),
+      .i_dc_resp       (dc_resp),
       .i_tlb_req_valid (tlb_req_valid),
       .i_tlb_flush     (tlb_flush),
       .i_irq           (irq),
@@ -128,20 +134,27 @@ module tb_top;
   initial begin
     reset_cycles = plusarg_int("reset_cycles", 4);
     reset_at = plusarg_int("reset_at", -1);
+    reset_outstanding = plusarg_int("reset_outstanding", 0);
+    reset_start = -1;
     rst_n = 1'b0;
     $display(
         "tb_top: SUBSET_SIZE %0d, SCHED_DEPTH %0d, LQ_DEPTH %0d, SQ_DEPTH %0d, %0d checkpoints",
         SUBSET_SIZE, SCHED_DEPTH, LQ_DEPTH, SQ_DEPTH, NUM_CHECKPOINTS);
   end
 
-  // Count cycles and move the reset between clock edges
+  // Count cycles and move the reset between clock edges. With a count of
+  // outstanding requests, the mid-traffic reset waits past its cycle until
+  // the cache holds that many.
   initial begin
     forever begin
       @(negedge clk);
       cycle++;
+      if (reset_start < 0 && reset_at >= 0 && cycle >= longint'(reset_at) &&
+          $countones(dcache.outstanding) >= reset_outstanding) begin
+        reset_start = longint'(cycle);
+      end
       rst_n <= !(cycle < longint'(reset_cycles) ||
-                 (reset_at >= 0 && cycle >= longint'(reset_at) &&
-                  cycle < longint'(reset_at) + longint'(reset_cycles)));
+                 (reset_start >= 0 && longint'(cycle) < reset_start + longint'(reset_cycles)));
     end
   end
 

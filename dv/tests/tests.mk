@@ -16,12 +16,18 @@ PROG_CFLAGS := -march=rv64imac_zicsr_zba_zbb -mabi=lp64 -nostdlib -nostartfiles 
 
 # Programs that QEMU runs in user mode, and programs that start from reset in M mode
 QEMU_PROGS := alu_smoke chain_local chain_cross one_subset dyadic_same swap_forms \
-  muldiv_pairs ipc_kernel unbalance_kernel c_mix mem_ldst mem_amo
+  muldiv_pairs ipc_kernel unbalance_kernel c_mix \
+  $(sort $(basename $(notdir $(wildcard $(CASE_DIR)/mem_*.S $(CASE_DIR)/lsu_*.S))))
 MACHINE_PROGS := priv_trap
 RAND_SEEDS := 1 2 3 4 5 6
 RAND_COUNT := 3000
 RAND_PROGS := $(addprefix rand_alu_,$(RAND_SEEDS))
-GOLDEN_PROGS := $(QEMU_PROGS) $(RAND_PROGS)
+
+# Random mixed programs with memory accesses. Even seeds are compressed.
+RAND_MIX_SEEDS := 1 2 3 4 5 6 7 8
+RAND_MIX_COUNT := 1500
+RAND_MIX_PROGS := $(addprefix rand_mix_,$(RAND_MIX_SEEDS))
+GOLDEN_PROGS := $(QEMU_PROGS) $(RAND_PROGS) $(RAND_MIX_PROGS)
 
 PROG_HEX := $(foreach p,$(GOLDEN_PROGS) $(MACHINE_PROGS),$(PROG_DIR)/$(p).hex)
 PROG_TRACES := $(foreach p,$(GOLDEN_PROGS),$(PROG_DIR)/$(p).trace)
@@ -33,6 +39,10 @@ progs: $(PROG_HEX) $(PROG_TRACES)
 $(PROG_DIR)/rand_alu_%.S: $(SCRIPT_DIR)/gen_alu.py
 	@mkdir -p $(@D)
 	$(PYTHON) $< --seed $* --count $(RAND_COUNT) -o $@
+
+$(PROG_DIR)/rand_mix_%.S: $(SCRIPT_DIR)/gen_rand.py $(SCRIPT_DIR)/gen_alu.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< --seed $* --count $(RAND_MIX_COUNT) $(if $(filter %0 %2 %4 %6 %8,$*),--rvc) -o $@
 
 $(PROG_DIR)/%.elf: $(CASE_DIR)/%.S
 	@mkdir -p $(@D)
@@ -47,7 +57,7 @@ $(PROG_DIR)/%.hex: $(PROG_DIR)/%.elf $(SCRIPT_DIR)/elf2hex.py
 $(PROG_DIR)/%.trace: $(PROG_DIR)/%.elf $(SCRIPT_DIR)/qemu_trace.py $(SCRIPT_DIR)/elf2hex.py
 	$(PYTHON) $(SCRIPT_DIR)/qemu_trace.py $< $@ $(QEMU_RISCV)
 
-.SECONDARY: $(foreach p,$(RAND_PROGS),$(PROG_DIR)/$(p).S) \
+.SECONDARY: $(foreach p,$(RAND_PROGS) $(RAND_MIX_PROGS),$(PROG_DIR)/$(p).S) \
   $(foreach p,$(GOLDEN_PROGS) $(MACHINE_PROGS),$(PROG_DIR)/$(p).elf)
 
 REFMODEL_DIR := $(BUILD)/refmodel_tb

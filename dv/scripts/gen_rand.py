@@ -1,0 +1,248 @@
+#!/usr/bin/env python3
+# Random mixed program generator
+
+import argparse
+import os
+import random
+import sys
+
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from gen_alu import instruction as alu_instruction, value  # noqa: E402
+
+# Register roles. Only the pool is written by random operations.
+BASE = 30
+LOAD_BASE = 31
+COUNTER = 29
+ADDRESS = 28
+TARGET = 27
+POOL = list(range(1, 27))
+SOURCES = [0] + POOL
+
+# Region A takes every access, region B only loads, so a fault on its page
+# always has the load page-fault cause. Each base points at the region's middle.
+REGION_BYTES = 4096
+HALF = REGION_BYTES // 2
+
+LOADS = {"lb": 1, "lbu": 1, "lh": 2, "lhu": 2, "lw": 4, "lwu": 4, "ld": 8}
+STORES = {"sb": 1, "sh": 2, "sw": 4, "sd": 8}
+AMOS = "swap add xor and or min max minu maxu".split()
+ORDERING = ["", "", ".aq", ".rl", ".aqrl"]
+CONDITIONS = "beq bne blt bge bltu bgeu".split()
+FENCES = ["fence", "fence rw, rw", "fence r, rw", "fence w, w", "fence rw, w", "fence.tso"]
+
+
+class Program:
+    def __init__(self, rng, misaligned):
+        self.rng = rng
+        self.misaligned = misaligned
+        self.lines = []
+        self.labels = 0
+
+    def label(self, kind):
+        self.labels += 1
+        return f".L{kind}{self.labels}"
+
+    def emit(self, text):
+        self.lines.append(f"  {text}")
+
+    def place(self, label):
+        self.lines.append(f"{label}:")
+
+    def reg(self):
+        return f"x{self.rng.choice(POOL)}"
+
+    def source(self):
+        return f"x{self.rng.choice(SOURCES)}"
+
+    # Offset from a base in the middle of a region, aligned to the size or not
+    def offset(self, size):
+        rng = self.rng
+        if size > 1 and rng.random() < self.misaligned:
+            return rng.randrange(-HALF, HALF - size + 1)
+        return rng.randrange(-HALF // size, HALF // size) * size
+
+    # Leave an address in ADDRESS that depends on a pool register, sometimes
+    # through a multiply or divide, so stores and loads resolve late
+    def late_address(self, size):
+        rng = self.rng
+        source = self.source()
+        if rng.random() < 0.4:
+            self.emit(f"{rng.choice(('mul', 'divu', 'remu', 'mulhu'))} x{ADDRESS}, {source}, "
+                      f"{self.source()}")
+            source = f"x{ADDRESS}"
+        mask = (HALF - 1) if size > 1 and rng.random() < self.misaligned else (HALF - 1) & -size
+        self.emit(f"andi x{ADDRESS}, {source}, {mask}")
+        self.emit(f"add x{ADDRESS}, x{ADDRESS}, x{BASE}")
+        return rng.randrange(-HALF // 8, 0) * 8
+
+    def load(self):
+        rng = self.rng
+        name = rng.choice(list(LOADS))
+        size = LOADS[name]
+        roll = rng.random()
+        if roll < 0.15:
+            self.emit(f"{name} {self.reg()}, {self.offset(size)}(x{LOAD_BASE})")
+        elif roll < 0.35:
+            displacement = self.late_address(size)
+            self.emit(f"{name} {self.reg()}, {displacement}(x{ADDRESS})")
+        else:
+            self.emit(f"{name} {self.reg()}, {self.offset(size)}(x{BASE})")
+
+    def store(self):
+        rng = self.rng
+        name = rng.choice(list(STORES))
+        size = STORES[name]
+        if rng.random() < 0.25:
+            displacement = self.late_address(size)
+            self.emit(f"{name} {self.source()}, {displacement}(x{ADDRESS})")
+        else:
+            self.emit(f"{name} {self.source()}, {self.offset(size)}(x{BASE})")
+
+    def aligned_address(self, size):
+        offset = self.rng.randrange(-HALF // size, HALF // size) * size
+        self.emit(f"addi x{ADDRESS}, x{BASE}, {offset}")
+        return offset
+
+    def amo(self):
+        rng = self.rng
+        suffix = rng.choice(("w", "d"))
+        self.aligned_address(4 if suffix == "w" else 8)
+        rd = "x0" if rng.random() < 0.1 else self.reg()
+        self.emit(f"amo{rng.choice(AMOS)}.{suffix}{rng.choice(ORDERING)} {rd}, {self.source()}, "
+                  f"(x{ADDRESS})")
+
+    # LR and SC to one address, with nothing between them that writes its
+    # doubleword, because QEMU and the block keep the reservation differently
+    def lr_sc(self):
+        rng = self.rng
+        suffix = rng.choice(("w", "d"))
+        size = 4 if suffix == "w" else 8
+        roll = rng.random()
+        if roll < 0.15:
+            self.aligned_address(size)
+            self.emit(f"sc.{suffix}{rng.choice(ORDERING)} {self.reg()}, {self.source()}, "
+                      f"(x{ADDRESS})")
+            return
+        offset = self.aligned_address(size)
+        self.emit(f"lr.{suffix}{rng.choice(ORDERING)} {self.reg()}, (x{ADDRESS})")
+        for _ in range(rng.randrange(4)):
+            if rng.random() < 0.3:
+                self.emit(f"ld {self.reg()}, {self.offset(8) & -8}(x{BASE})")
+            elif rng.random() < 0.2:
+                # A store to another doubleword leaves the reservation alone
+                other = offset & -8
+                while abs(other - (offset & -8)) < 16:
+                    other = rng.randrange(-HALF // 8, HALF // 8) * 8
+                self.emit(f"sd {self.source()}, {other}(x{BASE})")
+            else:
+                self.emit(alu_instruction(rng, POOL, SOURCES))
+        if roll < 0.3:
+            # SC to another doubleword fails in both, and ends the reservation
+            other = offset
+            while (other >> 3) == (offset >> 3):
+                other = rng.randrange(-HALF // size, HALF // size) * size
+            self.emit(f"addi x{ADDRESS}, x{BASE}, {other}")
+        self.emit(f"sc.{suffix}{rng.choice(ORDERING)} {self.reg()}, {self.source()}, (x{ADDRESS})")
+
+    def branch(self, depth):
+        rng = self.rng
+        skip = self.label("skip")
+        self.emit(f"{rng.choice(CONDITIONS)} {self.source()}, {self.source()}, {skip}")
+        self.straight(rng.randrange(1, 5), depth + 1)
+        self.place(skip)
+
+    def jump(self, depth):
+        rng = self.rng
+        target = self.label("jump")
+        link = rng.choice(("x0", self.reg(), f"x{TARGET}"))
+        if rng.random() < 0.5:
+            self.emit(f"jal {link}, {target}")
+        else:
+            self.emit(f"la x{TARGET}, {target}")
+            self.emit(f"jalr {link if link != f'x{TARGET}' else 'x0'}, 0(x{TARGET})")
+        self.straight(rng.randrange(0, 3), depth + 1)
+        self.place(target)
+
+    def operation(self, depth):
+        rng = self.rng
+        roll = rng.random()
+        if roll < 0.42:
+            self.emit(alu_instruction(rng, POOL, SOURCES))
+        elif roll < 0.62:
+            self.load()
+        elif roll < 0.78:
+            self.store()
+        elif roll < 0.83:
+            self.amo()
+        elif roll < 0.87:
+            self.lr_sc()
+        elif roll < 0.94 and depth < 2:
+            self.branch(depth)
+        elif roll < 0.97 and depth < 2:
+            self.jump(depth)
+        elif roll < 0.98:
+            self.emit(rng.choice(FENCES))
+        else:
+            self.emit(alu_instruction(rng, POOL, SOURCES))
+
+    def straight(self, count, depth=0):
+        for _ in range(count):
+            self.operation(depth)
+
+    def loop(self, count, iterations):
+        top = self.label("loop")
+        self.emit(f"li x{COUNTER}, {iterations}")
+        self.place(top)
+        self.straight(count)
+        self.emit(f"addi x{COUNTER}, x{COUNTER}, -1")
+        self.emit(f"bnez x{COUNTER}, {top}")
+
+
+def region(rng, name):
+    lines = [".balign 4096", f"{name}:"]
+    for _ in range(REGION_BYTES // 32):
+        lines.append("  .dword " + ", ".join(f"{rng.getrandbits(64):#018x}" for _ in range(4)))
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write a random RV64 program with memory accesses.")
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--count", type=int, default=1500, help="static operations")
+    parser.add_argument("--misaligned", type=float, default=0.2, help="share of misaligned accesses")
+    parser.add_argument("--rvc", action="store_true", help="let the assembler compress")
+    parser.add_argument("-o", "--output", required=True)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+    program = Program(rng, args.misaligned)
+
+    # Set the bases and every pool register first
+    program.emit("la x{}, region_a + {}".format(BASE, HALF))
+    program.emit("la x{}, region_b + {}".format(LOAD_BASE, HALF))
+    for reg in POOL:
+        program.emit(f"li x{reg}, {value(rng)}")
+
+    # Straight runs and short loops until the count is spent
+    left = args.count
+    while left > 0:
+        size = min(left, rng.randrange(10, 60))
+        if rng.random() < 0.3:
+            program.loop(size, rng.randrange(2, 6))
+        else:
+            program.straight(size)
+        left -= size
+
+    lines = [f"# Random mixed program, seed {args.seed}"]
+    if not args.rvc:
+        lines.append(".option norvc")
+    lines += [".text", ".globl _start", "_start:"] + program.lines
+    lines += ["  li a7, 93", "  li a0, 0", "  ecall", "", ".data"]
+    lines += region(rng, "region_a") + region(rng, "region_b") + [""]
+    with open(args.output, "w") as f:
+        f.write("\n".join(lines))
+    print(f"gen_rand: {args.output}: seed {args.seed}, {args.count} operations")
+
+
+if __name__ == "__main__":
+    main()
