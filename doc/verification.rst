@@ -148,6 +148,10 @@ block keep the reservation differently. Even seeds let the assembler compress.
 The default build has a 64-entry load queue and a 48-entry store queue, so ``top-rand-mem`` covers the top of both
 ranges.
 
+The size sweeps (``top-sweep-*``) run every program of their list against its golden trace, but only for its first
+800 instructions (2,000 in ``top-sweep-mem-s40d8``), and their builds are compiled without C++ optimization. Every
+size of the sweep list is kept. The default build is optimized, because it runs the long programs.
+
 .. list-table:: Cache, DTLB and reset settings
    :header-rows: 1
 
@@ -172,6 +176,9 @@ ranges.
    * - ``+tlb_miss``, ``+tlb_fault_page``
      - 0, none
      - percentage of DTLB misses, and a page number whose accesses fault
+   * - ``+stop_after``
+     - none
+     - end the run, as passed, after this many instructions have been checked
    * - ``+reset_at``, ``+reset_cycles``, ``+reset_outstanding``
      - none, 4, 0
      - the second reset starts at the first cycle from ``reset_at`` on at which the cache holds at least

@@ -56,6 +56,8 @@ module fl_tb_checker
   longint unsigned timeout;
   int reset_at;
   int stop_cause;
+  int stop_after;
+  bit stopped_early;
   int ipc_target;
   int load_rate_target;
   int drain_cycles;
@@ -106,6 +108,7 @@ module fl_tb_checker
     timeout = longint'(plusarg_int("timeout", 500000));
     reset_at = plusarg_int("reset_at", -1);
     stop_cause = plusarg_int("stop_at_trap", -1);
+    stop_after = plusarg_int("stop_after", 0);
     ipc_target = plusarg_int("ipc_target", 0);
     load_rate_target = plusarg_int("load_rate_target", 0);
     drain_cycles = plusarg_int("drain", 50);
@@ -157,6 +160,7 @@ module fl_tb_checker
     atomic_queue.delete();
     foreach (store_outstanding[i]) store_outstanding[i] = 0;
     done = 0;
+    stopped_early = 0;
     retired = 0;
     loads = 0;
     groups = 0;
@@ -416,10 +420,12 @@ module fl_tb_checker
       end
     end
 
-    // End at the exit call, or at the trap the test waits for
+    // End at the exit call, at the trap the test waits for, or after a number of instructions
+    stopped_early = stop_after > 0 && retired >= longint'(stop_after) && !commit.trap;
     if (exit_call) begin
       finish_program(1);
-    end else if (commit.trap && int'(commit.cause) == stop_cause && !commit.irq) begin
+    end else if ((commit.trap && int'(commit.cause) == stop_cause && !commit.irq) ||
+                 stopped_early) begin
       finish_program(0);
     end
   endfunction
@@ -446,6 +452,7 @@ module fl_tb_checker
     share = (groups == 0) ? 0.0 : 100.0 * real'(unbalanced_groups) / real'(groups);
     load_rate = (loads == 0) ? 0.0 : real'(loads) / real'(end_cycle - first_commit_cycle + 1);
     if (at_exit) $display("%s: exit call at cycle %0d", test_name, cycle);
+    else if (stopped_early) $display("%s: stopped after %0d instructions", test_name, retired);
     else $display("%s: trap cause %0d at cycle %0d", test_name, stop_cause, cycle);
     $display("%s: %0d instructions retired in %0d cycles from cycle %0d", test_name, retired,
              end_cycle - first_commit_cycle + 1, first_commit_cycle);

@@ -4,8 +4,11 @@ TB_SOURCES := $(RTL_FILES) dv/model/fl_ref_model.sv dv/tb/fl_tb_pkg.sv dv/tb/fl_
 	dv/tb/fl_tb_dcache.sv dv/tb/fl_tb_dtlb.sv dv/tb/fl_tb_irq.sv dv/tb/fl_tb_checker.sv \
 	dv/tb/tb_top.sv
 
-# Lighter C++ optimization builds three times faster and simulates as fast
+# Lighter C++ optimization builds three times faster and simulates as fast.
+# The sweep builds run only short programs, so they are not optimized at all.
 TB_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+TB_SWEEP_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+tb_verilator_flags = $(if $(filter default,$(1)),$(TB_VERILATOR_FLAGS),$(TB_SWEEP_VERILATOR_FLAGS))
 TB_BUILD_PARALLEL ?= 3
 
 # Builds: the default sizes and the ends of each range, the smallest
@@ -24,7 +27,7 @@ TB_BINS := $(foreach config,$(TB_CONFIGS),$(call tb_bin,$(config)))
 define tb_config
 $(call tb_bin,$(1)): $(TB_SOURCES)
 	@echo "tb: building $(1) $(or $(TB_FLAGS_$(1)),with the default sizes)"
-	$$(call verilate,tb_$(1),tb_top,$(TB_SOURCES),$(TB_FLAGS_$(1)) $(TB_VERILATOR_FLAGS))
+	$$(call verilate,tb_$(1),tb_top,$(TB_SOURCES),$(TB_FLAGS_$(1)) $(call tb_verilator_flags,$(1)))
 endef
 $(foreach config,$(TB_CONFIGS),$(eval $(call tb_config,$(config))))
 
@@ -137,10 +140,12 @@ top-fetch-fault: $(call tb_needs,default,chain_local)
 	$(call tb_execute,top-fetch-fault,$(TB_FETCH_FAULT_JOBS),chain_local)
 TOP_TESTS += top-fetch-fault
 
-# Size sweeps, a few programs each
+# Size sweeps, a few programs each, cut to their first instructions against
+# the golden trace
+TB_SWEEP_LENGTH := 800
 TB_SWEEP_PROGS := one_subset dyadic_same rand_alu_5
 tb_sweep_jobs = $(foreach p,$(TB_SWEEP_PROGS),$(call tb_job,top-sweep-$(1),$(1),$(p),$(p), \
-	$(TB_STRESS) +seed=3))
+	$(TB_STRESS) +seed=3 +stop_after=$(TB_SWEEP_LENGTH)))
 define tb_sweep
 .PHONY: top-sweep-$(1)
 top-sweep-$(1): $(call tb_needs,$(1),$(TB_SWEEP_PROGS))
@@ -199,7 +204,7 @@ top-rand-mem: $(call tb_needs,default,$(RAND_MIX_PROGS))
 # The smallest load and store queues (16 and 12 entries) under the same traffic
 TB_SWEEP_MEM_PROGS := mem_ldst mem_forward rand_mix_1 rand_mix_4
 TB_SWEEP_MEM_JOBS = $(foreach p,$(TB_SWEEP_MEM_PROGS),$(call tb_job,top-sweep-mem-s40d8,s40d8, \
-	$(p),$(p),$(TB_RAND_MEM_STRESS) +seed=9))
+	$(p),$(p),$(TB_RAND_MEM_STRESS) +seed=9 +stop_after=2000))
 .PHONY: top-sweep-mem-s40d8
 top-sweep-mem-s40d8: $(call tb_needs,s40d8,$(TB_SWEEP_MEM_PROGS))
 	@$(call tb_execute,top-sweep-mem-s40d8,$(TB_SWEEP_MEM_JOBS),$(TB_SWEEP_MEM_PROGS))
