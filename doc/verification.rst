@@ -90,8 +90,29 @@ fails a run that stops committing.
 The programs live in ``dv/tests/cases``. ``dv/tb/tb.mk`` lists the top-level targets, the parameter sweeps and the
 tests that are expected to fail until the missing units exist.
 
-Memory checks
-~~~~~~~~~~~~~
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Where it is tested
+   * - All 31 architectural registers mapped into one subset
+     - ``test-steer`` and ``test-rename`` (directed, at subset size 40), ``one_subset.S`` at the top level
+   * - A two-source instruction with both sources in one subset
+     - ``test-steer`` (directed), ``dyadic_same.S`` at the top level
+   * - A mispredict while an exact-count pick is in flight
+     - not yet, because branch recovery is not built
+   * - An interrupt on the cycle the oldest instruction faults
+     - reference model directed checks only, because the CSR unit is not built
+   * - An SC after a wrong-path store to its reservation
+     - not yet, because the load-store unit is not built
+   * - Subset sizes that are not multiples of 8
+     - ``test-rename`` at 41, 44 and 100, and the top-level sweeps
+
+Memory tests
+------------
 
 Every top-level run checks memory at the cache port as well as at commit, so a load that returns a stale byte is
 caught both in its destination value and in the stores around it. The checks below apply to every program.
@@ -186,27 +207,6 @@ size of the sweep list is kept. The default build is optimized, because it runs 
 
 At a second reset the cache model abandons its outstanding requests and restores the program image, because the
 program and its golden trace start again from the beginning.
-
-Corner cases
-------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Where it is tested
-   * - All 31 architectural registers mapped into one subset
-     - ``test-steer`` and ``test-rename`` (directed, at subset size 40), ``one_subset.S`` at the top level
-   * - A two-source instruction with both sources in one subset
-     - ``test-steer`` (directed), ``dyadic_same.S`` at the top level
-   * - A mispredict while an exact-count pick is in flight
-     - not yet, because branch recovery is not built
-   * - An interrupt on the cycle the oldest instruction faults
-     - reference model directed checks only, because the CSR unit is not built
-   * - An SC after a wrong-path store to its reservation
-     - not yet, because the load-store unit is not built
-   * - Subset sizes that are not multiples of 8
-     - ``test-rename`` at 41, 44 and 100, and the top-level sweeps
 
 Load-store cases waiting for the load-store unit
 ------------------------------------------------

@@ -354,11 +354,11 @@ module fl_tb_checker
         return;
       end
     end else begin
-      arm_faults(model);
       access_addr = '0;
       void'(data_access(model, access_addr, is_store));
       fetch_word(model, model.pc, word, compressed);
-      operand  = model.get_reg(int'(word[24:20]));
+      operand = model.get_reg(int'(word[24:20]));
+      arm_faults(model);
       expected = model.step();
     end
 

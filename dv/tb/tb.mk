@@ -73,7 +73,7 @@ tb_execute = rm -rf $(BUILD)/tb_logs/$(1); mkdir -p $(BUILD)/tb_logs/$(1); \
 
 # Each case program with a stressed front end and cache
 TB_MEM_CASES := $(filter mem_% lsu_%,$(TB_CASES))
-TB_CASE_KNOWN_FAIL := $(TB_MEM_CASES) priv_trap
+TB_CASE_KNOWN_FAIL := $(TB_MEM_CASES) priv_trap $(PRIV_CASE_KNOWN_FAIL)
 define tb_case
 .PHONY: top-$(1)
 top-$(1): $(call tb_needs,default,$(1))
@@ -219,7 +219,8 @@ top-load-rate: $(call tb_needs,default,mem_load_rate)
 
 # Expected failures, each with its reason, reported by test-known
 KNOWN_FAIL_TESTS := $(addprefix top-,$(TB_MEM_CASES)) top-priv_trap top-mispredict \
-	top-lsu-stress top-page-fault top-reset-miss top-rand-mem top-sweep-mem-s40d8 top-load-rate
+	top-lsu-stress top-page-fault top-reset-miss top-rand-mem top-sweep-mem-s40d8 top-load-rate \
+	$(PRIV_KNOWN_FAIL)
 $(foreach p,$(TB_MEM_CASES),$(eval TB_REASON_top-$(p) := loads and stores need the load-store unit))
 TB_REASON_top-mem_amo := AMO, LR and SC need the load-store unit
 TB_REASON_top-priv_trap := CSR access and trap return need the CSR and trap unit
