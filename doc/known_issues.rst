@@ -33,8 +33,9 @@ Tests expected to fail
 
    * - Test
      - Reason
-   * - ``top-mem_ldst``, ``top-mem_amo``, ``top-mem_forward``, ``top-mem_load_rate``, ``top-lsu-stress``,
-       ``top-rand-mem``, ``top-sweep-mem-s40d8``, ``top-reset-miss``, ``top-load-rate``
+   * - ``top-mem_ldst``, ``top-mem_amo``, ``top-mem_forward``, ``top-mem_load_rate``, ``top-lsu_store_then_spin``,
+       ``top-lsu-stress``, ``top-rand-mem``, ``top-sweep-mem-s40d8``, ``top-reset-miss``, ``top-load-rate``,
+       ``top-store-drain``
      - need the load-store unit
    * - ``top-page-fault``
      - needs the load-store unit and the trap unit

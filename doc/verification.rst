@@ -143,7 +143,7 @@ block keep the reservation differently. Even seeds let the assembler compress.
    * - Target
      - Programs
      - Stimulus
-   * - ``top-mem_ldst``, ``top-mem_amo``, ``top-mem_forward``, ``top-mem_load_rate``
+   * - ``top-mem_ldst``, ``top-mem_amo``, ``top-mem_forward``, ``top-mem_load_rate``, ``top-lsu_store_then_spin``
      - the memory cases
      - the common stressed front end and cache
    * - ``top-rand-mem``
@@ -162,6 +162,9 @@ block keep the reservation differently. Even seeds let the assembler compress.
      - ``mem_ldst``, ``rand_mix_2``
      - a second reset once the cache holds four or six requests, and noise on the response lanes during reset and
        in the cycle after it
+   * - ``top-store-drain``
+     - ``lsu_store_then_spin``
+     - all hits, and one store must reach the cache within 64 cycles of its commit while loads take every lane
    * - ``top-load-rate``
      - ``mem_load_rate``
      - all hits in one or two cycles, and the committed loads per cycle are reported against the figure of four
@@ -197,6 +200,9 @@ size of the sweep list is kept. The default build is optimized, because it runs 
    * - ``+tlb_miss``, ``+tlb_fault_page``
      - 0, none
      - percentage of DTLB misses, and a page number whose accesses fault
+   * - ``+store_bound``
+     - none
+     - most cycles from a store's commit until the cache takes its bytes
    * - ``+stop_after``
      - none
      - end the run, as passed, after this many instructions have been checked

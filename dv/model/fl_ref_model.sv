@@ -144,12 +144,12 @@ package fl_ref_pkg;
   typedef struct {
     u64_t pc;
     u32_t word;
-    int rd;
+    int   rd;
     u64_t value;
-    bit store;
+    bit   store;
     u64_t store_addr;
     u64_t store_data;
-    int store_bytes;
+    int   store_bytes;
   } trace_line_t;
 
   // Split a golden-trace line into fields and check each one. Fields are
@@ -188,8 +188,11 @@ package fl_ref_pkg;
           return 0;
         end
       end
-      if (decimal ? $sscanf(fields[i], "%d", number[i]) != 1 :
-                    $sscanf(fields[i], "%h", number[i]) != 1) begin
+      if (decimal ? $sscanf(
+              fields[i], "%d", number[i]
+          ) != 1 : $sscanf(
+              fields[i], "%h", number[i]
+          ) != 1) begin
         return 0;
       end
     end
@@ -201,8 +204,8 @@ package fl_ref_pkg;
     entry.store = (fields.size() == 7);
     if (number[1] > 64'hFFFF_FFFF || number[2] > 31) return 0;
     if (entry.store) begin
-      entry.store_addr = number[4];
-      entry.store_data = number[5];
+      entry.store_addr  = number[4];
+      entry.store_data  = number[5];
       entry.store_bytes = int'(number[6]);
       if (!(number[6] inside {1, 2, 4, 8})) return 0;
     end

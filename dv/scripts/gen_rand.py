@@ -207,10 +207,10 @@ def region(rng, name):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write a random RV64 program with memory accesses.")
+    parser = argparse.ArgumentParser(description="Write a random RV64 program with memory access.")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--count", type=int, default=1500, help="static operations")
-    parser.add_argument("--misaligned", type=float, default=0.2, help="share of misaligned accesses")
+    parser.add_argument("--misaligned", type=float, default=0.2, help="misaligned share")
     parser.add_argument("--rvc", action="store_true", help="let the assembler compress")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()

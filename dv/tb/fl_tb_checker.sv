@@ -40,6 +40,7 @@ module fl_tb_checker
   typedef struct {
     logic [7:0] value;
     u64_t pc;
+    longint unsigned cycle;
   } store_byte_t;
 
   // AMO, LR or SC request taken by the cache, waiting for its commit
@@ -62,6 +63,7 @@ module fl_tb_checker
   int load_rate_target;
   int drain_cycles;
   int drain_limit;
+  int store_bound;
 
   // Reference state
   fl_ref_model model;
@@ -113,11 +115,12 @@ module fl_tb_checker
     load_rate_target = plusarg_int("load_rate_target", 0);
     drain_cycles = plusarg_int("drain", 50);
     drain_limit = plusarg_int("drain_limit", 5000);
+    store_bound = plusarg_int("store_bound", 0);
     if (has_golden) read_golden();
     in_reset = 0;
-    resets   = 0;
-    checks   = 0;
-    commits  = 0;
+    resets = 0;
+    checks = 0;
+    commits = 0;
     stores_checked = 0;
     atomics_checked = 0;
     restart();
@@ -269,7 +272,8 @@ module fl_tb_checker
     for (int i = 0; i < 8; i++) begin
       if (expected.store_mask[i]) begin
         addr = expected.store_addr + u64_t'(i);
-        store_queue[addr].push_back('{value: expected.store_data[i*8+:8], pc: expected.pc});
+        store_queue[addr].push_back('{value: expected.store_data[i*8+:8], pc: expected.pc,
+                                    cycle: cycle});
         store_pending++;
       end
     end
@@ -448,7 +452,7 @@ module fl_tb_checker
       checks++;
       if (resets < 2) fail("the reset in mid-traffic never happened");
     end
-    ipc   = (retired == 0) ? 0.0 : real'(retired) / real'(end_cycle - first_commit_cycle + 1);
+    ipc = (retired == 0) ? 0.0 : real'(retired) / real'(end_cycle - first_commit_cycle + 1);
     share = (groups == 0) ? 0.0 : 100.0 * real'(unbalanced_groups) / real'(groups);
     load_rate = (loads == 0) ? 0.0 : real'(loads) / real'(end_cycle - first_commit_cycle + 1);
     if (at_exit) $display("%s: exit call at cycle %0d", test_name, cycle);
@@ -496,8 +500,12 @@ module fl_tb_checker
             i_dc_req[other].op == DC_STORE &&
             i_dc_req[lane].paddr[PADDR_W-1:3] == i_dc_req[other].paddr[PADDR_W-1:3] &&
             (i_dc_req[lane].mask & i_dc_req[other].mask) != 0) begin
-          fail($sformatf("stores to overlapping bytes %h offered on lanes %0d and %0d together",
-                         i_dc_req[lane].paddr, other, lane));
+          fail($sformatf(
+               "stores to overlapping bytes %h offered on lanes %0d and %0d together",
+               i_dc_req[lane].paddr,
+               other,
+               lane
+               ));
         end
       end
     end
@@ -513,14 +521,14 @@ module fl_tb_checker
             addr = {8'd0, i_dc_req[lane].paddr[PADDR_W-1:3], 3'(i)};
             checks++;
             if (!store_queue.exists(addr) || store_queue[addr].size() == 0) begin
-              fail($sformatf("cache store to byte %h, which no committed store is waiting to write",
-                             addr));
+              fail($sformatf(
+                   "cache store to byte %h, which no committed store is waiting to write", addr));
               continue;
             end
             expected = store_queue[addr].pop_front();
             store_pending--;
-            expect_equal($sformatf("cache store byte %h", addr), u64_t'(i_dc_req[lane].data[i*8+:8]),
-                         u64_t'(expected.value), expected.pc);
+            expect_equal($sformatf("cache store byte %h", addr),
+                         u64_t'(i_dc_req[lane].data[i*8+:8]), u64_t'(expected.value), expected.pc);
           end
           stores_checked++;
         end
@@ -529,13 +537,33 @@ module fl_tb_checker
         DC_AMO, DC_LR, DC_SC: begin
           checks++;
           if (store_pending != 0 || store_outstanding.or() != 0) begin
-            fail($sformatf("atomic sent to %h while %0d committed store bytes are unwritten",
-                           i_dc_req[lane].paddr, store_pending));
+            fail($sformatf(
+                 "atomic sent to %h while %0d committed store bytes are unwritten",
+                 i_dc_req[lane].paddr,
+                 store_pending
+                 ));
           end
           atomic_queue.push_back('{request: i_dc_req[lane], cycle: cycle});
         end
         default: ;
       endcase
+    end
+  endfunction
+
+  // Fail once a committed store has waited too long for the cache
+  function automatic void check_store_age();
+    foreach (store_queue[addr]) begin
+      if (store_queue[addr].size() == 0) continue;
+      checks++;
+      if (cycle > store_queue[addr][0].cycle + longint'(store_bound)) begin
+        fail($sformatf(
+             "store at pc %h committed at cycle %0d has not reached the cache within %0d cycles",
+             store_queue[addr][0].pc,
+             store_queue[addr][0].cycle,
+             store_bound
+             ));
+        store_queue[addr][0].cycle = cycle;
+      end
     end
   endfunction
 
@@ -608,6 +636,7 @@ module fl_tb_checker
         end
 
         monitor_cache();
+        if (store_bound > 0) check_store_age();
 
         // End once every committed store has been written, or give up
         if (done && cycle >= done_cycle + longint'(drain_cycles) &&
@@ -619,8 +648,11 @@ module fl_tb_checker
           end
           checks++;
           if (atomic_queue.size() != 0) begin
-            fail($sformatf("%0d atomic requests never committed, the first to %h",
-                           atomic_queue.size(), atomic_queue[0].request.paddr));
+            fail($sformatf(
+                 "%0d atomic requests never committed, the first to %h",
+                 atomic_queue.size(),
+                 atomic_queue[0].request.paddr
+                 ));
           end
           $display("%s: %0d cache stores and %0d atomics checked", test_name, stores_checked,
                    atomics_checked);

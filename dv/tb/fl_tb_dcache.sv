@@ -257,8 +257,8 @@ module fl_tb_dcache
   final begin
     $display("%s: data cache took %0d requests (%0d misses, %0d writes), %0d bank conflicts",
              test_name, requests, misses, stores, bank_conflicts);
-    if (abandoned != 0) $display("%s: data cache abandoned %0d requests at reset", test_name,
-                                 abandoned);
+    if (abandoned != 0)
+      $display("%s: data cache abandoned %0d requests at reset", test_name, abandoned);
   end
 
 endmodule

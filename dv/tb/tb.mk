@@ -217,9 +217,18 @@ TB_LOAD_RATE_JOBS = $(call tb_job,top-load-rate,default,mem_load_rate,mem_load_r
 top-load-rate: $(call tb_needs,default,mem_load_rate)
 	@$(call tb_execute,top-load-rate,$(TB_LOAD_RATE_JOBS),mem_load_rate)
 
+# A committed store must reach the cache while loads take every lane. The
+# bound is four times the drain age after which a lane is forced.
+TB_STORE_DRAIN_JOBS = $(call tb_job,top-store-drain,default,lsu_store_then_spin, \
+	lsu_store_then_spin,$(TB_CLEAN) +store_bound=64)
+.PHONY: top-store-drain
+top-store-drain: $(call tb_needs,default,lsu_store_then_spin)
+	@$(call tb_execute,top-store-drain,$(TB_STORE_DRAIN_JOBS),lsu_store_then_spin)
+
 # Expected failures, each with its reason, reported by test-known
 KNOWN_FAIL_TESTS := $(addprefix top-,$(TB_MEM_CASES)) top-priv_trap top-mispredict \
 	top-lsu-stress top-page-fault top-reset-miss top-rand-mem top-sweep-mem-s40d8 top-load-rate \
+	top-store-drain \
 	$(PRIV_KNOWN_FAIL)
 $(foreach p,$(TB_MEM_CASES),$(eval TB_REASON_top-$(p) := loads and stores need the load-store unit))
 TB_REASON_top-mem_amo := AMO, LR and SC need the load-store unit
@@ -231,6 +240,7 @@ TB_REASON_top-reset-miss := a reset with misses outstanding needs the load-store
 TB_REASON_top-rand-mem := random loads, stores and atomics need the load-store unit
 TB_REASON_top-sweep-mem-s40d8 := the smallest queues need the load-store unit
 TB_REASON_top-load-rate := the load rate needs the load-store unit
+TB_REASON_top-store-drain := the store drain needs the load-store unit
 
 .PHONY: test-known
 test-known:

@@ -149,8 +149,9 @@ module tb_top;
     forever begin
       @(negedge clk);
       cycle++;
-      if (reset_start < 0 && reset_at >= 0 && cycle >= longint'(reset_at) &&
-          $countones(dcache.outstanding) >= reset_outstanding) begin
+      if (reset_start < 0 && reset_at >= 0 && cycle >= longint'(reset_at) && $countones(
+              dcache.outstanding
+          ) >= reset_outstanding) begin
         reset_start = longint'(cycle);
       end
       rst_n <= !(cycle < longint'(reset_cycles) ||
