@@ -150,7 +150,8 @@ block keep the reservation differently. Even seeds let the assembler compress.
      - the common stressed front end and cache
    * - ``top-rand-mem``
      - ``rand_mix_1`` to ``rand_mix_8``
-     - cache stalls, misses up to 80 cycles, 8, 4, 2 or 1 banks, out-of-order answers, DTLB misses
+     - cache stalls, misses up to 80 cycles, 8, 4, 2 or 1 banks, out-of-order answers, DTLB misses, and 10%
+       mispredicted branches in ``rand_mix_5`` to ``rand_mix_8``
    * - ``top-lsu-stress``
      - ``mem_ldst``, ``mem_amo``
      - 40% misses up to 60 cycles, 30% stalls, 20% DTLB misses

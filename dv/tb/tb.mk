@@ -192,11 +192,13 @@ top-reset-miss: $(call tb_needs,default,mem_ldst rand_mix_2)
 	@$(call tb_execute,top-reset-miss,$(TB_RESET_MISS_JOBS),mem_ldst rand_mix_2)
 
 # Random mixed programs on a busy cache: misses, stalls, bank conflicts with
-# fewer banks, out-of-order answers and DTLB misses
+# fewer banks, out-of-order answers and DTLB misses. The last four also take
+# wrong paths after chosen mispredicts, so wrong-path accesses are killed.
 TB_RAND_MEM_STRESS := +fe_bubble=10 +fe_partial=20 +dc_stall=20 +dc_miss=25 \
 	+dc_miss_latency=80 +dc_hit_latency=4 +tlb_miss=10
 TB_RAND_MEM_JOBS = $(foreach n,$(RAND_MIX_SEEDS),$(call tb_job,top-rand-mem,default,rand_mix_$(n), \
-	rand_mix_$(n),$(TB_RAND_MEM_STRESS) +dc_banks=$(word $(n),8 4 2 1 8 4 2 1) +seed=$(n)))
+	rand_mix_$(n),$(TB_RAND_MEM_STRESS) +dc_banks=$(word $(n),8 4 2 1 8 4 2 1) \
+	+mispredict=$(word $(n),0 0 0 0 10 10 10 10) +seed=$(n)))
 .PHONY: top-rand-mem
 top-rand-mem: $(call tb_needs,default,$(RAND_MIX_PROGS))
 	@$(call tb_execute,top-rand-mem,$(TB_RAND_MEM_JOBS),$(RAND_MIX_PROGS))
