@@ -15,13 +15,9 @@ Features not built
    * - Load-store unit
      - The load and store queues, the four memory pipes and the cache and DTLB ports are designed (load-store
        ordering chapter) but have no RTL yet. Loads, stores, AMOs, LR and SC never complete.
-   * - Branch recovery
-     - Checkpoints, the oldest-first mispredict pick and the kill broadcast have no RTL yet. A mispredicted branch
-       is reported by its branch unit and not recovered. The recovery unit already turns redirects decided at
-       commit into the flush and the redirect.
-   * - Commit redirects
-     - The top ties the ROB's replay and serializing redirect and the CSR unit's trap and xRET redirect to zero,
-       because neither unit drives them yet. Until then no redirect decided at commit reaches the front end.
+   * - Trap and xRET redirects
+     - The top ties the CSR unit's redirect input of the recovery unit to zero, because the CSR unit does not
+       drive it yet. Until then a trap or xRET never reaches the front end.
    * - CSR and trap unit
      - CSR accesses never complete, a trap stops commit, and interrupts are ignored.
 
@@ -40,8 +36,6 @@ Tests expected to fail
      - need the load-store unit
    * - ``top-priv_trap``
      - needs the CSR and trap unit
-   * - ``top-mispredict``
-     - needs branch recovery
    * - ``top-br-rand``, ``top-br-nested``, ``top-br-jalr``, ``top-br-ckpt``, ``top-corner-pick``
      - need branch recovery, because the front end follows its chosen mispredicts down the wrong path and the
        block commits that path until it recovers
@@ -72,9 +66,9 @@ Targets and measurements
    * - Item
      - Reason
    * - Mispredict restart of 4 cycles
-     - The requirement is 2 cycles from resolution to the first correct-path micro-op in rename. With decode and
-       steering in front of rename and a front end that answers on the next cycle, the design gives 4. Not measured,
-       because recovery is not built.
+     - The requirement is 2 cycles from resolution to the first correct-path micro-op in rename. ``make
+       top-mispredict`` measures 4. Rename state is restored 2 cycles after the branch executes, but the first
+       correct-path instruction still spends one cycle each in the redirect, decode and steering before rename.
    * - Unbalance above 85%
      - ``make test`` reports 89.1% for the IPC kernel (``make top-ipc``), 93.8% for ``dyadic_same``, 100% for
        ``chain_cross`` and 100% for ``swap_forms``. The last three are dependent chains whose sources fix the
@@ -103,12 +97,6 @@ Weaknesses found by review
 
    * - Item
      - Reason
-   * - Branch kill in rename and steering
-     - Rename and steering have no branch broadcast input, so a kill in the cycle a group is renamed would lose the
-       group. Recovery must add it, and must fill in the branch masks, before it drives the broadcast.
-   * - Unused free-list window entries
-     - A group holds at most four writers of one subset, so entries 4 to 7 of each free list's head window are never
-       picked.
    * - Planted fault 31
      - Waived. It selects a bit beyond the declared width of the steering bias's rank counter. Simulation reads that
        bit as 0, so no test can see the fault, and eqy cannot prove it equivalent because the bit is undefined for

@@ -28,8 +28,9 @@ Units
      - ``fl_steer``
      - subset-bit vectors, in-group chains, operand swap, cluster choice and group cut
    * - Rename
-     - ``fl_rename``, ``fl_freelist`` (four)
-     - exact-count pick, expand and merge, map table, busy table, retirement map
+     - ``fl_rename``, ``fl_freelist`` (four), ``fl_map_table``
+     - exact-count pick, expand and merge, map table, busy table, retirement map, branch masks, LQ and SQ
+       allocation
    * - Reorder buffer
      - ``fl_rob``, ``fl_rob_status``, ``fl_rob_payload``
      - 224 entries, 8-wide allocation and commit, trace
@@ -45,6 +46,9 @@ Units
    * - Multiply and divide
      - ``fl_muldiv`` (two)
      - a 3-stage multiplier and an iterative divider per cluster pair
+   * - Branch recovery
+     - ``fl_recover``, ``fl_ckpt``
+     - oldest-first mispredict pick, kill and clear broadcast, checkpoint store, redirect port and flush
    * - Top
      - ``fl_backend``
      - wiring only
@@ -129,10 +133,10 @@ Rename and free lists
 
 Each subset has a circular free list in eight banks by position. The ring has the subset size rounded up to a
 multiple of 8 slots, so eight consecutive entries always fall in eight different banks, also at the ring's end. Each
-list keeps a registered window of the eight entries at its head. A group that needs n registers of subset i takes
-exactly the first n entries of list i's window, each writer taking the entry at its rank among the group's writers
-of that subset. The head moves by n and the window is read again at the new head in the same cycle. A group whose
-need exceeds a list's count waits in R.
+list keeps a registered window of the four entries at its head, because a group holds at most four micro-ops of one
+cluster. A group that needs n registers of subset i takes exactly the first n entries of list i's window, each writer
+taking the entry at its rank among the group's writers of that subset. The head moves by n and the window is
+refilled from the ring in the same cycle. A group whose need exceeds a list's count waits in R.
 
 The map table holds 31 entries of 9 bits. A source whose producer is inside the group takes the producer's new
 register, and every other source reads the map table. Rename also keeps a busy bit per physical register, set at
@@ -141,7 +145,8 @@ tags are registered at rename's input, because they leave select late in the cyc
 block. Rename therefore sees the tags of the previous cycle, with a bypass of those tags around the busy table, and
 the scheduler catches the tags of the cycle in which the group was in R. A group goes only when every scheduler has room for it: the
 scheduler's registered occupancy, plus the entries of the group in DS, plus the group's own entries for that
-cluster, must not exceed the scheduler depth.
+cluster, must not exceed the scheduler depth. It also waits until the LSU's registered free counts cover its loads
+and stores, and until a checkpoint is free when it ends in a branch.
 
 Commit releases each committed micro-op's previous mapping to the tail of the list of that register's own subset and
 writes the retirement map. Each list also has a committed head that advances with every committed writer of its
@@ -277,15 +282,50 @@ value in the cycle it is written.
 Branch resolution and recovery
 ------------------------------
 
-The branch unit on ALU 0 computes the actual next PC of every branch and jump, compares it with the predicted one and
-reports the result. Every micro-op carries a branch mask with one bit per live checkpoint. A correct branch frees its
-checkpoint and clears its bit everywhere. For a mispredict resolved in EX in cycle t, the recovery unit picks the
-oldest mispredict, redirects the front end in t+1, kills every micro-op whose mask has the branch's bit, and restores
-the map table, the steering vectors and the free-list heads and windows from the checkpoint at the end of t+1. The
-front end answers in t+2, so the first correct-path micro-op reaches R in t+4.
+Every branch and jump takes a checkpoint in R. Steering ends a group after its first branch, so a group holds at
+most one. Rename gives the branch the lowest-numbered free checkpoint, and every micro-op renamed after it carries
+that checkpoint's bit in its branch mask until the branch resolves. A group whose branch finds every checkpoint live
+waits in R. In the cycle after R, the checkpoint store (``fl_ckpt``, inside ``fl_recover``) saves the map table and
+the four free-list heads as the group left them, the LQ and SQ tails after the group, and the branch's own mask.
 
-Every queue takes the same branch broadcast (``branch_bcast_t``) and the same flush. The broadcast carries, in one
-cycle, the mask bits of every branch that resolved correctly and at most one kill.
+The branch unit on ALU 0 computes the actual next PC of every branch and jump (the JAL and JALR targets included)
+and compares it with the predicted one. Its result leaves the cluster's output register at the end of EX, so the
+recovery unit sees every resolution in the cycle after the branch executes and acts on it in that cycle.
+
+A branch that resolved correctly puts its checkpoint in ``clear``. Every queue removes the bit from its masks and
+rename frees the checkpoint. Up to four branches clear in one cycle.
+
+When one or more branches mispredict in the same cycle, the recovery unit takes the oldest by ROB age, reads its
+checkpoint and, in that cycle, raises the kill and the redirect. Correct branches younger than it are not cleared,
+because the kill frees their checkpoints. For a branch in EX in cycle t the sequence is:
+
+.. list-table:: Mispredict timing
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - t
+     - the branch executes in EX
+   * - t+1
+     - ``fl_recover`` picks the oldest mispredict, broadcasts the kill and drives the redirect. Every micro-op whose
+       mask has the branch's bit is removed, and the decode queue and the steering group are emptied. The map
+       table, the free-list heads and windows, the steering vectors and rename's live-checkpoint mask are loaded from
+       the checkpoint at the end of the cycle.
+   * - t+2
+     - rename can take a group with the restored state, and the front end offers the first bundle of the correct
+       path, which is decoded
+   * - t+3
+     - steering
+   * - t+4
+     - the first correct-path micro-op is renamed
+
+The ROB tail moves to the entry after the branch, and the LQ and SQ tails move to ``lq_tail`` and ``sq_tail`` of
+the broadcast. Everything in D, S and R is younger than any branch in EX, so those stages are emptied without a
+mask check. The group in DS is dropped by its mask.
+
+A younger mispredict that resolves first redirects the front end at once. When the older one resolves later, it
+kills the younger path in turn and redirects again, so the oldest always wins. A branch on the killed path that is
+in EX during the kill is dropped by its cluster and never reaches the recovery unit.
 
 .. list-table:: ``branch_bcast_t``
    :header-rows: 1
@@ -301,11 +341,55 @@ cycle, the mask bits of every branch that resolved correctly and at most one kil
    * - ``lq_tail``, ``sq_tail``
      - the load and store queue tails just after the mispredicted branch
 
+Redirects decided at commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 The flush (``i_flush`` of every unit) empties every speculative queue and pipe, and sets rename, the free lists and
-the steering vectors to their committed state. It is raised for a redirect decided at commit. The recovery unit
-(``fl_recover``) owns the redirect port. It takes mispredicts from the four branch units, replays and serializing
-redirects from the ROB, and traps and xRET from the CSR unit, each as a ``commit_redirect_t`` (valid, kind, PC). A
-redirect decided at commit is older than any mispredict in flight and wins over it.
+the steering vectors to their committed state, which are the retirement map and each list's committed head after the
+commits of the same cycle. Both commit redirects come from registers, and the recovery unit raises the flush and
+the redirect in the cycle in which they arrive. A redirect decided at commit is older than any mispredict in flight,
+so it wins over a mispredict in the same cycle.
+
+.. list-table:: Redirect sources
+   :header-rows: 1
+
+   * - Kind
+     - Source
+     - PC
+   * - ``REDIRECT_MISPREDICT``
+     - a branch unit
+     - the branch's actual next PC
+   * - ``REDIRECT_REPLAY``, ``REDIRECT_SERIALIZE``
+     - the ROB (``commit_redirect_t``)
+     - the replayed load, or the instruction after the serializing one
+   * - ``REDIRECT_TRAP``, ``REDIRECT_XRET``
+     - the CSR unit (``commit_redirect_t``)
+     - the trap vector, or xepc
+
+When both commit redirects arrive in one cycle, the CSR unit's is taken.
+
+Checks
+~~~~~~
+
+Each free list asserts in every cycle that every register of its subset is held exactly once, either by the ring
+from the committed head to the tail (the in-flight allocations followed by the free list) or by the retirement map.
+The recovery unit asserts that at most one mispredict is oldest, that a killed checkpoint is never cleared in the
+same cycle, and that no branch younger than a kill resolves in the next cycle. Rename asserts that every killed or
+cleared checkpoint is live.
+
+``make top-mispredict`` measures the restart on two looping programs with a front end that answers on the next
+cycle, and fails when rename state takes more than 2 cycles. A restart in which the first correct-path group waits
+in R for room (ROB entries still held by older micro-ops, for example) is reported apart.
+
+.. list-table:: Measured restart (``make top-mispredict``)
+   :header-rows: 1
+
+   * - Figure
+     - Cycles after the branch executes
+   * - rename can take a group with the restored map and free lists
+     - 2
+   * - the first correct-path micro-op is renamed
+     - 4
 
 Load-store unit
 ---------------

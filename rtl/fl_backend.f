@@ -10,6 +10,7 @@ rtl/fl_steer.sv
 rtl/fl_freelist.sv
 rtl/fl_map_table.sv
 rtl/fl_rename.sv
+rtl/fl_ckpt.sv
 rtl/fl_recover.sv
 rtl/fl_rob_status.sv
 rtl/fl_rob_payload.sv

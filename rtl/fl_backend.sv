@@ -124,8 +124,15 @@ module fl_backend
   logic front_flush;
   commit_redirect_t trap_redirect;
   logic ckpt_save_valid;
+  ckpt_id_t ckpt_save_id;
   preg_t [ARCH_REGS-1:1] ckpt_map;
   logic [NUM_CLUSTERS-1:0][PREG_IDX_W:0] ckpt_head;
+  lq_id_t ckpt_lq_tail;
+  sq_id_t ckpt_sq_tail;
+  bmask_t ckpt_mask;
+  preg_t [ARCH_REGS-1:1] restore_map;
+  logic [NUM_CLUSTERS-1:0][PREG_IDX_W:0] restore_head;
+  bmask_t restore_mask;
 
   // Empty the front of the pipe on every redirect
   assign front_flush = flush || branch.kill;
@@ -211,28 +218,46 @@ module fl_backend
       .i_wakeup             (wakeup),
       .i_commit             (commit),
       .i_flush              (flush),
+      .i_branch             (branch),
       .o_restore_valid      (restore_valid),
       .o_restore_bit1       (restore_bit1),
       .o_restore_bit0       (restore_bit0),
       .o_ckpt_save_valid    (ckpt_save_valid),
+      .o_ckpt_save_id       (ckpt_save_id),
       .o_ckpt_map           (ckpt_map),
       .o_ckpt_head          (ckpt_head),
-      .i_ckpt_restore_valid (1'b0),
-      .i_ckpt_restore_map   ('0),
-      .i_ckpt_restore_head  ('0)
+      .o_ckpt_lq_tail       (ckpt_lq_tail),
+      .o_ckpt_sq_tail       (ckpt_sq_tail),
+      .o_ckpt_mask          (ckpt_mask),
+      .i_ckpt_restore_map   (restore_map),
+      .i_ckpt_restore_head  (restore_head),
+      .i_ckpt_restore_mask  (restore_mask)
   );
 
-  // Redirects and the flush
-  fl_recover u_recover (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .i_rob_redirect  (rob_redirect),
-      .i_trap_redirect (trap_redirect),
-      .o_flush         (flush),
-      .o_branch        (branch),
-      .o_redirect_valid(o_redirect_valid),
-      .o_redirect_pc   (o_redirect_pc),
-      .o_redirect_kind (o_redirect_kind)
+  // Branch recovery, redirects and the flush
+  fl_recover #(
+      .NUM_CHECKPOINTS(NUM_CHECKPOINTS)
+  ) u_recover (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_resolve          (resolve),
+      .i_rob_redirect     (rob_redirect),
+      .i_trap_redirect    (trap_redirect),
+      .i_ckpt_save_valid  (ckpt_save_valid),
+      .i_ckpt_save_id     (ckpt_save_id),
+      .i_ckpt_save_map    (ckpt_map),
+      .i_ckpt_save_head   (ckpt_head),
+      .i_ckpt_save_lq_tail(ckpt_lq_tail),
+      .i_ckpt_save_sq_tail(ckpt_sq_tail),
+      .i_ckpt_save_mask   (ckpt_mask),
+      .o_ckpt_map         (restore_map),
+      .o_ckpt_head        (restore_head),
+      .o_ckpt_mask        (restore_mask),
+      .o_flush            (flush),
+      .o_branch           (branch),
+      .o_redirect_valid   (o_redirect_valid),
+      .o_redirect_pc      (o_redirect_pc),
+      .o_redirect_kind    (o_redirect_kind)
   );
 
   // Reorder buffer

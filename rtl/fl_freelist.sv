@@ -6,11 +6,12 @@ module fl_freelist
     parameter cluster_t SUBSET_ID = '0,
     parameter int SUBSET_SIZE = SUBSET_SIZE_DEFAULT,
     localparam int RING_PTR_W = PREG_IDX_W + 1,
-    localparam int FREE_COUNT_W = PREG_IDX_W + 1
+    localparam int FREE_COUNT_W = PREG_IDX_W + 1,
+    localparam int WINDOW = CLUSTER_GROUP_LIMIT
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
-    output logic   [RENAME_WIDTH-1:0][PREG_IDX_W-1:0] o_window,
+    output logic   [      WINDOW-1:0][PREG_IDX_W-1:0] o_window,
     output logic   [FREE_COUNT_W-1:0]                 o_count,
     input  logic                                      i_pick,
     input  count_t                                    i_pick_count,
@@ -20,6 +21,7 @@ module fl_freelist
     input  logic                                      i_flush,
     input  logic                                      i_restore_valid,
     input  logic   [  RING_PTR_W-1:0]                 i_restore_head,
+    input  preg_t  [   ARCH_REGS-1:1]                 i_retired_map,
     output logic   [  RING_PTR_W-1:0]                 o_head,
     output logic   [  RING_PTR_W-1:0]                 o_committed_head
 );
@@ -75,12 +77,13 @@ module fl_freelist
   free_count_t count_nxt;
   logic reload;
   logic take_pick;
-  index_t [RENAME_WIDTH-1:0] window_r;
-  index_t [RENAME_WIDTH-1:0] window_now;
-  index_t [RENAME_WIDTH-1:0] read_window;
-  index_t [2*RENAME_WIDTH-1:0] window_run;
-  index_t [RENAME_WIDTH-1:0] window_shifted;
-  index_t [RENAME_WIDTH-1:0] window_nxt;
+  logic [PREG_IDX_W-1:0] window_end;
+  index_t [WINDOW-1:0] window_r;
+  index_t [WINDOW-1:0] window_now;
+  index_t [WINDOW-1:0] read_window;
+  index_t [2*WINDOW-1:0] window_run;
+  index_t [WINDOW-1:0] window_shifted;
+  index_t [WINDOW-1:0] window_nxt;
 
   logic [COMMIT_WIDTH-1:0][BANK_W-1:0] release_rank;
   count_t release_count;
@@ -124,6 +127,7 @@ module fl_freelist
     committed_head_nxt = ring_advance(committed_head_r, i_commit_count);
     tail_nxt = ring_advance(tail_r, release_count);
     pick_head = ring_advance(head_r, i_pick_count);
+    window_end = PREG_IDX_W'(ring_advance(head_r, count_t'(WINDOW)));
     if (i_flush) begin
       base_head = committed_head_nxt;
     end else if (i_restore_valid) begin
@@ -134,7 +138,7 @@ module fl_freelist
     if (reload) begin
       {read_head_row, read_head_bank} = {base_head.row, base_head.bank};
     end else begin
-      {read_head_row, read_head_bank} = {next_row(head_r.row), head_r.bank};
+      {read_head_row, read_head_bank} = window_end;
     end
     head_nxt = take_pick ? pick_head : base_head;
     if (reload) begin
@@ -146,7 +150,7 @@ module fl_freelist
     end
   end
 
-  // Read the 8 slots after the window, or at the restored head
+  // Read the slots after the window, or at the restored head
   always_comb begin
     for (int b = 0; b < RENAME_WIDTH; b++) begin
       read_row[b] = (bank_t'(b) >= read_head_bank) ? read_head_row : next_row(read_head_row);
@@ -182,7 +186,7 @@ module fl_freelist
 
   // Rotate the bank reads into rank order
   always_comb begin
-    for (int k = 0; k < RENAME_WIDTH; k++) begin
+    for (int k = 0; k < WINDOW; k++) begin
       read_window[k] = read_index[read_head_bank+bank_t'(k)];
     end
   end
@@ -190,7 +194,7 @@ module fl_freelist
   // Write releases into the window too. While the list is short, the window holds slots beyond
   // the tail, and a release to one of them must replace the stale entry.
   always_comb begin
-    for (int k = 0; k < RENAME_WIDTH; k++) begin
+    for (int k = 0; k < WINDOW; k++) begin
       automatic bank_t bank = head_r.bank + bank_t'(k);
       automatic row_t  row = (bank < head_r.bank) ? next_row(head_r.row) : head_r.row;
       window_now[k] = (write_en[bank] && (write_row[bank] == row)) ? write_index[bank] : window_r[k];
@@ -201,7 +205,7 @@ module fl_freelist
   assign window_run = {read_window, window_now};
 
   always_comb begin
-    for (int k = 0; k < RENAME_WIDTH; k++) begin
+    for (int k = 0; k < WINDOW; k++) begin
       window_shifted[k] = window_run[k+int'(i_pick_count)];
     end
     if (reload) begin
@@ -219,7 +223,7 @@ module fl_freelist
       committed_head_r <= '0;
       tail_r <= ring_ptr_t'(RING_PTR_W'(RESET_COUNT));
       count_r <= free_count_t'(RESET_COUNT);
-      for (int k = 0; k < RENAME_WIDTH; k++) begin
+      for (int k = 0; k < WINDOW; k++) begin
         window_r[k] <= index_t'(FIRST_FREE + k);
       end
     end else begin
@@ -256,7 +260,7 @@ module fl_freelist
     picked = '0;
     pick_taken = 1'b0;
     if (take_pick) begin
-      for (int k = 0; k < RENAME_WIDTH; k++) begin
+      for (int k = 0; k < WINDOW; k++) begin
         if (count_t'(k) < i_pick_count) begin
           pick_taken = pick_taken || allocated_r[window_r[k]] || picked[window_r[k]];
           picked[window_r[k]] = 1'b1;
@@ -300,6 +304,43 @@ module fl_freelist
   end
 
   assign allocated_nxt = (allocated_r | picked) & ~released & ~returned;
+
+  // Count the places that hold each register: the ring from the committed head to the tail, which
+  // is the in-flight allocations followed by the free list, and the retirement map
+  logic [SUBSET_SIZE-1:0][2:0] holders;
+  logic holder_beyond;
+  logic conserved;
+
+  always_comb begin
+    automatic free_count_t held = ring_distance(committed_head_r, tail_r, RING_SLOTS);
+    holders = '0;
+    holder_beyond = 1'b0;
+    for (int p = 0; p < RING_SLOTS; p++) begin
+      automatic
+      free_count_t
+      offset = free_count_t'(p) - free_count_t'({committed_head_r.row, committed_head_r.bank});
+      automatic index_t index = bank_contents[p%RENAME_WIDTH][p/RENAME_WIDTH];
+      if (p < int'({committed_head_r.row, committed_head_r.bank})) begin
+        offset = offset + free_count_t'(RING_SLOTS);
+      end
+      if (offset < held) begin
+        if (int'(index) < SUBSET_SIZE) begin
+          holders[index] = holders[index] + 1'b1;
+        end else begin
+          holder_beyond = 1'b1;
+        end
+      end
+    end
+    for (int a = 1; a < ARCH_REGS; a++) begin
+      if (i_retired_map[a].subset == SUBSET_ID) begin
+        holders[i_retired_map[a].index] = holders[i_retired_map[a].index] + 1'b1;
+      end
+    end
+    conserved = !holder_beyond;
+    for (int x = 0; x < SUBSET_SIZE; x++) begin
+      conserved = conserved && (holders[x] == 3'd1);
+    end
+  end
 
   // Count the registers outside the list
   always_comb begin
@@ -365,6 +406,12 @@ module fl_freelist
       committed_head_nxt, head_r, RING_SLOTS
   ))
   else $error("fl_freelist %0d: restored head outside the allocations", SUBSET_ID);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !i_pick || (i_pick_count <= count_t'(WINDOW)))
+  else $error("fl_freelist %0d: pick of %0d beyond the window", SUBSET_ID, i_pick_count);
+
+  assert property (@(posedge clk) disable iff (!rst_n) conserved)
+  else $error("fl_freelist %0d: a register is not held exactly once by the list or the map", SUBSET_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n) !bank_conflict)
   else $error("fl_freelist %0d: two releases to one bank", SUBSET_ID);

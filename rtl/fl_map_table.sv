@@ -18,7 +18,8 @@ module fl_map_table
     input  logic                           i_flush,
     input  logic                           i_restore_valid,
     input  preg_t       [   ARCH_REGS-1:1] i_restore_map,
-    output preg_t       [   ARCH_REGS-1:0] o_map,
+    output preg_t       [   ARCH_REGS-1:1] o_map,
+    output preg_t       [   ARCH_REGS-1:0] o_map_next,
     output preg_t       [   ARCH_REGS-1:0] o_retired_map
 );
 
@@ -26,9 +27,11 @@ module fl_map_table
   preg_t retired_r[1:ARCH_REGS-1];
   preg_t [ARCH_REGS-1:0] map_view;
   preg_t [ARCH_REGS-1:0] retired_view;
+  preg_t [ARCH_REGS-1:0] next_view;
 
   assign map_view[0] = '0;
   assign retired_view[0] = '0;
+  assign next_view[0] = '0;
 
   for (genvar a = 1; a < ARCH_REGS; a++) begin : g_entry
     preg_t retired_nxt;
@@ -71,6 +74,7 @@ module fl_map_table
 
     assign map_view[a] = map_r[a];
     assign retired_view[a] = retired_r[a];
+    assign next_view[a] = map_nxt;
   end
 
   // Read the sources and old destinations
@@ -83,7 +87,8 @@ module fl_map_table
     end
   end
 
-  assign o_map = map_view;
+  assign o_map = map_view[ARCH_REGS-1:1];
+  assign o_map_next = next_view;
   assign o_retired_map = retired_view;
 
   // Assertion support: the retired mapping that each commit replaces

@@ -34,15 +34,20 @@ module fl_rename
     input  wakeup_t     [NUM_CLUSTERS-1:0][RESULTS_PER_CLUSTER-1:0] i_wakeup,
     input  commit_reg_t [COMMIT_WIDTH-1:0]                          i_commit,
     input  logic                                                    i_flush,
+    input  branch_bcast_t                                           i_branch,
     output logic                                                    o_restore_valid,
     output areg_mask_t                                              o_restore_bit1,
     output areg_mask_t                                              o_restore_bit0,
     output logic                                                    o_ckpt_save_valid,
+    output ckpt_id_t                                                o_ckpt_save_id,
     output preg_t       [   ARCH_REGS-1:1]                          o_ckpt_map,
     output logic        [NUM_CLUSTERS-1:0][         RING_PTR_W-1:0] o_ckpt_head,
-    input  logic                                                    i_ckpt_restore_valid,
+    output lq_id_t                                                  o_ckpt_lq_tail,
+    output sq_id_t                                                  o_ckpt_sq_tail,
+    output bmask_t                                                  o_ckpt_mask,
     input  preg_t       [   ARCH_REGS-1:1]                          i_ckpt_restore_map,
-    input  logic        [NUM_CLUSTERS-1:0][         RING_PTR_W-1:0] i_ckpt_restore_head
+    input  logic        [NUM_CLUSTERS-1:0][         RING_PTR_W-1:0] i_ckpt_restore_head,
+    input  bmask_t                                                  i_ckpt_restore_mask
 );
 
   localparam int SOURCE_READS = 2 * RENAME_WIDTH;
@@ -52,11 +57,12 @@ module fl_rename
   typedef logic [SLOT_W-1:0] slot_t;
   typedef logic [SCHED_COUNT_W:0] sched_used_t;
   typedef logic [FREE_COUNT_W-1:0] free_count_t;
-  typedef logic [RENAME_WIDTH-1:0][PREG_IDX_W-1:0] window_t;
+  typedef logic [CLUSTER_GROUP_LIMIT-1:0][PREG_IDX_W-1:0] window_t;
+  typedef logic [$clog2(CLUSTER_GROUP_LIMIT)-1:0] rank_t;
 
   // Count writers and scheduler entries per cluster
   logic [RENAME_WIDTH-1:0] writer;
-  slot_t [RENAME_WIDTH-1:0] writer_rank;
+  rank_t [RENAME_WIDTH-1:0] writer_rank;
   count_t [NUM_CLUSTERS-1:0] writer_count;
   count_t [NUM_CLUSTERS-1:0] sched_need;
   count_t group_size;
@@ -77,7 +83,7 @@ module fl_rename
     sq_count = '0;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       writer[s] = i_group_slot_valid[s] && i_group_uop[s].rd_valid;
-      writer_rank[s] = writer_count[i_group_uop[s].cluster][SLOT_W-1:0];
+      writer_rank[s] = rank_t'(writer_count[i_group_uop[s].cluster]);
       if (writer[s]) begin
         writer_count[i_group_uop[s].cluster] = writer_count[i_group_uop[s].cluster] + 1'b1;
       end
@@ -99,6 +105,28 @@ module fl_rename
     end
   end
 
+  // Find a free checkpoint for the group's branch
+  // The mask lists the live checkpoints, and a checkpoint that clears in this cycle is not reused
+  // before the next, so a micro-op never sees one bit cleared and set at once.
+  bmask_t branch_mask_r;
+  bmask_t branch_mask_nxt;
+  bmask_t live_mask;
+  logic ckpt_available;
+  ckpt_id_t ckpt_id;
+
+  always_comb begin
+    ckpt_available = 1'b0;
+    ckpt_id = '0;
+    for (int k = NUM_CHECKPOINTS - 1; k >= 0; k--) begin
+      if (!branch_mask_r[k]) begin
+        ckpt_available = 1'b1;
+        ckpt_id = ckpt_id_t'(k);
+      end
+    end
+  end
+
+  assign live_mask = bmask_cleared(branch_mask_r, i_branch);
+
   // Decide whether the whole group goes
   count_t [NUM_CLUSTERS-1:0] dispatch_need_r;
   sched_used_t [NUM_CLUSTERS-1:0] sched_used;
@@ -107,6 +135,7 @@ module fl_rename
   logic credit_ok;
   logic list_ok;
   logic queue_ok;
+  logic ckpt_ok;
   logic fire;
 
   // Compare the ROB space and scheduler room with every size a group can need, so that only a
@@ -143,8 +172,9 @@ module fl_rename
       list_ok   = list_ok && (free_count[c] >= free_count_t'(i_group_writers[c]));
     end
     queue_ok = lq_enough[lq_count] && sq_enough[sq_count];
-    fire = rst_n && i_group_valid && !i_flush && !i_ckpt_restore_valid && rob_ok && credit_ok &&
-        list_ok && queue_ok;
+    ckpt_ok = !group_checkpoint || ckpt_available;
+    fire = rst_n && i_group_valid && !i_flush && !i_branch.kill && rob_ok && credit_ok && list_ok &&
+        queue_ok && ckpt_ok;
   end
 
   assign o_group_ready = fire;
@@ -161,6 +191,7 @@ module fl_rename
   logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] head;
   logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] committed_head;
   logic list_restore;
+  preg_t [ARCH_REGS-1:0] retired_map;
 
   // Sort the commits by subset
   always_comb begin
@@ -178,7 +209,7 @@ module fl_rename
     end
   end
 
-  assign list_restore = i_ckpt_restore_valid && !i_flush;
+  assign list_restore = i_branch.kill && !i_flush;
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_list
     fl_freelist #(
@@ -197,6 +228,7 @@ module fl_rename
         .i_flush         (i_flush),
         .i_restore_valid (list_restore),
         .i_restore_head  (i_ckpt_restore_head[c]),
+        .i_retired_map   (retired_map[ARCH_REGS-1:1]),
         .o_head          (head[c]),
         .o_committed_head(committed_head[c])
     );
@@ -218,8 +250,8 @@ module fl_rename
   areg_t [RENAME_WIDTH-1:0] dest_areg;
   preg_t [RENAME_WIDTH-1:0] dest_preg;
   logic [RENAME_WIDTH-1:0] map_write_valid;
-  preg_t [ARCH_REGS-1:0] map;
-  preg_t [ARCH_REGS-1:0] retired_map;
+  preg_t [ARCH_REGS-1:1] map;
+  preg_t [ARCH_REGS-1:0] map_next;
 
   always_comb begin
     for (int s = 0; s < RENAME_WIDTH; s++) begin
@@ -246,6 +278,7 @@ module fl_rename
       .i_restore_valid(list_restore),
       .i_restore_map  (i_ckpt_restore_map),
       .o_map          (map),
+      .o_map_next     (map_next),
       .o_retired_map  (retired_map)
   );
 
@@ -366,8 +399,9 @@ module fl_rename
       // Number the micro-op from the ROB tail
       renamed[s].rob_id = rob_advance(i_rob_tail, count_t'(s));
 
-      renamed[s].bmask = '0;
-      renamed[s].ckpt = '0;
+      // Mark the dependence on every live branch
+      renamed[s].bmask = live_mask;
+      renamed[s].ckpt = i_group_uop[s].needs_ckpt ? ckpt_id : '0;
       // Name the own entry, or the next one to allocate
       renamed[s].lq_id = lsq_advance(i_lq_tail, lq_rank[s], LQ_DEPTH);
       renamed[s].sq_id = lsq_advance(i_sq_tail, sq_rank[s], SQ_DEPTH);
@@ -387,21 +421,14 @@ module fl_rename
   logic dispatch_valid_r;
   logic [RENAME_WIDTH-1:0] dispatch_slot_valid_r;
   uop_t [RENAME_WIDTH-1:0] dispatch_uop_r;
-  logic restore_pending_r;
-  logic ckpt_save_r;
 
-  // Keep the DS group on a checkpoint restore, because it can be older than the branch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       dispatch_valid_r <= 1'b0;
       dispatch_slot_valid_r <= '0;
-      restore_pending_r <= 1'b0;
-      ckpt_save_r <= 1'b0;
     end else begin
       dispatch_valid_r <= fire;
       dispatch_slot_valid_r <= fire ? i_group_slot_valid : '0;
-      restore_pending_r <= i_flush || i_ckpt_restore_valid;
-      ckpt_save_r <= fire && group_checkpoint;
     end
   end
 
@@ -412,24 +439,80 @@ module fl_rename
     end
   end
 
-  assign o_dispatch_valid = dispatch_valid_r;
-  assign o_dispatch_slot_valid = dispatch_slot_valid_r;
-  assign o_dispatch_uop = dispatch_uop_r;
-
-  // Give steering its subset bits after a restore
+  // Clear the resolved bits of the group in DS
+  // The group stays valid in a kill or flush cycle, because every unit that takes it drops it by
+  // its mask and the ROB checks that the group it allocated arrives.
   always_comb begin
-    for (int a = 0; a < ARCH_REGS; a++) begin
-      o_restore_bit1[a] = map[a].subset[1];
-      o_restore_bit0[a] = map[a].subset[0];
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      o_dispatch_uop[s] = dispatch_uop_r[s];
+      o_dispatch_uop[s].bmask = bmask_cleared(dispatch_uop_r[s].bmask, i_branch);
     end
   end
 
-  assign o_restore_valid = restore_pending_r;
+  assign o_dispatch_valid = dispatch_valid_r;
+  assign o_dispatch_slot_valid = dispatch_slot_valid_r;
 
-  // Expose the state that a checkpoint saves
+  // Track the live checkpoints
+  always_comb begin
+    branch_mask_nxt = live_mask;
+    if (i_flush) begin
+      branch_mask_nxt = '0;
+    end else if (i_branch.kill) begin
+      branch_mask_nxt = bmask_cleared(i_ckpt_restore_mask, i_branch);
+    end else if (fire && group_checkpoint) begin
+      branch_mask_nxt[ckpt_id] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      branch_mask_r <= '0;
+    end else begin
+      branch_mask_r <= branch_mask_nxt;
+    end
+  end
+
+  // Save the branch's checkpoint in the next cycle, from the updated map and heads
+  logic ckpt_save_r;
+  ckpt_id_t ckpt_save_id_r;
+  bmask_t ckpt_mask_r;
+  lq_id_t ckpt_lq_tail_r;
+  sq_id_t ckpt_sq_tail_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ckpt_save_r <= 1'b0;
+    end else begin
+      ckpt_save_r <= fire && group_checkpoint;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire && group_checkpoint) begin
+      ckpt_save_id_r <= ckpt_id;
+      ckpt_mask_r <= live_mask;
+      ckpt_lq_tail_r <= lsq_advance(i_lq_tail, lq_count, LQ_DEPTH);
+      ckpt_sq_tail_r <= lsq_advance(i_sq_tail, sq_count, SQ_DEPTH);
+    end
+  end
+
   assign o_ckpt_save_valid = ckpt_save_r;
-  assign o_ckpt_map = map[ARCH_REGS-1:1];
+  assign o_ckpt_save_id = ckpt_save_id_r;
+  assign o_ckpt_map = map;
   assign o_ckpt_head = head;
+  assign o_ckpt_lq_tail = ckpt_lq_tail_r;
+  assign o_ckpt_sq_tail = ckpt_sq_tail_r;
+  assign o_ckpt_mask = ckpt_mask_r;
+
+  // Give steering the subset bits of the restored map in the same cycle
+  always_comb begin
+    for (int a = 0; a < ARCH_REGS; a++) begin
+      o_restore_bit1[a] = map_next[a].subset[1];
+      o_restore_bit0[a] = map_next[a].subset[0];
+    end
+  end
+
+  assign o_restore_valid = i_flush || i_branch.kill;
 
   // Check the parameters
   if (SCHED_DEPTH < SCHED_DEPTH_MIN || SCHED_DEPTH > SCHED_DEPTH_MAX) begin : g_sched_check
@@ -491,6 +574,25 @@ module fl_rename
       !i_group_valid || ((i_group_slot_valid != '0) &&
       ((i_group_slot_valid & (i_group_slot_valid + 1'b1)) == '0)))
   else $error("fl_rename: group slots are not a prefix");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (branch_mask_r & ~bmask_t'((1 << NUM_CHECKPOINTS) - 1)) == '0)
+  else $error("fl_rename: live checkpoint beyond NUM_CHECKPOINTS");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !i_branch.kill || i_flush || branch_mask_r[i_branch.kill_id])
+  else $error("fl_rename: kill of checkpoint %0d, which is not live", i_branch.kill_id);
+
+  assert property (@(posedge clk) disable iff (!rst_n) (i_branch.clear & ~branch_mask_r) == '0)
+  else $error("fl_rename: clear of checkpoints %b, which are not all live", i_branch.clear);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !i_branch.kill || i_flush || ((i_ckpt_restore_mask & ~branch_mask_r) == '0))
+  else $error("fl_rename: restored branch mask holds checkpoints that are not live");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(i_group_valid && group_checkpoint && !ckpt_available) || !fire)
+  else $error("fl_rename: branch renamed without a free checkpoint");
 
   for (genvar s = 0; s < RENAME_WIDTH; s++) begin : g_slot_check
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -27,8 +27,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_mret'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_sret'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_sfence'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'agu'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'resolve'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'ckpt_*"
 
 // The mask helpers read only the clear or kill fields of the branch broadcast,
 // and the queue pointer helpers take the depth as a plain int

@@ -28,7 +28,7 @@ module fv_rename
   typedef logic [PREG_IDX_W-1:0] ring_pos_t;
   typedef logic [FREE_COUNT_W-1:0] free_count_t;
   typedef logic [ENTRY_W-1:0] entry_count_t;
-  typedef logic [RENAME_WIDTH-1:0][PREG_IDX_W-1:0] index_window_t;
+  typedef logic [CLUSTER_GROUP_LIMIT-1:0][PREG_IDX_W-1:0] index_window_t;
 
   // Slots from one ring pointer to another
   function automatic free_count_t ring_distance(ring_ptr_t from, ring_ptr_t to);
@@ -89,6 +89,10 @@ module fv_rename
   logic restore_valid;
   areg_mask_t restore_bit1;
   areg_mask_t restore_bit0;
+  count_t lq_alloc_count;
+  count_t sq_alloc_count;
+  lq_id_t ckpt_lq_tail;
+  sq_id_t ckpt_sq_tail;
   /* verilator lint_on UNUSEDSIGNAL */
   logic group_valid;
   logic [RENAME_WIDTH-1:0] group_slot_valid;
@@ -105,9 +109,12 @@ module fv_rename
   commit_reg_t [COMMIT_WIDTH-1:0] commit;
   logic flush;
   logic ckpt_save_valid;
+  ckpt_id_t ckpt_save_id;
   preg_t [ARCH_REGS-1:1] ckpt_map;
   logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] ckpt_head;
+  bmask_t ckpt_mask;
   logic ckpt_restore_valid;
+  branch_bcast_t branch;
 
   // Environment state
   logic [ROB_ENTRIES-1:0][AREG_W-1:0] rob_rd_r;
@@ -123,6 +130,8 @@ module fv_rename
   entry_count_t ckpt_position_r;
   preg_t [ARCH_REGS-1:1] ckpt_map_r;
   logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] ckpt_head_r;
+  ckpt_id_t ckpt_id_r;
+  bmask_t ckpt_mask_r;
   logic [NUM_CLUSTERS-1:0][SCHED_COUNT_W-1:0] sched_used_r;
 
   fl_rename #(
@@ -140,6 +149,12 @@ module fv_rename
       .i_rob_tail           ('0),
       .o_rob_alloc_valid    (rob_alloc_valid),
       .o_rob_alloc_count    (rob_alloc_count),
+      .i_lq_free            (lsq_count_t'(LQ_DEPTH_DEFAULT)),
+      .i_sq_free            (lsq_count_t'(SQ_DEPTH_DEFAULT)),
+      .i_lq_tail            ('0),
+      .i_sq_tail            ('0),
+      .o_lq_alloc_count     (lq_alloc_count),
+      .o_sq_alloc_count     (sq_alloc_count),
       .i_sched_occupancy    (sched_used_r),
       .o_dispatch_valid     (dispatch_valid),
       .o_dispatch_slot_valid(dispatch_slot_valid),
@@ -147,15 +162,20 @@ module fv_rename
       .i_wakeup             ('0),
       .i_commit             (commit),
       .i_flush              (flush),
+      .i_branch             (branch),
       .o_restore_valid      (restore_valid),
       .o_restore_bit1       (restore_bit1),
       .o_restore_bit0       (restore_bit0),
       .o_ckpt_save_valid    (ckpt_save_valid),
+      .o_ckpt_save_id       (ckpt_save_id),
       .o_ckpt_map           (ckpt_map),
       .o_ckpt_head          (ckpt_head),
-      .i_ckpt_restore_valid (ckpt_restore_valid),
+      .o_ckpt_lq_tail       (ckpt_lq_tail),
+      .o_ckpt_sq_tail       (ckpt_sq_tail),
+      .o_ckpt_mask          (ckpt_mask),
       .i_ckpt_restore_map   (ckpt_map_r),
-      .i_ckpt_restore_head  (ckpt_head_r)
+      .i_ckpt_restore_head  (ckpt_head_r),
+      .i_ckpt_restore_mask  (ckpt_mask_r)
   );
 
   // Build a group as steering would: a prefix, at most four micro-ops a cluster, a checkpoint last
@@ -255,6 +275,20 @@ module fv_rename
 
   assign flush = i_choice.flush;
   assign ckpt_restore_valid = i_choice.restore && ckpt_valid_r;
+
+  // Kill the kept checkpoint on request, and resolve every other live one at once
+  always_comb begin
+    branch = '0;
+    branch.kill = ckpt_restore_valid;
+    branch.kill_id = ckpt_id_r;
+    branch.clear = u_dut.branch_mask_r;
+    if (ckpt_valid_r) begin
+      branch.clear[ckpt_id_r] = 1'b0;
+    end
+    if (ckpt_save_valid && i_choice.save) begin
+      branch.clear[ckpt_save_id] = 1'b0;
+    end
+  end
 
   // Apply the commits to the retirement map
   preg_t [ARCH_REGS-1:0] retired_nxt;
@@ -497,7 +531,7 @@ module fv_rename
 
     // The window shows the ring from the head
     window_ok = 1'b1;
-    for (int k = 0; k < RENAME_WIDTH; k++) begin
+    for (int k = 0; k < CLUSTER_GROUP_LIMIT; k++) begin
       if (free_count_t'(k) < focus_count) begin
         window_range_ok = window_range_ok && (window[focus.subset][k] < PREG_IDX_W'(SUBSET_SIZE));
         window_ok = window_ok && ((window[focus.subset][k] == focus.index) ==
@@ -593,8 +627,17 @@ module fv_rename
       ckpt_position_r <= rob_count_nxt;
       ckpt_map_r <= ckpt_map;
       ckpt_head_r <= ckpt_head;
+      ckpt_id_r <= ckpt_save_id;
     end else begin
       ckpt_position_r <= ckpt_position_r - commit_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ckpt_save_valid && i_choice.save) begin
+      ckpt_mask_r <= ckpt_mask & ~branch.clear;
+    end else begin
+      ckpt_mask_r <= ckpt_mask_r & ~branch.clear;
     end
   end
 

@@ -2,7 +2,7 @@
 
 TB_SOURCES := $(RTL_FILES) dv/model/fl_ref_model.sv dv/tb/fl_tb_pkg.sv dv/tb/fl_tb_frontend.sv \
 	dv/tb/fl_tb_dcache.sv dv/tb/fl_tb_dtlb.sv dv/tb/fl_tb_irq.sv dv/tb/fl_tb_checker.sv \
-	dv/tb/tb_top.sv
+	dv/tb/fl_tb_recover_probe.sv dv/tb/tb_top.sv
 
 # Lighter C++ optimization builds three times faster and simulates as fast
 TB_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
@@ -149,8 +149,6 @@ $(foreach config,$(filter-out default,$(TB_CONFIGS)),$(eval $(call tb_sweep,$(co
 TOP_TESTS += $(addprefix top-sweep-,$(filter-out default,$(TB_CONFIGS)))
 
 # Tests of units that are not built yet
-TB_MISPREDICT_JOBS = $(foreach p,chain_local c_mix,$(call tb_job,top-mispredict,default,$(p),$(p), \
-	$(TB_STRESS) +mispredict=25 +seed=4))
 TB_LSU_JOBS = $(foreach p,mem_ldst mem_amo,$(call tb_job,top-lsu-stress,default,$(p),$(p), \
 	+fe_bubble=5 +dc_stall=30 +dc_miss=40 +dc_miss_latency=60 +tlb_miss=20 +seed=5))
 TB_PAGE_FAULT_JOBS = $(call tb_job,top-page-fault,default,mem_ldst,mem_ldst, \
@@ -158,10 +156,7 @@ TB_PAGE_FAULT_JOBS = $(call tb_job,top-page-fault,default,mem_ldst,mem_ldst, \
 TB_RESET_MISS_JOBS = $(call tb_job,top-reset-miss,default,mem_ldst,mem_ldst, \
 	+dc_miss=90 +dc_miss_latency=200 +reset_at=120)
 
-.PHONY: top-mispredict top-lsu-stress top-page-fault top-reset-miss
-top-mispredict: $(call tb_needs,default,chain_local c_mix)
-	@$(call tb_execute,top-mispredict,$(TB_MISPREDICT_JOBS),chain_local c_mix)
-
+.PHONY: top-lsu-stress top-page-fault top-reset-miss
 top-lsu-stress: $(call tb_needs,default,mem_ldst mem_amo)
 	@$(call tb_execute,top-lsu-stress,$(TB_LSU_JOBS),mem_ldst mem_amo)
 
@@ -176,12 +171,11 @@ top-reset-miss: $(call tb_needs,default,mem_ldst)
 	@$(call tb_execute,top-reset-miss,$(TB_RESET_MISS_JOBS),mem_ldst)
 
 # Expected failures, each with its reason, reported by test-known
-KNOWN_FAIL_TESTS := top-mem_ldst top-mem_amo top-priv_trap top-mispredict \
+KNOWN_FAIL_TESTS := top-mem_ldst top-mem_amo top-priv_trap \
 	top-lsu-stress top-page-fault top-reset-miss $(PRIV_KNOWN_FAIL)
 TB_REASON_top-mem_ldst := loads and stores need the load-store unit
 TB_REASON_top-mem_amo := AMO, LR and SC need the load-store unit
 TB_REASON_top-priv_trap := CSR access and trap return need the CSR and trap unit
-TB_REASON_top-mispredict := a mispredict is not recovered without branch recovery
 TB_REASON_top-lsu-stress := cache stalls, misses and bank conflicts need the load-store unit
 TB_REASON_top-page-fault := a DTLB page fault needs the load-store unit and the trap unit
 TB_REASON_top-reset-miss := a reset with misses outstanding needs the load-store unit

@@ -7,6 +7,7 @@ module tb_rename
     parameter int SCHED_DEPTH   = SCHED_DEPTH_DEFAULT,
     parameter int LQ_DEPTH      = LQ_DEPTH_DEFAULT,
     parameter int SQ_DEPTH      = SQ_DEPTH_DEFAULT,
+    parameter int NUM_CHECKPOINTS = NUM_CHECKPOINTS_DEFAULT,
     parameter int RANDOM_CYCLES = 24000
 );
 
@@ -14,6 +15,7 @@ module tb_rename
   localparam int FREE_COUNT_W = PREG_IDX_W + 1;
   localparam int SUBSET_LIMIT = 1 << PREG_IDX_W;
   localparam int HISTORY = 7;
+  localparam int WINDOW = CLUSTER_GROUP_LIMIT;
 
   // Clock and DUT ports
   logic clk = 1'b0;
@@ -42,21 +44,29 @@ module tb_rename
   wakeup_t [NUM_CLUSTERS-1:0][RESULTS_PER_CLUSTER-1:0] wakeup;
   commit_reg_t [COMMIT_WIDTH-1:0] commit;
   logic flush;
+  branch_bcast_t branch;
   logic restore_valid;
   areg_mask_t restore_bit1;
   areg_mask_t restore_bit0;
   logic ckpt_save_valid;
+  ckpt_id_t ckpt_save_id;
   preg_t [ARCH_REGS-1:1] ckpt_map;
   logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] ckpt_head;
-  logic ckpt_restore_valid;
+  lq_id_t ckpt_lq_tail;
+  sq_id_t ckpt_sq_tail;
+  bmask_t ckpt_mask;
   preg_t [ARCH_REGS-1:1] ckpt_restore_map;
   logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] ckpt_restore_head;
+  bmask_t ckpt_restore_mask;
+  lq_id_t ckpt_restore_lq_tail;
+  sq_id_t ckpt_restore_sq_tail;
 
   fl_rename #(
       .SUBSET_SIZE(SUBSET_SIZE),
       .SCHED_DEPTH(SCHED_DEPTH),
       .LQ_DEPTH   (LQ_DEPTH),
-      .SQ_DEPTH   (SQ_DEPTH)
+      .SQ_DEPTH   (SQ_DEPTH),
+      .NUM_CHECKPOINTS(NUM_CHECKPOINTS)
   ) dut (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -82,20 +92,47 @@ module tb_rename
       .i_wakeup             (wakeup),
       .i_commit             (commit),
       .i_flush              (flush),
+      .i_branch             (branch),
       .o_restore_valid      (restore_valid),
       .o_restore_bit1       (restore_bit1),
       .o_restore_bit0       (restore_bit0),
       .o_ckpt_save_valid    (ckpt_save_valid),
+      .o_ckpt_save_id       (ckpt_save_id),
       .o_ckpt_map           (ckpt_map),
       .o_ckpt_head          (ckpt_head),
-      .i_ckpt_restore_valid (ckpt_restore_valid),
+      .o_ckpt_lq_tail       (ckpt_lq_tail),
+      .o_ckpt_sq_tail       (ckpt_sq_tail),
+      .o_ckpt_mask          (ckpt_mask),
       .i_ckpt_restore_map   (ckpt_restore_map),
-      .i_ckpt_restore_head  (ckpt_restore_head)
+      .i_ckpt_restore_head  (ckpt_restore_head),
+      .i_ckpt_restore_mask  (ckpt_restore_mask)
+  );
+
+  // Checkpoint store, read at the killed branch as the recovery unit reads it
+  fl_ckpt #(
+      .NUM_CHECKPOINTS(NUM_CHECKPOINTS)
+  ) u_ckpt (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_save_valid  (ckpt_save_valid),
+      .i_save_id     (ckpt_save_id),
+      .i_save_map    (ckpt_map),
+      .i_save_head   (ckpt_head),
+      .i_save_lq_tail(ckpt_lq_tail),
+      .i_save_sq_tail(ckpt_sq_tail),
+      .i_save_mask   (ckpt_mask),
+      .i_clear       (branch.clear),
+      .i_read_id     (branch.kill_id),
+      .o_map         (ckpt_restore_map),
+      .o_head        (ckpt_restore_head),
+      .o_lq_tail     (ckpt_restore_lq_tail),
+      .o_sq_tail     (ckpt_restore_sq_tail),
+      .o_mask        (ckpt_restore_mask)
   );
 
   // Free list state seen through the hierarchy
   logic [NUM_CLUSTERS-1:0][FREE_COUNT_W-1:0] dut_count;
-  logic [NUM_CLUSTERS-1:0][RENAME_WIDTH-1:0][PREG_IDX_W-1:0] dut_window;
+  logic [NUM_CLUSTERS-1:0][WINDOW-1:0][PREG_IDX_W-1:0] dut_window;
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_probe
     assign dut_count[c]  = dut.g_list[c].u_freelist.o_count;
@@ -120,9 +157,10 @@ module tb_rename
     int allocations[NUM_CLUSTERS];
     lq_id_t lq_tail;
     sq_id_t sq_tail;
+    int id;
+    bmask_t mask;
     bit captured;
-    preg_t [ARCH_REGS-1:1] dut_map;
-    logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] dut_head;
+    bit resolved;
   endclass
 
   typedef struct {
@@ -143,6 +181,7 @@ module tb_rename
   preg_t retired_m[ARCH_REGS];
   rob_entry_t rob_q[$];
   rob_id_t tail_m;
+  bmask_t mask_m;
   lq_id_t lq_head_m;
   lq_id_t lq_tail_m;
   sq_id_t sq_head_m;
@@ -164,7 +203,6 @@ module tb_rename
   bit exp_dispatch_valid;
   logic [RENAME_WIDTH-1:0] exp_dispatch_slot_valid;
   uop_t [RENAME_WIDTH-1:0] exp_dispatch_uop;
-  bit exp_restore_valid;
   bit exp_ckpt_save;
 
   // Knobs
@@ -181,6 +219,7 @@ module tb_rename
   int wake_pct;
   int flush_per_mille;
   int restore_per_mille;
+  int clear_pct;
   int reset_per_mille;
 
   // Requests from directed phases
@@ -193,6 +232,7 @@ module tb_rename
   int commit_taken;
   bit restore_now;
   Checkpoint restore_target;
+  Checkpoint cleared_now[$];
   bit woken[NUM_CLUSTERS][SUBSET_LIMIT];
   bit woken_late[NUM_CLUSTERS][SUBSET_LIMIT];
 
@@ -206,6 +246,8 @@ module tb_rename
   int queue_waits;
   int flushes;
   int restores;
+  int clears;
+  int ckpt_waits;
   int resets;
   int cycle_count;
 
@@ -272,9 +314,9 @@ module tb_rename
     sq_tail_m = '0;
     history.delete();
     ckpts.delete();
+    mask_m = '0;
     s_valid = 1'b0;
     exp_dispatch_valid = 1'b0;
-    exp_restore_valid = 1'b0;
     exp_ckpt_save = 1'b0;
   endfunction
 
@@ -500,14 +542,18 @@ module tb_rename
       $urandom
     };
     flush = 1'($urandom);
-    ckpt_restore_valid = 1'($urandom);
-    ckpt_restore_map = {
-      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
-    };
-    ckpt_restore_head = $urandom;
+    branch = branch_bcast_t'({$urandom, $urandom});
   endfunction
 
-  // Compare the registered outputs with the model
+  // Lowest free checkpoint of the model, or -1
+  function automatic int free_ckpt();
+    for (int k = 0; k < NUM_CHECKPOINTS; k++) begin
+      if (!mask_m[k]) return k;
+    end
+    return -1;
+  endfunction
+
+  // Compare the registered outputs with the model, with this cycle's clears applied
   task automatic check_registered();
     `CHECK(dispatch_valid == exp_dispatch_valid, $sformatf("dispatch valid %0b, expected %0b",
                                                            dispatch_valid, exp_dispatch_valid))
@@ -519,6 +565,13 @@ module tb_rename
           uop_t want;
           got  = dispatch_uop[s];
           want = exp_dispatch_uop[s];
+          want.bmask = want.bmask & ~branch.clear;
+          `CHECK(got.bmask == want.bmask && got.ckpt == want.ckpt, $sformatf(
+                 "slot %0d branch mask %h checkpoint %0d, expected %h and %0d", s, got.bmask,
+                 got.ckpt, want.bmask, want.ckpt))
+          `CHECK(got.lq_id == want.lq_id && got.sq_id == want.sq_id, $sformatf(
+                 "slot %0d queue entries %0d and %0d, expected %0d and %0d", s, got.lq_id,
+                 got.sq_id, want.lq_id, want.sq_id))
           `CHECK(got.psrc1 == want.psrc1 && got.src1_ready == want.src1_ready,
                  $sformatf("slot %0d psrc1 %0d:%0d ready %0b, expected %0d:%0d ready %0b", s,
                            got.psrc1.subset, got.psrc1.index, got.src1_ready, want.psrc1.subset,
@@ -539,33 +592,43 @@ module tb_rename
       end
     end
 
-    `CHECK(restore_valid == exp_restore_valid, $sformatf("restore valid %0b, expected %0b",
-                                                         restore_valid, exp_restore_valid))
-    if (restore_valid && exp_restore_valid) begin
-      for (int a = 1; a < ARCH_REGS; a++) begin
-        `CHECK(restore_bit1[a] == map_m[a].subset[1] && restore_bit0[a] == map_m[a].subset[0],
-               $sformatf("restore bits of x%0d", a))
-      end
-    end
-
-    `CHECK(ckpt_save_valid == exp_ckpt_save, $sformatf("checkpoint save %0b, expected %0b",
-                                                       ckpt_save_valid, exp_ckpt_save))
-    if (ckpt_save_valid && exp_ckpt_save && ckpts.size() > 0) begin
+    `CHECK(!rst_n || ckpt_save_valid == exp_ckpt_save, $sformatf(
+           "checkpoint save %0b, expected %0b", ckpt_save_valid, exp_ckpt_save))
+    if (rst_n && ckpt_save_valid && exp_ckpt_save && ckpts.size() > 0) begin
       Checkpoint ck;
       ck = ckpts[ckpts.size()-1];
       ck.captured = 1'b1;
-      ck.dut_map = ckpt_map;
-      ck.dut_head = ckpt_head;
+      `CHECK(int'(ckpt_save_id) == ck.id, $sformatf("checkpoint saved as %0d, expected %0d",
+                                                    ckpt_save_id, ck.id))
+      `CHECK(ckpt_mask == ck.mask, $sformatf("checkpoint %0d saved with mask %h, expected %h",
+                                             ck.id, ckpt_mask, ck.mask))
+      `CHECK(ckpt_lq_tail == ck.lq_tail && ckpt_sq_tail == ck.sq_tail, $sformatf(
+             "checkpoint %0d saved with queue tails %0d and %0d, expected %0d and %0d", ck.id,
+             ckpt_lq_tail, ckpt_sq_tail, ck.lq_tail, ck.sq_tail))
       for (int a = 1; a < ARCH_REGS; a++) begin
         `CHECK(ckpt_map[a] == ck.map[a], $sformatf("checkpoint map entry x%0d", a))
       end
+    end
+
+    // The store's copy of the killed branch's checkpoint
+    if (rst_n && restore_now && !flush) begin
+      for (int a = 1; a < ARCH_REGS; a++) begin
+        `CHECK(ckpt_restore_map[a] == restore_target.map[a], $sformatf(
+               "checkpoint %0d map entry x%0d", restore_target.id, a))
+      end
+      `CHECK(ckpt_restore_mask == restore_target.mask, $sformatf(
+             "checkpoint %0d mask %h, expected %h", restore_target.id, ckpt_restore_mask,
+             restore_target.mask))
+      `CHECK(ckpt_restore_lq_tail == restore_target.lq_tail &&
+             ckpt_restore_sq_tail == restore_target.sq_tail, $sformatf(
+             "checkpoint %0d queue tails", restore_target.id))
     end
 
     // Free lists against the model queues
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       `CHECK(int'(dut_count[c]) == free_q[c].size(), $sformatf(
              "subset %0d free count %0d, expected %0d", c, dut_count[c], free_q[c].size()))
-      for (int k = 0; k < RENAME_WIDTH; k++) begin
+      for (int k = 0; k < WINDOW; k++) begin
         if (k < free_q[c].size()) begin
           `CHECK(int'(dut_window[c][k]) == free_q[c][k],
                  $sformatf("subset %0d window entry %0d is %0d, expected %0d", c, k,
@@ -574,6 +637,14 @@ module tb_rename
       end
     end
   endtask
+
+  // A branch resolved correctly before this cycle, or has no checkpoint left
+  function automatic bit branch_resolved(rob_id_t rob_id);
+    foreach (ckpts[i]) begin
+      if (ckpts[i].branch_rob_id == rob_id) return ckpts[i].resolved;
+    end
+    return 1'b1;
+  endfunction
 
   // Choose and drive the inputs of this cycle
   task automatic drive_inputs();
@@ -604,14 +675,14 @@ module tb_rename
     group_uop = s_uop;
     group_writers = s_writers;
 
-    // Flush or checkpoint restore
+    // Flush, or a kill of one checkpoint and the clear of older ones
     flush = request_flush || (($urandom % 1000) < flush_per_mille);
     request_flush = 1'b0;
     restore_now = 1'b0;
     restore_target = null;
     if (!flush && (request_restore || (($urandom % 1000) < restore_per_mille))) begin
       foreach (ckpts[i]) begin
-        if (ckpts[i].captured) candidates.push_back(ckpts[i]);
+        if (ckpts[i].captured && !ckpts[i].resolved) candidates.push_back(ckpts[i]);
       end
       if (candidates.size() > 0) begin
         restore_target = candidates[$urandom%candidates.size()];
@@ -619,15 +690,25 @@ module tb_rename
         request_restore = 1'b0;
       end
     end
-    ckpt_restore_valid = restore_now;
+    cleared_now.delete();
+    if (!flush) begin
+      foreach (ckpts[i]) begin
+        if (restore_now && ckpts[i] == restore_target) break;
+        if (ckpts[i].captured && !ckpts[i].resolved && cleared_now.size() < NUM_CLUSTERS &&
+            chance(clear_pct)) begin
+          cleared_now.push_back(ckpts[i]);
+        end
+      end
+    end
+    branch = branch_bcast_t'({$urandom, $urandom});
+    branch.kill = restore_now;
+    branch.clear = '0;
+    foreach (cleared_now[i]) branch.clear[cleared_now[i].id] = 1'b1;
     if (restore_now) begin
-      ckpt_restore_map  = restore_target.dut_map;
-      ckpt_restore_head = restore_target.dut_head;
+      branch.kill_id = ckpt_id_t'(restore_target.id);
+      branch.rob_id  = restore_target.branch_rob_id;
     end else begin
-      ckpt_restore_map = {
-        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
-      };
-      ckpt_restore_head = $urandom;
+      branch.kill_id = ckpt_id_t'($urandom % NUM_CHECKPOINTS);
     end
 
     // ROB space and tail
@@ -668,11 +749,12 @@ module tb_rename
       end
     end
 
-    // Commits from the ROB head, stopping before a restored branch
+    // Commits from the ROB head, stopping before a branch that has not resolved
     commit_limit = (rob_q.size() < COMMIT_WIDTH) ? rob_q.size() : COMMIT_WIDTH;
-    if (restore_now) begin
-      foreach (rob_q[i]) begin
-        if (rob_q[i].rob_id == restore_target.branch_rob_id && i < commit_limit) commit_limit = i;
+    for (int i = 0; i < commit_limit; i++) begin
+      if (rob_q[i].branch && !branch_resolved(rob_q[i].rob_id)) begin
+        commit_limit = i;
+        break;
       end
     end
     commit_taken = chance(commit_pct) ? int'($urandom % (commit_limit + 1)) : 0;
@@ -779,8 +861,8 @@ module tb_rename
           fresh[u.cluster][index] = 1'b1;
         end
         u.rob_id = rob_next(tail_m, s);
-        u.bmask  = '0;
-        u.ckpt   = '0;
+        u.bmask  = mask_m & ~branch.clear;
+        u.ckpt   = u.needs_ckpt ? ckpt_id_t'(free_ckpt()) : '0;
         u.lq_id  = lq_next;
         u.sq_id  = sq_next;
         if (holds_lq(u.cls)) lq_next = queue_next(lq_next, 1, LQ_DEPTH);
@@ -860,6 +942,10 @@ module tb_rename
         end
       end
     end
+    if (expected_fire && group_checkpoint && free_ckpt() < 0) begin
+      expected_fire = 1'b0;
+      ckpt_waits++;
+    end
     `CHECK(group_ready == expected_fire, $sformatf("group ready %0b, expected %0b", group_ready,
                                                    expected_fire))
     check(rob_alloc_valid == expected_fire, "ROB allocate valid");
@@ -896,12 +982,16 @@ module tb_rename
             ck.allocations = allocations;
             ck.lq_tail = lq_tail_m;
             ck.sq_tail = sq_tail_m;
+            ck.id = int'(exp_dispatch_uop[s].ckpt);
+            ck.mask = exp_dispatch_uop[s].bmask;
             ck.captured = 1'b0;
+            ck.resolved = 1'b0;
             ckpts.push_back(ck);
           end
         end
       end
       tail_m = rob_next(tail_m, size);
+      if (group_checkpoint) mask_m[free_ckpt()] = 1'b1;
       fired_groups++;
       s_valid = 1'b0;
     end else begin
@@ -911,6 +1001,14 @@ module tb_rename
         end
       end
     end
+
+    // Correct branches free their checkpoints
+    foreach (cleared_now[i]) begin
+      cleared_now[i].resolved = 1'b1;
+      mask_m[cleared_now[i].id] = 1'b0;
+      clears++;
+    end
+    foreach (ckpts[i]) ckpts[i].mask = ckpts[i].mask & ~branch.clear;
 
     // Commits
     for (int i = 0; i < commit_taken; i++) begin
@@ -953,9 +1051,9 @@ module tb_rename
       lq_tail_m = lq_head_m;
       sq_tail_m = sq_head_m;
       ckpts.delete();
+      mask_m = '0;
       history.delete();
       s_valid = 1'b0;
-      exp_restore_valid = 1'b1;
     end else if (restore_now) begin
       int keep;
       restores++;
@@ -975,11 +1073,19 @@ module tb_rename
       sq_tail_m = restore_target.sq_tail;
       while (ckpts.size() > 0 && ckpts[ckpts.size()-1] != restore_target) void'(ckpts.pop_back());
       if (ckpts.size() > 0) void'(ckpts.pop_back());
+      mask_m = restore_target.mask;
       history.delete();
       s_valid = 1'b0;
-      exp_restore_valid = 1'b1;
-    end else begin
-      exp_restore_valid = 1'b0;
+    end
+
+    // Steering takes the subset bits of the restored map in the same cycle
+    `CHECK(restore_valid == (flush || restore_now), $sformatf("restore valid %0b, expected %0b",
+                                                              restore_valid, flush || restore_now))
+    if (restore_valid) begin
+      for (int a = 1; a < ARCH_REGS; a++) begin
+        `CHECK(restore_bit1[a] == map_m[a].subset[1] && restore_bit0[a] == map_m[a].subset[0],
+               $sformatf("restore bits of x%0d", a))
+      end
     end
 
     check_conservation();
@@ -993,9 +1099,9 @@ module tb_rename
 
   always @(negedge clk) begin
     cycle_count++;
-    check_registered();
     drive_inputs();
     #1;
+    check_registered();
     update_model();
     ->cycle_done;
   end
@@ -1023,11 +1129,14 @@ module tb_rename
   task automatic drain();
     int saved_group;
     int saved_commit;
+    int saved_clear;
     int spent;
     saved_group = group_pct;
     saved_commit = commit_pct;
+    saved_clear = clear_pct;
     group_pct = 0;
     commit_pct = 100;
+    clear_pct = 100;
     spent = 0;
     while ((rob_q.size() > 0 || s_valid || forced_q.size() > 0) && spent < 2000) begin
       cycle();
@@ -1036,6 +1145,7 @@ module tb_rename
     check(rob_q.size() == 0, "ROB drained");
     group_pct  = saved_group;
     commit_pct = saved_commit;
+    clear_pct  = saved_clear;
   endtask
 
   function automatic void default_knobs();
@@ -1052,6 +1162,7 @@ module tb_rename
     wake_pct = 60;
     flush_per_mille = 3;
     restore_per_mille = 8;
+    clear_pct = 20;
     reset_per_mille = 0;
   endfunction
 
@@ -1061,6 +1172,7 @@ module tb_rename
     commit_pct = 0;
     flush_per_mille = 0;
     restore_per_mille = 0;
+    clear_pct = 100;
     rob_stall_pct = 0;
     lsq_stall_pct = 0;
   endfunction
@@ -1161,7 +1273,6 @@ module tb_rename
     request_flush = 1'b1;
     cycle();
     cycle();
-    check(restore_valid, "restore after flush");
     for (int a = 1; a < ARCH_REGS; a++) begin
       check({restore_bit1[a], restore_bit0[a]} == 2'(k), $sformatf("restore bits of x%0d", a));
     end
@@ -1198,6 +1309,7 @@ module tb_rename
     int previous;
     $display("rename: checkpoint restore of map table and heads");
     quiet_knobs();
+    clear_pct = 0;
     spec = empty_spec();
     add_uop(spec, 1, 6, 6, 0);
     add_uop(spec, 2, 7, 6, 0);
@@ -1217,7 +1329,6 @@ module tb_rename
     cycle();
     check(restores == previous + 1, "checkpoint restored");
     cycle();
-    check(restore_valid, "restore output after checkpoint restore");
     spec = empty_spec();
     for (int s = 0; s < RENAME_WIDTH; s++) add_uop(spec, s % NUM_CLUSTERS, 1 + s, 6, 7);
     forced_q.push_back(spec);
@@ -1261,12 +1372,95 @@ module tb_rename
     drain();
   endtask
 
+  // Directed: every checkpoint live, so the next branch waits until one clears
+  task automatic test_checkpoint_limit();
+    group_spec_t spec;
+    int previous;
+    $display("rename: %0d live checkpoints stall the next branch", NUM_CHECKPOINTS);
+    quiet_knobs();
+    clear_pct = 0;
+    for (int g = 0; g <= NUM_CHECKPOINTS; g++) begin
+      spec = empty_spec();
+      add_uop(spec, g % NUM_CLUSTERS, 1 + g % 31, 0, 0);
+      add_uop(spec, (g + 1) % NUM_CLUSTERS, 0, 1 + g % 31, 0);
+      spec.cls[spec.size-1] = UC_BRANCH;
+      forced_q.push_back(spec);
+    end
+    previous = fired_groups;
+    run(3 * NUM_CHECKPOINTS + 10);
+    check(fired_groups == previous + NUM_CHECKPOINTS, $sformatf(
+          "%0d branch groups renamed with %0d checkpoints", fired_groups - previous,
+          NUM_CHECKPOINTS));
+    check(s_valid, "branch group waits for a checkpoint");
+    check(int'(dut.branch_mask_r) == (1 << NUM_CHECKPOINTS) - 1, "every checkpoint live");
+    clear_pct = 100;
+    run_forced(10);
+    check(fired_groups == previous + NUM_CHECKPOINTS + 1, "branch group goes after a clear");
+    drain();
+  endtask
+
+  // Directed: a kill in the cycle a group picks the last registers of a list's window
+  task automatic test_kill_in_pick(int k);
+    group_spec_t spec;
+    int previous;
+    int waited;
+    $display("rename: kill while subset %0d's exact-count pick waits in rename", k);
+    quiet_knobs();
+    clear_pct = 0;
+    request_flush = 1'b1;
+    run(2);
+
+    // Leave exactly one window of registers in list k behind a branch
+    while (free_q[k].size() > WINDOW + CLUSTER_GROUP_LIMIT) begin
+      spec = empty_spec();
+      for (int s = 0; s < CLUSTER_GROUP_LIMIT; s++) add_uop(spec, k, 1 + int'($urandom % 31), 0, 0);
+      forced_q.push_back(spec);
+      run_forced(50);
+    end
+    while (free_q[k].size() > WINDOW) begin
+      spec = empty_spec();
+      add_uop(spec, k, 1 + int'($urandom % 31), 0, 0);
+      forced_q.push_back(spec);
+      run_forced(50);
+    end
+    spec = empty_spec();
+    add_uop(spec, (k + 1) % NUM_CLUSTERS, 0, 3, 0);
+    spec.cls[0] = UC_BRANCH;
+    forced_q.push_back(spec);
+    run_forced(20);
+    run(2);
+
+    // Offer the group that takes the whole window, and kill the branch in that cycle
+    spec = empty_spec();
+    for (int s = 0; s < CLUSTER_GROUP_LIMIT; s++) add_uop(spec, k, 1 + s, 2, 0);
+    forced_q.push_back(spec);
+    previous = fired_groups;
+    request_restore = 1'b1;
+    cycle();
+    check(restore_now, "kill taken");
+    check(fired_groups == previous, "group in rename dropped by the kill");
+    check(free_q[k].size() == WINDOW, "window of the list still free after the kill");
+
+    // Take the window once more, which must now succeed
+    forced_q.push_back(spec);
+    waited = 0;
+    while (fired_groups == previous && waited < 20) begin
+      cycle();
+      waited++;
+    end
+    check(fired_groups == previous + 1, "group renamed after the kill");
+    check(free_q[k].size() == 0, "window taken after the kill");
+    clear_pct = 100;
+    commit_pct = 100;
+    drain();
+  endtask
+
   // Random traffic under one set of knobs
   task automatic random_phase(string name, int cycles);
     $display("rename: random phase %s, %0d cycles", name, cycles);
     run(cycles);
     $display(
-        "rename: %0d groups, %0d micro-ops, %0d list waits, %0d flushes, %0d restores, %0d resets",
+        "rename: %0d groups, %0d micro-ops, %0d list waits, %0d flushes, %0d kills, %0d resets",
         fired_groups, renamed_uops, list_waits, flushes, restores, resets);
   endtask
 
@@ -1288,6 +1482,8 @@ module tb_rename
     request_sched_empty = -1;
     sched_waits = 0;
     queue_waits = 0;
+    ckpt_waits = 0;
+    clears = 0;
     rst_n = 1'b0;
     drive_random_inputs();
     model_reset();
@@ -1303,6 +1499,8 @@ module tb_rename
     test_same_subset_sources();
     for (int k = 0; k < NUM_CLUSTERS; k++) test_one_subset(k);
     test_checkpoint();
+    test_checkpoint_limit();
+    for (int k = 0; k < NUM_CLUSTERS; k++) test_kill_in_pick(k);
     for (int k = 0; k < NUM_CLUSTERS; k++) test_sched_room(k);
 
     default_knobs();
@@ -1340,6 +1538,8 @@ module tb_rename
 
     $display("rename: %0d waits for scheduler room", sched_waits);
     $display("rename: %0d waits for load or store queue room", queue_waits);
+    $display("rename: %0d waits for a checkpoint, %0d checkpoints cleared", ckpt_waits, clears);
+    check(ckpt_waits > 0, "no group waited for a checkpoint");
     check(sched_waits > 0, "no group waited for scheduler room");
     check(queue_waits > 0, "no group waited for load or store queue room");
     if (errors != 0) begin
