@@ -81,11 +81,11 @@ Unit tests
        kill and flush, reset in mid-traffic
    * - ``refmodel-test``
      - reference model
-     - every program against the QEMU log, and 537 directed privileged-mode checks
+     - every program against the QEMU log, every machine-mode program by its own checks, and 537 directed
+       privileged-mode checks
    * - ``refmodel-priv``
      - reference model
-     - the recovery, privileged, interrupt and corner-case programs, user-mode ones against the QEMU log and
-       machine-mode ones by their own checks
+     - the recovery and corner-case programs that run in user mode, against the QEMU log
 
 Top-level tests
 ---------------
@@ -141,7 +141,7 @@ DTLB model (``top-page-fault``). A fetch access fault (cause 1) and the load and
 and 7) have no top-level test yet, because neither model injects them. A misaligned fetch (cause 0) cannot occur,
 because compressed instructions are supported.
 
-In ``refmodel-priv`` the reference model plays the interrupt source itself, with one instruction for one cycle, and
+In ``refmodel-test`` the reference model plays the interrupt source itself, with one instruction for one cycle, and
 a WFI waits there until an interrupt is pending and enabled in mie.
 
 .. list-table:: Recovery and privileged targets (``dv/tb/priv.mk``)

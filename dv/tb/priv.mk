@@ -37,20 +37,16 @@ $(PROG_DIR)/%.mp: $(PROG_DIR)/%.elf
 	$(patsubst %gcc,%nm,$(RISCV_CC)) $< | awk '$$3 ~ /^mp_/ {print $$1}' > $@
 	@test -s $@ || { echo "priv: $< has no mp_ label"; exit 1; }
 
-# The reference model on every program of this file
+# The reference model on the user-mode programs of this file. refmodel-test
+# runs every program of MACHINE_PROGS, so it needs their images as well.
 PRIV_REF_USER := $(PRIV_USER_PROGS) $(BR_RAND_PROGS)
-PRIV_REF_MACHINE := $(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS)
+refmodel-test: $(foreach p,$(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS),$(PROG_DIR)/$(p).hex)
 .PHONY: refmodel-priv
-refmodel-priv: $(REFMODEL_SIM) $(foreach p,$(PRIV_REF_USER),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace) \
-		$(foreach p,$(PRIV_REF_MACHINE),$(PROG_DIR)/$(p).hex)
+refmodel-priv: $(REFMODEL_SIM) $(foreach p,$(PRIV_REF_USER),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)
 	@passed=0; failed=0; \
 	for p in $(PRIV_REF_USER); do \
 	  if $(REFMODEL_SIM) +verilator+quiet +name=$$p +hex=$(PROG_DIR)/$$p.hex \
 	      +trace=$(PROG_DIR)/$$p.trace; \
-	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "refmodel-priv: $$p failed"; fi; \
-	done; \
-	for p in $(PRIV_REF_MACHINE); do \
-	  if $(REFMODEL_SIM) +verilator+quiet +name=$$p +hex=$(PROG_DIR)/$$p.hex; \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "refmodel-priv: $$p failed"; fi; \
 	done; \
 	echo "refmodel-priv: $$passed passed, $$failed failed"; \
