@@ -42,6 +42,8 @@ Tests expected to fail
      - need the load-store unit
    * - ``top-page-fault``
      - needs the load-store unit and the trap unit
+   * - ``top-rand-mem-wrong-path``
+     - needs the load-store unit and branch recovery
    * - ``top-priv_trap``
      - needs the CSR and trap unit
    * - ``top-mispredict``

@@ -153,8 +153,10 @@ block keep the reservation differently. Even seeds let the assembler compress.
      - the common stressed front end and cache
    * - ``top-rand-mem``
      - ``rand_mix_1`` to ``rand_mix_8``
-     - cache stalls, misses up to 80 cycles, 8, 4, 2 or 1 banks, out-of-order answers, DTLB misses, and 10%
-       mispredicted branches in ``rand_mix_5`` to ``rand_mix_8``
+     - cache stalls, misses up to 80 cycles, 8, 4, 2 or 1 banks, out-of-order answers, DTLB misses
+   * - ``top-rand-mem-wrong-path``
+     - ``rand_mix_5`` to ``rand_mix_8``
+     - as ``top-rand-mem``, with 10% of branches mispredicted, so that wrong-path accesses are killed
    * - ``top-lsu-stress``
      - ``mem_ldst``, ``mem_amo``
      - 40% misses up to 60 cycles, 30% stalls, 20% DTLB misses

@@ -192,16 +192,23 @@ top-reset-miss: $(call tb_needs,default,mem_ldst rand_mix_2)
 	@$(call tb_execute,top-reset-miss,$(TB_RESET_MISS_JOBS),mem_ldst rand_mix_2)
 
 # Random mixed programs on a busy cache: misses, stalls, bank conflicts with
-# fewer banks, out-of-order answers and DTLB misses. The last four also take
-# wrong paths after chosen mispredicts, so wrong-path accesses are killed.
+# fewer banks, out-of-order answers and DTLB misses
 TB_RAND_MEM_STRESS := +fe_bubble=10 +fe_partial=20 +dc_stall=20 +dc_miss=25 \
 	+dc_miss_latency=80 +dc_hit_latency=4 +tlb_miss=10
 TB_RAND_MEM_JOBS = $(foreach n,$(RAND_MIX_SEEDS),$(call tb_job,top-rand-mem,default,rand_mix_$(n), \
-	rand_mix_$(n),$(TB_RAND_MEM_STRESS) +dc_banks=$(word $(n),8 4 2 1 8 4 2 1) \
-	+mispredict=$(word $(n),0 0 0 0 10 10 10 10) +seed=$(n)))
+	rand_mix_$(n),$(TB_RAND_MEM_STRESS) +dc_banks=$(word $(n),8 4 2 1 8 4 2 1) +seed=$(n)))
 .PHONY: top-rand-mem
 top-rand-mem: $(call tb_needs,default,$(RAND_MIX_PROGS))
 	@$(call tb_execute,top-rand-mem,$(TB_RAND_MEM_JOBS),$(RAND_MIX_PROGS))
+
+# The same with chosen mispredicts, so wrong-path accesses are killed
+TB_RAND_MEM_WRONG_PROGS := rand_mix_5 rand_mix_6 rand_mix_7 rand_mix_8
+TB_RAND_MEM_WRONG_JOBS = $(foreach p,$(TB_RAND_MEM_WRONG_PROGS), \
+	$(call tb_job,top-rand-mem-wrong-path,default,$(p),$(p), \
+	  $(TB_RAND_MEM_STRESS) +mispredict=10 +seed=21))
+.PHONY: top-rand-mem-wrong-path
+top-rand-mem-wrong-path: $(call tb_needs,default,$(TB_RAND_MEM_WRONG_PROGS))
+	@$(call tb_execute,top-rand-mem-wrong-path,$(TB_RAND_MEM_WRONG_JOBS),$(TB_RAND_MEM_WRONG_PROGS))
 
 # The smallest load and store queues (16 and 12 entries) under the same traffic
 TB_SWEEP_MEM_PROGS := mem_ldst mem_forward rand_mix_1 rand_mix_4
@@ -230,7 +237,7 @@ top-store-drain: $(call tb_needs,default,lsu_store_then_spin)
 # Expected failures, each with its reason, reported by test-known
 KNOWN_FAIL_TESTS := $(addprefix top-,$(TB_MEM_CASES)) top-priv_trap top-mispredict \
 	top-lsu-stress top-page-fault top-reset-miss top-rand-mem top-sweep-mem-s40d8 top-load-rate \
-	top-store-drain \
+	top-store-drain top-rand-mem-wrong-path \
 	$(PRIV_KNOWN_FAIL)
 $(foreach p,$(TB_MEM_CASES),$(eval TB_REASON_top-$(p) := loads and stores need the load-store unit))
 TB_REASON_top-mem_amo := AMO, LR and SC need the load-store unit
@@ -243,6 +250,7 @@ TB_REASON_top-rand-mem := random loads, stores and atomics need the load-store u
 TB_REASON_top-sweep-mem-s40d8 := the smallest queues need the load-store unit
 TB_REASON_top-load-rate := the load rate needs the load-store unit
 TB_REASON_top-store-drain := the store drain needs the load-store unit
+TB_REASON_top-rand-mem-wrong-path := wrong-path accesses need the load-store unit and branch recovery
 
 .PHONY: test-known
 test-known:
