@@ -32,6 +32,11 @@ UNIT_TESTS = [
     ("fl_regfile", "test-cluster"),
     ("fl_mul", "test-muldiv"),
     ("fl_div", "test-muldiv"),
+    ("fl_lsu", "test-lsu"),
+    ("fl_lq", "test-lsu"),
+    ("fl_sq", "test-lsu"),
+    ("fl_recover", "test-recover"),
+    ("fl_ckpt", "test-recover"),
 ]
 
 # Fault operators, tried in this order on a drawn line
@@ -113,10 +118,11 @@ def refresh(rows):
     return kept
 
 
-def draw(control_count, data_count):
+def draw(control_count, data_count, units):
     rows = refresh(read_table())
     taken = {(row["file"], row["line"]) for row in rows}
     files = [path for path in sorted(os.listdir("rtl")) if path.endswith(".sv")]
+    files = [path for path in files if not units or path.startswith(tuple(units))]
     files = [os.path.join("rtl", path) for path in files if unit_test(path)]
     control, data = candidates(files)
     picks = []
@@ -226,10 +232,11 @@ def main():
     parser.add_argument("--data", type=int, default=15, help="lines to draw from the datapath")
     parser.add_argument("--build", default="build")
     parser.add_argument("--tests", default="", help="space-separated unit test targets to run")
+    parser.add_argument("--units", default="", help="space-separated file name prefixes to draw from")
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.control, args.data)
+        draw(args.control, args.data, args.units.split())
         return 0
     return run(args.build, args.tests.split(), args.jobs)
 
