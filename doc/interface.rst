@@ -330,10 +330,11 @@ follow a lookup on that lane.
      - 1
      - the access raises a load or store access fault
 
-``o_tlb_flush.valid`` is high for one cycle when SFENCE.VMA executes. ``all_addr`` and ``all_asid`` say that rs1 or
-rs2 of the instruction was x0. Otherwise ``vaddr`` and ``asid`` give the address and address space to flush.
-SFENCE.VMA waits until every older store has been written, flushes the DTLB, and then discards every younger
-instruction and redirects fetch to the next instruction, so no access after it uses a translation made before it.
+``o_tlb_flush.valid`` is high for one cycle after SFENCE.VMA retires, and after a write to satp, mstatus or sstatus
+retires. The block always sets ``all_addr`` and ``all_asid``, so the DTLB flushes every entry, and ``vaddr`` and
+``asid`` are 0. SFENCE.VMA waits until every older store has been written, flushes the DTLB, and then discards every
+younger instruction and redirects fetch to the next instruction, so no access after it uses a translation made
+before it.
 
 Interrupt lines
 ---------------
@@ -414,10 +415,27 @@ make the ones below. The CSR numbers and fields are listed in ``include/fl_csr.h
        architectural state, so the reference model retires it at once.
    * - FENCE.I
      - retires and redirects fetch to the next instruction
+   * - CSR access
+     - an access that writes (CSRRW and CSRRWI always, the others with a nonzero rs1 field or immediate) redirects
+       fetch to the next instruction after it retires, and an access that only reads does not
+   * - SFENCE.VMA
+     - illegal in U mode, and in S mode while mstatus.TVM is set. It flushes the whole DTLB (``o_tlb_flush`` with
+       ``all_addr`` and ``all_asid`` set, whatever rs1 and rs2 hold) and redirects fetch to the next instruction.
+   * - Writes to satp, mstatus and sstatus
+     - flush the whole DTLB, as SFENCE.VMA does, one cycle after the write retires
    * - mstatus.MPP written with 2
      - keeps its old value
    * - mtvec and stvec
      - direct and vectored modes, bit 1 reads 0
+   * - mepc and sepc
+     - bit 0 reads 0
+   * - mcause and scause
+     - keep all 64 bits written
+   * - medeleg
+     - bits 0 to 9, 12, 13 and 15 are writable, and the others read 0 (ECALL from M mode is never delegated)
+   * - mideleg, mip and sip
+     - SSI, STI and SEI are writable in mideleg and mip, and only SSI in sip, when it is delegated. The SEI bit of
+       mip reads as the written bit or the external line, and a CSRRS or CSRRC of mip uses the written bit alone.
    * - satp
      - modes 0 (bare), 8 (Sv39) and 9 (Sv48) are accepted, and a write of another mode is ignored
    * - misa
@@ -426,9 +444,156 @@ make the ones below. The CSR numbers and fields are listed in ``include/fl_csr.h
      - the PC for EBREAK and fetch faults, the instruction word for illegal instructions, the faulting address for
        misaligned, access and page faults, and 0 otherwise
    * - mcycle and minstret
-     - mcycle counts clock cycles and minstret counts retired instructions, so a cracked instruction counts once
+     - mcycle counts clock cycles and minstret counts retired instructions, so a cracked instruction counts once. A
+       CSR write to either replaces its step in that cycle.
+   * - mcountinhibit
+     - CY and IR are writable and stop mcycle and minstret, and the other bits read 0
+   * - mcounteren and scounteren
+     - all 32 bits are writable. cycle, instret and hpmcounter3 to 31 raise an illegal-instruction trap in S mode
+       when the mcounteren bit is clear, and in U mode when either bit is clear.
    * - time and the performance counters
-     - time raises an illegal-instruction trap, and mhpmcounter3 to 31 read as zero
+     - time raises an illegal-instruction trap, and mhpmcounter3 to 31, hpmcounter3 to 31 and mhpmevent3 to 31
+       read as zero and ignore writes
+   * - menvcfg, senvcfg, mvendorid, marchid, mimpid, mhartid and mconfigptr
+     - read as zero, and menvcfg and senvcfg ignore writes
+   * - Any other CSR number
+     - raises an illegal-instruction trap, as does an access below the CSR's privilege level, a write to a
+       read-only CSR, and satp in S mode while mstatus.TVM is set. This includes the PMP CSRs, which are not
+       implemented.
+   * - Interrupt lines
+     - ``i_irq`` is registered before it reaches mip, so a line is seen in mip one cycle after it rises
+   * - ECALL
+     - cause 8, 9 or 11 for U, S or M mode
+
+Control and status registers
+----------------------------
+
+Every CSR below is 64 bits wide. Access gives the lowest privilege that may read the register, and RO marks a
+register that no mode may write. Reset values are 0 unless the table gives another.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Number
+     - Access
+     - Reset
+     - Contents
+   * - sstatus
+     - 0x100
+     - S
+     - UXL = 2
+     - view of mstatus: SIE, SPIE, SPP, SUM, MXR and UXL
+   * - sie, sip
+     - 0x104, 0x144
+     - S
+     -
+     - mie and mip masked by mideleg
+   * - stvec
+     - 0x105
+     - S
+     -
+     - trap vector base and mode
+   * - scounteren
+     - 0x106
+     - S
+     -
+     - counter enables for U mode
+   * - senvcfg
+     - 0x10A
+     - S
+     -
+     - reads 0
+   * - sscratch, sepc, scause, stval
+     - 0x140 to 0x143
+     - S
+     -
+     - S-mode trap registers
+   * - satp
+     - 0x180
+     - S
+     -
+     - MODE (63:60), ASID (59:44), PPN (43:0)
+   * - mstatus
+     - 0x300
+     - M
+     - UXL = SXL = 2, MPP = 0
+     - SIE, MIE, SPIE, MPIE, SPP, MPP, MPRV, SUM, MXR, TVM, TW, TSR, UXL, SXL
+   * - misa
+     - 0x301
+     - M
+     - 0x8000000000141105
+     - read-only, writes ignored
+   * - medeleg, mideleg
+     - 0x302, 0x303
+     - M
+     -
+     - delegation of exceptions and interrupts to S mode
+   * - mie
+     - 0x304
+     - M
+     -
+     - SSIE, MSIE, STIE, MTIE, SEIE, MEIE
+   * - mtvec
+     - 0x305
+     - M
+     -
+     - trap vector base and mode
+   * - mcounteren
+     - 0x306
+     - M
+     -
+     - counter enables for S mode
+   * - menvcfg
+     - 0x30A
+     - M
+     -
+     - reads 0
+   * - mcountinhibit
+     - 0x320
+     - M
+     -
+     - CY (bit 0) and IR (bit 2)
+   * - mhpmevent3 to 31
+     - 0x323 to 0x33F
+     - M
+     -
+     - read 0
+   * - mscratch, mepc, mcause, mtval
+     - 0x340 to 0x343
+     - M
+     -
+     - M-mode trap registers
+   * - mip
+     - 0x344
+     - M
+     -
+     - SSIP, STIP and SEIP written, MSIP, MTIP, MEIP and the SEI line from ``i_irq``
+   * - mcycle, minstret
+     - 0xB00, 0xB02
+     - M
+     -
+     - cycle and retired-instruction counters
+   * - mhpmcounter3 to 31
+     - 0xB03 to 0xB1F
+     - M
+     -
+     - read 0
+   * - cycle, instret
+     - 0xC00, 0xC02
+     - U, RO
+     -
+     - views of mcycle and minstret, under the counter enables
+   * - hpmcounter3 to 31
+     - 0xC03 to 0xC1F
+     - U, RO
+     -
+     - read 0, under the counter enables
+   * - mvendorid, marchid, mimpid, mhartid, mconfigptr
+     - 0xF11 to 0xF15
+     - M, RO
+     -
+     - read 0
 
 Reset
 -----
@@ -449,11 +614,10 @@ cycle after ``rst_n`` rises, and its first valid slot gives the first PC.
 What the block does not do yet
 ------------------------------
 
-The load-store unit, branch recovery and the CSR and trap unit are not built yet. Until they are, the block accepts
-and executes every ALU, branch, jump, multiply and divide instruction, and the memory, CSR and trap ports stay idle.
-FENCE and FENCE.I retire at once, because no memory access is ever in flight. A load, store, AMO or LR never
-completes, and a CSR access is dropped by the cluster that issues it (a simulation assertion flags it) and never
-completes, so a program that uses one stops there. A trapping
-instruction (ECALL, EBREAK, an illegal instruction or a fetch fault) gives its trace record with ``trap`` set, and
-the block then commits nothing more. A mispredicted branch is reported inside the block and is not recovered, so the
-front end must deliver the correct path.
+The load-store unit and branch recovery are not built yet. Until they are, the block accepts and executes every ALU,
+branch, jump, multiply, divide and CSR instruction, and the cache and DTLB request ports stay idle. FENCE retires at
+once, because no memory access is ever in flight. A load, store, AMO or LR never completes, so a program that uses
+one stops there. A trapping instruction (ECALL, EBREAK, an illegal instruction or a fetch fault) or an interrupt
+gives its trace record with ``trap`` set, and the block then commits nothing more, because the trap redirect never
+reaches the front end. So does an xRET, a CSR write, FENCE.I or SFENCE.VMA after it retires. A mispredicted branch is
+reported inside the block and is not recovered, so the front end must deliver the correct path.

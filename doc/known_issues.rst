@@ -19,8 +19,10 @@ Features not built
      - Checkpoints, the oldest-first mispredict pick and the kill broadcast have no RTL yet. A mispredicted branch
        is reported by its branch unit and not recovered. Rename already saves and restores its state through its
        checkpoint ports, which the top ties off.
-   * - CSR and trap unit
-     - CSR accesses never complete, a trap stops commit, and interrupts are ignored.
+   * - Trap and serializing redirects
+     - The CSR unit and the ROB raise their redirects (trap, xRET, replay, serializing), but nothing turns them into
+       the flush and the front-end redirect until branch recovery is wired. The block therefore commits nothing after
+       the first trap, xRET, CSR write, FENCE.I or SFENCE.VMA.
 
 Tests expected to fail
 ----------------------

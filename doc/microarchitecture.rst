@@ -395,9 +395,69 @@ commits nothing from it on and raises a ``REDIRECT_REPLAY`` to that entry's PC, 
 CSRs, traps and interrupts
 --------------------------
 
-The CSR unit (``fl_csr``) holds the M and S trap registers, delegation, the counters and satp. A CSR access issues on
-ALU 0 only at the ROB head. Its cluster sends the CSR address in RR (``csr_req_t``), the CSR unit answers in EX with
-the old value and whether the access is illegal (``csr_resp_t``), and ALU 0 writes the old value to ``rd``. The write
-operand leaves EX in a ``csr_write_t``, and the CSR unit applies it when the access commits. Exceptions are recorded
-in the ROB and taken at commit, and interrupts are taken at commit as the interface specification gives. The CSR unit
-gives the LSU the translation context (``mem_ctx_t``) and drives the DTLB flush.
+The CSR unit (``fl_csr``) holds the privilege level, mstatus, the M and S trap registers, delegation, the interrupt
+enables, the counters and satp. Its registers and their choices are in the interface specification.
+
+A CSR access issues on ALU 0 only at the ROB head, so at most one is in flight and it always reads state that every
+older instruction has finished with. Its cluster sends the CSR number in RR (``csr_req_t``, with ``writes`` low when
+rs1 is x0 or the immediate is zero). The CSR unit registers the old value and the legality check, so both reach the
+cluster in EX (``csr_resp_t``). ALU 0 writes the old value to ``rd`` and completes the access, with an
+illegal-instruction exception when the check failed. The write operand leaves the cluster in WB (``csr_write_t``),
+and the CSR unit holds it until the ROB reports the commit (``o_commit_csr``), computes the new value from the
+current one, and writes it. A flush drops a held operand. A write then redirects fetch to the next instruction
+through the ROB, so no younger instruction has seen the old state.
+
+Traps and xRET leave the ROB registered (C2). In the next cycle the CSR unit updates the trap registers, mstatus
+and the privilege level, and registers the redirect (``o_trap_redirect``, ``REDIRECT_TRAP`` to the vector or
+``REDIRECT_XRET`` to xepc) for the recovery unit. The ROB commits nothing from the trap until the flush comes
+back. A trap is delegated to S when the hart is below M mode and the cause's bit is set in medeleg or mideleg. A
+vectored trap vector adds four times the cause for interrupts only.
+
+The ROB checks the privilege rules of MRET, SRET, WFI and SFENCE.VMA when the instruction is the oldest, from the
+CSR unit's ``o_mret_illegal``, ``o_sret_illegal``, ``o_wfi_illegal`` and ``o_sfence_illegal``. It also gives ECALL
+its cause from ``o_priv``, because decode cannot know the privilege at commit.
+
+The interrupt lines are registered once and form the hardware bits of mip. The CSR unit computes the interrupt to
+take every cycle from its own registers. An interrupt whose bit is set in mideleg is taken only below M mode, and in
+S mode only with SIE set. Any other interrupt is taken below M mode, and in M mode only with MIE set. M-level
+interrupts win over S-level ones, and within a level the order is MEI, MSI, MTI, SEI, SSI, STI. The ROB takes the
+interrupt as its reorder-buffer section describes. A WFI wakes when any interrupt is pending and enabled in mie,
+whatever MIE, SIE and mideleg say.
+
+.. list-table:: ``fl_csr`` ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_csr_req``, ``o_csr_resp``, ``i_csr_write``
+     - in, out, in
+     - the CSR access of each cluster's ALU 0, at most one at a time
+   * - ``i_commit_csr``, ``i_commit_mret``, ``i_commit_sret``, ``i_commit_sfence``, ``i_retired``
+     - in
+     - from the ROB's commit outputs
+   * - ``i_trap_valid``, ``i_trap_irq``, ``i_trap_cause``, ``i_trap_pc``, ``i_trap_tval``
+     - in
+     - the trap taken at commit
+   * - ``o_trap_redirect``
+     - out
+     - ``commit_redirect_t`` for a trap or xRET, one cycle after the ROB reports it
+   * - ``o_irq_valid``, ``o_irq_cause``, ``o_wfi_wake``
+     - out
+     - the interrupt to take, and the WFI wake-up
+   * - ``o_priv``, ``o_mret_illegal``, ``o_sret_illegal``, ``o_wfi_illegal``, ``o_sfence_illegal``
+     - out
+     - privilege and the rules of the system instructions, to the ROB
+   * - ``o_mem_ctx``
+     - out
+     - ``mem_ctx_t`` for the LSU, with MPRV applied
+   * - ``o_tlb_flush``
+     - out
+     - the DTLB flush of the top-level port
+   * - ``i_irq``, ``i_flush``
+     - in
+     - interrupt lines and flush
+
+mcycle counts every cycle and minstret adds the ROB's retired count, up to eight per cycle, unless mcountinhibit
+stops them. A CSR write to a counter replaces that cycle's step. A read of minstret by a CSR access counts every
+older instruction, because the access reaches RR at least two cycles after the older instructions commit.

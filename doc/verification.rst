@@ -60,6 +60,11 @@ Unit tests
      - commit order and width, trace records, LQ and SQ release bits, traps, interrupts in place of the oldest entry
        and after a sent atomic or a WFI, replay and serializing redirects, FENCE held for the store drain, must-be-oldest
        entries, cracked instructions, kill and flush
+   * - ``test-csr``
+     - ``fl_csr``
+     - every CSR read and its legality against a model of the privileged rules, writes with read-modify-write,
+       traps with delegation and vectored interrupts, MRET and SRET, the interrupt choice, privilege outputs,
+       translation context and DTLB flush, counters with mcountinhibit, flushed accesses
    * - ``test-sched``
      - ``fl_sched``, ``fl_wakeup``
      - cycle-exact select against a model, readiness timing for own and neighbor tags, lanes, multiplier and divider

@@ -13,6 +13,7 @@ rtl/fl_rename.sv
 rtl/fl_rob_status.sv
 rtl/fl_rob_payload.sv
 rtl/fl_rob.sv
+rtl/fl_csr.sv
 rtl/fl_wakeup.sv
 rtl/fl_sched_select.sv
 rtl/fl_sched.sv

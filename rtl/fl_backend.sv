@@ -82,6 +82,21 @@ module fl_backend
   logic commit_sret;
   logic commit_sfence;
 
+  // CSR unit
+  csr_req_t [NUM_CLUSTERS-1:0] csr_req;
+  csr_resp_t csr_resp;
+  csr_write_t [NUM_CLUSTERS-1:0] csr_write;
+  commit_redirect_t csr_redirect;
+  logic irq_valid;
+  cause_t irq_cause;
+  logic wfi_wake;
+  priv_e priv;
+  logic mret_illegal;
+  logic sret_illegal;
+  logic wfi_illegal;
+  logic sfence_illegal;
+  mem_ctx_t mem_ctx;
+
   // Cluster side
   logic [NUM_CLUSTERS-1:0][SCHED_COUNT_W-1:0] sched_occupancy;
   wakeup_t [NUM_CLUSTERS-1:0][RESULTS_PER_CLUSTER-1:0] wakeup;
@@ -128,7 +143,6 @@ module fl_backend
   assign o_dc_req = '0;
   assign o_tlb_req_valid = '0;
   assign o_tlb_req = '0;
-  assign o_tlb_flush = '0;
   assign load_wakeup = '0;
   assign load_result = '0;
   assign complete_mem = '0;
@@ -229,11 +243,48 @@ module fl_backend
       .o_commit_sfence      (commit_sfence),
       .i_store_drained      (1'b1),
       .i_head_sent          (1'b0),
-      .i_irq_valid          (1'b0),
-      .i_irq_cause          ('0),
-      .i_wfi_wake           (1'b1),
+      .i_irq_valid          (irq_valid),
+      .i_irq_cause          (irq_cause),
+      .i_wfi_wake           (wfi_wake),
+      .i_priv               (priv),
+      .i_mret_illegal       (mret_illegal),
+      .i_sret_illegal       (sret_illegal),
+      .i_wfi_illegal        (wfi_illegal),
+      .i_sfence_illegal     (sfence_illegal),
       .i_branch             (branch),
       .i_flush              (flush)
+  );
+
+  // CSRs, traps and interrupts
+  fl_csr u_csr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_csr_req       (csr_req),
+      .o_csr_resp      (csr_resp),
+      .i_csr_write     (csr_write),
+      .i_commit_csr    (commit_csr),
+      .i_commit_mret   (commit_mret),
+      .i_commit_sret   (commit_sret),
+      .i_commit_sfence (commit_sfence),
+      .i_retired       (retired),
+      .i_trap_valid    (trap_valid),
+      .i_trap_irq      (trap_irq),
+      .i_trap_cause    (trap_cause),
+      .i_trap_pc       (trap_pc),
+      .i_trap_tval     (trap_tval),
+      .o_trap_redirect (csr_redirect),
+      .o_irq_valid     (irq_valid),
+      .o_irq_cause     (irq_cause),
+      .o_wfi_wake      (wfi_wake),
+      .o_priv          (priv),
+      .o_mret_illegal  (mret_illegal),
+      .o_sret_illegal  (sret_illegal),
+      .o_wfi_illegal   (wfi_illegal),
+      .o_sfence_illegal(sfence_illegal),
+      .o_mem_ctx       (mem_ctx),
+      .o_tlb_flush     (o_tlb_flush),
+      .i_irq           (i_irq),
+      .i_flush         (flush)
   );
 
   // Clusters
@@ -309,6 +360,9 @@ module fl_backend
         .o_agu          (agu[c]),
         .o_complete     (complete_alu[c]),
         .o_resolve      (resolve[c]),
+        .o_csr_req      (csr_req[c]),
+        .i_csr_resp     (csr_resp),
+        .o_csr_write    (csr_write[c]),
         .i_branch       (branch),
         .i_flush        (flush)
     );

@@ -21,6 +21,9 @@ module fl_cluster
     output agu_t                                                     o_agu,
     output complete_t      [          ALU_PORTS-1:0]                 o_complete,
     output resolve_t                                                 o_resolve,
+    output csr_req_t                                                 o_csr_req,
+    input  csr_resp_t                                                i_csr_resp,
+    output csr_write_t                                               o_csr_write,
     input  branch_bcast_t                                            i_branch,
     input  logic                                                     i_flush
 );
@@ -45,6 +48,16 @@ module fl_cluster
 
   function automatic logic is_memory(uop_class_e cls);
     return cls inside {UC_LOAD, UC_STORE, UC_AMO, UC_LR, UC_SC, UC_STDATA};
+  endfunction
+
+  // A CSR access writes unless its source is x0 or its immediate is zero
+  function automatic logic csr_writes(op_e op, logic source_valid, logic [AREG_W-1:0] uimm);
+    case (op)
+      OP_CSRRW, OP_CSRRWI: return 1'b1;
+      OP_CSRRS, OP_CSRRC: return source_valid;
+      OP_CSRRSI, OP_CSRRCI: return uimm != '0;
+      default: return 1'b0;
+    endcase
   endfunction
 
   // Read registers (RR)
@@ -84,6 +97,20 @@ module fl_cluster
           !bmask_killed(i_issue[p].bmask, i_branch, i_flush);
       ex_issue_nxt[p].bmask = bmask_cleared(i_issue[p].bmask, i_branch);
     end
+  end
+
+  // Send the CSR address of ALU 0
+  always_comb begin
+    o_csr_req = '0;
+    o_csr_req.valid = ex_issue_nxt[PORT_ALU0].valid && (i_issue[PORT_ALU0].cls == UC_CSR) && rst_n;
+    o_csr_req.addr = i_issue[PORT_ALU0].imm[CSR_ADDR_W-1:0];
+    o_csr_req.op = i_issue[PORT_ALU0].op;
+    o_csr_req.writes = csr_writes(
+      i_issue[PORT_ALU0].op,
+      i_issue[PORT_ALU0].src1_valid || i_issue[PORT_ALU0].src2_valid,
+      i_issue[PORT_ALU0].imm[CSR_ADDR_W+:AREG_W]
+    );
+    o_csr_req.rob_id = i_issue[PORT_ALU0].rob_id;
   end
 
   // Register the issued micro-ops
@@ -164,8 +191,11 @@ module fl_cluster
   logic  alu0_is_alu;
   logic  alu0_is_branch;
 
+  logic  alu0_is_csr;
+
   assign alu0_is_alu = (ex_issue_r[PORT_ALU0].cls == UC_ALU);
   assign alu0_is_branch = ex_issue_r[PORT_ALU0].cls inside {UC_BRANCH, UC_JUMP};
+  assign alu0_is_csr = (ex_issue_r[PORT_ALU0].cls == UC_CSR);
 
   fl_alu u_alu0 (
       .clk      (clk),
@@ -291,17 +321,26 @@ module fl_cluster
   resolve_t                            resolve_nxt;
   agu_t                                agu_nxt;
 
-  // Register ALU 0 results
+  // Register ALU 0 results. A CSR access writes rd with the old value even when it is illegal,
+  // because its dependents were woken at select and the trap discards them.
   always_comb begin
     write_nxt[PORT_ALU0].valid = live[PORT_ALU0] && ex_issue_r[PORT_ALU0].rd_valid &&
-        (alu0_is_alu || (ex_issue_r[PORT_ALU0].cls == UC_JUMP));
+        (alu0_is_alu || alu0_is_csr || (ex_issue_r[PORT_ALU0].cls == UC_JUMP));
     write_nxt[PORT_ALU0].prd = ex_issue_r[PORT_ALU0].prd;
-    write_nxt[PORT_ALU0].value = alu0_is_alu ? alu0_result : branch_link;
+    if (alu0_is_csr) begin
+      write_nxt[PORT_ALU0].value = i_csr_resp.value;
+    end else if (alu0_is_alu) begin
+      write_nxt[PORT_ALU0].value = alu0_result;
+    end else begin
+      write_nxt[PORT_ALU0].value = branch_link;
+    end
     write_bmask_nxt[PORT_ALU0] = live_bmask[PORT_ALU0];
 
     complete_nxt[PORT_ALU0] = '0;
-    complete_nxt[PORT_ALU0].valid = live[PORT_ALU0] && (alu0_is_alu || alu0_is_branch);
+    complete_nxt[PORT_ALU0].valid = live[PORT_ALU0] && (alu0_is_alu || alu0_is_branch || alu0_is_csr);
     complete_nxt[PORT_ALU0].rob_id = ex_issue_r[PORT_ALU0].rob_id;
+    complete_nxt[PORT_ALU0].exc_valid = alu0_is_csr && i_csr_resp.illegal;
+    complete_nxt[PORT_ALU0].exc_cause = CAUSE_ILLEGAL_INSN;
 
     resolve_nxt.valid = live[PORT_ALU0] && alu0_is_branch;
     resolve_nxt.rob_id = ex_issue_r[PORT_ALU0].rob_id;
@@ -351,10 +390,35 @@ module fl_cluster
     agu_nxt.sq_id = ex_issue_r[PORT_LOAD].sq_id;
   end
 
+  // Register the CSR write operand
+  csr_write_t csr_write_nxt;
+
+  always_comb begin
+    csr_write_nxt.valid = live[PORT_ALU0] && alu0_is_csr && !i_csr_resp.illegal && csr_writes(
+      ex_issue_r[PORT_ALU0].op,
+      ex_issue_r[PORT_ALU0].src1_valid || ex_issue_r[PORT_ALU0].src2_valid,
+      ex_issue_r[PORT_ALU0].imm[CSR_ADDR_W+:AREG_W]
+    );
+    csr_write_nxt.addr = ex_issue_r[PORT_ALU0].imm[CSR_ADDR_W-1:0];
+    csr_write_nxt.op = ex_issue_r[PORT_ALU0].op;
+    csr_write_nxt.writes = csr_writes(
+      ex_issue_r[PORT_ALU0].op,
+      ex_issue_r[PORT_ALU0].src1_valid || ex_issue_r[PORT_ALU0].src2_valid,
+      ex_issue_r[PORT_ALU0].imm[CSR_ADDR_W+:AREG_W]
+    );
+    csr_write_nxt.rob_id = ex_issue_r[PORT_ALU0].rob_id;
+    if (ex_issue_r[PORT_ALU0].op inside {OP_CSRRWI, OP_CSRRSI, OP_CSRRCI}) begin
+      csr_write_nxt.operand = xlen_t'(ex_issue_r[PORT_ALU0].imm[CSR_ADDR_W+:AREG_W]);
+    end else begin
+      csr_write_nxt.operand = rs1_value[PORT_ALU0];
+    end
+  end
+
   always_ff @(posedge clk) begin
     o_write <= write_nxt;
     write_bmask_r <= write_bmask_nxt;
     o_complete <= complete_nxt;
+    o_csr_write <= csr_write_nxt;
     o_resolve <= resolve_nxt;
     o_agu <= agu_nxt;
     if (!rst_n) begin
@@ -366,6 +430,7 @@ module fl_cluster
       end
       o_resolve.valid <= 1'b0;
       o_agu.valid <= 1'b0;
+      o_csr_write.valid <= 1'b0;
     end
   end
 
@@ -390,9 +455,8 @@ module fl_cluster
   end
 
   // Check classes per port
-  // CSR accesses do not execute in the cluster yet, so one issued on ALU 0 is flagged.
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_issue[PORT_ALU0].valid |-> i_issue[PORT_ALU0].cls inside {UC_ALU, UC_BRANCH, UC_JUMP})
+      i_issue[PORT_ALU0].valid |-> i_issue[PORT_ALU0].cls inside {UC_ALU, UC_BRANCH, UC_JUMP, UC_CSR})
   else $error("cluster %0d ALU 0 issued class %s", CLUSTER_ID, i_issue[PORT_ALU0].cls.name());
   assert property (@(posedge clk) disable iff (!rst_n)
       i_issue[PORT_ALU1].valid |-> i_issue[PORT_ALU1].cls inside {UC_ALU, UC_MUL, UC_DIV})

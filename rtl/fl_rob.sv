@@ -33,6 +33,11 @@ module fl_rob
     input  logic                                               i_irq_valid,
     input  cause_t                                             i_irq_cause,
     input  logic                                               i_wfi_wake,
+    input  priv_e                                              i_priv,
+    input  logic                                               i_mret_illegal,
+    input  logic                                               i_sret_illegal,
+    input  logic                                               i_wfi_illegal,
+    input  logic                                               i_sfence_illegal,
     input  branch_bcast_t                                      i_branch,
     input  logic                                               i_flush
 );
@@ -128,7 +133,9 @@ module fl_rob
   // Head window
   logic             [  COMMIT_WIDTH-1:0] head_valid;
   logic             [  COMMIT_WIDTH-1:0] head_complete;
+  logic             [  COMMIT_WIDTH-1:0] status_exception;
   logic             [  COMMIT_WIDTH-1:0] head_exception;
+  logic                                  system_illegal;
   logic             [  COMMIT_WIDTH-1:0] head_must_be_oldest;
   logic             [  COMMIT_WIDTH-1:0] head_replay;
   xlen_t            [  COMMIT_WIDTH-1:0] head_pc;
@@ -224,7 +231,7 @@ module fl_rob
       .i_retire             (retire),
       .o_head_valid         (head_valid),
       .o_head_complete      (head_complete),
-      .o_head_exception     (head_exception),
+      .o_head_exception     (status_exception),
       .o_head_must_be_oldest(head_must_be_oldest),
       .o_head_replay        (head_replay),
       .i_flush              (i_flush)
@@ -270,13 +277,19 @@ module fl_rob
   assign branch_offset = rob_distance(head_r, i_branch.rob_id);
   assign open = !redirect_pending_r && !i_flush;
 
+  // Check the privilege of a system instruction at the head, where the state is current
+  assign system_illegal = (head_mret && i_mret_illegal) || (head_sret && i_sret_illegal) ||
+      (head_wfi[0] && i_wfi_illegal) || (head_sfence && i_sfence_illegal);
+
   always_comb begin
+    head_exception    = status_exception;
+    head_exception[0] = status_exception[0] || system_illegal;
     for (int k = 0; k < COMMIT_WIDTH; k++) begin
       live[k] = (rob_count_t'(k) < count_r) && head_valid[k] &&
           !(kill && (rob_count_t'(k) > branch_offset));
       ready[k] = live[k] && head_complete[k] && !head_replay[k] &&
           ((k == 0) || !head_must_be_oldest[k]) && !(head_drain[k] && !i_store_drained) &&
-          !(head_wfi[k] && !i_wfi_wake);
+          !(head_wfi[k] && !i_wfi_wake && !head_exception[k]);
     end
   end
 
@@ -305,11 +318,18 @@ module fl_rob
 
   // Select the trap cause and value per slot. An illegal instruction reported at execute
   // (a CSR access) takes its word from the payload, because the cluster does not hold it.
+  // Decode marks every ECALL with the M-mode cause, and the privilege fixes it here.
   always_comb begin
     for (int k = 0; k < COMMIT_WIDTH; k++) begin
-      if (head_trap[k]) begin
+      if (head_trap[k] && (head_cause[k] == CAUSE_ECALL_M)) begin
+        slot_cause[k] = CAUSE_ECALL_U + cause_t'(i_priv);
+        slot_tval[k]  = '0;
+      end else if (head_trap[k]) begin
         slot_cause[k] = head_cause[k];
         slot_tval[k]  = decode_trap_value(head_cause[k], head_pc[k], head_word[k]);
+      end else if ((k == 0) && system_illegal) begin
+        slot_cause[k] = CAUSE_ILLEGAL_INSN;
+        slot_tval[k]  = xlen_t'(head_word[k]);
       end else if (record_cause_r == CAUSE_ILLEGAL_INSN) begin
         slot_cause[k] = record_cause_r;
         slot_tval[k]  = xlen_t'(head_word[k]);
@@ -477,8 +497,8 @@ module fl_rob
       tail_r <= tail_nxt;
       count_r <= count_nxt;
       free_r <= free_nxt;
-      redirect_pending_r <= !i_flush &&
-          (redirect_pending_r || trap_valid_nxt || redirect_nxt.valid);
+      redirect_pending_r <= !i_flush && (redirect_pending_r || trap_valid_nxt ||
+          redirect_nxt.valid || (leave[0] && (head_mret || head_sret)));
       dispatch_pending_r <= alloc_fire;
       dispatch_base_r <= tail_r;
       dispatch_count_r <= i_alloc_count;
@@ -595,7 +615,8 @@ module fl_rob
     end
     record_mismatch = 1'b0;
     for (int k = 0; k < COMMIT_WIDTH; k++) begin
-      if (trap_at[k] && !head_trap[k] && !(record_valid_r && (record_id_r == rob_advance(
+      if (trap_at[k] && !head_trap[k] && !((k == 0) && system_illegal) &&
+          !(record_valid_r && (record_id_r == rob_advance(
               head_r, count_t'(k)
           )))) begin
         record_mismatch = 1'b1;

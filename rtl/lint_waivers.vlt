@@ -19,14 +19,9 @@ lint_off -rule UNUSEDPARAM -file "*/fl_backend.sv" -match "*'LQ_DEPTH'*"
 lint_off -rule UNUSEDPARAM -file "*/fl_backend.sv" -match "*'SQ_DEPTH'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_dc_*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_tlb_resp'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_irq'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'retired'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'trap_*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'rob_redirect'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_csr'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_mret'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_sret'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_sfence'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'csr_redirect'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'mem_ctx'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'agu'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'resolve'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'ckpt_*"

@@ -39,6 +39,11 @@ module tb_rob;
   logic                                               irq_valid;
   cause_t                                             irq_cause;
   logic                                               wfi_wake;
+  priv_e                                              priv;
+  logic                                               mret_illegal;
+  logic                                               sret_illegal;
+  logic                                               wfi_illegal;
+  logic                                               sfence_illegal;
   branch_event_t                                      branch;
   rob_id_t                                            branch_rob_id;
   logic                                               flush;
@@ -74,6 +79,11 @@ module tb_rob;
       .i_irq_valid          (irq_valid),
       .i_irq_cause          (irq_cause),
       .i_wfi_wake           (wfi_wake),
+      .i_priv               (priv),
+      .i_mret_illegal       (mret_illegal),
+      .i_sret_illegal       (sret_illegal),
+      .i_wfi_illegal        (wfi_illegal),
+      .i_sfence_illegal     (sfence_illegal),
       .i_branch             (branch_event_bcast(branch, branch_rob_id)),
       .i_flush              (flush)
   );
@@ -157,6 +167,11 @@ module tb_rob;
     bit     irq_valid;
     cause_t irq_cause;
     bit     wfi_wake;
+    int     priv;
+    bit     mret_illegal;
+    bit     sret_illegal;
+    bit     wfi_illegal;
+    bit     sfence_illegal;
     bit     alloc;
     bit     dispatch;
   } cycle_t;
@@ -225,6 +240,8 @@ module tb_rob;
   int drain_waits;
   int wfi_waits;
   int csr_reads;
+  int system_illegal_count;
+  int xret_count;
   int checks;
   int tests_passed;
 
@@ -612,6 +629,17 @@ module tb_rob;
     ev.irq_valid = chance_permille(cfg.irq_permille);
     ev.irq_cause = cause_t'(2 * $urandom_range(5, 0) + 1);
     ev.wfi_wake = ev.irq_valid || chance(20);
+    case ($urandom_range(
+        2, 0
+    ))
+      0: ev.priv = int'(PRIV_U);
+      1: ev.priv = int'(PRIV_S);
+      default: ev.priv = int'(PRIV_M);
+    endcase
+    ev.mret_illegal = chance(20);
+    ev.sret_illegal = chance(20);
+    ev.wfi_illegal = chance(20);
+    ev.sfence_illegal = chance(20);
 
     // Dispatch of last cycle's group
     ev.dispatch = (pending_q.size() > 0) && (!pending_dropped || chance(50));
@@ -672,6 +700,11 @@ module tb_rob;
     irq_valid = ev.irq_valid;
     irq_cause = ev.irq_cause;
     wfi_wake = ev.wfi_wake;
+    priv = priv_e'(ev.priv);
+    mret_illegal = ev.mret_illegal;
+    sret_illegal = ev.sret_illegal;
+    wfi_illegal = ev.wfi_illegal;
+    sfence_illegal = ev.sfence_illegal;
   endtask
 
   function automatic int find_ckpt(int id);
@@ -714,6 +747,11 @@ module tb_rob;
     irq_valid = 1'($urandom);
     irq_cause = cause_t'($urandom);
     wfi_wake = 1'($urandom);
+    priv = priv_e'($urandom_range(1, 0));
+    mret_illegal = 1'($urandom);
+    sret_illegal = 1'($urandom);
+    wfi_illegal = 1'($urandom);
+    sfence_illegal = 1'($urandom);
   endtask
 
   // Commit decision over the model queue, as seen in C1
@@ -768,8 +806,23 @@ module tb_rob;
 
     for (int k = 0; k < COMMIT_WIDTH && k < rob_q.size(); k++) begin
       entry_t entry;
+      bit system_illegal;
       entry = rob_q[k];
       if (!entry.dispatched) break;
+
+      // System instructions checked against the privilege at the head
+      system_illegal = (k == 0) && ((entry.uop.op == OP_MRET && ev.mret_illegal) ||
+                                    (entry.uop.op == OP_SRET && ev.sret_illegal) ||
+                                    (entry.uop.op == OP_WFI && ev.wfi_illegal) ||
+                                    (entry.uop.op == OP_SFENCE_VMA && ev.sfence_illegal));
+      if (system_illegal) begin
+        entry.exception = 1'b1;
+        entry.cause = CAUSE_ILLEGAL_INSN;
+        entry.tval = xlen_t'(entry.uop.word);
+      end
+      if (entry.uop.op == OP_ECALL && !entry.uop.exc_valid) begin
+        entry.cause = CAUSE_ECALL_U + cause_t'(ev.priv);
+      end
       if (k > kill_position) begin
         exp_kill_limited = 1'b1;
         break;
@@ -784,12 +837,13 @@ module tb_rob;
         drain_waits++;
         break;
       end
-      if (entry.uop.op == OP_WFI && !ev.wfi_wake) begin
+      if (entry.uop.op == OP_WFI && !ev.wfi_wake && !system_illegal) begin
         wfi_waits++;
         break;
       end
       exp_take++;
       if (entry.exception) begin
+        if (system_illegal) system_illegal_count++;
         exp_trap = 1'b1;
         exp_trap_cause = entry.cause;
         exp_trap_pc = entry.uop.pc;
@@ -964,6 +1018,11 @@ module tb_rob;
       trap_by_cause[exp_trap_cause]++;
       if (is_memory(rob_q[0].uop)) completion_traps++;
       if (!rob_q[0].uop.last) early_traps++;
+    end
+    if (exp_mret || exp_sret) begin
+      redirect_pending = 1'b1;
+      flush_countdown  = $urandom_range(5, 0);
+      xret_count++;
     end
     if (exp_redirect.valid) begin
       redirect_pending = 1'b1;
@@ -1314,6 +1373,7 @@ module tb_rob;
     $display(
         "rob: %0d replays, %0d refetches, %0d interrupts (%0d deferred), %0d drain waits, %0d WFI waits",
         replay_count, refetch_count, irq_count, irq_deferred, drain_waits, wfi_waits);
+    $display("rob: %0d illegal system instructions, %0d xRET", system_illegal_count, xret_count);
     $display("rob: completions per port %p", port_use);
     foreach (port_use[p]) begin
       if (port_use[p] == 0) fail($sformatf("completion port %0d never used", p));
@@ -1325,7 +1385,8 @@ module tb_rob;
         reset_count == 0 || first_cycle_allocs == 0 || oldest_commits == 0 ||
         serialize_commits == 0 || cracked_retired == 0 || older_exception_count == 0 ||
         dropped_dispatch_count == 0 || replay_count == 0 || refetch_count == 0 ||
-        irq_count == 0 || irq_deferred == 0 || drain_waits == 0 || wfi_waits == 0 ||
+        irq_count == 0 || irq_deferred == 0 || system_illegal_count == 0 || xret_count == 0 ||
+        trap_by_cause[CAUSE_ECALL_U] == 0 || trap_by_cause[CAUSE_ECALL_S] == 0 || drain_waits == 0 || wfi_waits == 0 ||
         trap_by_cause[CAUSE_ILLEGAL_INSN] == 0) begin
       fail("a required event never happened");
     end
