@@ -17,12 +17,8 @@ Features not built
        ordering chapter) but have no RTL yet. Loads, stores, AMOs, LR and SC never complete.
    * - Branch recovery
      - Checkpoints, the oldest-first mispredict pick and the kill broadcast have no RTL yet. A mispredicted branch
-       is reported by its branch unit and not recovered. Rename already saves and restores its state through its
-       checkpoint ports, which the top ties off.
-   * - Trap and serializing redirects
-     - The CSR unit and the ROB raise their redirects (trap, xRET, replay, serializing), but nothing turns them into
-       the flush and the front-end redirect until branch recovery is wired. The block therefore commits nothing after
-       the first trap, xRET, CSR write, FENCE.I or SFENCE.VMA.
+       is reported by its branch unit and not recovered. The recovery unit already turns redirects decided at
+       commit into the flush and the redirect.
 
 Tests expected to fail
 ----------------------

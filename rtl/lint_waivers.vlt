@@ -13,14 +13,12 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'value'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_steer.sv" -match "*'i_restore_bit1'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_steer.sv" -match "*'i_restore_bit0'*"
 
-// Inputs and unit outputs that wait for the load-store unit, branch recovery
-// and the CSR unit, which are not built yet
-lint_off -rule UNUSEDPARAM -file "*/fl_backend.sv" -match "*'LQ_DEPTH'*"
-lint_off -rule UNUSEDPARAM -file "*/fl_backend.sv" -match "*'SQ_DEPTH'*"
+// Inputs and unit outputs that wait for the load-store unit and the rest of
+// branch recovery, which are not built yet
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'lq_alloc_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'sq_alloc_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_dc_*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_tlb_resp'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'rob_redirect'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'csr_redirect'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'mem_ctx'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'agu'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'resolve'*"
