@@ -199,8 +199,12 @@ module fl_csr
     request  = '0;
     write_in = '0;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      request  = request | i_csr_req[c];
-      write_in = write_in | i_csr_write[c];
+      if (i_csr_req[c].valid) begin
+        request = request | i_csr_req[c];
+      end
+      if (i_csr_write[c].valid) begin
+        write_in = write_in | i_csr_write[c];
+      end
     end
   end
 

@@ -359,10 +359,14 @@ module tb_csr;
     return {vector[63:2], 2'b00};
   endfunction
 
-  // Inputs idle
+  // Inputs idle, with junk on the fields of every port whose valid is low
   task automatic drive_idle();
-    csr_req = '0;
-    csr_write = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      csr_req[c] = csr_req_t'({$urandom, $urandom});
+      csr_req[c].valid = 1'b0;
+      csr_write[c] = csr_write_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+      csr_write[c].valid = 1'b0;
+    end
     commit_csr = 1'b0;
     commit_mret = 1'b0;
     commit_sret = 1'b0;
