@@ -447,7 +447,8 @@ make the ones below. The CSR numbers and fields are listed in ``include/fl_csr.h
      - mcycle counts clock cycles and minstret counts retired instructions, so a cracked instruction counts once. A
        CSR write to either replaces its step in that cycle.
    * - mcountinhibit
-     - CY and IR are writable and stop mcycle and minstret, and the other bits read 0
+     - CY and IR are writable and stop mcycle and minstret, and the other bits read 0. A write applies from the
+       next instruction, so the instruction that writes mcountinhibit is counted under the old value.
    * - mcounteren and scounteren
      - all 32 bits are writable. cycle, instret and hpmcounter3 to 31 raise an illegal-instruction trap in S mode
        when the mcounteren bit is clear, and in U mode when either bit is clear.

@@ -33,15 +33,13 @@ Tests expected to fail
      - Reason
    * - ``top-mem_ldst``, ``top-mem_amo``, ``top-lsu-stress``, ``top-page-fault``, ``top-reset-miss``
      - need the load-store unit
-   * - ``top-priv_trap``
-     - needs the CSR and trap unit
    * - ``top-mispredict``
      - needs branch recovery
    * - ``top-br-rand``, ``top-br-nested``, ``top-br-jalr``, ``top-br-ckpt``, ``top-corner-pick``
      - need branch recovery, because the front end follows its chosen mispredicts down the wrong path and the
        block commits that path until it recovers
    * - ``top-priv``, ``top-irq``
-     - need the CSR and trap unit, and branch recovery for the mispredicts that they also choose
+     - need branch recovery for the mispredicts that they choose
    * - ``top-corner-irq``
      - needs the CSR and trap unit
    * - ``top-corner-sc``

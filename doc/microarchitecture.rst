@@ -168,7 +168,8 @@ records of the entries before it, and the ROB commits nothing more until the flu
    * - Entry
      - Commit
    * - trapping entry
-     - gives a trap record, and the CSR unit takes the trap
+     - waits until it is the oldest, then gives a trap record, and the CSR unit takes the trap. An interrupt that
+       arrives in that cycle is taken in its place.
    * - entry with a replay mark
      - commits nothing from it on, and raises ``REDIRECT_REPLAY`` to its PC, complete or not
    * - CSR access that writes, FENCE.I, SFENCE.VMA

@@ -543,7 +543,8 @@ module fl_csr
     end
   end
 
-  // Count cycles and retired instructions. A write to a counter replaces that cycle's step.
+  // Count cycles and retired instructions. A write to a counter replaces that cycle's step, and a
+  // write to mcountinhibit applies from the next instruction.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mcycle_r   <= '0;

@@ -148,7 +148,7 @@ module fl_rob
   logic             [  COMMIT_WIDTH-1:0] head_first;
   logic             [  COMMIT_WIDTH-1:0] head_last;
   logic             [  COMMIT_WIDTH-1:0] head_trap;
-  cause_t           [  COMMIT_WIDTH-1:0] head_cause;
+  cause_t                                head_cause;
   logic             [  COMMIT_WIDTH-1:0] head_compressed;
   logic             [  COMMIT_WIDTH-1:0] head_load;
   logic             [  COMMIT_WIDTH-1:0] head_store;
@@ -175,8 +175,8 @@ module fl_rob
   logic                                  open;
   logic                                  irq_take;
   count_t                                commit_count;
-  cause_t           [  COMMIT_WIDTH-1:0] slot_cause;
-  xlen_t            [  COMMIT_WIDTH-1:0] slot_tval;
+  cause_t                                head_trap_cause;
+  xlen_t                                 head_trap_tval;
 
   assign kill = i_branch.kill;
   assign alloc_fire = i_alloc_valid && !kill && !i_flush;
@@ -288,15 +288,15 @@ module fl_rob
       live[k] = (rob_count_t'(k) < count_r) && head_valid[k] &&
           !(kill && (rob_count_t'(k) > branch_offset));
       ready[k] = live[k] && head_complete[k] && !head_replay[k] &&
-          ((k == 0) || !head_must_be_oldest[k]) && !(head_drain[k] && !i_store_drained) &&
-          !(head_wfi[k] && !i_wfi_wake && !head_exception[k]);
+          ((k == 0) || (!head_must_be_oldest[k] && !head_exception[k])) &&
+          !(head_drain[k] && !i_store_drained) && !(head_wfi[k] && !i_wfi_wake && !head_exception[k]);
     end
   end
 
-  // Take an interrupt in place of the oldest entry. A sent atomic or a WFI at the head
+  // Take an interrupt in place of the oldest entry. A sent atomic or a legal WFI at the head
   // commits first, and the interrupt goes to the entry after it.
   assign irq_take = open && i_irq_valid && live[0] && !(head_atomic[0] && i_head_sent) &&
-      !head_wfi[0];
+      !(head_wfi[0] && !i_wfi_illegal);
 
   always_comb begin
     logic run;
@@ -316,27 +316,23 @@ module fl_rob
     end
   end
 
-  // Select the trap cause and value per slot. An illegal instruction reported at execute
-  // (a CSR access) takes its word from the payload, because the cluster does not hold it.
-  // Decode marks every ECALL with the M-mode cause, and the privilege fixes it here.
+  // Select the trap cause and value. A trapping entry commits only as the oldest, so an interrupt
+  // that arrives as it reaches the head can still be taken in its place. An illegal instruction
+  // reported at execute (a CSR access) takes its word from the payload, because the cluster does
+  // not hold it. Decode marks every ECALL with the M-mode cause, and the privilege fixes it here.
   always_comb begin
-    for (int k = 0; k < COMMIT_WIDTH; k++) begin
-      if (head_trap[k] && (head_cause[k] == CAUSE_ECALL_M)) begin
-        slot_cause[k] = CAUSE_ECALL_U + cause_t'(i_priv);
-        slot_tval[k]  = '0;
-      end else if (head_trap[k]) begin
-        slot_cause[k] = head_cause[k];
-        slot_tval[k]  = decode_trap_value(head_cause[k], head_pc[k], head_word[k]);
-      end else if ((k == 0) && system_illegal) begin
-        slot_cause[k] = CAUSE_ILLEGAL_INSN;
-        slot_tval[k]  = xlen_t'(head_word[k]);
-      end else if (record_cause_r == CAUSE_ILLEGAL_INSN) begin
-        slot_cause[k] = record_cause_r;
-        slot_tval[k]  = xlen_t'(head_word[k]);
-      end else begin
-        slot_cause[k] = record_cause_r;
-        slot_tval[k]  = record_tval_r;
-      end
+    if (head_trap[0] && (head_cause == CAUSE_ECALL_M)) begin
+      head_trap_cause = CAUSE_ECALL_U + cause_t'(i_priv);
+      head_trap_tval  = '0;
+    end else if (head_trap[0]) begin
+      head_trap_cause = head_cause;
+      head_trap_tval  = decode_trap_value(head_cause, head_pc[0], head_word[0]);
+    end else if (system_illegal || (record_cause_r == CAUSE_ILLEGAL_INSN)) begin
+      head_trap_cause = CAUSE_ILLEGAL_INSN;
+      head_trap_tval  = xlen_t'(head_word[0]);
+    end else begin
+      head_trap_cause = record_cause_r;
+      head_trap_tval  = record_tval_r;
     end
   end
 
@@ -370,16 +366,10 @@ module fl_rob
         trace_nxt[rank[SLOT_W-1:0]].prd      = head_prd[k];
         trace_nxt[rank[SLOT_W-1:0]].cluster  = head_cluster[k];
         trace_nxt[rank[SLOT_W-1:0]].trap     = head_exception[k];
-        trace_nxt[rank[SLOT_W-1:0]].cause    = head_exception[k] ? slot_cause[k] : '0;
+        trace_nxt[rank[SLOT_W-1:0]].cause    = trap_at[k] ? head_trap_cause : '0;
       end
       if (head_last[k] || head_exception[k]) begin
         rank = rank + 1'b1;
-      end
-      if (trap_at[k]) begin
-        trap_valid_nxt = 1'b1;
-        trap_cause_nxt = slot_cause[k];
-        trap_pc_nxt    = head_pc[k];
-        trap_tval_nxt  = slot_tval[k];
       end
       if (replay_at[k]) begin
         redirect_nxt.valid = 1'b1;
@@ -391,6 +381,14 @@ module fl_rob
         redirect_nxt.kind  = REDIRECT_SERIALIZE;
         redirect_nxt.pc    = head_pc[k] + (head_compressed[k] ? xlen_t'(2) : xlen_t'(4));
       end
+    end
+
+    // Report the trap of the oldest entry
+    if (trap_at[0]) begin
+      trap_valid_nxt = 1'b1;
+      trap_cause_nxt = head_trap_cause;
+      trap_pc_nxt    = head_pc[0];
+      trap_tval_nxt  = head_trap_tval;
     end
 
     // Report the interrupt as a trap record of the entry it replaces
@@ -672,6 +670,9 @@ module fl_rob
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(replay_at | refetch_at | trap_at))
   else $error("fl_rob: more than one stop in the committing run");
+
+  assert property (@(posedge clk) disable iff (!rst_n) trap_at[COMMIT_WIDTH-1:1] == '0)
+  else $error("fl_rob: trap of an entry that is not the oldest");
 
   assert property (@(posedge clk) disable iff (!rst_n) !irq_take || (take == '0))
   else $error("fl_rob: commit in an interrupt cycle");

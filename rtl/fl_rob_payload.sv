@@ -25,7 +25,7 @@ module fl_rob_payload
     output logic     [COMMIT_WIDTH-1:0]            o_head_first,
     output logic     [COMMIT_WIDTH-1:0]            o_head_last,
     output logic     [COMMIT_WIDTH-1:0]            o_head_trap,
-    output cause_t   [COMMIT_WIDTH-1:0]            o_head_cause,
+    output cause_t                                 o_head_cause,
     output logic     [COMMIT_WIDTH-1:0]            o_head_compressed,
     output logic     [COMMIT_WIDTH-1:0]            o_head_load,
     output logic     [COMMIT_WIDTH-1:0]            o_head_store,
@@ -165,7 +165,8 @@ module fl_rob_payload
     end
   end
 
-  // Flags read only at the oldest entry
+  // Fields read only at the oldest entry
+  assign o_head_cause = window_r[i_head[BANK_W-1:0]].cause;
   assign o_head_csr    = window_r[i_head[BANK_W-1:0]].csr;
   assign o_head_mret   = window_r[i_head[BANK_W-1:0]].mret;
   assign o_head_sret   = window_r[i_head[BANK_W-1:0]].sret;
@@ -186,7 +187,6 @@ module fl_rob_payload
       o_head_first[k]      = window_r[bank].first;
       o_head_last[k]       = window_r[bank].last;
       o_head_trap[k]       = window_r[bank].trap;
-      o_head_cause[k]      = window_r[bank].cause;
       o_head_compressed[k] = window_r[bank].compressed;
       o_head_load[k]       = window_r[bank].load;
       o_head_store[k]      = window_r[bank].store;

@@ -69,7 +69,7 @@ tb_execute = rm -rf $(BUILD)/tb_logs/$(1); mkdir -p $(BUILD)/tb_logs/$(1); \
 	echo "$(1): $$passed passed, $$failed failed"; test $$failed -eq 0
 
 # Each case program with a stressed front end and cache
-TB_CASE_KNOWN_FAIL := mem_ldst mem_amo priv_trap $(PRIV_CASE_KNOWN_FAIL)
+TB_CASE_KNOWN_FAIL := mem_ldst mem_amo $(PRIV_CASE_KNOWN_FAIL)
 define tb_case
 .PHONY: top-$(1)
 top-$(1): $(call tb_needs,default,$(1))
@@ -176,11 +176,10 @@ top-reset-miss: $(call tb_needs,default,mem_ldst)
 	@$(call tb_execute,top-reset-miss,$(TB_RESET_MISS_JOBS),mem_ldst)
 
 # Expected failures, each with its reason, reported by test-known
-KNOWN_FAIL_TESTS := top-mem_ldst top-mem_amo top-priv_trap top-mispredict \
+KNOWN_FAIL_TESTS := top-mem_ldst top-mem_amo top-mispredict \
 	top-lsu-stress top-page-fault top-reset-miss $(PRIV_KNOWN_FAIL)
 TB_REASON_top-mem_ldst := loads and stores need the load-store unit
 TB_REASON_top-mem_amo := AMO, LR and SC need the load-store unit
-TB_REASON_top-priv_trap := CSR access and trap return need the CSR and trap unit
 TB_REASON_top-mispredict := a mispredict is not recovered without branch recovery
 TB_REASON_top-lsu-stress := cache stalls, misses and bank conflicts need the load-store unit
 TB_REASON_top-page-fault := a DTLB page fault needs the load-store unit and the trap unit

@@ -625,7 +625,7 @@ module tb_csr;
       start_access();
     end
 
-    // Counters step at the edge unless written
+    // Counters step at the edge unless written, under the inhibit bits from before this cycle
     if (!(commit_csr && access_writes && access_addr == 12'hB00) && !inhibit[0]) begin
       m_mcycle++;
     end

@@ -780,7 +780,9 @@ module tb_rob;
 
     // An interrupt replaces the oldest entry unless that is a sent atomic or a WFI
     if (ev.irq_valid && rob_q.size() > 0 && rob_q[0].dispatched) begin
-      if ((is_atomic(rob_q[0].uop) && ev.head_sent) || rob_q[0].uop.op == OP_WFI) begin
+      if ((is_atomic(
+              rob_q[0].uop
+          ) && ev.head_sent) || (rob_q[0].uop.op == OP_WFI && !ev.wfi_illegal)) begin
         irq_deferred++;
       end else begin
         exp_trap = 1'b1;
@@ -832,7 +834,7 @@ module tb_rob;
         break;
       end
       if (!entry.complete) break;
-      if (k > 0 && entry.uop.must_be_oldest) break;
+      if (k > 0 && (entry.uop.must_be_oldest || entry.exception)) break;
       if (is_drain(entry.uop) && !ev.store_drained) begin
         drain_waits++;
         break;
