@@ -9,18 +9,26 @@ priv_needs = $(if $(PRIV_FULL_RUN),tb-build,$(foreach config,$(1),$(call priv_bi
 	$(foreach p,$(3),$(PROG_DIR)/$(p).mp)
 
 # Programs that start from reset in M mode and check themselves
-PRIV_MACHINE_PROGS := priv_exc priv_csr irq_timer irq_nested corner_irq_fault corner_irq_wfi
-MACHINE_PROGS += $(PRIV_MACHINE_PROGS)
+PRIV_MACHINE_PROGS := priv_exc priv_csr priv_mem_exc irq_timer irq_nested irq_deleg corner_irq_fault \
+	corner_irq_wfi corner_irq_atomic
+PRIV_RAND_SEEDS := 1 2 3 4 5 6
+PRIV_RAND_PROGS := $(addprefix priv_rand_,$(PRIV_RAND_SEEDS))
+MACHINE_PROGS += $(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS)
 
 # Programs that QEMU runs in user mode
 PRIV_USER_PROGS := br_nested br_jalr br_ckpt corner_pick corner_sc_wrong_path
 BR_RAND_SEEDS := 1 2 3 4 5 6 7 8
 BR_RAND_PROGS := $(addprefix br_rand_,$(BR_RAND_SEEDS))
-.SECONDARY: $(foreach p,$(PRIV_MACHINE_PROGS) $(PRIV_USER_PROGS) $(BR_RAND_PROGS) priv_trap, \
-	$(PROG_DIR)/$(p).elf) $(foreach p,$(BR_RAND_PROGS),$(PROG_DIR)/$(p).S)
+.SECONDARY: $(foreach p,$(PRIV_MACHINE_PROGS) $(PRIV_USER_PROGS) $(BR_RAND_PROGS) $(PRIV_RAND_PROGS) \
+	priv_trap,$(PROG_DIR)/$(p).elf) $(foreach p,$(BR_RAND_PROGS) $(PRIV_RAND_PROGS),$(PROG_DIR)/$(p).S)
 
 # Random branchy programs
 $(PROG_DIR)/br_rand_%.S: $(SCRIPT_DIR)/gen_branch.py $(SCRIPT_DIR)/gen_alu.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< --seed $* -o $@
+
+# Random machine-mode programs with CSR accesses, traps and interrupts
+$(PROG_DIR)/priv_rand_%.S: $(SCRIPT_DIR)/gen_priv.py $(SCRIPT_DIR)/gen_branch.py $(SCRIPT_DIR)/gen_alu.py
 	@mkdir -p $(@D)
 	$(PYTHON) $< --seed $* -o $@
 
@@ -29,20 +37,16 @@ $(PROG_DIR)/%.mp: $(PROG_DIR)/%.elf
 	$(patsubst %gcc,%nm,$(RISCV_CC)) $< | awk '$$3 ~ /^mp_/ {print $$1}' > $@
 	@test -s $@ || { echo "priv: $< has no mp_ label"; exit 1; }
 
-# The reference model on every program of this file
+# The reference model on the user-mode programs of this file. refmodel-test
+# runs every program of MACHINE_PROGS, so it needs their images as well.
 PRIV_REF_USER := $(PRIV_USER_PROGS) $(BR_RAND_PROGS)
-PRIV_REF_MACHINE := $(PRIV_MACHINE_PROGS)
+refmodel-test: $(foreach p,$(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS),$(PROG_DIR)/$(p).hex)
 .PHONY: refmodel-priv
-refmodel-priv: $(REFMODEL_SIM) $(foreach p,$(PRIV_REF_USER),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace) \
-		$(foreach p,$(PRIV_REF_MACHINE),$(PROG_DIR)/$(p).hex)
+refmodel-priv: $(REFMODEL_SIM) $(foreach p,$(PRIV_REF_USER),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)
 	@passed=0; failed=0; \
 	for p in $(PRIV_REF_USER); do \
 	  if $(REFMODEL_SIM) +verilator+quiet +name=$$p +hex=$(PROG_DIR)/$$p.hex \
 	      +trace=$(PROG_DIR)/$$p.trace; \
-	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "refmodel-priv: $$p failed"; fi; \
-	done; \
-	for p in $(PRIV_REF_MACHINE); do \
-	  if $(REFMODEL_SIM) +verilator+quiet +name=$$p +hex=$(PROG_DIR)/$$p.hex; \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "refmodel-priv: $$p failed"; fi; \
 	done; \
 	echo "refmodel-priv: $$passed passed, $$failed failed"; \
@@ -122,13 +126,30 @@ PRIV_JOBS = $(foreach p,$(PRIV_PROGS),$(call tb_job,top-priv,default,$(p),$(p), 
 top-priv: $(call priv_needs,default,$(PRIV_PROGS))
 	@$(call tb_execute,top-priv,$(PRIV_JOBS),$(PRIV_PROGS))
 
+# Misaligned atomics, which trap, and misaligned loads and stores, which do not
+PRIV_MEM_JOBS = $(call tb_job,top-priv-mem,default,priv_mem_exc,priv_mem_exc,$(TB_STRESS) \
+	+fe_diverge_ok=1 +seed=5)
+.PHONY: top-priv-mem
+top-priv-mem: $(call priv_needs,default,priv_mem_exc)
+	@$(call tb_execute,top-priv-mem,$(PRIV_MEM_JOBS),priv_mem_exc)
+
+# Random machine-mode programs, checked against the reference model at every commit
+PRIV_RAND_JOBS = $(foreach n,$(PRIV_RAND_SEEDS),$(call tb_job,top-priv-rand,default,priv_rand_$(n), \
+	priv_rand_$(n),$(TB_STRESS) +mispredict=10 +fe_diverge_ok=1 +seed=$(n)))
+.PHONY: top-priv-rand
+top-priv-rand: $(call priv_needs,default,$(PRIV_RAND_PROGS))
+	@$(call tb_execute,top-priv-rand,$(PRIV_RAND_JOBS),$(PRIV_RAND_PROGS))
+
 # Interrupt programs with handlers, lines driven by the programs' doorbells
-IRQ_PROGS := irq_timer irq_nested
+IRQ_PROGS := irq_timer irq_nested irq_deleg
+IRQ_RUNS := $(IRQ_PROGS) irq_timer_reset
 IRQ_JOBS = $(foreach p,$(IRQ_PROGS),$(call tb_job,top-irq,default,$(p),$(p), \
-	$(TB_STRESS) +mispredict=10 +fe_diverge_ok=1 +seed=6))
+	$(TB_STRESS) +mispredict=10 +fe_diverge_ok=1 +seed=6)) \
+	$(call tb_job,top-irq,default,irq_timer_reset,irq_timer,$(TB_STRESS) +fe_diverge_ok=1 \
+	  +reset_at=400 +seed=7)
 .PHONY: top-irq
 top-irq: $(call priv_needs,default,$(IRQ_PROGS))
-	@$(call tb_execute,top-irq,$(IRQ_JOBS),$(IRQ_PROGS))
+	@$(call tb_execute,top-irq,$(IRQ_JOBS),$(IRQ_RUNS))
 
 # An interrupt on the cycle the oldest instruction faults, and against a
 # woken WFI
@@ -138,6 +159,13 @@ CORNER_IRQ_JOBS = $(foreach p,$(CORNER_IRQ_PROGS),$(call tb_job,top-corner-irq,d
 .PHONY: top-corner-irq
 top-corner-irq: $(call priv_needs,default,$(CORNER_IRQ_PROGS))
 	@$(call tb_execute,top-corner-irq,$(CORNER_IRQ_JOBS),$(CORNER_IRQ_PROGS))
+
+# An interrupt against a sent AMO and a sent SC
+CORNER_ATOMIC_JOBS = $(call tb_job,top-corner-irq-atomic,default,corner_irq_atomic,corner_irq_atomic, \
+	+fe_bubble=0 +fe_partial=0 +dc_miss=20 +dc_stall=10 +fe_diverge_ok=1 +seed=9)
+.PHONY: top-corner-irq-atomic
+top-corner-irq-atomic: $(call priv_needs,default,corner_irq_atomic)
+	@$(call tb_execute,top-corner-irq-atomic,$(CORNER_ATOMIC_JOBS),corner_irq_atomic)
 
 # An SC after a wrong-path store to its reservation
 CORNER_SC_JOBS = $(call tb_job,top-corner-sc,default,corner_sc_wrong_path,corner_sc_wrong_path, \
@@ -149,13 +177,16 @@ top-corner-sc: $(call priv_needs,default,corner_sc_wrong_path,corner_sc_wrong_pa
 # Expected failures, reported by test-known through tb.mk
 PRIV_CASE_KNOWN_FAIL := $(PRIV_MACHINE_PROGS) corner_sc_wrong_path
 PRIV_KNOWN_FAIL := top-br-rand top-br-nested top-br-jalr top-br-ckpt top-corner-pick top-priv \
-	top-irq top-corner-irq top-corner-sc
+	top-priv-mem top-priv-rand top-irq top-corner-irq top-corner-irq-atomic top-corner-sc
 TB_REASON_top-br-rand := a mispredict is not recovered without branch recovery
 TB_REASON_top-br-nested := a mispredict is not recovered without branch recovery
 TB_REASON_top-br-jalr := a mispredict is not recovered without branch recovery
 TB_REASON_top-br-ckpt := a mispredict is not recovered without branch recovery
 TB_REASON_top-corner-pick := a mispredict is not recovered without branch recovery
 TB_REASON_top-priv := CSR access, traps and returns need the CSR and trap unit, and mispredicts need recovery
+TB_REASON_top-priv-mem := misaligned atomics and split accesses need the load-store unit and the CSR unit
+TB_REASON_top-priv-rand := CSR access, traps and interrupts need the CSR and trap unit, and mispredicts need recovery
 TB_REASON_top-irq := interrupts need the CSR and trap unit, and mispredicts need recovery
 TB_REASON_top-corner-irq := interrupts need the CSR and trap unit
+TB_REASON_top-corner-irq-atomic := the AMO, LR and SC need the load-store unit
 TB_REASON_top-corner-sc := LR, SC and the wrong-path store need the load-store unit and branch recovery
