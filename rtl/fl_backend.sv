@@ -76,6 +76,7 @@ module fl_backend
   cause_t trap_cause;
   xlen_t trap_pc;
   xlen_t trap_tval;
+  commit_redirect_t rob_redirect;
   logic commit_csr;
   logic commit_mret;
   logic commit_sret;
