@@ -171,8 +171,9 @@ The trace gives one record per instruction, so a cracked instruction counts once
 (``commit_reg_t``) are registered, and their ``load`` and ``store`` bits mark the micro-ops that held an LQ entry
 (load, LR) or an SQ entry (store, and the address part of an AMO or SC).
 
-The run stops at the entries below. Each of them, except a WFI, leaves a redirect in the same cycle as the commit
-records of the entries before it, and the ROB commits nothing more until the flush that the recovery unit raises.
+The run stops at the entries below. A replay or serializing redirect leaves in the same cycle as the commit records
+of the entries before it, and a trap or xRET redirect leaves the CSR unit one cycle later. After any of them the ROB
+commits nothing more until the flush that the recovery unit raises.
 
 .. list-table::
    :header-rows: 1
