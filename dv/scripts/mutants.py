@@ -37,6 +37,7 @@ UNIT_TESTS = [
     ("fl_sq", "test-lsu"),
     ("fl_recover", "test-recover"),
     ("fl_ckpt", "test-recover"),
+    ("fl_csr", "test-csr"),
 ]
 
 # Fault operators, tried in this order on a drawn line
@@ -119,7 +120,10 @@ def refresh(rows):
 
 
 def draw(control_count, data_count, units):
-    rows = refresh(read_table())
+    # Number new rows past every row the table held, including those that leave it now
+    rows = read_table()
+    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    rows = refresh(rows)
     taken = {(row["file"], row["line"]) for row in rows}
     files = [path for path in sorted(os.listdir("rtl")) if path.endswith(".sv")]
     files = [path for path in files if not units or path.startswith(tuple(units))]
@@ -131,7 +135,6 @@ def draw(control_count, data_count, units):
         drawn = subprocess.run(["shuf", "-n", str(count)], input="\n".join(pool), capture_output=True,
                                text=True, check=True).stdout.split()
         picks += [(place, kind) for place in drawn]
-    next_id = max([int(row["id"]) for row in rows], default=0) + 1
     for place, kind in picks:
         path, number = place.rsplit(":", 1)
         old = open(path).read().splitlines()[int(number) - 1].strip()
