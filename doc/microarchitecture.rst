@@ -28,8 +28,9 @@ Units
      - ``fl_steer``
      - subset-bit vectors, in-group chains, operand swap, cluster choice and group cut
    * - Rename
-     - ``fl_rename``, ``fl_freelist`` (four)
-     - exact-count pick, expand and merge, map table, busy table, retirement map
+     - ``fl_rename``, ``fl_freelist`` (four), ``fl_map_table``
+     - exact-count pick, expand and merge, map table, busy table, retirement map, branch masks, LQ and SQ
+       allocation
    * - Reorder buffer
      - ``fl_rob``, ``fl_rob_status``, ``fl_rob_payload``
      - 224 entries, 8-wide allocation and commit, trace
@@ -45,6 +46,9 @@ Units
    * - Multiply and divide
      - ``fl_muldiv`` (two)
      - a 3-stage multiplier and an iterative divider per cluster pair
+   * - Branch recovery
+     - ``fl_recover``, ``fl_ckpt``
+     - oldest-first mispredict pick, kill and clear broadcast, checkpoint store, redirect port and flush
    * - Top
      - ``fl_backend``
      - wiring only
@@ -129,10 +133,10 @@ Rename and free lists
 
 Each subset has a circular free list in eight banks by position. The ring has the subset size rounded up to a
 multiple of 8 slots, so eight consecutive entries always fall in eight different banks, also at the ring's end. Each
-list keeps a registered window of the eight entries at its head. A group that needs n registers of subset i takes
-exactly the first n entries of list i's window, each writer taking the entry at its rank among the group's writers
-of that subset. The head moves by n and the window is read again at the new head in the same cycle. A group whose
-need exceeds a list's count waits in R.
+list keeps a registered window of the four entries at its head, because a group holds at most four micro-ops of one
+cluster. A group that needs n registers of subset i takes exactly the first n entries of list i's window, each writer
+taking the entry at its rank among the group's writers of that subset. The head moves by n and the window is
+refilled from the ring in the same cycle. A group whose need exceeds a list's count waits in R.
 
 The map table holds 31 entries of 9 bits. A source whose producer is inside the group takes the producer's new
 register, and every other source reads the map table. Rename also keeps a busy bit per physical register, set at
@@ -141,7 +145,8 @@ tags are registered at rename's input, because they leave select late in the cyc
 block. Rename therefore sees the tags of the previous cycle, with a bypass of those tags around the busy table, and
 the scheduler catches the tags of the cycle in which the group was in R. A group goes only when every scheduler has room for it: the
 scheduler's registered occupancy, plus the entries of the group in DS, plus the group's own entries for that
-cluster, must not exceed the scheduler depth.
+cluster, must not exceed the scheduler depth. It also waits until the LSU's registered free counts cover its loads
+and stores, and until a checkpoint is free when it ends in a branch.
 
 Commit releases each committed micro-op's previous mapping to the tail of the list of that register's own subset and
 writes the retirement map. Each list also has a committed head that advances with every committed writer of its
@@ -166,8 +171,9 @@ The trace gives one record per instruction, so a cracked instruction counts once
 (``commit_reg_t``) are registered, and their ``load`` and ``store`` bits mark the micro-ops that held an LQ entry
 (load, LR) or an SQ entry (store, and the address part of an AMO or SC).
 
-The run stops at the entries below. Each of them, except a WFI, leaves a redirect in the same cycle as the commit
-records of the entries before it, and the ROB commits nothing more until the flush that the recovery unit raises.
+The run stops at the entries below. A replay or serializing redirect leaves in the same cycle as the commit records
+of the entries before it, and a trap or xRET redirect leaves the CSR unit one cycle later. After any of them the ROB
+commits nothing more until the flush that the recovery unit raises.
 
 .. list-table::
    :header-rows: 1
@@ -175,7 +181,8 @@ records of the entries before it, and the ROB commits nothing more until the flu
    * - Entry
      - Commit
    * - trapping entry
-     - gives a trap record, and the CSR unit takes the trap
+     - waits until it is the oldest, then gives a trap record, and the CSR unit takes the trap. An interrupt that
+       arrives in that cycle is taken in its place.
    * - entry with a replay mark
      - commits nothing from it on, and raises ``REDIRECT_REPLAY`` to its PC, complete or not
    * - CSR access that writes, FENCE.I, SFENCE.VMA
@@ -277,15 +284,50 @@ value in the cycle it is written.
 Branch resolution and recovery
 ------------------------------
 
-The branch unit on ALU 0 computes the actual next PC of every branch and jump, compares it with the predicted one and
-reports the result. Every micro-op carries a branch mask with one bit per live checkpoint. A correct branch frees its
-checkpoint and clears its bit everywhere. For a mispredict resolved in EX in cycle t, the recovery unit picks the
-oldest mispredict, redirects the front end in t+1, kills every micro-op whose mask has the branch's bit, and restores
-the map table, the steering vectors and the free-list heads and windows from the checkpoint at the end of t+1. The
-front end answers in t+2, so the first correct-path micro-op reaches R in t+4.
+Every branch and jump takes a checkpoint in R. Steering ends a group after its first branch, so a group holds at
+most one. Rename gives the branch the lowest-numbered free checkpoint, and every micro-op renamed after it carries
+that checkpoint's bit in its branch mask until the branch resolves. A group whose branch finds every checkpoint live
+waits in R. In the cycle after R, the checkpoint store (``fl_ckpt``, inside ``fl_recover``) saves the map table and
+the four free-list heads as the group left them, the LQ and SQ tails after the group, and the branch's own mask.
 
-Every queue takes the same branch broadcast (``branch_bcast_t``) and the same flush. The broadcast carries, in one
-cycle, the mask bits of every branch that resolved correctly and at most one kill.
+The branch unit on ALU 0 computes the actual next PC of every branch and jump (the JAL and JALR targets included)
+and compares it with the predicted one. Its result leaves the cluster's output register at the end of EX, so the
+recovery unit sees every resolution in the cycle after the branch executes and acts on it in that cycle.
+
+A branch that resolved correctly puts its checkpoint in ``clear``. Every queue removes the bit from its masks and
+rename frees the checkpoint. Up to four branches clear in one cycle.
+
+When one or more branches mispredict in the same cycle, the recovery unit takes the oldest by ROB age, reads its
+checkpoint and, in that cycle, raises the kill and the redirect. Correct branches younger than it are not cleared,
+because the kill frees their checkpoints. For a branch in EX in cycle t the sequence is:
+
+.. list-table:: Mispredict timing
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - t
+     - the branch executes in EX
+   * - t+1
+     - ``fl_recover`` picks the oldest mispredict, broadcasts the kill and drives the redirect. Every micro-op whose
+       mask has the branch's bit is removed, and the decode queue and the steering group are emptied. The map
+       table, the free-list heads and windows, the steering vectors and rename's live-checkpoint mask are loaded from
+       the checkpoint at the end of the cycle.
+   * - t+2
+     - rename can take a group with the restored state, and the front end offers the first bundle of the correct
+       path, which is decoded
+   * - t+3
+     - steering
+   * - t+4
+     - the first correct-path micro-op is renamed
+
+The ROB tail moves to the entry after the branch, and the LQ and SQ tails move to ``lq_tail`` and ``sq_tail`` of
+the broadcast. Everything in D, S and R is younger than any branch in EX, so those stages are emptied without a
+mask check. The group in DS is dropped by its mask.
+
+A younger mispredict that resolves first redirects the front end at once. When the older one resolves later, it
+kills the younger path in turn and redirects again, so the oldest always wins. A branch on the killed path that is
+in EX during the kill is dropped by its cluster and never reaches the recovery unit.
 
 .. list-table:: ``branch_bcast_t``
    :header-rows: 1
@@ -301,11 +343,55 @@ cycle, the mask bits of every branch that resolved correctly and at most one kil
    * - ``lq_tail``, ``sq_tail``
      - the load and store queue tails just after the mispredicted branch
 
+Redirects decided at commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
 The flush (``i_flush`` of every unit) empties every speculative queue and pipe, and sets rename, the free lists and
-the steering vectors to their committed state. It is raised for a redirect decided at commit. The recovery unit
-(``fl_recover``) owns the redirect port. It takes mispredicts from the four branch units, replays and serializing
-redirects from the ROB, and traps and xRET from the CSR unit, each as a ``commit_redirect_t`` (valid, kind, PC). A
-redirect decided at commit is older than any mispredict in flight and wins over it.
+the steering vectors to their committed state, which are the retirement map and each list's committed head after the
+commits of the same cycle. Both commit redirects come from registers, and the recovery unit raises the flush and
+the redirect in the cycle in which they arrive. A redirect decided at commit is older than any mispredict in flight,
+so it wins over a mispredict in the same cycle.
+
+.. list-table:: Redirect sources
+   :header-rows: 1
+
+   * - Kind
+     - Source
+     - PC
+   * - ``REDIRECT_MISPREDICT``
+     - a branch unit
+     - the branch's actual next PC
+   * - ``REDIRECT_REPLAY``, ``REDIRECT_SERIALIZE``
+     - the ROB (``commit_redirect_t``)
+     - the replayed load, or the instruction after the serializing one
+   * - ``REDIRECT_TRAP``, ``REDIRECT_XRET``
+     - the CSR unit (``commit_redirect_t``)
+     - the trap vector, or xepc
+
+When both commit redirects arrive in one cycle, the CSR unit's is taken.
+
+Checks
+~~~~~~
+
+Each free list asserts in every cycle that every register of its subset is held exactly once, either by the ring
+from the committed head to the tail (the in-flight allocations followed by the free list) or by the retirement map.
+The recovery unit asserts that at most one mispredict is oldest, that a killed checkpoint is never cleared in the
+same cycle, and that no branch younger than a kill resolves in the next cycle. Rename asserts that every killed or
+cleared checkpoint is live.
+
+``make top-mispredict`` measures the restart on two looping programs with a front end that answers on the next
+cycle, and fails when rename state takes more than 2 cycles. A restart in which the first correct-path group waits
+in R for room (ROB entries still held by older micro-ops, for example) is reported apart.
+
+.. list-table:: Measured restart (``make top-mispredict``)
+   :header-rows: 1
+
+   * - Figure
+     - Cycles after the branch executes
+   * - rename can take a group with the restored map and free lists
+     - 2
+   * - the first correct-path micro-op is renamed
+     - 4
 
 Load-store unit
 ---------------
@@ -533,9 +619,69 @@ the address of the access, also when the second half of a split access faults.
 CSRs, traps and interrupts
 --------------------------
 
-The CSR unit (``fl_csr``) holds the M and S trap registers, delegation, the counters and satp. A CSR access issues on
-ALU 0 only at the ROB head. Its cluster sends the CSR address in RR (``csr_req_t``), the CSR unit answers in EX with
-the old value and whether the access is illegal (``csr_resp_t``), and ALU 0 writes the old value to ``rd``. The write
-operand leaves EX in a ``csr_write_t``, and the CSR unit applies it when the access commits. Exceptions are recorded
-in the ROB and taken at commit, and interrupts are taken at commit as the interface specification gives. The CSR unit
-gives the LSU the translation context (``mem_ctx_t``) and drives the DTLB flush.
+The CSR unit (``fl_csr``) holds the privilege level, mstatus, the M and S trap registers, delegation, the interrupt
+enables, the counters and satp. Its registers and their choices are in the interface specification.
+
+A CSR access issues on ALU 0 only at the ROB head, so at most one is in flight and it always reads state that every
+older instruction has finished with. Its cluster sends the CSR number in RR (``csr_req_t``, with ``writes`` low when
+rs1 is x0 or the immediate is zero). The CSR unit registers the old value and the legality check, so both reach the
+cluster in EX (``csr_resp_t``). ALU 0 writes the old value to ``rd`` and completes the access, with an
+illegal-instruction exception when the check failed. The write operand leaves the cluster in WB (``csr_write_t``),
+and the CSR unit holds it until the ROB reports the commit (``o_commit_csr``), computes the new value from the
+current one, and writes it. A flush drops a held operand. A write then redirects fetch to the next instruction
+through the ROB, so no younger instruction has seen the old state.
+
+Traps and xRET leave the ROB registered (C2). In the next cycle the CSR unit updates the trap registers, mstatus
+and the privilege level, and registers the redirect (``o_trap_redirect``, ``REDIRECT_TRAP`` to the vector or
+``REDIRECT_XRET`` to xepc) for the recovery unit. The ROB commits nothing from the trap until the flush comes
+back. A trap is delegated to S when the hart is below M mode and the cause's bit is set in medeleg or mideleg. A
+vectored trap vector adds four times the cause for interrupts only.
+
+The ROB checks the privilege rules of MRET, SRET, WFI and SFENCE.VMA when the instruction is the oldest, from the
+CSR unit's ``o_mret_illegal``, ``o_sret_illegal``, ``o_wfi_illegal`` and ``o_sfence_illegal``. It also gives ECALL
+its cause from ``o_priv``, because decode cannot know the privilege at commit.
+
+The interrupt lines are registered once and form the hardware bits of mip. The CSR unit computes the interrupt to
+take every cycle from its own registers. An interrupt whose bit is set in mideleg is taken only below M mode, and in
+S mode only with SIE set. Any other interrupt is taken below M mode, and in M mode only with MIE set. M-level
+interrupts win over S-level ones, and within a level the order is MEI, MSI, MTI, SEI, SSI, STI. The ROB takes the
+interrupt as its reorder-buffer section describes. A WFI wakes when any interrupt is pending and enabled in mie,
+whatever MIE, SIE and mideleg say.
+
+.. list-table:: ``fl_csr`` ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_csr_req``, ``o_csr_resp``, ``i_csr_write``
+     - in, out, in
+     - the CSR access of each cluster's ALU 0, at most one at a time
+   * - ``i_commit_csr``, ``i_commit_mret``, ``i_commit_sret``, ``i_commit_sfence``, ``i_retired``
+     - in
+     - from the ROB's commit outputs
+   * - ``i_trap_valid``, ``i_trap_irq``, ``i_trap_cause``, ``i_trap_pc``, ``i_trap_tval``
+     - in
+     - the trap taken at commit
+   * - ``o_trap_redirect``
+     - out
+     - ``commit_redirect_t`` for a trap or xRET, one cycle after the ROB reports it
+   * - ``o_irq_valid``, ``o_irq_cause``, ``o_wfi_wake``
+     - out
+     - the interrupt to take, and the WFI wake-up
+   * - ``o_priv``, ``o_mret_illegal``, ``o_sret_illegal``, ``o_wfi_illegal``, ``o_sfence_illegal``
+     - out
+     - privilege and the rules of the system instructions, to the ROB
+   * - ``o_mem_ctx``
+     - out
+     - ``mem_ctx_t`` for the LSU, with MPRV applied
+   * - ``o_tlb_flush``
+     - out
+     - the DTLB flush of the top-level port
+   * - ``i_irq``, ``i_flush``
+     - in
+     - interrupt lines and flush
+
+mcycle counts every cycle and minstret adds the ROB's retired count, up to eight per cycle, unless mcountinhibit
+stops them. A CSR write to a counter replaces that cycle's step. A read of minstret by a CSR access counts every
+older instruction, because the access reaches RR at least two cycles after the older instructions commit.

@@ -11,10 +11,12 @@ rtl/fl_steer.sv
 rtl/fl_freelist.sv
 rtl/fl_map_table.sv
 rtl/fl_rename.sv
+rtl/fl_ckpt.sv
 rtl/fl_recover.sv
 rtl/fl_rob_status.sv
 rtl/fl_rob_payload.sv
 rtl/fl_rob.sv
+rtl/fl_csr.sv
 rtl/fl_wakeup.sv
 rtl/fl_sched_select.sv
 rtl/fl_sched.sv

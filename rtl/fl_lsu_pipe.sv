@@ -126,6 +126,7 @@ module fl_lsu_pipe
   pass_e t_pass;
   cause_t t_cause;
   xlen_t t_data;
+  xlen_t t_vaddr;
   dword_t t_dword;
 
   always_comb begin
@@ -171,6 +172,13 @@ module fl_lsu_pipe
 
     t_data = t_op_r.from_queue ? t_op_r.data : to_lanes(t_op_r.data, t_op_r.vaddr[2:0]);
 
+    // Report a fault of the second part at its first byte
+    // The faulting entry never passes again, so its address field carries the tval from here on.
+    t_vaddr = t_op_r.vaddr;
+    if ((t_pass == PASS_FAULT) && t_lookup_r && t_second_r) begin
+      t_vaddr = {t_op_r.vaddr[XLEN-1:3] + 1'b1, 3'b000};
+    end
+
     // Search older stores for a load
     o_probe = '0;
     o_probe.valid = t_live && (t_op_r.cls == UC_LOAD) && (t_pass == PASS_DONE);
@@ -185,7 +193,7 @@ module fl_lsu_pipe
     o_sq_update.cause = t_cause;
     o_sq_update.atomic = t_op_r.cls != UC_STORE;
     o_sq_update.footprint = t_footprint;
-    o_sq_update.vaddr = t_op_r.vaddr;
+    o_sq_update.vaddr = t_vaddr;
     o_sq_update.data = t_data;
   end
 
@@ -199,6 +207,7 @@ module fl_lsu_pipe
     s_op_r.valid <= t_live;
     s_op_r.footprint <= t_footprint;
     s_op_r.data <= t_data;
+    s_op_r.vaddr <= t_vaddr;
     s_pass_r <= t_pass;
     s_cause_r <= t_cause;
     s_hit_r <= i_probe_hit;

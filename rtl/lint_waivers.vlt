@@ -13,18 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'value'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_steer.sv" -match "*'i_restore_bit1'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_steer.sv" -match "*'i_restore_bit0'*"
 
-// Inputs and unit outputs that wait for the load-store unit, branch recovery
-// and the CSR unit, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_irq'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'retired'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'trap_*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_csr'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_mret'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_sret'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'commit_sfence'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'resolve'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'ckpt_*"
-
 // The mask helpers read only the clear or kill fields of the branch broadcast,
 // and the queue pointer helpers take the depth as a plain int
 lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'branch'*"
