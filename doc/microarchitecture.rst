@@ -614,7 +614,30 @@ Faults
 
 A DTLB page fault gives cause 13 for a load or LR and 15 for a store, AMO or SC, and a DTLB access fault or a cache
 error gives 5 or 7. A misaligned AMO or SC gives cause 6 and a misaligned LR cause 4, without a lookup. The tval is
-the address of the access, also when the second half of a split access faults.
+the address of the access, except when the second part of a split access faults, which reports the first byte of
+that part (the start of the next page). A cache error on a committed store is dropped, because no precise exception
+can be raised after commit.
+
+Port rules
+~~~~~~~~~~
+
+These rules hold at the ``fl_lsu`` ports, and the unit testbench checks them.
+
+#. ``o_lq_tail``, ``o_sq_tail`` and the free counts in a cycle include every allocation, commit, kill and flush of
+   the cycles before it. After reset the free counts equal the depths.
+#. A kill or flush removes micro-ops at the end of its cycle. In that cycle the LSU may still send a tag, a value
+   or a completion for them, and it sends nothing for them afterwards. A value always follows its tag by exactly
+   two cycles unless the micro-op was removed in between.
+#. A load completes in the cycle after its value. A replay mark names an LQ holder that is live.
+#. Only the data part carries AMO and SC data. The data field of an address part and the address of a data part
+   are ignored.
+#. Rename allocates nothing in a kill or flush cycle. The group in DS is not presented in a flush cycle, and in a
+   kill cycle it is presented and partly killed.
+#. ``o_head_sent`` is high from the cycle after the cache takes the head AMO, LR or SC until it leaves the head.
+#. ``o_store_drained`` is low while a store committed in an earlier cycle has no response.
+#. The drain age counts the cycles in which the oldest committed store waits without being taken. After 16 of
+   them the store is forced onto lane 3, so it is presented within two more cycles.
+#. AMO.W and LR.W return the old word sign-extended, and SC returns 0 on success and 1 on failure.
 
 CSRs, traps and interrupts
 --------------------------
