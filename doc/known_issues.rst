@@ -86,9 +86,9 @@ Targets and measurements
    * - Load rate at the top level
      - ``make top-load-rate`` measures 2.54 committed loads per cycle on independent all-hit loads, against the
        plan's 4. The unit testbench reaches 4.00 (``lsu_load_stream`` in ``make test-lsu``), so the LSU pipes keep
-       up. A load holds its LQ entry for about 16 cycles from rename to commit (its value leaves 11 cycles after
-       rename, its completion one cycle later), so 64 entries allow at most about 4 loads per cycle and any delay in
-       issue or commit lowers the rate.
+       up. A load holds its LQ entry for about 15 cycles from rename to commit (its value and completion leave 11
+       cycles after rename), so 64 entries allow at most about 4 loads per cycle and any delay in issue or commit
+       lowers the rate.
    * - Load-store unit timing and area
      - ``make synth`` has not been run with the load-store unit. Its longest paths are expected in the S stage
        (youngest older store per byte over 48 entries, then the lane and tag choice) and in the LQ order checks,

@@ -584,7 +584,8 @@ Results and latency
 ~~~~~~~~~~~~~~~~~~~
 
 Each cluster picks one finished load per cycle from the LQ (W). The tag leaves in W, the LQ bytes are read and
-extended in W+1, the value leaves in W+2, and the completion in W+3, together with the register write. Completions
+extended in W+1, and the value and the completion leave in W+2. The ROB commits from registered status, so its
+commit record still follows the register write that the cluster makes in W+3. Completions
 of stores, data parts, faults of atomics and late replay marks take the ports that no load completion uses in that
 cycle.
 
@@ -628,7 +629,7 @@ These rules hold at the ``fl_lsu`` ports, and the unit testbench checks them.
 #. A kill or flush removes micro-ops at the end of its cycle. In that cycle the LSU may still send a tag, a value
    or a completion for them, and it sends nothing for them afterwards. A value always follows its tag by exactly
    two cycles unless the micro-op was removed in between.
-#. A load completes in the cycle after its value. A replay mark names an LQ holder that is live.
+#. A load completes in the cycle of its value. A replay mark names an LQ holder that is live.
 #. Only the data part carries AMO and SC data. The data field of an address part and the address of a data part
    are ignored.
 #. Rename allocates nothing in a kill or flush cycle. The group in DS is not presented in a flush cycle, and in a

@@ -412,7 +412,7 @@ module fl_lsu
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       pick_block[c] = atomic_pick.valid && (atomic_r.prd.subset == cluster_t'(c));
     end
-    // Keep port 0 free three cycles on while a replay mark waits for a port
+    // Keep port 0 free two cycles on while a replay mark waits for a port
     pick_block[0] = pick_block[0] || lq_replay.valid;
   end
 

@@ -46,7 +46,6 @@ module fl_lsu_writeback
   stage_t [NUM_CLUSTERS-1:0] w_stage;
   stage_t [NUM_CLUSTERS-1:0] r_stage_r;
   stage_t [NUM_CLUSTERS-1:0] v_stage_r;
-  stage_t [NUM_CLUSTERS-1:0] c_stage_r;
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -78,7 +77,9 @@ module fl_lsu_writeback
     end
   end
 
-  // Send the value (W+2)
+  // Send the value and the completion (W+2)
+  // The ROB commits from its registered status, so its commit record still follows the
+  // register write that the cluster makes a cycle after the value.
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       o_load_result[c].valid = v_stage_r[c].pick.valid && v_stage_r[c].pick.rd_valid &&
@@ -91,20 +92,16 @@ module fl_lsu_writeback
   always_ff @(posedge clk) begin
     r_stage_r <= w_stage;
     v_stage_r <= r_stage;
-    c_stage_r <= v_stage_r;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       r_stage_r[c].pick.valid <= w_stage[c].pick.valid &&
           !stage_removed(w_stage[c], i_branch, i_flush);
       v_stage_r[c].pick.valid <= r_stage_r[c].pick.valid &&
           !stage_removed(r_stage_r[c], i_branch, i_flush);
-      c_stage_r[c].pick.valid <= v_stage_r[c].pick.valid &&
-          !stage_removed(v_stage_r[c], i_branch, i_flush);
     end
     if (!rst_n) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         r_stage_r[c].pick.valid <= 1'b0;
         v_stage_r[c].pick.valid <= 1'b0;
-        c_stage_r[c].pick.valid <= 1'b0;
       end
     end
   end
@@ -114,8 +111,8 @@ module fl_lsu_writeback
   // own, so a mark never reaches the ROB ahead of the completion.
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      o_sent_valid[c] = c_stage_r[c].pick.valid && !c_stage_r[c].atomic;
-      o_sent_index[c] = c_stage_r[c].pick.id.index;
+      o_sent_valid[c] = v_stage_r[c].pick.valid && !v_stage_r[c].atomic;
+      o_sent_index[c] = v_stage_r[c].pick.id.index;
     end
   end
 
@@ -126,13 +123,13 @@ module fl_lsu_writeback
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       o_complete[c] = '0;
       assigned = 1'b0;
-      if (c_stage_r[c].pick.valid) begin
+      if (v_stage_r[c].pick.valid) begin
         o_complete[c].valid = 1'b1;
-        o_complete[c].rob_id = c_stage_r[c].pick.rob_id;
-        o_complete[c].exc_valid = c_stage_r[c].pick.fault;
-        o_complete[c].exc_cause = c_stage_r[c].pick.cause;
-        o_complete[c].tval = c_stage_r[c].pick.vaddr;
-        o_complete[c].replay = !c_stage_r[c].atomic && i_sent_replay[c];
+        o_complete[c].rob_id = v_stage_r[c].pick.rob_id;
+        o_complete[c].exc_valid = v_stage_r[c].pick.fault;
+        o_complete[c].exc_cause = v_stage_r[c].pick.cause;
+        o_complete[c].tval = v_stage_r[c].pick.vaddr;
+        o_complete[c].replay = !v_stage_r[c].atomic && i_sent_replay[c];
       end else begin
         for (int k = 0; k < 3; k++) begin
           if (!assigned && i_side[k].valid && !placed[k]) begin
