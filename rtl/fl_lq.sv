@@ -39,17 +39,17 @@ module fl_lq
     input  rob_id_t  i_rob_head,
 
     // Results for the load ports
-    input  logic       [NUM_CLUSTERS-1:0] i_pick_block,
-    output pick_t      [NUM_CLUSTERS-1:0] o_pick,
+    input  logic       [NUM_CLUSTERS-1:0]                i_pick_block,
+    output pick_t      [NUM_CLUSTERS-1:0]                o_pick,
     input  logic       [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] i_read_index,
-    output lane_data_t [NUM_CLUSTERS-1:0] o_read_data,
+    output lane_data_t [NUM_CLUSTERS-1:0]                o_read_data,
 
     // Completions sent, and marks of loads that already completed
-    input  logic      [NUM_CLUSTERS-1:0]                 i_sent_valid,
+    input  logic      [NUM_CLUSTERS-1:0]                i_sent_valid,
     input  logic      [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] i_sent_index,
-    output logic      [NUM_CLUSTERS-1:0]                 o_sent_replay,
-    output complete_t o_replay,
-    input  logic      i_replay_taken,
+    output logic      [NUM_CLUSTERS-1:0]                o_sent_replay,
+    output complete_t                                   o_replay,
+    input  logic                                        i_replay_taken,
 
     input count_t        i_commit_count,
     input branch_bcast_t i_branch,
@@ -62,43 +62,43 @@ module fl_lq
   typedef logic [IDX_W-1:0] index_t;
 
   // Entry fields
-  rob_id_t    [DEPTH-1:0] rob_id_r;
-  logic       [DEPTH-1:0] rd_valid_r;
-  preg_t      [DEPTH-1:0] prd_r;
-  mem_size_e  [DEPTH-1:0] size_r;
-  logic       [DEPTH-1:0] unsigned_r;
-  logic       [DEPTH-1:0] lr_r;
-  sq_id_t     [DEPTH-1:0] bound_r;
-  xlen_t      [DEPTH-1:0] vaddr_r;
-  footprint_t [DEPTH-1:0] footprint_r;
-  lanes_t     [DEPTH-1:0] forward_r;
-  lane_data_t [DEPTH-1:0] data_r;
+  rob_id_t    [DEPTH-1:0]             rob_id_r;
+  logic       [DEPTH-1:0]             rd_valid_r;
+  preg_t      [DEPTH-1:0]             prd_r;
+  mem_size_e  [DEPTH-1:0]             size_r;
+  logic       [DEPTH-1:0]             unsigned_r;
+  logic       [DEPTH-1:0]             lr_r;
+  sq_id_t     [DEPTH-1:0]             bound_r;
+  xlen_t      [DEPTH-1:0]             vaddr_r;
+  footprint_t [DEPTH-1:0]             footprint_r;
+  lanes_t     [DEPTH-1:0]             forward_r;
+  lane_data_t [DEPTH-1:0]             data_r;
 
   // Entry state
-  logic       [DEPTH-1:0] retry_r;
-  logic       [DEPTH-1:0] wait_store_r;
-  logic       [DEPTH-1:0] hold_r;
-  logic       [DEPTH-1:0] passed_r;
-  logic       [DEPTH-1:0] fault_r;
-  cause_t     [DEPTH-1:0] cause_r;
+  logic       [DEPTH-1:0]             retry_r;
+  logic       [DEPTH-1:0]             wait_store_r;
+  logic       [DEPTH-1:0]             hold_r;
+  logic       [DEPTH-1:0]             passed_r;
+  logic       [DEPTH-1:0]             fault_r;
+  cause_t     [DEPTH-1:0]             cause_r;
   logic       [DEPTH-1:0][HALVES-1:0] need_r;
   logic       [DEPTH-1:0][HALVES-1:0] sent_r;
   logic       [DEPTH-1:0][HALVES-1:0] got_r;
-  logic       [DEPTH-1:0] done_r;
-  logic       [DEPTH-1:0] sent_done_r;
-  logic       [DEPTH-1:0] replay_r;
-  logic       [DEPTH-1:0] replay_sent_r;
+  logic       [DEPTH-1:0]             done_r;
+  logic       [DEPTH-1:0]             sent_done_r;
+  logic       [DEPTH-1:0]             replay_r;
+  logic       [DEPTH-1:0]             replay_sent_r;
 
   // Pointers
-  lq_id_t head_r;
-  lq_id_t tail_r;
-  lsq_count_t free_r;
-  lq_id_t head_nxt;
-  lq_id_t tail_nxt;
+  lq_id_t                             head_r;
+  lq_id_t                             tail_r;
+  lsq_count_t                         free_r;
+  lq_id_t                             head_nxt;
+  lq_id_t                             tail_nxt;
 
-  logic [DEPTH-1:0] live;
-  logic [DEPTH-1:0] allocate;
-  lq_id_t [DEPTH-1:0] id;
+  logic       [DEPTH-1:0]             live;
+  logic       [DEPTH-1:0]             allocate;
+  lq_id_t     [DEPTH-1:0]             id;
 
   // Classify the entries
   always_comb begin
@@ -188,18 +188,19 @@ module fl_lq
 
     always_comb begin
       for (int e = 0; e < DEPTH; e++) begin
-        candidate[e] = check[k].valid && live[e] && passed_r[e] && !lr_r[e] &&
-            !before_bound(id[e], check[k].bound) &&
-            (|footprint_overlap(footprint_r[e], check[k].footprint));
+        candidate[e] = check[k].valid && live[e] && passed_r[e] && !lr_r[e] && !before_bound(
+            id[e], check[k].bound) && (|footprint_overlap(footprint_r[e], check[k].footprint));
         if (k >= PIPES) begin
           candidate[e] = candidate[e] && !accepted_now_r[e];
         end
       end
       if (k < PIPES) begin
         for (int q = 0; q < PIPES; q++) begin
-          if (check[k].valid && i_update[q].valid && !lr_r[i_update[q].index] &&
-              !before_bound(id[i_update[q].index], check[k].bound) &&
-              (|footprint_overlap(i_update[q].footprint, check[k].footprint))) begin
+          if (check[k].valid && i_update[q].valid && !lr_r[i_update[q].index] && !before_bound(
+                  id[i_update[q].index], check[k].bound
+              ) && (|footprint_overlap(
+                  i_update[q].footprint, check[k].footprint
+              ))) begin
             candidate[i_update[q].index] = 1'b1;
           end
         end
@@ -238,9 +239,9 @@ module fl_lq
 
   // Pick a rejected request to send again
   always_comb begin
-    logic found;
+    logic   found;
     index_t pick;
-    logic half;
+    logic   half;
     found = 1'b0;
     pick  = '0;
     half  = 1'b0;
@@ -393,7 +394,7 @@ module fl_lq
         retry_r[e] <= 1'b1;
       end
       if ((!i_hold_active || (rob_id_r[e] == i_rob_head)) && hold_r[e]) begin
-        hold_r[e] <= 1'b0;
+        hold_r[e]  <= 1'b0;
         retry_r[e] <= 1'b1;
       end
       if (mark[e]) begin
@@ -429,7 +430,7 @@ module fl_lq
           end
           default: begin
             passed_r[i_update[p].index] <= !lr_r[i_update[p].index];
-            need_r[i_update[p].index] <= i_update[p].need;
+            need_r[i_update[p].index]   <= i_update[p].need;
           end
         endcase
       end
@@ -451,7 +452,7 @@ module fl_lq
         done_r[pick_index[c]] <= 1'b1;
       end
       if (i_sent_valid[c]) begin
-        sent_done_r[i_sent_index[c]] <= 1'b1;
+        sent_done_r[i_sent_index[c]]   <= 1'b1;
         replay_sent_r[i_sent_index[c]] <= o_sent_replay[c];
       end
     end
@@ -493,14 +494,16 @@ module fl_lq
   end
 
   // Check the pointers and handshakes
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lsq_distance(head_r, tail_r, DEPTH) <= LSQ_COUNT_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) lsq_distance(
+      head_r, tail_r, DEPTH
+  ) <= LSQ_COUNT_W'(DEPTH))
   else $error("lq: more than %0d entries", DEPTH);
   assert property (@(posedge clk) disable iff (!rst_n)
       i_alloc_valid && !i_flush && !i_branch.kill |-> LSQ_COUNT_W'(i_alloc_count) <= free_r)
   else $error("lq: allocation beyond the free entries");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      LSQ_COUNT_W'(i_commit_count) <= lsq_distance(head_r, tail_r, DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) LSQ_COUNT_W'(i_commit_count) <= lsq_distance(
+      head_r, tail_r, DEPTH
+  ))
   else $error("lq: commit of a load that was not allocated");
   assert property (@(posedge clk) disable iff (!rst_n) i_retry_taken |-> o_retry.valid)
   else $error("lq: retry taken with none offered");
@@ -511,8 +514,12 @@ module fl_lq
         i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic |->
         live[i_resp[l].index] && sent_r[i_resp[l].index][i_resp[l].half] &&
         !got_r[i_resp[l].index][i_resp[l].half])
-    else $error("lq: response for entry %0d half %0d that is not outstanding", i_resp[l].index,
-                i_resp[l].half);
+    else
+      $error(
+          "lq: response for entry %0d half %0d that is not outstanding",
+          i_resp[l].index,
+          i_resp[l].half
+      );
   end
 
 endmodule

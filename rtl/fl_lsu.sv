@@ -43,10 +43,10 @@ module fl_lsu
     output complete_t [NUM_CLUSTERS-1:0] o_complete,
 
     // ROB
-    input  rob_id_t                         i_rob_head,
-    input  commit_reg_t [COMMIT_WIDTH-1:0]  i_commit,
-    output logic                            o_store_drained,
-    output logic                            o_head_sent,
+    input  rob_id_t                        i_rob_head,
+    input  commit_reg_t [COMMIT_WIDTH-1:0] i_commit,
+    output logic                           o_store_drained,
+    output logic                           o_head_sent,
 
     input mem_ctx_t      i_mem_ctx,
     input branch_bcast_t i_branch,
@@ -129,7 +129,7 @@ module fl_lsu
         barrier_first_r <= barrier_first;
       end
       barrier_active_r <= 1'b1;
-      barrier_last_r <= barrier_last;
+      barrier_last_r   <= barrier_last;
     end else if (barrier_active_r && rob_older(barrier_last_r, i_rob_head)) begin
       barrier_active_r <= 1'b0;
     end else if (barrier_active_r && rob_older(barrier_first_r, i_rob_head)) begin
@@ -369,15 +369,16 @@ module fl_lsu
     if (atomic_respond && (atomic_state_r == ATOMIC_SENT)) begin
       atomic_state_r <= ATOMIC_DONE;
       atomic_error_r <= atomic_resp.error;
-      atomic_value_r <= (atomic_r.cls == UC_SC) ? atomic_resp.data :
-          load_extend(from_lanes(atomic_resp.data, atomic_r.vaddr[2:0]), atomic_r.size, 1'b0);
+      atomic_value_r <= (atomic_r.cls == UC_SC) ? atomic_resp.data : load_extend(
+          from_lanes(atomic_resp.data, atomic_r.vaddr[2:0]), atomic_r.size, 1'b0
+      );
     end
     if (atomic_state_r == ATOMIC_DONE) begin
       atomic_state_r <= ATOMIC_IDLE;
     end
     if (!rst_n || i_flush) begin
       atomic_state_r <= ATOMIC_IDLE;
-      misc_r.valid <= 1'b0;
+      misc_r.valid   <= 1'b0;
     end
   end
 
@@ -428,7 +429,7 @@ module fl_lsu
   always_comb begin
     logic resend_placed;
     logic drain_placed;
-    int drain_lane;
+    int   drain_lane;
 
     head_wait = ((atomic_state_r == ATOMIC_WAIT) && !o_store_drained) ||
         (barrier_active_r && (barrier_first_r == i_rob_head));
@@ -483,7 +484,7 @@ module fl_lsu
       end else if (!lane_used[l] && drain.valid && !drain_placed) begin
         lane_used[l] = 1'b1;
         drain_placed = 1'b1;
-        drain_lane = l;
+        drain_lane   = l;
       end
     end
     if (drain_placed) begin
@@ -556,9 +557,9 @@ module fl_lsu
   assert property (@(posedge clk) disable iff (!rst_n)
       o_dc_req_valid[0] && (o_dc_req[0].op inside {DC_AMO, DC_LR, DC_SC}) |-> o_store_drained)
   else $error("lsu: atomic sent before the older stores were written");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({atomic_fault[0].valid, atomic_fault[1].valid, atomic_fault[2].valid,
-                atomic_fault[3].valid}))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {atomic_fault[0].valid, atomic_fault[1].valid, atomic_fault[2].valid, atomic_fault[3].valid}
+  ))
   else $error("lsu: two head micro-ops fault in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n)
       (|{atomic_in[0].valid, atomic_in[1].valid, atomic_in[2].valid, atomic_in[3].valid}) |->

@@ -17,10 +17,10 @@ module fl_lsu_pipe
     output pipe_op_t o_stdata,
 
     // Translation and store-queue search (T)
-    input  tlb_resp_t                  i_tlb_resp,
-    output probe_t                     o_probe,
-    input  lanes_t     [SQ_DEPTH-1:0]  i_probe_hit,
-    output sq_update_t                 o_sq_update,
+    input  tlb_resp_t                 i_tlb_resp,
+    output probe_t                    o_probe,
+    input  lanes_t     [SQ_DEPTH-1:0] i_probe_hit,
+    output sq_update_t                o_sq_update,
 
     // Forwarding and cache request (S)
     input  xlen_t      [SQ_DEPTH-1:0] i_sq_data,
@@ -52,8 +52,13 @@ module fl_lsu_pipe
     if (!branch.kill) begin
       return 1'b0;
     end
-    return load_like(op.cls) ? !before_bound(op.lq_id, branch.lq_tail) :
-        !before_bound(op.sq_id, branch.sq_tail);
+    return load_like(
+        op.cls
+    ) ? !before_bound(
+        op.lq_id, branch.lq_tail
+    ) : !before_bound(
+        op.sq_id, branch.sq_tail
+    );
   endfunction
 
   function automatic logic footprint_complete(footprint_t footprint);
@@ -141,10 +146,8 @@ module fl_lsu_pipe
       t_footprint.have[0]  = 1'b1;
       t_footprint.dword[0] = t_dword;
       if (!t_op_r.footprint.page_cross) begin
-        t_footprint.have[1] = 1'b1;
-        t_footprint.dword[1] = {
-          t_dword[DWORD_W-1:PAGE_DWORD_W], t_dword[PAGE_DWORD_W-1:0] + 1'b1
-        };
+        t_footprint.have[1]  = 1'b1;
+        t_footprint.dword[1] = {t_dword[DWORD_W-1:PAGE_DWORD_W], t_dword[PAGE_DWORD_W-1:0] + 1'b1};
       end
     end else if (t_lookup_r) begin
       t_footprint.have[1]  = 1'b1;
@@ -170,7 +173,7 @@ module fl_lsu_pipe
       t_pass = PASS_RETRY;
     end
 
-    t_data = t_op_r.from_queue ? t_op_r.data : to_lanes(t_op_r.data, t_op_r.vaddr[2:0]);
+    t_data  = t_op_r.from_queue ? t_op_r.data : to_lanes(t_op_r.data, t_op_r.vaddr[2:0]);
 
     // Report a fault of the second part at its first byte
     // The faulting entry never passes again, so its address field carries the tval from here on.
@@ -237,10 +240,10 @@ module fl_lsu_pipe
       logic [ENTRY_W-1:0] pick_low;
       logic [ENTRY_W-1:0] pick_high;
       logic [ENTRY_W-1:0] pick;
-      found_low = 1'b0;
+      found_low  = 1'b0;
       found_high = 1'b0;
-      pick_low = '0;
-      pick_high = '0;
+      pick_low   = '0;
+      pick_high  = '0;
       for (int e = 0; e < SQ_DEPTH; e++) begin
         if (s_hit_r[e][b]) begin
           if (LSQ_IDX_W'(e) < s_op_r.sq_id.index) begin
@@ -288,9 +291,7 @@ module fl_lsu_pipe
     o_req_id = s_op_r.lq_id;
     o_req = '0;
     o_req.op = DC_LOAD;
-    o_req.paddr = {
-      s_op_r.footprint.dword[o_req_half], o_req_half ? 3'b000 : s_op_r.vaddr[2:0]
-    };
+    o_req.paddr = {s_op_r.footprint.dword[o_req_half], o_req_half ? 3'b000 : s_op_r.vaddr[2:0]};
     o_req.size = s_op_r.size;
     o_req.mask = s_op_r.footprint.lanes[o_req_half];
     o_req.amo = AMO_SWAP;
@@ -318,8 +319,7 @@ module fl_lsu_pipe
   assert property (@(posedge clk) disable iff (!rst_n)
       o_req_valid |-> (o_req.mask & forward_lanes) != o_req.mask)
   else $error("lsu pipe: request for bytes that were all forwarded");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      o_tlb_req_valid |-> i_op.cls != UC_STDATA)
+  assert property (@(posedge clk) disable iff (!rst_n) o_tlb_req_valid |-> i_op.cls != UC_STDATA)
   else $error("lsu pipe: lookup for store data");
 
 endmodule

@@ -136,9 +136,9 @@ package fl_lsu_pkg;
   // Bytes of an access within its first doubleword
   function automatic lanes_t access_lanes(mem_size_e size);
     unique case (size)
-      SIZE_B: return 8'h01;
-      SIZE_H: return 8'h03;
-      SIZE_W: return 8'h0f;
+      SIZE_B:  return 8'h01;
+      SIZE_H:  return 8'h03;
+      SIZE_W:  return 8'h0f;
       default: return 8'hff;
     endcase
   endfunction
@@ -146,9 +146,9 @@ package fl_lsu_pkg;
   // Address bits that must be zero for a naturally aligned access
   function automatic logic [2:0] size_offset_mask(mem_size_e size);
     unique case (size)
-      SIZE_B: return 3'b000;
-      SIZE_H: return 3'b001;
-      SIZE_W: return 3'b011;
+      SIZE_B:  return 3'b000;
+      SIZE_H:  return 3'b001;
+      SIZE_W:  return 3'b011;
       default: return 3'b111;
     endcase
   endfunction
@@ -192,17 +192,16 @@ package fl_lsu_pkg;
   // Extend a loaded value to the register width
   function automatic xlen_t load_extend(xlen_t value, mem_size_e size, logic is_unsigned);
     unique case (size)
-      SIZE_B: return is_unsigned ? {56'd0, value[7:0]} : {{56{value[7]}}, value[7:0]};
-      SIZE_H: return is_unsigned ? {48'd0, value[15:0]} : {{48{value[15]}}, value[15:0]};
-      SIZE_W: return is_unsigned ? {32'd0, value[31:0]} : {{32{value[31]}}, value[31:0]};
+      SIZE_B:  return is_unsigned ? {56'd0, value[7:0]} : {{56{value[7]}}, value[7:0]};
+      SIZE_H:  return is_unsigned ? {48'd0, value[15:0]} : {{48{value[15]}}, value[15:0]};
+      SIZE_W:  return is_unsigned ? {32'd0, value[31:0]} : {{32{value[31]}}, value[31:0]};
       default: return value;
     endcase
   endfunction
 
   // An entry lies before a bound that is at most one lap ahead of it
   function automatic logic before_bound(lsq_id_t entry, lsq_id_t bound);
-    return (entry.wrap == bound.wrap) ? (entry.index < bound.index) :
-        (entry.index >= bound.index);
+    return (entry.wrap == bound.wrap) ? (entry.index < bound.index) : (entry.index >= bound.index);
   endfunction
 
   // Queue position of an index, given the head

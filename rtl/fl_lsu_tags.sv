@@ -95,8 +95,8 @@ module fl_lsu_tags
     end
     for (int l = 0; l < DC_LANES; l++) begin
       if (i_take[l]) begin
-        busy_r[o_lane_tag[l]] <= 1'b1;
-        drop_r[o_lane_tag[l]] <= owner_killed(i_owner[l], i_branch, i_flush);
+        busy_r[o_lane_tag[l]]  <= 1'b1;
+        drop_r[o_lane_tag[l]]  <= owner_killed(i_owner[l], i_branch, i_flush);
         owner_r[o_lane_tag[l]] <= i_owner[l];
       end
     end
@@ -110,8 +110,7 @@ module fl_lsu_tags
   for (genvar l = 0; l < DC_LANES; l++) begin : g_check
     assert property (@(posedge clk) disable iff (!rst_n) i_take[l] |-> o_lane_free[l])
     else $error("lsu tags: lane %0d taken without a free tag", l);
-    assert property (@(posedge clk) disable iff (!rst_n)
-        i_resp_valid[l] |-> busy_r[i_resp[l].tag])
+    assert property (@(posedge clk) disable iff (!rst_n) i_resp_valid[l] |-> busy_r[i_resp[l].tag])
     else $error("lsu tags: response with tag %0d, which is not outstanding", i_resp[l].tag);
     for (genvar m = 0; m < l; m++) begin : g_pair
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -8,14 +8,14 @@ module fl_lsu_writeback
     input logic rst_n,
 
     // Picked loads and the atomic result (W)
-    input  pick_t      [NUM_CLUSTERS-1:0]                 i_pick,
-    input  pick_t                                         i_atomic,
-    input  xlen_t                                         i_atomic_value,
+    input  pick_t      [NUM_CLUSTERS-1:0]                i_pick,
+    input  pick_t                                        i_atomic,
+    input  xlen_t                                        i_atomic_value,
     output logic       [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] o_read_index,
-    input  lane_data_t [NUM_CLUSTERS-1:0]                 i_read_data,
-    output logic       [NUM_CLUSTERS-1:0]                 o_sent_valid,
+    input  lane_data_t [NUM_CLUSTERS-1:0]                i_read_data,
+    output logic       [NUM_CLUSTERS-1:0]                o_sent_valid,
     output logic       [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] o_sent_index,
-    input  logic       [NUM_CLUSTERS-1:0]                 i_sent_replay,
+    input  logic       [NUM_CLUSTERS-1:0]                i_sent_replay,
 
     // Completions without a result, in priority order
     input  complete_t [2:0] i_side,
@@ -51,9 +51,9 @@ module fl_lsu_writeback
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       w_stage[c] = '0;
       if (i_atomic.valid && (i_atomic.prd.subset == cluster_t'(c))) begin
-        w_stage[c].pick = i_atomic;
+        w_stage[c].pick   = i_atomic;
         w_stage[c].atomic = 1'b1;
-        w_stage[c].value = i_atomic_value;
+        w_stage[c].value  = i_atomic_value;
       end else begin
         w_stage[c].pick = i_pick[c];
       end
@@ -71,8 +71,13 @@ module fl_lsu_writeback
       o_read_index[c] = r_stage_r[c].pick.id.index;
       r_stage[c] = r_stage_r[c];
       if (!r_stage_r[c].atomic) begin
-        r_stage[c].value = load_extend(from_lanes(i_read_data[c], r_stage_r[c].pick.vaddr[2:0]),
-                                       r_stage_r[c].pick.size, r_stage_r[c].pick.is_unsigned);
+        r_stage[c].value = load_extend(
+          from_lanes(
+            i_read_data[c], r_stage_r[c].pick.vaddr[2:0]
+          ),
+          r_stage_r[c].pick.size,
+          r_stage_r[c].pick.is_unsigned
+        );
       end
     end
   end
@@ -93,10 +98,12 @@ module fl_lsu_writeback
     r_stage_r <= w_stage;
     v_stage_r <= r_stage;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      r_stage_r[c].pick.valid <= w_stage[c].pick.valid &&
-          !stage_removed(w_stage[c], i_branch, i_flush);
-      v_stage_r[c].pick.valid <= r_stage_r[c].pick.valid &&
-          !stage_removed(r_stage_r[c], i_branch, i_flush);
+      r_stage_r[c].pick.valid <= w_stage[c].pick.valid && !stage_removed(
+          w_stage[c], i_branch, i_flush
+      );
+      v_stage_r[c].pick.valid <= r_stage_r[c].pick.valid && !stage_removed(
+          r_stage_r[c], i_branch, i_flush
+      );
     end
     if (!rst_n) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -147,11 +154,17 @@ module fl_lsu_writeback
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_check
     assert property (@(posedge clk) disable iff (!rst_n)
         o_load_wakeup[c].valid |-> o_load_wakeup[c].tag.subset == cluster_t'(c))
-    else $error("lsu writeback: cluster %0d wakes a register of subset %0d", c,
-                o_load_wakeup[c].tag.subset);
-    assert property (@(posedge clk) disable iff (!rst_n)
-        o_load_result[c].valid |-> $past(o_load_wakeup[c].valid, 2) &&
-        ($past(o_load_wakeup[c].tag, 2) == o_load_result[c].prd))
+    else
+      $error(
+          "lsu writeback: cluster %0d wakes a register of subset %0d",
+          c,
+          o_load_wakeup[c].tag.subset
+      );
+    assert property (@(posedge clk) disable iff (!rst_n) o_load_result[c].valid |-> $past(
+        o_load_wakeup[c].valid, 2
+    ) && ($past(
+        o_load_wakeup[c].tag, 2
+    ) == o_load_result[c].prd))
     else $error("lsu writeback: cluster %0d value without its tag two cycles earlier", c);
   end
 

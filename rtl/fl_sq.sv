@@ -10,13 +10,13 @@ module fl_sq
     input logic rst_n,
 
     // Allocation in R and fields from DS
-    output sq_id_t                          o_tail,
-    output lsq_count_t                      o_free,
-    input  logic                            i_alloc_valid,
-    input  count_t                          i_alloc_count,
-    input  logic                            i_dispatch_valid,
-    input  logic       [RENAME_WIDTH-1:0]   i_dispatch_slot_valid,
-    input  uop_t       [RENAME_WIDTH-1:0]   i_dispatch_uop,
+    output sq_id_t                        o_tail,
+    output lsq_count_t                    o_free,
+    input  logic                          i_alloc_valid,
+    input  count_t                        i_alloc_count,
+    input  logic                          i_dispatch_valid,
+    input  logic       [RENAME_WIDTH-1:0] i_dispatch_slot_valid,
+    input  uop_t       [RENAME_WIDTH-1:0] i_dispatch_uop,
 
     // Translated addresses and data from the pipes, and the data parts of AMO and SC
     input sq_update_t [PIPES-1:0] i_update,
@@ -60,48 +60,48 @@ module fl_sq
   typedef logic [IDX_W-1:0] index_t;
 
   // Entry fields
-  rob_id_t    [DEPTH-1:0] rob_id_r;
-  logic       [DEPTH-1:0] atomic_r;
-  op_e        [DEPTH-1:0] op_r;
-  uop_class_e [DEPTH-1:0] cls_r;
-  mem_size_e  [DEPTH-1:0] size_r;
-  lq_id_t     [DEPTH-1:0] bound_r;
-  logic       [DEPTH-1:0] rd_valid_r;
-  preg_t      [DEPTH-1:0] prd_r;
-  xlen_t      [DEPTH-1:0] vaddr_r;
-  xlen_t      [DEPTH-1:0] data_r;
-  footprint_t [DEPTH-1:0] footprint_r;
+  rob_id_t    [      DEPTH-1:0]             rob_id_r;
+  logic       [      DEPTH-1:0]             atomic_r;
+  op_e        [      DEPTH-1:0]             op_r;
+  uop_class_e [      DEPTH-1:0]             cls_r;
+  mem_size_e  [      DEPTH-1:0]             size_r;
+  lq_id_t     [      DEPTH-1:0]             bound_r;
+  logic       [      DEPTH-1:0]             rd_valid_r;
+  preg_t      [      DEPTH-1:0]             prd_r;
+  xlen_t      [      DEPTH-1:0]             vaddr_r;
+  xlen_t      [      DEPTH-1:0]             data_r;
+  footprint_t [      DEPTH-1:0]             footprint_r;
 
   // Entry state
-  logic       [DEPTH-1:0] addr_valid_r;
-  logic       [DEPTH-1:0] retry_r;
-  logic       [DEPTH-1:0] done_pending_r;
-  logic       [DEPTH-1:0] stdata_pending_r;
-  rob_id_t    [DEPTH-1:0] stdata_rob_r;
-  logic       [DEPTH-1:0] fault_r;
-  cause_t     [DEPTH-1:0] cause_r;
-  logic       [DEPTH-1:0][HALVES-1:0] accepted_r;
-  logic       [DEPTH-1:0][HALVES-1:0] written_r;
+  logic       [      DEPTH-1:0]             addr_valid_r;
+  logic       [      DEPTH-1:0]             retry_r;
+  logic       [      DEPTH-1:0]             done_pending_r;
+  logic       [      DEPTH-1:0]             stdata_pending_r;
+  rob_id_t    [      DEPTH-1:0]             stdata_rob_r;
+  logic       [      DEPTH-1:0]             fault_r;
+  cause_t     [      DEPTH-1:0]             cause_r;
+  logic       [      DEPTH-1:0][HALVES-1:0] accepted_r;
+  logic       [      DEPTH-1:0][HALVES-1:0] written_r;
 
   // Pointers
-  sq_id_t head_r;
-  sq_id_t commit_r;
-  sq_id_t tail_r;
-  sq_id_t drain_r;
-  logic drain_half_r;
-  lsq_count_t free_r;
-  logic [DRAIN_AGE_W-1:0] drain_age_r;
+  sq_id_t                                   head_r;
+  sq_id_t                                   commit_r;
+  sq_id_t                                   tail_r;
+  sq_id_t                                   drain_r;
+  logic                                     drain_half_r;
+  lsq_count_t                               free_r;
+  logic       [DRAIN_AGE_W-1:0]             drain_age_r;
 
-  sq_id_t head_nxt;
-  sq_id_t commit_nxt;
-  sq_id_t tail_nxt;
-  sq_id_t drain_nxt;
-  logic drain_half_nxt;
-  lsq_count_t count_nxt;
+  sq_id_t                                   head_nxt;
+  sq_id_t                                   commit_nxt;
+  sq_id_t                                   tail_nxt;
+  sq_id_t                                   drain_nxt;
+  logic                                     drain_half_nxt;
+  lsq_count_t                               count_nxt;
 
-  logic [DEPTH-1:0] live;
-  logic [DEPTH-1:0] allocate;
-  sq_id_t [DEPTH-1:0] id;
+  logic       [      DEPTH-1:0]             live;
+  logic       [      DEPTH-1:0]             allocate;
+  sq_id_t     [      DEPTH-1:0]             id;
 
   // Classify the entries
   always_comb begin
@@ -130,8 +130,9 @@ module fl_sq
             end
           end
         end
-        if (!(i_probe[p].valid && live[e] && addr_valid_r[e] &&
-              before_bound(id[e], i_probe[p].bound))) begin
+        if (!(i_probe[p].valid && live[e] && addr_valid_r[e] && before_bound(
+                id[e], i_probe[p].bound
+            ))) begin
           o_probe_hit[p][e] = '0;
         end
       end
@@ -191,7 +192,7 @@ module fl_sq
 
   always_comb begin
     head_second = lsq_advance(head_r, count_t'(1), DEPTH);
-    head_step = '0;
+    head_step   = '0;
     if ((head_r != commit_r) && written_r[head_r.index][0] &&
         (written_r[head_r.index][1] || !footprint_r[head_r.index].split)) begin
       head_step = 2'd1;
@@ -249,14 +250,16 @@ module fl_sq
   // Hold back store completions for a cycle
   // The store marks younger loads in the stage after its address is written, and the marks
   // must reach the ROB no later than the store's own completion.
-  logic [PIPES-1:0] done_delay_r;
+  logic   [PIPES-1:0] done_delay_r;
   index_t [PIPES-1:0] done_delay_index_r;
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < PIPES; p++) begin
       done_delay_r[p] <= i_update[p].valid && !i_update[p].atomic &&
           (i_update[p].pass inside {PASS_DONE, PASS_FAULT}) && !i_flush &&
-          !(i_branch.kill && !before_bound(entry_id(i_update[p].index, head_r), i_branch.sq_tail));
+          !(i_branch.kill && !before_bound(
+          entry_id(i_update[p].index, head_r), i_branch.sq_tail
+      ));
       done_delay_index_r[p] <= i_update[p].index;
     end
     if (!rst_n) begin
@@ -266,9 +269,9 @@ module fl_sq
 
   // Pick an entry to translate again and a completion to send
   index_t retry_index;
-  logic retry_found;
+  logic   retry_found;
   index_t done_index;
-  logic done_found;
+  logic   done_found;
 
   always_comb begin
     retry_index = '0;
@@ -349,7 +352,7 @@ module fl_sq
             fault_r[i_update[p].index] <= 1'b1;
             cause_r[i_update[p].index] <= i_update[p].cause;
           end
-          default: retry_r[i_update[p].index] <= 1'b1;
+          default:   retry_r[i_update[p].index] <= 1'b1;
         endcase
       end
     end
@@ -407,17 +410,22 @@ module fl_sq
   end
 
   // Check the pointers and handshakes
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lsq_distance(head_r, commit_r, DEPTH) <= lsq_distance(head_r, tail_r, DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) lsq_distance(
+      head_r, commit_r, DEPTH
+  ) <= lsq_distance(
+      head_r, tail_r, DEPTH
+  ))
   else $error("sq: commit pointer outside the queue");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lsq_distance(head_r, tail_r, DEPTH) <= LSQ_COUNT_W'(DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) lsq_distance(
+      head_r, tail_r, DEPTH
+  ) <= LSQ_COUNT_W'(DEPTH))
   else $error("sq: more than %0d entries", DEPTH);
   assert property (@(posedge clk) disable iff (!rst_n)
       i_alloc_valid && !i_flush && !i_branch.kill |-> LSQ_COUNT_W'(i_alloc_count) <= free_r)
   else $error("sq: allocation beyond the free entries");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      LSQ_COUNT_W'(i_commit_count) <= lsq_distance(commit_r, tail_r, DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) LSQ_COUNT_W'(i_commit_count) <= lsq_distance(
+      commit_r, tail_r, DEPTH
+  ))
   else $error("sq: commit of a store that was not allocated");
   assert property (@(posedge clk) disable iff (!rst_n) i_retry_taken |-> o_retry.valid)
   else $error("sq: retry taken with none offered");
@@ -426,8 +434,12 @@ module fl_sq
   for (genvar l = 0; l < DC_LANES; l++) begin : g_resp_check
     assert property (@(posedge clk) disable iff (!rst_n) i_resp[l].valid && i_resp[l].store |->
         accepted_r[i_resp[l].index][i_resp[l].half] && !written_r[i_resp[l].index][i_resp[l].half])
-    else $error("sq: response for entry %0d half %0d that is not outstanding", i_resp[l].index,
-                i_resp[l].half);
+    else
+      $error(
+          "sq: response for entry %0d half %0d that is not outstanding",
+          i_resp[l].index,
+          i_resp[l].half
+      );
   end
 
 endmodule

@@ -224,7 +224,7 @@ module tb_lsu_smoke
       pending.delete();
       outstanding = '0;
       dc_resp_valid <= '0;
-      dc_req_ready <= '0;
+      dc_req_ready  <= '0;
     end else begin
       for (int l = 0; l < DC_LANES; l++) begin
         if (dc_req_valid[l] && dc_req_ready[l]) begin
@@ -244,8 +244,8 @@ module tb_lsu_smoke
           end
           answer.tag = dc_req[l].tag;
           answer.data = word;
-          answer.due = cycle + (($urandom_range(99) < miss_percent) ? $urandom_range(30, 10) :
-              $urandom_range(3, 1));
+          answer.due = cycle +
+              (($urandom_range(99) < miss_percent) ? $urandom_range(30, 10) : $urandom_range(3, 1));
           pending.push_back(answer);
         end
       end
@@ -299,27 +299,38 @@ module tb_lsu_smoke
           if (i < 0) begin
             if (!flush && !branch.kill) fail("completion for a micro-op not in flight");
           end else begin
-            if (complete[c].exc_valid) fail($sformatf("op %0d raised cause %0d", i, complete[c].exc_cause));
+            if (complete[c].exc_valid)
+              fail($sformatf("op %0d raised cause %0d", i, complete[c].exc_cause));
             if (complete[c].replay) ops[i].replay = 1'b1;
             if (ops[i].state == ST_ISSUED) ops[i].state = ST_COMPLETE;
-            else if (!complete[c].replay) fail($sformatf("op %0d completed in state %0d", i, ops[i].state));
+            else if (!complete[c].replay)
+              fail($sformatf("op %0d completed in state %0d", i, ops[i].state));
           end
         end
         if (load_result[c].valid) begin
           int found;
           found = -1;
           for (int i = next_commit; i < next_alloc; i++) begin
-            if (!ops[i].store && ops[i].state == ST_ISSUED && prd_of(i) == load_result[c].prd) found = i;
+            if (!ops[i].store && (ops[i].state inside {ST_ISSUED, ST_COMPLETE}) && !ops[i].value_seen &&
+                prd_of(
+                    i
+                ) == load_result[c].prd) begin
+              found = i;
+            end
           end
           if (found < 0) begin
             if (!flush && !branch.kill) begin
-              fail($sformatf("load result for p%0d.%0d with no load issued", load_result[c].prd.subset,
-                             load_result[c].prd.index));
+              fail($sformatf(
+                   "load result for p%0d.%0d with no load issued",
+                   load_result[c].prd.subset,
+                   load_result[c].prd.index
+                   ));
             end
           end else begin
             // Check the value at commit, because a load marked for replay may read early
             ops[found].value_seen = 1'b1;
-            if (load_result[c].prd.subset != cluster_t'(c)) fail("load result on the wrong cluster");
+            if (load_result[c].prd.subset != cluster_t'(c))
+              fail("load result on the wrong cluster");
             forwarded_checks++;
             ops[found].data = load_result[c].value;
           end
@@ -350,8 +361,16 @@ module tb_lsu_smoke
           if (!ops[i].store) begin
             if (!ops[i].value_seen) break;
             if (ops[i].data != ops[i].expected) begin
-              fail($sformatf("load %0d at %h size %0d read %h, expected %h", i, ops[i].addr,
-                             bytes_of(ops[i].size), ops[i].data, ops[i].expected));
+              fail($sformatf(
+                   "load %0d at %h size %0d read %h, expected %h",
+                   i,
+                   ops[i].addr,
+                   bytes_of(
+                       ops[i].size
+                   ),
+                   ops[i].data,
+                   ops[i].expected
+                   ));
             end
           end
           commit[k].valid <= 1'b1;
@@ -379,7 +398,7 @@ module tb_lsu_smoke
             ops[j].value_seen = 1'b0;
           end
           next_alloc = k;
-          flushing = 1'b1;
+          flushing   = 1'b1;
         end
       end
 
@@ -395,7 +414,7 @@ module tb_lsu_smoke
           end
           if (choices.size() > 0 && $urandom_range(99) < 70) begin
             int i;
-            i = choices[$urandom_range(choices.size() - 1)];
+            i = choices[$urandom_range(choices.size()-1)];
             ops[i].state = ST_ISSUED;
             agu[c].valid <= 1'b1;
             agu[c].cls <= ops[i].store ? UC_STORE : UC_LOAD;
@@ -447,8 +466,8 @@ module tb_lsu_smoke
         int size;
         int loads;
         int stores;
-        size = $urandom_range(4, 1);
-        loads = 0;
+        size   = $urandom_range(4, 1);
+        loads  = 0;
         stores = 0;
         for (int s = 0; s < size && next_alloc + s < OPS; s++) begin
           if (ops[next_alloc+s].store) stores++;
@@ -506,7 +525,7 @@ module tb_lsu_smoke
     replays = 0;
     kills = 0;
     kill_permille = 20;
-    if ($value$plusargs("kill=%d", kill_permille)) ;
+    if ($value$plusargs("kill=%d", kill_permille));
     forwarded_checks = 0;
     cycle = 0;
     next_alloc = 0;
@@ -518,9 +537,9 @@ module tb_lsu_smoke
     stall_percent = 20;
     miss_percent = 10;
     tlb_miss_percent = 5;
-    if ($value$plusargs("stall=%d", stall_percent)) ;
-    if ($value$plusargs("miss=%d", miss_percent)) ;
-    if ($value$plusargs("tlb_miss=%d", tlb_miss_percent)) ;
+    if ($value$plusargs("stall=%d", stall_percent));
+    if ($value$plusargs("miss=%d", miss_percent));
+    if ($value$plusargs("tlb_miss=%d", tlb_miss_percent));
     mem_ctx = '{priv: PRIV_M, default: '0};
     branch = '0;
     alloc_valid = 1'b0;
@@ -536,8 +555,9 @@ module tb_lsu_smoke
     dc_resp = '0;
     tlb_resp = '0;
     generate_program();
-    $display("lsu_smoke: %0d loads and stores over %0d bytes, stall %0d%%, miss %0d%%, TLB miss %0d%%, kill %0d per mille",
-             OPS, REGION, stall_percent, miss_percent, tlb_miss_percent, kill_permille);
+    $display(
+        "lsu_smoke: %0d loads and stores over %0d bytes, stall %0d%%, miss %0d%%, TLB miss %0d%%, kill %0d per mille",
+        OPS, REGION, stall_percent, miss_percent, tlb_miss_percent, kill_permille);
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -549,10 +569,11 @@ module tb_lsu_smoke
     repeat (200) @(posedge clk);
     if (!store_drained) fail("stores not drained");
     for (int a = 0; a < MEMORY; a++) begin
-      if (memory[a] != reference[a]) fail($sformatf("memory at %h is %h, expected %h", a, memory[a], reference[a]));
+      if (memory[a] != reference[a])
+        fail($sformatf("memory at %h is %h, expected %h", a, memory[a], reference[a]));
     end
-    $display("lsu_smoke: %0d cycles, %0d load results, %0d replays, %0d kills", cycle, forwarded_checks,
-             replays, kills);
+    $display("lsu_smoke: %0d cycles, %0d load results, %0d replays, %0d kills", cycle,
+             forwarded_checks, replays, kills);
     if (errors == 0) $display("lsu_smoke: passed");
     else $fatal(1, "lsu_smoke: failed with %0d errors", errors);
     $finish;
