@@ -569,10 +569,9 @@ Atomics and fences
 ~~~~~~~~~~~~~~~~~~
 
 An AMO, LR or SC issues only at the ROB head, so the LSU keeps at most one of them. The data part writes its value
-to a register of its own and completes. The address part is translated like a store, and once the SQ holds no
-committed store it is sent on lane 0 with the highest priority. Its response gives the value for ``rd``, which goes
-out on the load port of its cluster ahead of any load. ``o_head_sent`` is high from acceptance until the result is
-sent.
+into the SQ entry of its address part and completes from there. The address part is translated like a store, and
+once the SQ holds no committed store it is sent on lane 0 with the highest priority. Its response gives the value
+for ``rd``, which goes out on the load port of its cluster ahead of any load.
 
 FENCE, FENCE.I, SFENCE.VMA and an AMO, LR or SC with ``aq`` set raise a barrier when they are dispatched. Loads
 younger than the oldest of them wait before their search until the youngest of them has left the ROB. The LSU keeps
@@ -585,9 +584,8 @@ Results and latency
 
 Each cluster picks one finished load per cycle from the LQ (W). The tag leaves in W, the LQ bytes are read and
 extended in W+1, and the value and the completion leave in W+2. The ROB commits from registered status, so its
-commit record still follows the register write that the cluster makes in W+3. Completions
-of stores, data parts, faults of atomics and late replay marks take the ports that no load completion uses in that
-cycle.
+commit record still follows the register write that the cluster makes in W+3. Completions of stores, data parts,
+faults of atomics and late replay marks take the ports that no load completion uses in that cycle.
 
 .. list-table:: Load-to-use latency, all hits
    :header-rows: 1
@@ -607,6 +605,7 @@ cycle.
 
 A dependent in the load's own cluster therefore executes 8 cycles after the load, and one in a neighbor cluster 9
 cycles after it.
+
 The ``lsu_load_stream`` case of ``make test-lsu`` measures 4.00 independent all-hit loads per cycle, with the tag
 4 cycles and the value 6 cycles after address generation.
 
