@@ -15,6 +15,7 @@ module tb_lsu;
   localparam int DRAIN_SLACK = 2;
   localparam int AGU_DELAY = 4;
   localparam int WATCHDOG_CYCLES = 3000;
+  localparam int HEAD_LIMIT = 500;
   localparam int RESULT_DELAY = 2;
   localparam int PREG_QUARANTINE = 6;
   localparam int CKPT_QUARANTINE = 3;
@@ -92,6 +93,7 @@ module tb_lsu;
     xlen_t atomic_data;
     bit removed;
     longint removed_cycle;
+    bit ckpt_freed;
   endclass
 
   // Value due on a load port two cycles after its tag
@@ -246,6 +248,12 @@ module tb_lsu;
 
   function automatic bit chance_permille(int permille);
     return random_range(0, 999) < permille;
+  endfunction
+
+  bit verbose;
+
+  function automatic void note(string message);
+    if (verbose) $display("[%0d] %s", cycle, message);
   endfunction
 
   function automatic void fail(string message);
@@ -561,7 +569,7 @@ module tb_lsu;
     random_run.instructions = plusarg_int("instructions", 3000);
     random_run.load_percent = 40;
     random_run.store_percent = 30;
-    random_run.atomic_percent = 4;
+    random_run.atomic_percent = plusarg_int("atomics", 4);
     random_run.fence_percent = 2;
     random_run.branch_percent = 8;
     random_run.mispredict_percent = 25;
@@ -643,9 +651,10 @@ module tb_lsu;
   endfunction
 
   function automatic string describe(micro_op op);
-    return $sformatf("%s rob %0d.%0d instr %0d%s va %h", op.uop.cls.name(), op.uop.rob_id.wrap,
-                     op.uop.rob_id.index, op.instr_index, op.wrong_path ? " (wrong path)" : "",
-                     op.instr.vaddr);
+    return $sformatf("%s rob %0d.%0d instr %0d%s va %h prd %0d.%0d", op.uop.cls.name(),
+                     op.uop.rob_id.wrap, op.uop.rob_id.index, op.instr_index,
+                     op.wrong_path ? " (wrong path)" : "", op.instr.vaddr, op.uop.prd.subset,
+                     op.uop.prd.index);
   endfunction
 
   // Exception that the DTLB and alignment rules give the access
@@ -842,6 +851,7 @@ module tb_lsu;
           op.uop.ckpt = ckpt_id_t'(id);
           ckpt_busy[id] = 1;
           op.resolve_cycle = -1;
+          note($sformatf("branch %s takes checkpoint %0d under mask %h", describe(op), id, mask));
         end
         op.alloc_cycle = cycle;
         op.atomic_data = '0;
@@ -1045,6 +1055,9 @@ module tb_lsu;
       agu[cluster].bmask = op.uop.bmask;
       agu[cluster].lq_id = op.uop.lq_id;
       agu[cluster].sq_id = op.uop.sq_id;
+      note($sformatf("agu cluster %0d %s data %h lq %0d.%0d sq %0d.%0d", cluster, describe(op),
+                     agu[cluster].data, op.uop.lq_id.wrap, op.uop.lq_id.index, op.uop.sq_id.wrap,
+                     op.uop.sq_id.index));
     end
   endfunction
 
@@ -1059,6 +1072,7 @@ module tb_lsu;
         if (chance(run.tlb_miss_percent)) begin
           tlb_resp[lane].miss = 1;
           tlb_misses++;
+          note($sformatf("DTLB misses on lane %0d", lane));
         end else if (vaddr < VIRTUAL_BASE ||
                      vaddr >= VIRTUAL_BASE + u64_t'(VIRTUAL_PAGES * PAGE_BYTES)) begin
           tlb_resp[lane].access_fault = 1;
@@ -1078,6 +1092,7 @@ module tb_lsu;
       tlb_pending[lane] = rst_n && tlb_req_valid[lane];
       tlb_pending_req[lane] = tlb_req[lane];
       if (!(rst_n && tlb_req_valid[lane])) continue;
+      note($sformatf("DTLB lookup lane %0d va %h", lane, tlb_req[lane].vaddr));
       if (tlb_req[lane].priv != mem_ctx.priv || tlb_req[lane].sum != mem_ctx.sum ||
           tlb_req[lane].mxr != mem_ctx.mxr || tlb_req[lane].satp_mode != mem_ctx.satp_mode ||
           tlb_req[lane].asid != mem_ctx.asid) begin
@@ -1110,6 +1125,7 @@ module tb_lsu;
       dc_resp[lanes[sent]].tag = dc_tag_t'(tag);
       dc_resp[lanes[sent]].data = slots[tag].data;
       dc_resp[lanes[sent]].error = slots[tag].error;
+      note($sformatf("cache answers tag %0d on lane %0d data %h", tag, lanes[sent], slots[tag].data));
       responding[tag] = 1;
       sent++;
     end
@@ -1272,6 +1288,8 @@ module tb_lsu;
       end
       req = dc_req[lane];
       tag = int'(req.tag);
+      note($sformatf("cache takes %s lane %0d tag %0d word %h mask %b data %h", req.op.name(), lane,
+                     req.tag, req.paddr >> 3, req.mask, req.data));
       word = req.paddr[PADDR_W-1:3];
       if (slots[tag].busy) begin
         fail($sformatf("cache takes tag %0d on lane %0d while it is outstanding%s", tag, lane,
@@ -1334,6 +1352,17 @@ module tb_lsu;
 
   // Load port
 
+  // A flush or kill in this cycle may hold back the value of its micro-ops
+  function automatic bit removed_now(micro_op op);
+    if (flush_now) return 1;
+    if (!kill_now) return 0;
+    return op.uop.bmask[kill_branch.uop.ckpt];
+  endfunction
+
+  function automatic string due_prd_text(preg_t prd);
+    return $sformatf("%0d.%0d", prd.subset, prd.index);
+  endfunction
+
   function automatic micro_op find_by_preg(preg_t prd);
     foreach (rob[position]) begin
       if (rob[position].wants_result && rob[position].uop.prd == prd) return rob[position];
@@ -1357,6 +1386,8 @@ module tb_lsu;
                          cluster));
         op.woken = 1;
         op.wake_cycle = cycle;
+        note($sformatf("tag %s on cluster %0d for %s", due_prd_text(load_wakeup[cluster].tag),
+                       cluster, describe(op)));
         due.cycle = cycle + RESULT_DELAY;
         due.prd = load_wakeup[cluster].tag;
         due.owner = op;
@@ -1367,7 +1398,7 @@ module tb_lsu;
         if (result_due[k].cycle != cycle || result_due[k].prd.subset != cluster_t'(cluster)) continue;
         found = 1;
         if (!load_result[cluster].valid) begin
-          if (!result_due[k].owner.removed)
+          if (!result_due[k].owner.removed && !removed_now(result_due[k].owner))
             fail({"no value two cycles after the tag of ", describe(result_due[k].owner)});
         end else if (load_result[cluster].prd != result_due[k].prd) begin
           fail($sformatf("cluster %0d value for %0d.%0d, but the tag two cycles earlier was %0d.%0d",
@@ -1380,6 +1411,7 @@ module tb_lsu;
           op = result_due[k].owner;
           op.result_seen = 1;
           op.result = load_result[cluster].value;
+          note($sformatf("value %h on cluster %0d for %s", op.result, cluster, describe(op)));
           op.result_cycle = cycle;
           if (op.agu_done) begin
             latency_tag_sum += op.wake_cycle - op.agu_cycle;
@@ -1405,6 +1437,9 @@ module tb_lsu;
       micro_op op;
       int position;
       if (!complete[lane].valid) continue;
+      note($sformatf("completion lane %0d rob %0d.%0d exc %0d cause %0d replay %0d", lane,
+                     complete[lane].rob_id.wrap, complete[lane].rob_id.index, complete[lane].exc_valid,
+                     complete[lane].exc_cause, complete[lane].replay));
       position = rob_position(complete[lane].rob_id);
       if (position < 0) fail($sformatf("completion of ROB entry %0d.%0d, which is not live",
                                        complete[lane].rob_id.wrap, complete[lane].rob_id.index));
@@ -1489,6 +1524,7 @@ module tb_lsu;
       micro_op op;
       op = rob.pop_front();
       if (op != commit_now[slot]) fail("testbench committed out of order");
+      note({"commit ", describe(op)});
       case (op.uop.cls)
         UC_LOAD: commit_load(op);
         UC_STORE: begin
@@ -1512,10 +1548,10 @@ module tb_lsu;
   endfunction
 
   function automatic void free_ckpt_of(micro_op op);
-    if (ckpt_busy[op.uop.ckpt]) begin
-      ckpt_busy[op.uop.ckpt] = 0;
-      ckpt_ready_cycle[op.uop.ckpt] = cycle + CKPT_QUARANTINE;
-    end
+    if (op.ckpt_freed) return;
+    op.ckpt_freed = 1;
+    ckpt_busy[op.uop.ckpt] = 0;
+    ckpt_ready_cycle[op.uop.ckpt] = cycle + CKPT_QUARANTINE;
   endfunction
 
   function automatic void remove_op(micro_op op);
@@ -1528,6 +1564,7 @@ module tb_lsu;
   // Flush, kill and clear take effect at the end of the cycle
   function automatic void apply_recovery();
     if (flush_now) begin
+      note($sformatf("flush for %s, fetch again from instruction %0d", flush_reason, restart_index));
       if (rob.size() > 0) next_rob_id = rob[0].uop.rob_id;
       while (rob.size() > 0) remove_op(rob.pop_back());
       ds_group.delete();
@@ -1543,11 +1580,17 @@ module tb_lsu;
       return;
     end
     if (kill_now) begin
+      note({"kill after ", describe(kill_branch)});
       while (rob.size() > 0 && rob[$].uop.bmask[kill_branch.uop.ckpt]) remove_op(rob.pop_back());
       foreach (rob[position]) begin
         if (rob[position].uop.bmask[kill_branch.uop.ckpt]) fail("testbench kill left a younger entry");
       end
-      if (rob.size() == 0 || rob[$] != kill_branch) fail("testbench kill did not end at the branch");
+      if (rob.size() == 0 || rob[$] != kill_branch) begin
+        fail($sformatf("testbench kill of %s (checkpoint %0d) stopped at %s with mask %h",
+                       describe(kill_branch), kill_branch.uop.ckpt,
+                       rob.size() > 0 ? describe(rob[$]) : "an empty ROB",
+                       rob.size() > 0 ? rob[$].uop.bmask : '0));
+      end
       next_rob_id = rob_advance(kill_branch.uop.rob_id, 1);
       lq_tail_expected = kill_branch.uop.lq_id;
       sq_tail_expected = kill_branch.uop.sq_id;
@@ -1562,6 +1605,8 @@ module tb_lsu;
     end
     foreach (clear_branches[k]) begin
       clear_branches[k].resolved = 1;
+      note($sformatf("branch %s clears checkpoint %0d", describe(clear_branches[k]),
+                     clear_branches[k].uop.ckpt));
       free_ckpt_of(clear_branches[k]);
     end
     if (clear_now != '0) begin
@@ -1678,6 +1723,7 @@ module tb_lsu;
   endfunction
 
   function automatic void enter_reset();
+    note("reset");
     while (rob.size() > 0) remove_op(rob.pop_back());
     ds_group.delete();
     result_due.delete();
@@ -1790,6 +1836,11 @@ module tb_lsu;
     apply_commit();
     note_cycle();
     apply_recovery();
+    if (rob.size() > 0 && is_memory(rob[0]) && rob[0].agu_done && !rob[0].complete &&
+        rob[0].head_cycle >= 0 && cycle - rob[0].head_cycle > HEAD_LIMIT &&
+        cycle - rob[0].agu_cycle > HEAD_LIMIT) begin
+      fail({"memory micro-op at the ROB head never completes: ", describe(rob[0])});
+    end
     if (cycle - last_progress_cycle > WATCHDOG_CYCLES) begin
       fail($sformatf("nothing committed for %0d cycles (%0d in the ROB, head %s)", WATCHDOG_CYCLES,
                      rob.size(), rob.size() > 0 ? describe(rob[0]) : "none"));
@@ -2355,6 +2406,7 @@ module tb_lsu;
     cycle = 0;
     if (!$value$plusargs("test=%s", test)) test = "random";
     seed = plusarg_int("seed", 1);
+    verbose = $test$plusargs("verbose");
     $display("lsu: test %s, seed %0d, LQ_DEPTH %0d, SQ_DEPTH %0d", test, seed, LQ_DEPTH, SQ_DEPTH);
     run = (test == "random") ? random_settings($sformatf("random_%0d", seed), seed) :
         quiet_settings(test);
