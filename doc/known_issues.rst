@@ -15,13 +15,9 @@ Features not built
    * - Load-store unit
      - The load and store queues, the four memory pipes and the cache and DTLB ports are designed (load-store
        ordering chapter) but have no RTL yet. Loads, stores, AMOs, LR and SC never complete.
-   * - Branch recovery
-     - Checkpoints, the oldest-first mispredict pick and the kill broadcast have no RTL yet. A mispredicted branch
-       is reported by its branch unit and not recovered. The recovery unit already turns redirects decided at
-       commit into the flush and the redirect.
-   * - Commit redirects
-     - The top ties the ROB's replay and serializing redirect and the CSR unit's trap and xRET redirect to zero,
-       because neither unit drives them yet. Until then no redirect decided at commit reaches the front end.
+   * - Trap and xRET redirects
+     - The top ties the CSR unit's redirect input of the recovery unit to zero, because the CSR unit does not
+       drive it yet. Until then a trap or xRET never reaches the front end.
    * - CSR and trap unit
      - CSR accesses never complete, a trap stops commit, and interrupts are ignored.
 
@@ -36,19 +32,38 @@ Tests expected to fail
 
    * - Test
      - Reason
-   * - ``top-mem_ldst``, ``top-mem_amo``, ``top-lsu-stress``, ``top-page-fault``, ``top-reset-miss``
+   * - ``top-mem_ldst``, ``top-mem_amo``, ``top-mem_forward``, ``top-mem_load_rate``, ``top-lsu_store_then_spin``,
+       ``top-lsu-stress``, ``top-rand-mem``, ``top-sweep-mem-s40d8``, ``top-reset-miss``, ``top-load-rate``,
+       ``top-store-drain``
      - need the load-store unit
+   * - ``top-page-fault``
+     - needs the load-store unit and the trap unit
+   * - ``top-rand-mem-wrong-path``
+     - needs the load-store unit and branch recovery
    * - ``top-priv_trap``
      - needs the CSR and trap unit
-   * - ``top-mispredict``
-     - needs branch recovery
+   * - ``top-br-rand``, ``top-br-nested``, ``top-br-jalr``, ``top-br-ckpt``, ``top-corner-pick``
+     - need branch recovery, because the front end follows its chosen mispredicts down the wrong path and the
+       block commits that path until it recovers
+   * - ``top-priv``, ``top-priv-rand``, ``top-irq``
+     - need the CSR and trap unit, and branch recovery for the mispredicts that they also choose
+   * - ``top-corner-irq``
+     - needs the CSR and trap unit
+   * - ``top-corner-irq-atomic``, ``top-priv-mem``
+     - need the load-store unit for the AMO, LR, SC and the split accesses
+   * - ``top-corner-sc``
+     - needs the load-store unit for LR, SC and the wrong-path store, and branch recovery
+   * - ``top-priv_exc``, ``top-priv_csr``, ``top-priv_mem_exc``, ``top-irq_timer``, ``top-irq_nested``, ``top-irq_deleg``,
+       ``top-corner_irq_fault``, ``top-corner_irq_wfi``, ``top-corner_irq_atomic``, ``top-corner_sc_wrong_path``
+     - the plain per-program runs of the programs above, left out of ``make test`` for the same reasons
    * - ``test-lsu``, all 40 runs
      - The testbench and its ordering reference are written, but ``fl_lsu`` has no RTL yet, so every run stands on
        the known-fail list of ``dv/unit/lsu/lsu.mk``. ``make test-lsu-known`` runs them and reports the result.
    * - ``lsu_sfence_drain``
      - not written, because SFENCE.VMA and the DTLB flush are outside ``fl_lsu``
-   * - Interrupt tests
-     - need the CSR unit and a program with a handler, so none is written
+   * - Fetch access fault and load and store access faults at the top level
+     - The front-end model injects only fetch page faults and the cache model's error response is not driven by any
+       test yet, so causes 1, 5 and 7 are covered by the reference model's directed checks only.
 
 Targets and measurements
 ------------------------
@@ -60,9 +75,9 @@ Targets and measurements
    * - Item
      - Reason
    * - Mispredict restart of 4 cycles
-     - The requirement is 2 cycles from resolution to the first correct-path micro-op in rename. With decode and
-       steering in front of rename and a front end that answers on the next cycle, the design gives 4. Not measured,
-       because recovery is not built.
+     - The requirement is 2 cycles from resolution to the first correct-path micro-op in rename. ``make
+       top-mispredict`` measures 4. Rename state is restored 2 cycles after the branch executes, but the first
+       correct-path instruction still spends one cycle each in the redirect, decode and steering before rename.
    * - Unbalance above 85%
      - ``make test`` reports 89.1% for the IPC kernel (``make top-ipc``), 93.8% for ``dyadic_same``, 100% for
        ``chain_cross`` and 100% for ``swap_forms``. The last three are dependent chains whose sources fix the
@@ -91,19 +106,6 @@ Weaknesses found by review
 
    * - Item
      - Reason
-   * - Wakeup tags into the busy table
-     - The scheduler's tags reach rename's busy table after about 2.4 ns of logic before any wire from the four
-       clusters, measured on the unit netlists before placement. Registering the tags at rename's input needs the
-       scheduler to compare entries written in DS with the previous cycle's own tags as well.
-   * - Multiplier first stage
-     - The bypass in EX and the first partial-product stage of the shared multiplier together take about 2.4 ns
-       before the wire to the shared unit.
-   * - Branch kill in rename and steering
-     - Rename and steering have no branch broadcast input, so a kill in the cycle a group is renamed would lose the
-       group. Recovery must add it, and must fill in the branch masks, before it drives the broadcast.
-   * - Unused free-list window entries
-     - A group holds at most four writers of one subset, so entries 4 to 7 of each free list's head window are never
-       picked.
    * - Planted fault 31
      - Waived. It selects a bit beyond the declared width of the steering bias's rank counter. Simulation reads that
        bit as 0, so no test can see the fault, and eqy cannot prove it equivalent because the bit is undefined for
