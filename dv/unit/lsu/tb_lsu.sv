@@ -1170,6 +1170,7 @@ module tb_lsu;
   endfunction
 
   function automatic void remote_write(paddr_t address, byte unsigned value);
+    note($sformatf("another hart writes %h to byte %h", value, address));
     void'(memory.write_byte(address, value));
     if (reservation_valid && reservation_word == address[PADDR_W-1:3]) reservation_valid = 0;
     remote_writes++;
