@@ -352,11 +352,15 @@ returned. The numbers that the checks use are given below.
    * - Watchdog
      - a run fails after 3,000 cycles without a commit
    * - Page fault value
-     - ``tval`` is the access address, or the first byte of the faulting page for a split access
+     - ``tval`` is the access address, or the first byte of the second part when only that part faults
    * - Load throughput
      - the stream of independent all-hit loads must retire four loads in every cycle of its steady window
 
-Each directed case below is a separate run of ``make test-lsu`` with its own pass or fail line.
+Each directed case below is a separate run of ``make test-lsu`` with its own pass or fail line. The random runs
+draw loads, stores, atomics, FENCE and branches, with misaligned and page-crossing accesses, a faulting page, an
+aliased page, cache stalls and misses, error responses, DTLB misses, remote writes, mispredicts, interrupt flushes
+and resets. To repeat one run, start ``build/lsu_default/Vlsu_default +test=NAME +seed=N``. You can add
+``+verbose`` to print every address generation, DTLB lookup, cache transfer, tag, value, completion and commit.
 
 .. list-table::
    :header-rows: 1

@@ -27,8 +27,9 @@ LSU_RUNS := $(foreach t,$(LSU_DIRECTED),default/$(t)/1) \
 
 # Runs that fail, each listed with its reason in the known issues, and
 # reported by test-lsu-known without failing
-LSU_KNOWN_FAIL := $(LSU_RUNS)
-LSU_KNOWN_REASON := fl_lsu has no RTL yet
+LSU_KNOWN_FAIL := $(foreach s,$(LSU_SEEDS),default/random/$(s)) \
+	$(foreach s,$(LSU_SMALL_SEEDS),small/random/$(s))
+LSU_KNOWN_REASON := loads keep stale state across a flush
 LSU_ACTIVE := $(filter-out $(LSU_KNOWN_FAIL),$(LSU_RUNS))
 
 lsu_bin = $(BUILD)/lsu_$(1)/Vlsu_$(1)

@@ -80,8 +80,7 @@ module tb_lsu;
     longint resolve_cycle;
     bit expect_exc;
     cause_t expect_cause;
-    u64_t expect_tval_low;
-    u64_t expect_tval_high;
+    u64_t expect_tval;
     bit sent;
     longint sent_cycle;
     bit answered;
@@ -664,15 +663,14 @@ module tb_lsu;
     op.expect_cause = '0;
     if (!(op.uop.cls inside {UC_LOAD, UC_STORE, UC_AMO, UC_LR, UC_SC})) return;
     last = op.instr.vaddr + u64_t'(size_bytes(op.instr.size) - 1);
-    op.expect_tval_low = op.instr.vaddr;
-    op.expect_tval_high = op.instr.vaddr;
+    op.expect_tval = op.instr.vaddr;
     if (is_atomic(op) && misaligned(op.instr.vaddr, op.instr.size)) begin
       op.expect_exc = 1;
       op.expect_cause = (op.uop.cls == UC_LR) ? CAUSE_LOAD_MISALIGNED : CAUSE_STORE_MISALIGNED;
     end else if (page_faults(op.instr.vaddr) || page_faults(last)) begin
       op.expect_exc = 1;
       op.expect_cause = (op.uop.cls inside {UC_LOAD, UC_LR}) ? CAUSE_LOAD_PAGE : CAUSE_STORE_PAGE;
-      if (!page_faults(op.instr.vaddr)) op.expect_tval_high = last & ~u64_t'(PAGE_BYTES - 1);
+      if (!page_faults(op.instr.vaddr)) op.expect_tval = last & ~u64_t'(PAGE_BYTES - 1);
     end
   endfunction
 
@@ -1467,10 +1465,9 @@ module tb_lsu;
           fail($sformatf("%s completes with cause %0d, expected %s", describe(op),
                          complete[lane].exc_cause,
                          op.expect_exc ? $sformatf("cause %0d", op.expect_cause) : "no exception"));
-        end else if (complete[lane].tval != op.expect_tval_low &&
-                     complete[lane].tval != op.expect_tval_high) begin
+        end else if (complete[lane].tval != op.expect_tval) begin
           fail($sformatf("%s faults with tval %h, expected %h", describe(op), complete[lane].tval,
-                         op.expect_tval_high));
+                         op.expect_tval));
         end
         op.exc = 1;
         op.cause = complete[lane].exc_cause;
