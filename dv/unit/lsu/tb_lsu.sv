@@ -60,7 +60,6 @@ module tb_lsu;
     instr_t instr;
     bit data_part;
     uop_t uop;
-    longint alloc_cycle;
     longint dispatch_cycle;
     longint head_cycle;
     bit agu_done;
@@ -75,7 +74,6 @@ module tb_lsu;
     bit result_seen;
     xlen_t result;
     longint wake_cycle;
-    longint result_cycle;
     bit resolved;
     longint resolve_cycle;
     bit expect_exc;
@@ -315,7 +313,6 @@ module tb_lsu;
   logic [DC_LANES-1:0] hold_lanes;
   int hold_load_mask;
   int store_latency;
-  bit error_words_enabled;
   longint error_response_cycle[paddr_t];
 
   // DTLB state
@@ -851,7 +848,6 @@ module tb_lsu;
           op.resolve_cycle = -1;
           note($sformatf("branch %s takes checkpoint %0d under mask %h", describe(op), id, mask));
         end
-        op.alloc_cycle = cycle;
         op.atomic_data = '0;
         alloc_group.push_back(op);
       end
@@ -865,8 +861,6 @@ module tb_lsu;
       lq_tail_expected = lq_position;
       sq_tail_expected = sq_position;
     end
-    lq_alloc_count = count_t'(loads);
-    sq_alloc_count = count_t'(stores);
   endfunction
 
   // ROB
@@ -1027,8 +1021,6 @@ module tb_lsu;
     // Group in R
     if (alloc_group.size() > 0) begin
       alloc_valid = 1;
-      lq_alloc_count = count_t'(0);
-      sq_alloc_count = count_t'(0);
       foreach (alloc_group[k]) begin
         if (holds_lq(alloc_group[k])) lq_alloc_count++;
         if (holds_sq(alloc_group[k])) sq_alloc_count++;
@@ -1411,7 +1403,6 @@ module tb_lsu;
           op.result_seen = 1;
           op.result = load_result[cluster].value;
           note($sformatf("value %h on cluster %0d for %s", op.result, cluster, describe(op)));
-          op.result_cycle = cycle;
           if (op.agu_done) begin
             latency_tag_sum += op.wake_cycle - op.agu_cycle;
             latency_value_sum += cycle - op.agu_cycle;
@@ -2143,13 +2134,6 @@ module tb_lsu;
       run_program();
     join
   endtask
-
-  function automatic int live_loads();
-    int count;
-    count = 0;
-    foreach (rob[position]) if (holds_lq(rob[position])) count++;
-    return count;
-  endfunction
 
   function automatic bit slot_word_busy(paddr_t word);
     foreach (slots[tag]) if (slots[tag].busy && slots[tag].req.paddr[PADDR_W-1:3] == word) return 1;
