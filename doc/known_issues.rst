@@ -15,11 +15,6 @@ Features not built
    * - Load-store unit
      - The load and store queues, the four memory pipes and the cache and DTLB ports are designed (load-store
        ordering chapter) but have no RTL yet. Loads, stores, AMOs, LR and SC never complete.
-   * - Trap and xRET redirects
-     - The top ties the CSR unit's redirect input of the recovery unit to zero, because the CSR unit does not
-       drive it yet. Until then a trap or xRET never reaches the front end.
-   * - CSR and trap unit
-     - CSR accesses never complete, a trap stops commit, and interrupts are ignored.
 
 Tests expected to fail
 ----------------------
@@ -37,11 +32,9 @@ Tests expected to fail
        ``top-store-drain``
      - need the load-store unit
    * - ``top-page-fault``
-     - needs the load-store unit and the trap unit
+     - needs the load-store unit
    * - ``top-rand-mem-wrong-path``
      - needs the load-store unit and branch recovery
-   * - ``top-priv_trap``
-     - needs the CSR and trap unit
    * - ``top-br-rand``, ``top-br-nested``, ``top-br-jalr``, ``top-br-ckpt``, ``top-corner-pick``
      - need branch recovery, because the front end follows its chosen mispredicts down the wrong path and the
        block commits that path until it recovers
