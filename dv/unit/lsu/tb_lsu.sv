@@ -800,6 +800,8 @@ module tb_lsu;
     lq_id_t lq_position;
     sq_id_t sq_position;
     alloc_group.delete();
+
+    // Skip kill and flush cycles, because rename drops the group it holds then
     if (stopping || flush_now || kill_now || !rst_n || reset_left > 0) return;
     if (chance(run.alloc_bubble_percent)) return;
     limit = run.full_groups ? RENAME_WIDTH : random_range(1, RENAME_WIDTH);
@@ -808,6 +810,8 @@ module tb_lsu;
     mask = live_mask();
     lq_position = lq_tail_expected;
     sq_position = sq_tail_expected;
+
+    // Take whole instructions while every resource has room
     while (alloc_group.size() < limit) begin
       int instr_index;
       instr_t instr;
@@ -824,8 +828,12 @@ module tb_lsu;
       if (rob.size() + alloc_group.size() + uop_count > ROB_DEPTH) break;
       if (loads + need_loads > int'(lq_free) || stores + need_stores > int'(sq_free)) break;
       if (instr.kind == K_BRANCH && free_ckpt() < 0) break;
+
+      // Crack AMO and SC into the data part and then the address part
       if (uop_count == 2) ops.push_back(new_op(instr_index, instr, wrong_path, 1));
       ops.push_back(new_op(instr_index, instr, wrong_path, 0));
+
+      // Rename, and record the queue tails at each position
       foreach (ops[k]) begin
         micro_op op;
         cluster_t cluster;
@@ -857,6 +865,8 @@ module tb_lsu;
       fetch_advance(instr);
       if (instr.kind == K_BRANCH) break;
     end
+
+    // Move the tails that the LSU must show next cycle
     if (alloc_group.size() > 0) begin
       lq_tail_expected = lq_position;
       sq_tail_expected = sq_position;
@@ -1774,7 +1784,7 @@ module tb_lsu;
     cycle++;
     recycle_pregs();
 
-    // Reset in progress
+    // Hold reset and keep the outputs quiet
     if (reset_left > 0) begin
       rst_n = 0;
       drive_inputs_idle();
@@ -1792,10 +1802,10 @@ module tb_lsu;
       tails_known = 0;
     end
 
-    // Outputs that depend on state only
+    // Check the registered queue outputs
     check_queue_counts();
 
-    // Plan the cycle from the state of the last one
+    // Plan and drive the cycle from the state of the last one
     cycle_start_events = memory.event_count;
     plan_commit();
     plan_branches();
@@ -1805,16 +1815,20 @@ module tb_lsu;
     drive_tlb();
     drive_responses();
     #1;
+
+    // Drive ready only once the requests have settled, because bank conflicts depend on them
     drive_ready();
     #1;
 
-    // What the LSU did in this cycle
+    // Check what the LSU did in this cycle
     check_load_port();
     check_completions();
     take_tlb_lookups();
     check_head_sent();
     finish_responses_before_requests();
     check_drain();
+
+    // Let another hart write before the cache takes this cycle's requests
     if (chance_permille(run.remote_permille)) begin
       paddr_t address;
       address = random_hot_byte();
@@ -1822,9 +1836,13 @@ module tb_lsu;
     end
     take_requests();
     finish_responses();
+
+    // Commit, dispatch and recover
     apply_commit();
     note_cycle();
     apply_recovery();
+
+    // Fail a stuck head or a ROB that stopped committing
     if (rob.size() > 0 && is_memory(rob[0]) && rob[0].agu_done && !rob[0].complete &&
         rob[0].head_cycle >= 0 && cycle - rob[0].head_cycle > HEAD_LIMIT &&
         cycle - rob[0].agu_cycle > HEAD_LIMIT) begin
