@@ -50,7 +50,7 @@ lsu_execute = mkdir -p $(BUILD)/lsu_logs; passed=0; failed=0; \
 	  if [ -x $(BUILD)/lsu_$$config/Vlsu_$$config ] && \
 	    $(BUILD)/lsu_$$config/Vlsu_$$config $(SIM_RUN_FLAGS) +verilator+seed+$$seed \
 	    +test=$$test +seed=$$seed > $$log 2>&1; then \
-	    passed=$$((passed + 1)); grep '^lsu ' $$log | tail -4; echo "$(1): $$run passed"; \
+	    passed=$$((passed + 1)); grep '^lsu ' $$log; echo "$(1): $$run passed"; \
 	  else \
 	    failed=$$((failed + 1)); grep -m 4 'error\|Error' $$log; echo "$(1): $$run failed"; \
 	  fi; \
