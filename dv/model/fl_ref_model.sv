@@ -1209,8 +1209,12 @@ package fl_ref_pkg;
       fl_commit_t rec;
       u64_t half;
       u64_t fetched;
+      logic [31:0] inhibit_before;
       rec = '0;
       rec.pc = pc;
+
+      // A write to mcountinhibit applies from the next instruction on
+      inhibit_before = mcountinhibit;
       exc = 0;
       wb_rd = '0;
       wb_value = '0;
@@ -1268,9 +1272,9 @@ package fl_ref_pkg;
           rec.store_mask = 8'((32'd1 << st_size) - 32'd1);
         end
         pc = next_pc;
-        if (!instret_written && !mcountinhibit[COUNTER_IR]) minstret++;
+        if (!instret_written && !inhibit_before[COUNTER_IR]) minstret++;
       end
-      if (!cycle_written && !mcountinhibit[COUNTER_CY]) mcycle++;
+      if (!cycle_written && !inhibit_before[COUNTER_CY]) mcycle++;
       rec.next_pc = pc;
       return rec;
     endfunction

@@ -1,9 +1,10 @@
 # An interrupt on the cycle the oldest instruction faults
-# Each round raises the timer line with one more cycle of delay ahead of an
-# illegal instruction that waits behind a multiply chain, so one round makes
-# the line rise as the fault reaches commit. The interrupt must win there and
-# the fault must be taken after the handler returns. The program exits with
-# a0 = 0, or with the number of the failed check.
+# Each round raises the timer line with one more cycle of delay ahead of a
+# write to mhartid behind a multiply chain. A CSR access runs only as the
+# oldest instruction, so the write faults at the head, and in one round the
+# timer line rises as it does. The interrupt must win there and the fault
+# must be taken after the handler returns. The program exits with a0 = 0, or
+# with the number of the failed check.
   .option norvc
 
   .equ ROUNDS, 64
@@ -22,7 +23,7 @@
   mul   t3, t3, t4
   la    a1, 1f
 1:
-  .word 0x0000005b
+  csrw  mhartid, zero
   li    t2, 2000
 2:
   bne   s5, s4, 3f

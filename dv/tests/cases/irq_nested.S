@@ -93,17 +93,19 @@ mhandler:
   addi  s5, s5, 1
   mret
 
-  # External: MPIE holds the timer handler's MIE, and MPP is M
+  # External: MPIE holds the timer handler's MIE, and MPP is M. It can
+  # interrupt the timer handler anywhere after the enable, so it leaves t2
+  # and t3 alone.
 external:
   slti  x0, x0, 8
-  csrr  t1, mstatus
-  srli  t2, t1, 7
-  andi  t2, t2, 1
-  beqz  t2, fail
-  srli  t2, t1, 11
-  andi  t2, t2, 3
-  li    t3, 3
-  bne   t2, t3, fail
+  csrr  t4, mstatus
+  srli  t5, t4, 7
+  andi  t5, t5, 1
+  beqz  t5, fail
+  srli  t5, t4, 11
+  andi  t5, t5, 3
+  li    t4, 3
+  bne   t5, t4, fail
   addi  s6, s6, 1
   mret
 
