@@ -323,7 +323,7 @@ module fl_csr
     response_nxt.illegal = !csr_allowed(request.addr, request.writes);
   end
 
-  // Hold the write operand from EX until the access commits
+  // Hold the write operand until the access commits
   always_comb begin
     pending_nxt = pending_r;
     if (write_in.valid) begin
