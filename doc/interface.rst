@@ -462,7 +462,8 @@ make the ones below. The CSR numbers and fields are listed in ``include/fl_csr.h
        read-only CSR, and satp in S mode while mstatus.TVM is set. This includes the PMP CSRs, which are not
        implemented.
    * - Interrupt lines
-     - ``i_irq`` is registered before it reaches mip, so a line is seen in mip one cycle after it rises
+     - ``i_irq`` is registered before it reaches mip, so a line is seen in mip one cycle after it rises. An
+       interrupt record on the trace port was chosen from the lines as they were two cycles before the record.
    * - ECALL
      - cause 8, 9 or 11 for U, S or M mode
 
