@@ -616,10 +616,6 @@ cycle after ``rst_n`` rises, and its first valid slot gives the first PC.
 What the block does not do yet
 ------------------------------
 
-The load-store unit and branch recovery are not built yet. Until they are, the block accepts and executes every ALU,
-branch, jump, multiply, divide and CSR instruction, and the cache and DTLB request ports stay idle. FENCE retires at
-once, because no memory access is ever in flight. A load, store, AMO or LR never completes, so a program that uses
-one stops there. A trapping instruction (ECALL, EBREAK, an illegal instruction or a fetch fault) or an interrupt
-gives its trace record with ``trap`` set, and the block then commits nothing more, because the trap redirect never
-reaches the front end. So does an xRET, a CSR write, FENCE.I or SFENCE.VMA after it retires. A mispredicted branch is
-reported inside the block and is not recovered, so the front end must deliver the correct path.
+The load-store unit is not built yet. Until it is, the cache and DTLB request ports stay idle, and FENCE, FENCE.I and
+SFENCE.VMA retire as soon as they are the oldest, because no store is ever waiting. A load, store, AMO or LR never
+completes, so a program that uses one stops there.
