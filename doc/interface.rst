@@ -462,7 +462,8 @@ make the ones below. The CSR numbers and fields are listed in ``include/fl_csr.h
        read-only CSR, and satp in S mode while mstatus.TVM is set. This includes the PMP CSRs, which are not
        implemented.
    * - Interrupt lines
-     - ``i_irq`` is registered before it reaches mip, so a line is seen in mip one cycle after it rises
+     - ``i_irq`` is registered before it reaches mip, so a line is seen in mip one cycle after it rises. An
+       interrupt record on the trace port was chosen from the lines as they were two cycles before the record.
    * - ECALL
      - cause 8, 9 or 11 for U, S or M mode
 
@@ -615,10 +616,6 @@ cycle after ``rst_n`` rises, and its first valid slot gives the first PC.
 What the block does not do yet
 ------------------------------
 
-The load-store unit and branch recovery are not built yet. Until they are, the block accepts and executes every ALU,
-branch, jump, multiply, divide and CSR instruction, and the cache and DTLB request ports stay idle. FENCE retires at
-once, because no memory access is ever in flight. A load, store, AMO or LR never completes, so a program that uses
-one stops there. A trapping instruction (ECALL, EBREAK, an illegal instruction or a fetch fault) or an interrupt
-gives its trace record with ``trap`` set, and the block then commits nothing more, because the trap redirect never
-reaches the front end. So does an xRET, a CSR write, FENCE.I or SFENCE.VMA after it retires. A mispredicted branch is
-reported inside the block and is not recovered, so the front end must deliver the correct path.
+The load-store unit is not built yet. Until it is, the cache and DTLB request ports stay idle, and FENCE, FENCE.I and
+SFENCE.VMA retire as soon as they are the oldest, because no store is ever waiting. A load, store, AMO or LR never
+completes, so a program that uses one stops there.

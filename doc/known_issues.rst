@@ -52,18 +52,15 @@ Tests expected to fail
    * - ``top-priv_exc``, ``top-priv_csr``, ``top-priv_mem_exc``, ``top-irq_timer``, ``top-irq_nested``, ``top-irq_deleg``,
        ``top-corner_irq_fault``, ``top-corner_irq_wfi``, ``top-corner_irq_atomic``, ``top-corner_sc_wrong_path``
      - the plain per-program runs of the programs above, left out of ``make test`` for the same reasons
-   * - The eleven directed load-store tests of the verification plan
-     - need the load-store unit, so they are specified but not written
+   * - ``test-lsu`` random runs of seeds 1, 3, 4, 5 and 6 at default sizes and seed 11 at 16/12
+     - A split access whose second part crosses into a faulting page reports the access address as ``tval``. Such an
+       access must report the first byte of the faulting part, which is the first byte of that page. The runs stand
+       on the known-fail list of ``dv/unit/lsu/lsu.mk`` and ``make test-lsu-known`` reports them.
+   * - ``lsu_sfence_drain``
+     - not written, because SFENCE.VMA and the DTLB flush are outside ``fl_lsu``
    * - Fetch access fault and load and store access faults at the top level
      - The front-end model injects only fetch page faults and the cache model's error response is not driven by any
        test yet, so causes 1, 5 and 7 are covered by the reference model's directed checks only.
-   * - ``test-lsu``, all 40 runs
-     - Every run still stands on the known-fail list of ``dv/unit/lsu/lsu.mk``. Against ``fl_lsu``, the 16
-       directed cases and random seed 2 pass on the default build. The other random seeds stopped on the tval of a
-       split access whose second part faults. ``fl_lsu`` now reports the first byte of that part, and those seeds
-       have not been run again. The small build has not been run.
-   * - ``lsu_sfence_drain``
-     - not written, because SFENCE.VMA and the DTLB flush are outside ``fl_lsu``
 
 Targets and measurements
 ------------------------
@@ -120,10 +117,10 @@ Weaknesses found by review
      - Waived. It selects a bit beyond the declared width of the steering bias's rank counter. Simulation reads that
        bit as 0, so no test can see the fault, and eqy cannot prove it equivalent because the bit is undefined for
        synthesis.
-   * - Planted faults 2, 15, 19, 33 and 35
+   * - Planted faults 2, 15, 19 and 33
      - They survive their tests and are listed in the fault table's ``known`` column, which ``make mutants`` reports
-       without running. Faults 15, 19 and 35 look equivalent on reading (a register only an assertion reads, and two
-       array declarations widened past the entries used), but eqy did not prove 15 and 19 and has not finished 35.
+       without running. Faults 15 and 19 look equivalent on reading (a register only an assertion reads, and an
+       array declaration widened past the entries used), but eqy did not prove them.
        Fault 33 lets one lane of the decode compaction network read past its end, which simulation reads as empty.
        Fault 2 fills one more free-list ring slot at reset, just past the tail, where nothing reads it before a
        release overwrites it.

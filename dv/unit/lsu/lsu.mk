@@ -27,8 +27,8 @@ LSU_RUNS := $(foreach t,$(LSU_DIRECTED),default/$(t)/1) \
 
 # Runs that fail, each listed with its reason in the known issues, and
 # reported by test-lsu-known without failing
-LSU_KNOWN_FAIL := $(LSU_RUNS)
-LSU_KNOWN_REASON := fl_lsu has no RTL yet
+LSU_KNOWN_FAIL := $(foreach s,1 3 4 5 6,default/random/$(s)) small/random/11
+LSU_KNOWN_REASON := a split access that faults on its second page reports the access address as tval
 LSU_ACTIVE := $(filter-out $(LSU_KNOWN_FAIL),$(LSU_RUNS))
 
 lsu_bin = $(BUILD)/lsu_$(1)/Vlsu_$(1)
@@ -50,7 +50,7 @@ lsu_execute = mkdir -p $(BUILD)/lsu_logs; passed=0; failed=0; \
 	  if [ -x $(BUILD)/lsu_$$config/Vlsu_$$config ] && \
 	    $(BUILD)/lsu_$$config/Vlsu_$$config $(SIM_RUN_FLAGS) +verilator+seed+$$seed \
 	    +test=$$test +seed=$$seed > $$log 2>&1; then \
-	    passed=$$((passed + 1)); grep '^lsu ' $$log | tail -4; echo "$(1): $$run passed"; \
+	    passed=$$((passed + 1)); grep '^lsu ' $$log; echo "$(1): $$run passed"; \
 	  else \
 	    failed=$$((failed + 1)); grep -m 4 'error\|Error' $$log; echo "$(1): $$run failed"; \
 	  fi; \
