@@ -81,11 +81,11 @@ Targets and measurements
        cluster, so the bias cannot move them. The IPC kernel issues runs of 25 operations that read one register,
        and each run has only three legal clusters, so a window of 128 cannot spread them evenly.
    * - Load rate at the top level
-     - ``make top-load-rate`` measures 2.54 committed loads per cycle on independent all-hit loads, against the
+     - ``make top-load-rate`` measures 2.56 committed loads per cycle on independent all-hit loads, against the
        plan's 4. The unit testbench reaches 4.00 (``lsu_load_stream`` in ``make test-lsu``), so the LSU pipes keep
-       up. A load holds its LQ entry for about 15 cycles from rename to commit (its value and completion leave 11
-       cycles after rename), so 64 entries allow at most about 4 loads per cycle and any delay in issue or commit
-       lowers the rate.
+       up when every cluster sends a load each cycle. At the top level the run reports 1261 bank conflicts and an
+       unbalance of 45.6%, and a load holds its LQ entry for about 15 cycles from rename to commit, so 64 entries
+       allow at most about 4 loads per cycle. Which of these limits the rate has not been measured.
    * - Load-store unit timing and area
      - ``make synth`` has not been run with the load-store unit. Its longest paths are expected in the S stage
        (youngest older store per byte over 48 entries, then the lane and tag choice) and in the LQ order checks,
