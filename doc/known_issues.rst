@@ -49,10 +49,6 @@ Tests expected to fail
    * - ``top-priv_exc``, ``top-priv_csr``, ``top-priv_mem_exc``, ``top-irq_timer``, ``top-irq_nested``, ``top-irq_deleg``,
        ``top-corner_irq_fault``, ``top-corner_irq_wfi``, ``top-corner_irq_atomic``, ``top-corner_sc_wrong_path``
      - the plain per-program runs of the programs above, left out of ``make test`` for the same reasons
-   * - ``test-lsu`` random runs of seeds 1, 3, 4, 5 and 6 at default sizes and seed 11 at 16/12
-     - A split access whose second part crosses into a faulting page reports the access address as ``tval``. Such an
-       access must report the first byte of the faulting part, which is the first byte of that page. The runs stand
-       on the known-fail list of ``dv/unit/lsu/lsu.mk`` and ``make test-lsu-known`` reports them.
    * - ``lsu_sfence_drain``
      - not written, because SFENCE.VMA and the DTLB flush are outside ``fl_lsu``
    * - Fetch access fault and load and store access faults at the top level

@@ -27,8 +27,8 @@ LSU_RUNS := $(foreach t,$(LSU_DIRECTED),default/$(t)/1) \
 
 # Runs that fail, each listed with its reason in the known issues, and
 # reported by test-lsu-known without failing
-LSU_KNOWN_FAIL := $(foreach s,1 3 4 5 6,default/random/$(s)) small/random/11
-LSU_KNOWN_REASON := a split access that faults on its second page reports the access address as tval
+LSU_KNOWN_FAIL :=
+LSU_KNOWN_REASON := no run is expected to fail
 LSU_ACTIVE := $(filter-out $(LSU_KNOWN_FAIL),$(LSU_RUNS))
 
 lsu_bin = $(BUILD)/lsu_$(1)/Vlsu_$(1)
