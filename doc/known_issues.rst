@@ -12,12 +12,9 @@ Features not built
 
    * - Item
      - Reason
-   * - Store drain width
-     - The load-store ordering chapter lets the drain take every cache lane that no load uses. The SQ sends one
-       committed store per cycle, in program order, so a burst of stores drains at one per cycle.
-   * - Access fault of a committed store
-     - A cache error on a store arrives after the store has committed, so no precise exception can be raised. The
-       LSU frees the entry and drops the error.
+   * - Load-store unit
+     - The load and store queues, the four memory pipes and the cache and DTLB ports are designed (load-store
+       ordering chapter) but have no RTL yet. Loads, stores, AMOs, LR and SC never complete.
 
 Tests expected to fail
 ----------------------
@@ -52,18 +49,15 @@ Tests expected to fail
    * - ``top-priv_exc``, ``top-priv_csr``, ``top-priv_mem_exc``, ``top-irq_timer``, ``top-irq_nested``, ``top-irq_deleg``,
        ``top-corner_irq_fault``, ``top-corner_irq_wfi``, ``top-corner_irq_atomic``, ``top-corner_sc_wrong_path``
      - the plain per-program runs of the programs above, left out of ``make test`` for the same reasons
-   * - The eleven directed load-store tests of the verification plan
-     - need the load-store unit, so they are specified but not written
+   * - ``test-lsu`` random runs of seeds 1, 3, 4, 5 and 6 at default sizes and seed 11 at 16/12
+     - A split access whose second part crosses into a faulting page reports the access address as ``tval``. Such an
+       access must report the first byte of the faulting part, which is the first byte of that page. The runs stand
+       on the known-fail list of ``dv/unit/lsu/lsu.mk`` and ``make test-lsu-known`` reports them.
+   * - ``lsu_sfence_drain``
+     - not written, because SFENCE.VMA and the DTLB flush are outside ``fl_lsu``
    * - Fetch access fault and load and store access faults at the top level
      - The front-end model injects only fetch page faults and the cache model's error response is not driven by any
        test yet, so causes 1, 5 and 7 are covered by the reference model's directed checks only.
-   * - ``test-lsu``, all 40 runs
-     - Every run still stands on the known-fail list of ``dv/unit/lsu/lsu.mk``. Against ``fl_lsu``, the 16
-       directed cases and random seed 2 pass on the default build. The other random seeds stopped on the tval of a
-       split access whose second part faults. ``fl_lsu`` now reports the first byte of that part, and those seeds
-       have not been run again. The small build has not been run.
-   * - ``lsu_sfence_drain``
-     - not written, because SFENCE.VMA and the DTLB flush are outside ``fl_lsu``
 
 Targets and measurements
 ------------------------
@@ -83,16 +77,6 @@ Targets and measurements
        ``chain_cross`` and 100% for ``swap_forms``. The last three are dependent chains whose sources fix the
        cluster, so the bias cannot move them. The IPC kernel issues runs of 25 operations that read one register,
        and each run has only three legal clusters, so a window of 128 cannot spread them evenly.
-   * - Load rate at the top level
-     - ``make top-load-rate`` measures 2.54 committed loads per cycle on independent all-hit loads, against the
-       plan's 4. The unit testbench reaches 4.00 (``lsu_load_stream`` in ``make test-lsu``), so the LSU pipes keep
-       up. A load holds its LQ entry for about 15 cycles from rename to commit (its value and completion leave 11
-       cycles after rename), so 64 entries allow at most about 4 loads per cycle and any delay in issue or commit
-       lowers the rate.
-   * - Load-store unit timing and area
-     - ``make synth`` has not been run with the load-store unit. Its longest paths are expected in the S stage
-       (youngest older store per byte over 48 entries, then the lane and tag choice) and in the LQ order checks,
-       which compare eight addresses with every LQ entry in one cycle.
    * - Area split
      - The share of the register-file copies, wakeup comparators and bypass muxes in ``make synth`` has not been
        measured for the full design yet.
