@@ -39,7 +39,7 @@ Tests expected to fail
    * - ``top-page-fault``
      - needs the load-store unit and the trap unit
    * - ``top-rand-mem-wrong-path``
-     - needs the load-store unit and branch recovery
+     - needs the load-store unit, which must also kill the wrong-path accesses
    * - ``top-priv_trap``
      - needs the CSR and trap unit
    * - ``top-br-rand``, ``top-br-nested``, ``top-br-jalr``, ``top-br-ckpt``, ``top-corner-pick``

@@ -244,7 +244,7 @@ TB_REASON_top-rand-mem := random loads, stores and atomics need the load-store u
 TB_REASON_top-sweep-mem-s40d8 := the smallest queues need the load-store unit
 TB_REASON_top-load-rate := the load rate needs the load-store unit
 TB_REASON_top-store-drain := the store drain needs the load-store unit
-TB_REASON_top-rand-mem-wrong-path := wrong-path accesses need the load-store unit and branch recovery
+TB_REASON_top-rand-mem-wrong-path := wrong-path accesses need the load-store unit
 
 .PHONY: test-known
 test-known:
