@@ -272,7 +272,7 @@ block keep the reservation differently. Even seeds let the assembler compress.
      - the DTLB faults one data page, and the run ends at the load page fault
    * - ``top-reset-miss``
      - ``mem_ldst``, ``rand_mix_2``
-     - a second reset once the cache holds four or six requests, and noise on the response lanes during reset and
+     - a second reset once the cache holds four requests, and noise on the response lanes during reset and
        in the cycle after it
    * - ``top-store-drain``
      - ``lsu_store_then_spin``

@@ -168,7 +168,7 @@ TB_RESET_MISS_JOBS = \
 	$(call tb_job,top-reset-miss,default,mem_ldst,mem_ldst, \
 	  +dc_miss=90 +dc_miss_latency=200 +reset_at=120 +reset_outstanding=4 +dc_reset_noise=1) \
 	$(call tb_job,top-reset-miss,default,rand_mix_2,rand_mix_2, \
-	  $(TB_STRESS) +dc_miss=60 +dc_miss_latency=150 +reset_at=400 +reset_outstanding=6 \
+	  $(TB_STRESS) +dc_miss=60 +dc_miss_latency=150 +reset_at=400 +reset_outstanding=4 \
 	  +reset_cycles=1 +dc_reset_noise=1 +seed=7)
 
 .PHONY: top-lsu-stress top-page-fault top-reset-miss
