@@ -317,7 +317,8 @@ size of the sweep list is kept. The default build is optimized, because it runs 
      - most cycles from a store's commit until the cache takes its bytes
    * - ``+stop_after``
      - none
-     - end the run, as passed, after this many instructions have been checked
+     - end the run after this many instructions have been checked. The stores committed up to then must still
+       reach the cache, but later stores and atomics are not checked and the memory image is not compared.
    * - ``+reset_at``, ``+reset_cycles``, ``+reset_outstanding``
      - none, 4, 0
      - the second reset starts at the first cycle from ``reset_at`` on at which the cache holds at least

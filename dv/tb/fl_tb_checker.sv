@@ -357,18 +357,18 @@ module fl_tb_checker
   // pick for mip and sip the recent line levels that explain the value read, and
   // give both to the model before it steps.
   function automatic void sync_time_csrs(trace_commit_t commit);
-    int number;
-    bit writes;
+    int   number;
+    bit   writes;
     u64_t seen;
     u64_t limit;
-    bit inhibited;
+    bit   inhibited;
     number = csr_number(commit.word, writes);
     if (number < 0 || commit.trap || !commit.rd_valid) return;
     seen = last_value[commit.prd];
     if (number == int'(CSR_MIP) || number == int'(CSR_SIP)) begin
       for (int i = LINE_HISTORY - 1; i >= 0; i--) begin
-        model.set_irq_lines(line_history[i].m_ext, line_history[i].m_timer,
-                            line_history[i].m_soft, line_history[i].s_ext);
+        model.set_irq_lines(line_history[i].m_ext, line_history[i].m_timer, line_history[i].m_soft,
+                            line_history[i].s_ext);
         if (model.csr_peek(12'(number)) == seen) return;
       end
     end else if (number == int'(CSR_MCYCLE) || number == int'(CSR_CYCLE)) begin
@@ -377,12 +377,18 @@ module fl_tb_checker
         limit = cycle_value + u64_t'(cycle - cycle_time) + u64_t'(COUNTER_SLACK);
         checks++;
         if (inhibited && seen != cycle_value) begin
-          fail($sformatf("mcycle at pc %h moved from %0d to %0d while inhibited", commit.pc,
-                         cycle_value, seen));
+          fail($sformatf(
+               "mcycle at pc %h moved from %0d to %0d while inhibited", commit.pc, cycle_value, seen
+               ));
         end else if (!inhibited && (seen < cycle_value || seen > limit ||
                                     (seen == cycle_value && !cycle_inhibit_changed))) begin
-          fail($sformatf("mcycle at pc %h read %0d, expected above %0d and at most %0d",
-                         commit.pc, seen, cycle_value, limit));
+          fail($sformatf(
+               "mcycle at pc %h read %0d, expected above %0d and at most %0d",
+               commit.pc,
+               seen,
+               cycle_value,
+               limit
+               ));
         end
       end
       cycle_known = 1;
@@ -403,7 +409,7 @@ module fl_tb_checker
     if (number == int'(CSR_MCYCLE)) begin
       cycle_known = 1;
       cycle_value = model.csr_peek(CSR_MCYCLE);
-      cycle_time = cycle;
+      cycle_time  = cycle;
     end
   endfunction
 
@@ -596,9 +602,12 @@ module fl_tb_checker
             if (!i_dc_req[lane].mask[i]) continue;
             addr = {8'd0, i_dc_req[lane].paddr[PADDR_W-1:3], 3'(i)};
             checks++;
+            // After an early stop the block goes on committing stores that were not checked
             if (!store_queue.exists(addr) || store_queue[addr].size() == 0) begin
-              fail($sformatf(
-                   "cache store to byte %h, which no committed store is waiting to write", addr));
+              if (!stopped_early) begin
+                fail($sformatf(
+                     "cache store to byte %h, which no committed store is waiting to write", addr));
+              end
               continue;
             end
             expected = store_queue[addr].pop_front();
@@ -718,14 +727,14 @@ module fl_tb_checker
 
         // End once every committed store has been written, or give up
         if (done && cycle >= done_cycle + longint'(drain_cycles) &&
-            ((store_pending == 0 && store_outstanding.or() == 0) ||
+            ((store_pending == 0 && (store_outstanding.or() == 0 || stopped_early)) ||
              cycle >= done_cycle + longint'(drain_limit))) begin
           checks++;
           if (store_pending != 0) begin
             fail($sformatf("%0d committed store bytes never reached the cache", store_pending));
           end
           checks++;
-          if (atomic_queue.size() != 0) begin
+          if (atomic_queue.size() != 0 && !stopped_early) begin
             fail($sformatf(
                  "%0d atomic requests never committed, the first to %h",
                  atomic_queue.size(),
@@ -734,7 +743,12 @@ module fl_tb_checker
           end
           $display("%s: %0d cache stores and %0d atomics checked", test_name, stores_checked,
                    atomics_checked);
-          check_memory();
+          if (stopped_early) begin
+            $display("%s: memory image not compared, because later stores were not checked",
+                     test_name);
+          end else begin
+            check_memory();
+          end
           if (commits == 0) fail("no commit was checked");
           if (error_count != 0) $fatal(1, "%s: FAILED with %0d errors", test_name, error_count);
           $display("%s: PASSED, %0d checks", test_name, checks);
