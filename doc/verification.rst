@@ -279,7 +279,8 @@ block keep the reservation differently. Even seeds let the assembler compress.
      - all hits, and one store must reach the cache within 64 cycles of its commit while loads take every lane
    * - ``top-load-rate``
      - ``mem_load_rate``
-     - all hits in one or two cycles, and the committed loads per cycle are reported against the figure of four
+     - every access hits and is answered in the next cycle, and the committed loads per cycle are reported against
+       the figure of four
 
 The default build has a 64-entry load queue and a 48-entry store queue, so ``top-rand-mem`` covers the top of both
 ranges.
