@@ -240,11 +240,11 @@ caught both in its destination value and in the stores around it. The checks bel
   run.
 
 Random mixed programs come from ``dv/scripts/gen_rand.py``. On a fixed seed, it mixes ALU, multiply and divide, Zba
-and Zbb operations, loads and stores of every size (a fifth of them misaligned), AMOs, LR and SC pairs, forward
-branches and jumps, FENCE and short counted loops. Some addresses are computed through a multiply or divide so that
-stores resolve after younger loads. Region A takes every access and region B only loads, so a fault on region B's
-page always has cause 13. LR and SC pairs never have a write to their doubleword between them, because QEMU and the
-block keep the reservation differently. Even seeds let the assembler compress.
+and Zbb operations, loads and stores of every size (about a fifth of the wider ones misaligned), AMOs, LR and SC
+pairs, forward branches and jumps, FENCE and short counted loops. Some addresses are computed through a multiply or
+divide so that stores resolve after younger loads. Region A takes every access and region B only loads, so a fault
+on region B's page always has cause 13. LR and SC pairs never have a write to their doubleword between them, because
+QEMU and the block keep the reservation differently. Even seeds let the assembler compress.
 
 .. list-table:: Memory targets
    :header-rows: 1
