@@ -245,11 +245,11 @@ caught both in its destination value and in the stores around it. The checks bel
   run.
 
 Random mixed programs come from ``dv/scripts/gen_rand.py``. On a fixed seed, it mixes ALU, multiply and divide, Zba
-and Zbb operations, loads and stores of every size (a fifth of them misaligned), AMOs, LR and SC pairs, forward
-branches and jumps, FENCE and short counted loops. Some addresses are computed through a multiply or divide so that
-stores resolve after younger loads. Region A takes every access and region B only loads, so a fault on region B's
-page always has cause 13. LR and SC pairs never have a write to their doubleword between them, because QEMU and the
-block keep the reservation differently. Even seeds let the assembler compress.
+and Zbb operations, loads and stores of every size (about a fifth of the wider ones misaligned), AMOs, LR and SC
+pairs, forward branches and jumps, FENCE and short counted loops. Some addresses are computed through a multiply or
+divide so that stores resolve after younger loads. Region A takes every access and region B only loads, so a fault
+on region B's page always has cause 13. LR and SC pairs never have a write to their doubleword between them, because
+QEMU and the block keep the reservation differently. Even seeds let the assembler compress.
 
 .. list-table:: Memory targets
    :header-rows: 1
@@ -277,14 +277,15 @@ block keep the reservation differently. Even seeds let the assembler compress.
      - the DTLB faults one data page, and the run ends at the load page fault
    * - ``top-reset-miss``
      - ``mem_ldst``, ``rand_mix_2``
-     - a second reset once the cache holds four or six requests, and noise on the response lanes during reset and
+     - a second reset once the cache holds four requests, and noise on the response lanes during reset and
        in the cycle after it
    * - ``top-store-drain``
      - ``lsu_store_then_spin``
      - all hits, and one store must reach the cache within 64 cycles of its commit while loads take every lane
    * - ``top-load-rate``
      - ``mem_load_rate``
-     - all hits in one or two cycles, and the committed loads per cycle are reported against the figure of four
+     - every access hits and is answered in the next cycle, and the committed loads per cycle are reported against
+       the figure of four
 
 The default build has a 64-entry load queue and a 48-entry store queue, so ``top-rand-mem`` covers the top of both
 ranges.
@@ -322,7 +323,8 @@ size of the sweep list is kept. The default build is optimized, because it runs 
      - most cycles from a store's commit until the cache takes its bytes
    * - ``+stop_after``
      - none
-     - end the run, as passed, after this many instructions have been checked
+     - end the run after this many instructions have been checked. The stores committed up to then must still
+       reach the cache, but later stores and atomics are not checked and the memory image is not compared.
    * - ``+reset_at``, ``+reset_cycles``, ``+reset_outstanding``
      - none, 4, 0
      - the second reset starts at the first cycle from ``reset_at`` on at which the cache holds at least
