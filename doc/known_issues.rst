@@ -34,7 +34,7 @@ Tests expected to fail
    * - ``top-page-fault``
      - needs the load-store unit
    * - ``top-rand-mem-wrong-path``
-     - needs the load-store unit and branch recovery
+     - needs the load-store unit, which must also kill the wrong-path accesses
    * - ``top-br-rand``, ``top-br-nested``, ``top-br-jalr``, ``top-br-ckpt``, ``top-corner-pick``
      - need branch recovery, because the front end follows its chosen mispredicts down the wrong path and the
        block commits that path until it recovers

@@ -132,6 +132,10 @@ module fl_backend
   count_t lq_alloc_count;
   count_t sq_alloc_count;
 
+  // Load-store unit
+  logic store_drained;
+  logic head_sent;
+
   // Recovery
   branch_bcast_t branch;
   logic flush;
@@ -150,19 +154,6 @@ module fl_backend
 
   // Empty the front of the pipe on every redirect
   assign front_flush = flush || branch.kill;
-
-  // Ports of units not built yet
-  assign lq_free = lsq_count_t'(LQ_DEPTH);
-  assign sq_free = lsq_count_t'(SQ_DEPTH);
-  assign lq_tail = '0;
-  assign sq_tail = '0;
-  assign o_dc_req_valid = '0;
-  assign o_dc_req = '0;
-  assign o_tlb_req_valid = '0;
-  assign o_tlb_req = '0;
-  assign load_wakeup = '0;
-  assign load_result = '0;
-  assign complete_mem = '0;
 
   // Decode and crack
   fl_decode u_decode (
@@ -297,8 +288,8 @@ module fl_backend
       .o_commit_mret        (commit_mret),
       .o_commit_sret        (commit_sret),
       .o_commit_sfence      (commit_sfence),
-      .i_store_drained      (1'b1),
-      .i_head_sent          (1'b0),
+      .i_store_drained      (store_drained),
+      .i_head_sent          (head_sent),
       .i_irq_valid          (irq_valid),
       .i_irq_cause          (irq_cause),
       .i_wfi_wake           (wfi_wake),
@@ -432,6 +423,44 @@ module fl_backend
           };
     end
   end
+
+  // Load-store unit
+  fl_lsu #(
+      .LQ_DEPTH(LQ_DEPTH),
+      .SQ_DEPTH(SQ_DEPTH)
+  ) u_lsu (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .o_lq_tail            (lq_tail),
+      .o_sq_tail            (sq_tail),
+      .o_lq_free            (lq_free),
+      .o_sq_free            (sq_free),
+      .i_alloc_valid        (rob_alloc_valid),
+      .i_lq_alloc_count     (lq_alloc_count),
+      .i_sq_alloc_count     (sq_alloc_count),
+      .i_dispatch_valid     (dispatch_valid),
+      .i_dispatch_slot_valid(dispatch_slot_valid),
+      .i_dispatch_uop       (dispatch_uop),
+      .i_agu                (agu),
+      .o_tlb_req_valid      (o_tlb_req_valid),
+      .o_tlb_req            (o_tlb_req),
+      .i_tlb_resp           (i_tlb_resp),
+      .o_dc_req_valid       (o_dc_req_valid),
+      .i_dc_req_ready       (i_dc_req_ready),
+      .o_dc_req             (o_dc_req),
+      .i_dc_resp_valid      (i_dc_resp_valid),
+      .i_dc_resp            (i_dc_resp),
+      .o_load_wakeup        (load_wakeup),
+      .o_load_result        (load_result),
+      .o_complete           (complete_mem),
+      .i_rob_head           (rob_head),
+      .i_commit             (commit),
+      .o_store_drained      (store_drained),
+      .o_head_sent          (head_sent),
+      .i_mem_ctx            (mem_ctx),
+      .i_branch             (branch),
+      .i_flush              (flush)
+  );
 
   // Multiplier and divider per cluster pair
   for (genvar p = 0; p < NUM_CLUSTERS / 2; p++) begin : g_muldiv
