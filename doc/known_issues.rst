@@ -12,12 +12,9 @@ Features not built
 
    * - Item
      - Reason
-   * - Store drain width
-     - The load-store ordering chapter lets the drain take every cache lane that no load uses. The SQ sends one
-       committed store per cycle, in program order, so a burst of stores drains at one per cycle.
-   * - Access fault of a committed store
-     - A cache error on a store arrives after the store has committed, so no precise exception can be raised. The
-       LSU frees the entry and drops the error.
+   * - Load-store unit
+     - The load and store queues, the four memory pipes and the cache and DTLB ports are designed (load-store
+       ordering chapter) but have no RTL yet. Loads, stores, AMOs, LR and SC never complete.
 
 Tests expected to fail
 ----------------------
@@ -37,7 +34,7 @@ Tests expected to fail
    * - ``top-page-fault``
      - needs the load-store unit
    * - ``top-rand-mem-wrong-path``
-     - needs the load-store unit and branch recovery
+     - needs the load-store unit, which must also kill the wrong-path accesses
    * - ``top-br-rand``, ``top-br-nested``, ``top-br-jalr``, ``top-br-ckpt``, ``top-corner-pick``
      - need branch recovery, because the front end follows its chosen mispredicts down the wrong path and the
        block commits that path until it recovers
@@ -52,10 +49,6 @@ Tests expected to fail
    * - ``top-priv_exc``, ``top-priv_csr``, ``top-priv_mem_exc``, ``top-irq_timer``, ``top-irq_nested``, ``top-irq_deleg``,
        ``top-corner_irq_fault``, ``top-corner_irq_wfi``, ``top-corner_irq_atomic``, ``top-corner_sc_wrong_path``
      - the plain per-program runs of the programs above, left out of ``make test`` for the same reasons
-   * - ``test-lsu`` random runs of seeds 1, 3, 4, 5 and 6 at default sizes and seed 11 at 16/12
-     - A split access whose second part crosses into a faulting page reports the access address as ``tval``. Such an
-       access must report the first byte of the faulting part, which is the first byte of that page. The runs stand
-       on the known-fail list of ``dv/unit/lsu/lsu.mk`` and ``make test-lsu-known`` reports them.
    * - ``lsu_sfence_drain``
      - not written, because SFENCE.VMA and the DTLB flush are outside ``fl_lsu``
    * - Fetch access fault and load and store access faults at the top level
