@@ -12,9 +12,12 @@ Features not built
 
    * - Item
      - Reason
-   * - Load-store unit
-     - The load and store queues, the four memory pipes and the cache and DTLB ports are designed (load-store
-       ordering chapter) but have no RTL yet. Loads, stores, AMOs, LR and SC never complete.
+   * - Store drain width
+     - The load-store ordering chapter lets the drain take every cache lane that no load uses. The SQ sends one
+       committed store per cycle, in program order, so a burst of stores drains at one per cycle.
+   * - Access fault of a committed store
+     - A cache error on a store arrives after the store has committed, so no precise exception can be raised. The
+       LSU frees the entry and drops the error.
 
 Tests expected to fail
 ----------------------
