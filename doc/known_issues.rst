@@ -42,17 +42,14 @@ Tests expected to fail
      - needs the load-store unit and branch recovery
    * - ``top-priv_trap``
      - needs the CSR and trap unit
-   * - ``top-br-rand``, ``top-br-nested``, ``top-br-jalr``, ``top-br-ckpt``, ``top-corner-pick``
-     - need branch recovery, because the front end follows its chosen mispredicts down the wrong path and the
-       block commits that path until it recovers
    * - ``top-priv``, ``top-priv-rand``, ``top-irq``
-     - need the CSR and trap unit, and branch recovery for the mispredicts that they also choose
+     - need the CSR and trap unit
    * - ``top-corner-irq``
      - needs the CSR and trap unit
    * - ``top-corner-irq-atomic``, ``top-priv-mem``
      - need the load-store unit for the AMO, LR, SC and the split accesses
    * - ``top-corner-sc``
-     - needs the load-store unit for LR, SC and the wrong-path store, and branch recovery
+     - needs the load-store unit for LR, SC and the wrong-path store
    * - ``top-priv_exc``, ``top-priv_csr``, ``top-priv_mem_exc``, ``top-irq_timer``, ``top-irq_nested``, ``top-irq_deleg``,
        ``top-corner_irq_fault``, ``top-corner_irq_wfi``, ``top-corner_irq_atomic``, ``top-corner_sc_wrong_path``
      - the plain per-program runs of the programs above, left out of ``make test`` for the same reasons

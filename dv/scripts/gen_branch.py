@@ -93,10 +93,10 @@ def main():
     program = Program(rng)
     program.functions = [f"function_{n}" for n in range(4)]
 
-    # Set every register first, so nothing depends on the loader's state
+    # Set every register first, because random operations read them all
     program.lines = [f"# Random branchy program, seed {args.seed}", ".text", ".globl _start",
                      "_start:"]
-    program.emit(*[f"li x{reg}, {value(rng)}" for reg in range(2, 32) if reg not in RESERVED])
+    program.emit(*[f"li x{reg}, {value(rng)}" for reg in range(1, 32)])
     program.emit(f"li s0, {args.passes}")
     program.place("pass")
     for _ in range(args.blocks):
