@@ -401,7 +401,8 @@ module fl_tb_checker
     if (number < 0 || commit.trap || !writes) return;
     if (number == int'(CSR_MCOUNTINHIBIT)) cycle_inhibit_changed = 1;
     if (number == int'(CSR_MCYCLE)) begin
-      cycle_known = 1;
+      // A set or clear with rd = x0 works on a value that nobody saw
+      cycle_known = commit.word[13:12] == 2'b01 || commit.rd_valid;
       cycle_value = model.csr_peek(CSR_MCYCLE);
       cycle_time = cycle;
     end
