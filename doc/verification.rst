@@ -118,7 +118,8 @@ it, and the model then waits for the committed state as it does after a trap.
 
 The checker compares the value that the block read from mcycle with the cycles that passed since the last read or
 write, with 16 cycles of slack for the distance between the read and the commit. A read while mcountinhibit.CY is
-set must return the previous value. For a read of mip or sip, the checker gives the model the line levels of the
+set must return the previous value. After a set or clear of mcycle with rd = x0 the written value is unknown, so
+the next read is taken as it is. For a read of mip or sip, the checker gives the model the line levels of the
 last eight cycles that explain the value read.
 
 A program drives the interrupt lines with the hint ``slti x0, x0, COMMAND``, which the interrupt source model sees
