@@ -23,8 +23,8 @@ column names the test or run that covers it. A row whose test does not exist yet
        applies the AMO twice or fails the SC. A woken WFI gets its own PC in mepc and sleeps again.
      - critical
      - A sent AMO, LR or SC and a woken WFI commit first, and the interrupt is taken at the next instruction.
-     - ``make top-corner-irq`` (``corner_irq_wfi.S``) for the WFI and ``make top-corner-irq-atomic`` for the AMO and
-       SC, both in the known-fail list until the CSR unit and the LSU exist.
+     - ``make top-corner-irq`` (``corner_irq_wfi.S``) for the WFI. ``make top-corner-irq-atomic`` for the AMO and
+       SC is in the known-fail list until the LSU exists.
    * - Reset is asserted with a cache miss outstanding for tag 5. A new load after reset reuses tag 5 and gets the
        old response.
      - critical

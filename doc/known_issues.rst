@@ -35,17 +35,12 @@ Tests expected to fail
      - needs the load-store unit
    * - ``top-rand-mem-wrong-path``
      - needs the load-store unit and branch recovery
-   * - ``top-priv``, ``top-priv-rand``, ``top-irq``
-     - need the CSR and trap unit
-   * - ``top-corner-irq``
-     - needs the CSR and trap unit
    * - ``top-corner-irq-atomic``, ``top-priv-mem``
      - need the load-store unit for the AMO, LR, SC and the split accesses
    * - ``top-corner-sc``
      - needs the load-store unit for LR, SC and the wrong-path store
-   * - ``top-priv_exc``, ``top-priv_csr``, ``top-priv_mem_exc``, ``top-irq_timer``, ``top-irq_nested``, ``top-irq_deleg``,
-       ``top-corner_irq_fault``, ``top-corner_irq_wfi``, ``top-corner_irq_atomic``, ``top-corner_sc_wrong_path``
-     - the plain per-program runs of the programs above, left out of ``make test`` for the same reasons
+   * - ``top-priv_mem_exc``, ``top-corner_irq_atomic``, ``top-corner_sc_wrong_path``
+     - the plain per-program runs of the programs above, left out of ``make test`` for the same reason
    * - The eleven directed load-store tests of the verification plan
      - need the load-store unit, so they are specified but not written
    * - Fetch access fault and load and store access faults at the top level

@@ -776,33 +776,37 @@ package fl_ref_pkg;
       if (vector[0] && is_interrupt) pc = pc + {cause[61:0], 2'b00};
     endfunction
 
-    // Take the highest-priority pending and enabled interrupt, if any
-    function bit take_interrupt(output fl_commit_t rec);
+    // Number of the highest-priority pending and enabled interrupt, or -1
+    function int pending_interrupt();
       u64_t pending;
       u64_t to_machine;
       u64_t to_supervisor;
       u64_t candidates;
       int order[6] = '{IRQ_MEI, IRQ_MSI, IRQ_MTI, IRQ_SEI, IRQ_SSI, IRQ_STI};
-      rec = '0;
       pending = read_mip() & mie;
       to_machine = pending & ~mideleg;
       to_supervisor = pending & mideleg;
       if (priv == LEVEL_M && !mstatus[MSTATUS_MIE]) to_machine = '0;
       if (priv == LEVEL_M || (priv == LEVEL_S && !mstatus[MSTATUS_SIE])) to_supervisor = '0;
       candidates = (to_machine != 0) ? to_machine : to_supervisor;
-      if (candidates == 0) return 0;
-
       foreach (order[i]) begin
-        if (candidates[order[i]]) begin
-          rec.pc = pc;
-          rec.trap = 1;
-          rec.cause = INTERRUPT_FLAG | u64_t'(order[i]);
-          enter_trap(rec.cause, '0);
-          rec.next_pc = pc;
-          return 1;
-        end
+        if (candidates[order[i]]) return order[i];
       end
-      return 0;
+      return -1;
+    endfunction
+
+    // Take the highest-priority pending and enabled interrupt, if any
+    function bit take_interrupt(output fl_commit_t rec);
+      int number;
+      rec = '0;
+      number = pending_interrupt();
+      if (number < 0) return 0;
+      rec.pc = pc;
+      rec.trap = 1;
+      rec.cause = INTERRUPT_FLAG | u64_t'(number);
+      enter_trap(rec.cause, '0);
+      rec.next_pc = pc;
+      return 1;
     endfunction
 
     // Execution helpers

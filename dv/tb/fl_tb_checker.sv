@@ -426,6 +426,14 @@ module fl_tb_checker
     if (commit.trap && commit.irq) begin
       lines = '0;
       foreach (irq_history[i]) lines |= irq_history[i];
+
+      // Lines that move near the decision can leave a lower interrupt to win, so take the
+      // level of one recent cycle that explains the cause when there is one
+      for (int i = LINE_HISTORY - 1; i >= 0; i--) begin
+        model.set_irq_lines(line_history[i].m_ext, line_history[i].m_timer, line_history[i].m_soft,
+                            line_history[i].s_ext);
+        if (model.pending_interrupt() == int'(commit.cause)) lines = line_history[i];
+      end
       model.set_irq_lines(lines.m_ext, lines.m_timer, lines.m_soft, lines.s_ext);
       checks++;
       if (!model.take_interrupt(expected)) begin

@@ -174,17 +174,13 @@ CORNER_SC_JOBS = $(call tb_job,top-corner-sc,default,corner_sc_wrong_path,corner
 top-corner-sc: $(call priv_needs,default,corner_sc_wrong_path,corner_sc_wrong_path)
 	@$(call tb_execute,top-corner-sc,$(CORNER_SC_JOBS),corner_sc_wrong_path)
 
-# Recovery targets in make test
-TOP_TESTS += top-br-rand top-br-nested top-br-jalr top-br-ckpt top-corner-pick
+# Targets in make test
+TOP_TESTS += top-br-rand top-br-nested top-br-jalr top-br-ckpt top-corner-pick top-priv top-priv-rand \
+	top-irq top-corner-irq
 
 # Expected failures, reported by test-known through tb.mk
-PRIV_CASE_KNOWN_FAIL := $(PRIV_MACHINE_PROGS) corner_sc_wrong_path
-PRIV_KNOWN_FAIL := top-priv top-priv-mem top-priv-rand top-irq top-corner-irq top-corner-irq-atomic \
-	top-corner-sc
-TB_REASON_top-priv := CSR access, traps and returns need the CSR and trap unit
-TB_REASON_top-priv-mem := misaligned atomics and split accesses need the load-store unit and the CSR unit
-TB_REASON_top-priv-rand := CSR access, traps and interrupts need the CSR and trap unit
-TB_REASON_top-irq := interrupts need the CSR and trap unit
-TB_REASON_top-corner-irq := interrupts need the CSR and trap unit
+PRIV_CASE_KNOWN_FAIL := priv_mem_exc corner_irq_atomic corner_sc_wrong_path
+PRIV_KNOWN_FAIL := top-priv-mem top-corner-irq-atomic top-corner-sc
+TB_REASON_top-priv-mem := misaligned atomics and split accesses need the load-store unit
 TB_REASON_top-corner-irq-atomic := the AMO, LR and SC need the load-store unit
 TB_REASON_top-corner-sc := LR, SC and the wrong-path store need the load-store unit
