@@ -86,7 +86,7 @@ Unit tests
        kill and flush, reset in mid-traffic
    * - ``refmodel-test``
      - reference model
-     - every program against the QEMU log, every machine-mode program by its own checks, and 537 directed
+     - every program against the QEMU log, every machine-mode program by its own checks, and 540 directed
        privileged-mode checks
    * - ``refmodel-priv``
      - reference model
