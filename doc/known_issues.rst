@@ -37,21 +37,13 @@ Tests expected to fail
    * - ``top-page-fault``
      - needs the load-store unit
    * - ``top-rand-mem-wrong-path``
-     - needs the load-store unit, which must also kill the wrong-path accesses
-   * - ``top-br-rand``, ``top-br-nested``, ``top-br-jalr``, ``top-br-ckpt``, ``top-corner-pick``
-     - need branch recovery, because the front end follows its chosen mispredicts down the wrong path and the
-       block commits that path until it recovers
-   * - ``top-priv``, ``top-priv-rand``, ``top-irq``
-     - need the CSR and trap unit, and branch recovery for the mispredicts that they also choose
-   * - ``top-corner-irq``
-     - needs the CSR and trap unit
+     - needs the load-store unit and branch recovery
    * - ``top-corner-irq-atomic``, ``top-priv-mem``
      - need the load-store unit for the AMO, LR, SC and the split accesses
    * - ``top-corner-sc``
-     - needs the load-store unit for LR, SC and the wrong-path store, and branch recovery
-   * - ``top-priv_exc``, ``top-priv_csr``, ``top-priv_mem_exc``, ``top-irq_timer``, ``top-irq_nested``, ``top-irq_deleg``,
-       ``top-corner_irq_fault``, ``top-corner_irq_wfi``, ``top-corner_irq_atomic``, ``top-corner_sc_wrong_path``
-     - the plain per-program runs of the programs above, left out of ``make test`` for the same reasons
+     - needs the load-store unit for LR, SC and the wrong-path store
+   * - ``top-priv_mem_exc``, ``top-corner_irq_atomic``, ``top-corner_sc_wrong_path``
+     - the plain per-program runs of the programs above, left out of ``make test`` for the same reason
    * - ``lsu_sfence_drain``
      - not written, because SFENCE.VMA and the DTLB flush are outside ``fl_lsu``
    * - Fetch access fault and load and store access faults at the top level
