@@ -46,7 +46,8 @@ column names the test or run that covers it. A row whose test does not exist yet
      - critical
      - The free lists keep registered head windows so rename needs no separate pick stage. The figure is measured
        as written and the expected 4 cycles stand on the known-issues list.
-     - Not written yet (no branch recovery).
+     - ``make top-mispredict`` (rename state restored after 2 cycles, first correct-path micro-op renamed after 4).
+       The rename unit test checks the restore in the kill cycle.
    * - Choosing the first legal cluster in a slot order couples the two cluster bits, and the in-group chain takes
        about 4.6 ns.
      - critical

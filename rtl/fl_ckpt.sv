@@ -32,12 +32,13 @@ module fl_ckpt
   } ckpt_t;
 
   // The store is a flop array rather than a RAM wrapper, because a restore reads it in the cycle
-  // in which the mispredicted branch is chosen.
-  ckpt_t  store_r[NUM_CHECKPOINTS];
-  bmask_t mask_r [NUM_CHECKPOINTS];
+  // in which the mispredicted branch is chosen. Each entry is its own register, so synthesis keeps
+  // flops and builds the read as a mux.
+  ckpt_t  [NUM_CHECKPOINTS-1:0] store;
+  bmask_t [NUM_CHECKPOINTS-1:0] mask;
 
   // Write the saved state
-  ckpt_t  save;
+  ckpt_t                        save;
 
   assign save = '{
           map: i_save_map,
@@ -47,36 +48,42 @@ module fl_ckpt
       };
 
   for (genvar k = 0; k < NUM_CHECKPOINTS; k++) begin : g_entry
-    logic write;
+    logic   write;
+    ckpt_t  entry_r;
+    bmask_t mask_r;
+
     assign write = i_save_valid && (i_save_id == ckpt_id_t'(k));
 
     always_ff @(posedge clk) begin
       if (write) begin
-        store_r[k] <= save;
+        entry_r <= save;
       end
     end
 
     // Keep each mask of older branches free of the bits that have resolved
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        mask_r[k] <= '0;
+        mask_r <= '0;
       end else if (write) begin
-        mask_r[k] <= i_save_mask & ~i_clear;
+        mask_r <= i_save_mask & ~i_clear;
       end else begin
-        mask_r[k] <= mask_r[k] & ~i_clear;
+        mask_r <= mask_r & ~i_clear;
       end
     end
+
+    assign store[k] = entry_r;
+    assign mask[k]  = mask_r;
   end
 
   // Read the checkpoint of the killed branch
   ckpt_t read;
 
-  assign read = store_r[i_read_id];
+  assign read = store[i_read_id];
   assign o_map = read.map;
   assign o_head = read.head;
   assign o_lq_tail = read.lq_tail;
   assign o_sq_tail = read.sq_tail;
-  assign o_mask = mask_r[i_read_id];
+  assign o_mask = mask[i_read_id];
 
   // Check the checkpoint numbers
   if (NUM_CHECKPOINTS < NUM_CHECKPOINTS_MIN || NUM_CHECKPOINTS > MAX_CHECKPOINTS)
