@@ -32,8 +32,14 @@ Tests expected to fail
 
    * - Test
      - Reason
-   * - ``top-mem_ldst``, ``top-mem_amo``, ``top-lsu-stress``, ``top-page-fault``, ``top-reset-miss``
+   * - ``top-mem_ldst``, ``top-mem_amo``, ``top-mem_forward``, ``top-mem_load_rate``, ``top-lsu_store_then_spin``,
+       ``top-lsu-stress``, ``top-rand-mem``, ``top-sweep-mem-s40d8``, ``top-reset-miss``, ``top-load-rate``,
+       ``top-store-drain``
      - need the load-store unit
+   * - ``top-page-fault``
+     - needs the load-store unit and the trap unit
+   * - ``top-rand-mem-wrong-path``
+     - needs the load-store unit and branch recovery
    * - ``top-priv_trap``
      - needs the CSR and trap unit
    * - ``top-br-rand``, ``top-br-nested``, ``top-br-jalr``, ``top-br-ckpt``, ``top-corner-pick``

@@ -37,20 +37,16 @@ $(PROG_DIR)/%.mp: $(PROG_DIR)/%.elf
 	$(patsubst %gcc,%nm,$(RISCV_CC)) $< | awk '$$3 ~ /^mp_/ {print $$1}' > $@
 	@test -s $@ || { echo "priv: $< has no mp_ label"; exit 1; }
 
-# The reference model on every program of this file
+# The reference model on the user-mode programs of this file. refmodel-test
+# runs every program of MACHINE_PROGS, so it needs their images as well.
 PRIV_REF_USER := $(PRIV_USER_PROGS) $(BR_RAND_PROGS)
-PRIV_REF_MACHINE := $(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS)
+refmodel-test: $(foreach p,$(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS),$(PROG_DIR)/$(p).hex)
 .PHONY: refmodel-priv
-refmodel-priv: $(REFMODEL_SIM) $(foreach p,$(PRIV_REF_USER),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace) \
-		$(foreach p,$(PRIV_REF_MACHINE),$(PROG_DIR)/$(p).hex)
+refmodel-priv: $(REFMODEL_SIM) $(foreach p,$(PRIV_REF_USER),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)
 	@passed=0; failed=0; \
 	for p in $(PRIV_REF_USER); do \
 	  if $(REFMODEL_SIM) +verilator+quiet +name=$$p +hex=$(PROG_DIR)/$$p.hex \
 	      +trace=$(PROG_DIR)/$$p.trace; \
-	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "refmodel-priv: $$p failed"; fi; \
-	done; \
-	for p in $(PRIV_REF_MACHINE); do \
-	  if $(REFMODEL_SIM) +verilator+quiet +name=$$p +hex=$(PROG_DIR)/$$p.hex; \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "refmodel-priv: $$p failed"; fi; \
 	done; \
 	echo "refmodel-priv: $$passed passed, $$failed failed"; \
@@ -146,11 +142,14 @@ top-priv-rand: $(call priv_needs,default,$(PRIV_RAND_PROGS))
 
 # Interrupt programs with handlers, lines driven by the programs' doorbells
 IRQ_PROGS := irq_timer irq_nested irq_deleg
+IRQ_RUNS := $(IRQ_PROGS) irq_timer_reset
 IRQ_JOBS = $(foreach p,$(IRQ_PROGS),$(call tb_job,top-irq,default,$(p),$(p), \
-	$(TB_STRESS) +mispredict=10 +fe_diverge_ok=1 +seed=6))
+	$(TB_STRESS) +mispredict=10 +fe_diverge_ok=1 +seed=6)) \
+	$(call tb_job,top-irq,default,irq_timer_reset,irq_timer,$(TB_STRESS) +fe_diverge_ok=1 \
+	  +reset_at=400 +seed=7)
 .PHONY: top-irq
 top-irq: $(call priv_needs,default,$(IRQ_PROGS))
-	@$(call tb_execute,top-irq,$(IRQ_JOBS),$(IRQ_PROGS))
+	@$(call tb_execute,top-irq,$(IRQ_JOBS),$(IRQ_RUNS))
 
 # An interrupt on the cycle the oldest instruction faults, and against a
 # woken WFI
