@@ -55,9 +55,15 @@ Unit tests
      - cluster legality against a register-comparing model, swap forms, group cut, writer counts, vectors and restore,
        all registers in one subset, two sources in one subset, the unbalance degree of two streams
    * - ``test-rename``
-     - ``fl_rename``, ``fl_freelist``
+     - ``fl_rename``, ``fl_freelist``, ``fl_ckpt``
      - every renamed field against a model, no register handed out twice, conservation per subset every cycle, sizes
-       40, 41, 44, 88, 100 and 128, a group that waits for registers, flush and checkpoint restore
+       40, 41, 44, 88, 100 and 128, a group that waits for registers, LQ, SQ or a checkpoint, branch masks and
+       clears, 2 to 16 checkpoints, flush, and a kill while an exact-count pick waits in R
+   * - ``test-recover``
+     - ``fl_recover``, ``fl_ckpt``
+     - oldest-first pick among up to four mispredicts against a model, clears of correct branches older than the
+       kill, an older mispredict after a younger one, commit redirects against mispredicts, checkpoint contents and
+       tails, 2, 5 and 16 checkpoints
    * - ``test-rob``
      - ``fl_rob``
      - commit order and width, trace records, LQ and SQ release bits, traps, interrupts in place of the oldest entry
