@@ -19,7 +19,7 @@ module fl_map_table
     input  logic                           i_restore_valid,
     input  preg_t       [   ARCH_REGS-1:1] i_restore_map,
     output preg_t       [   ARCH_REGS-1:1] o_map,
-    output preg_t       [   ARCH_REGS-1:0] o_map_next,
+    output preg_t       [   ARCH_REGS-1:0] o_restore_next,
     output preg_t       [   ARCH_REGS-1:0] o_retired_map
 );
 
@@ -27,11 +27,11 @@ module fl_map_table
   preg_t retired_r[1:ARCH_REGS-1];
   preg_t [ARCH_REGS-1:0] map_view;
   preg_t [ARCH_REGS-1:0] retired_view;
-  preg_t [ARCH_REGS-1:0] next_view;
+  preg_t [ARCH_REGS-1:0] restore_view;
 
   assign map_view[0] = '0;
   assign retired_view[0] = '0;
-  assign next_view[0] = '0;
+  assign restore_view[0] = '0;
 
   for (genvar a = 1; a < ARCH_REGS; a++) begin : g_entry
     preg_t retired_nxt;
@@ -74,7 +74,8 @@ module fl_map_table
 
     assign map_view[a] = map_r[a];
     assign retired_view[a] = retired_r[a];
-    assign next_view[a] = map_nxt;
+    // Give the mapping that a flush or restore loads, apart from the group's writes
+    assign restore_view[a] = i_flush ? retired_nxt : i_restore_map[a];
   end
 
   // Read the sources and old destinations
@@ -88,7 +89,7 @@ module fl_map_table
   end
 
   assign o_map = map_view[ARCH_REGS-1:1];
-  assign o_map_next = next_view;
+  assign o_restore_next = restore_view;
   assign o_retired_map = retired_view;
 
   // Assertion support: the retired mapping that each commit replaces

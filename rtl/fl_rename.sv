@@ -251,7 +251,7 @@ module fl_rename
   preg_t [RENAME_WIDTH-1:0] dest_preg;
   logic [RENAME_WIDTH-1:0] map_write_valid;
   preg_t [ARCH_REGS-1:1] map;
-  preg_t [ARCH_REGS-1:0] map_next;
+  preg_t [ARCH_REGS-1:0] restore_next;
 
   always_comb begin
     for (int s = 0; s < RENAME_WIDTH; s++) begin
@@ -278,7 +278,7 @@ module fl_rename
       .i_restore_valid(list_restore),
       .i_restore_map  (i_ckpt_restore_map),
       .o_map          (map),
-      .o_map_next     (map_next),
+      .o_restore_next (restore_next),
       .o_retired_map  (retired_map)
   );
 
@@ -507,8 +507,8 @@ module fl_rename
   // Give steering the subset bits of the restored map in the same cycle
   always_comb begin
     for (int a = 0; a < ARCH_REGS; a++) begin
-      o_restore_bit1[a] = map_next[a].subset[1];
-      o_restore_bit0[a] = map_next[a].subset[0];
+      o_restore_bit1[a] = restore_next[a].subset[1];
+      o_restore_bit0[a] = restore_next[a].subset[0];
     end
   end
 

@@ -126,8 +126,10 @@ module fl_tb_recover_probe
                test_name, restart_min, restart_max,
                (restart_samples == 0) ? 0.0 : real'(restart_sum) / real'(restart_samples),
                restart_samples);
-      $display("%s: %0d restarts waited in rename for room, after %0d to %0d cycles", test_name,
-               held_samples, held_min, held_max);
+      if (held_samples > 0) begin
+        $display("%s: %0d restarts waited in rename for room, after %0d to %0d cycles", test_name,
+                 held_samples, held_min, held_max);
+      end
       if (restart_samples > 0 && restart_max <= RESTART_TARGET) begin
         $display("%s: restart target of %0d cycles met", test_name, RESTART_TARGET);
       end else if (restart_samples > 0) begin

@@ -1272,10 +1272,10 @@ module tb_rename
     check(int'(dut_count[k]) == SUBSET_SIZE - (ARCH_REGS - 1), "list holds the rest of subset");
     request_flush = 1'b1;
     cycle();
-    cycle();
     for (int a = 1; a < ARCH_REGS; a++) begin
-      check({restore_bit1[a], restore_bit0[a]} == 2'(k), $sformatf("restore bits of x%0d", a));
+      check(map_m[a].subset == cluster_t'(k), $sformatf("x%0d restored into subset %0d", a, k));
     end
+    cycle();
 
     $display("rename: group larger than the list of subset %0d waits", k);
     commit_pct = 0;
