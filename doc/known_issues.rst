@@ -15,11 +15,6 @@ Features not built
    * - Load-store unit
      - The load and store queues, the four memory pipes and the cache and DTLB ports are designed (load-store
        ordering chapter) but have no RTL yet. Loads, stores, AMOs, LR and SC never complete.
-   * - Trap and xRET redirects
-     - The top ties the CSR unit's redirect input of the recovery unit to zero, because the CSR unit does not
-       drive it yet. Until then a trap or xRET never reaches the front end.
-   * - CSR and trap unit
-     - CSR accesses never complete, a trap stops commit, and interrupts are ignored.
 
 Tests expected to fail
 ----------------------
@@ -37,11 +32,9 @@ Tests expected to fail
        ``top-store-drain``
      - need the load-store unit
    * - ``top-page-fault``
-     - needs the load-store unit and the trap unit
+     - needs the load-store unit
    * - ``top-rand-mem-wrong-path``
      - needs the load-store unit and branch recovery
-   * - ``top-priv_trap``
-     - needs the CSR and trap unit
    * - ``top-br-rand``, ``top-br-nested``, ``top-br-jalr``, ``top-br-ckpt``, ``top-corner-pick``
      - need branch recovery, because the front end follows its chosen mispredicts down the wrong path and the
        block commits that path until it recovers
@@ -107,10 +100,10 @@ Weaknesses found by review
      - Waived. It selects a bit beyond the declared width of the steering bias's rank counter. Simulation reads that
        bit as 0, so no test can see the fault, and eqy cannot prove it equivalent because the bit is undefined for
        synthesis.
-   * - Planted faults 2, 15, 19, 33 and 35
+   * - Planted faults 2, 15, 19 and 33
      - They survive their tests and are listed in the fault table's ``known`` column, which ``make mutants`` reports
-       without running. Faults 15, 19 and 35 look equivalent on reading (a register only an assertion reads, and two
-       array declarations widened past the entries used), but eqy did not prove 15 and 19 and has not finished 35.
+       without running. Faults 15 and 19 look equivalent on reading (a register only an assertion reads, and an
+       array declaration widened past the entries used), but eqy did not prove them.
        Fault 33 lets one lane of the decode compaction network read past its end, which simulation reads as empty.
        Fault 2 fills one more free-list ring slot at reset, just past the tail, where nothing reads it before a
        release overwrites it.

@@ -33,6 +33,11 @@ module fl_rob
     input  logic                                               i_irq_valid,
     input  cause_t                                             i_irq_cause,
     input  logic                                               i_wfi_wake,
+    input  priv_e                                              i_priv,
+    input  logic                                               i_mret_illegal,
+    input  logic                                               i_sret_illegal,
+    input  logic                                               i_wfi_illegal,
+    input  logic                                               i_sfence_illegal,
     input  branch_bcast_t                                      i_branch,
     input  logic                                               i_flush
 );
@@ -128,7 +133,9 @@ module fl_rob
   // Head window
   logic             [  COMMIT_WIDTH-1:0] head_valid;
   logic             [  COMMIT_WIDTH-1:0] head_complete;
+  logic             [  COMMIT_WIDTH-1:0] status_exception;
   logic             [  COMMIT_WIDTH-1:0] head_exception;
+  logic                                  system_illegal;
   logic             [  COMMIT_WIDTH-1:0] head_must_be_oldest;
   logic             [  COMMIT_WIDTH-1:0] head_replay;
   xlen_t            [  COMMIT_WIDTH-1:0] head_pc;
@@ -141,7 +148,7 @@ module fl_rob
   logic             [  COMMIT_WIDTH-1:0] head_first;
   logic             [  COMMIT_WIDTH-1:0] head_last;
   logic             [  COMMIT_WIDTH-1:0] head_trap;
-  cause_t           [  COMMIT_WIDTH-1:0] head_cause;
+  cause_t                                head_cause;
   logic             [  COMMIT_WIDTH-1:0] head_compressed;
   logic             [  COMMIT_WIDTH-1:0] head_load;
   logic             [  COMMIT_WIDTH-1:0] head_store;
@@ -168,8 +175,8 @@ module fl_rob
   logic                                  open;
   logic                                  irq_take;
   count_t                                commit_count;
-  cause_t           [  COMMIT_WIDTH-1:0] slot_cause;
-  xlen_t            [  COMMIT_WIDTH-1:0] slot_tval;
+  cause_t                                head_trap_cause;
+  xlen_t                                 head_trap_tval;
 
   assign kill = i_branch.kill;
   assign alloc_fire = i_alloc_valid && !kill && !i_flush;
@@ -224,7 +231,7 @@ module fl_rob
       .i_retire             (retire),
       .o_head_valid         (head_valid),
       .o_head_complete      (head_complete),
-      .o_head_exception     (head_exception),
+      .o_head_exception     (status_exception),
       .o_head_must_be_oldest(head_must_be_oldest),
       .o_head_replay        (head_replay),
       .i_flush              (i_flush)
@@ -270,20 +277,26 @@ module fl_rob
   assign branch_offset = rob_distance(head_r, i_branch.rob_id);
   assign open = !redirect_pending_r && !i_flush;
 
+  // Check the privilege of a system instruction at the head, where the state is current
+  assign system_illegal = (head_mret && i_mret_illegal) || (head_sret && i_sret_illegal) ||
+      (head_wfi[0] && i_wfi_illegal) || (head_sfence && i_sfence_illegal);
+
   always_comb begin
+    head_exception    = status_exception;
+    head_exception[0] = status_exception[0] || system_illegal;
     for (int k = 0; k < COMMIT_WIDTH; k++) begin
       live[k] = (rob_count_t'(k) < count_r) && head_valid[k] &&
           !(kill && (rob_count_t'(k) > branch_offset));
       ready[k] = live[k] && head_complete[k] && !head_replay[k] &&
-          ((k == 0) || !head_must_be_oldest[k]) && !(head_drain[k] && !i_store_drained) &&
-          !(head_wfi[k] && !i_wfi_wake);
+          ((k == 0) || (!head_must_be_oldest[k] && !head_exception[k])) &&
+          !(head_drain[k] && !i_store_drained) && !(head_wfi[k] && !i_wfi_wake && !head_exception[k]);
     end
   end
 
-  // Take an interrupt in place of the oldest entry. A sent atomic or a WFI at the head
+  // Take an interrupt in place of the oldest entry. A sent atomic or a legal WFI at the head
   // commits first, and the interrupt goes to the entry after it.
   assign irq_take = open && i_irq_valid && live[0] && !(head_atomic[0] && i_head_sent) &&
-      !head_wfi[0];
+      !(head_wfi[0] && !i_wfi_illegal);
 
   always_comb begin
     logic run;
@@ -303,20 +316,23 @@ module fl_rob
     end
   end
 
-  // Select the trap cause and value per slot. An illegal instruction reported at execute
-  // (a CSR access) takes its word from the payload, because the cluster does not hold it.
+  // Select the trap cause and value. A trapping entry commits only as the oldest, so an interrupt
+  // that arrives as it reaches the head can still be taken in its place. An illegal instruction
+  // reported at execute (a CSR access) takes its word from the payload, because the cluster does
+  // not hold it. Decode marks every ECALL with the M-mode cause, and the privilege fixes it here.
   always_comb begin
-    for (int k = 0; k < COMMIT_WIDTH; k++) begin
-      if (head_trap[k]) begin
-        slot_cause[k] = head_cause[k];
-        slot_tval[k]  = decode_trap_value(head_cause[k], head_pc[k], head_word[k]);
-      end else if (record_cause_r == CAUSE_ILLEGAL_INSN) begin
-        slot_cause[k] = record_cause_r;
-        slot_tval[k]  = xlen_t'(head_word[k]);
-      end else begin
-        slot_cause[k] = record_cause_r;
-        slot_tval[k]  = record_tval_r;
-      end
+    if (head_trap[0] && (head_cause == CAUSE_ECALL_M)) begin
+      head_trap_cause = CAUSE_ECALL_U + cause_t'(i_priv);
+      head_trap_tval  = '0;
+    end else if (head_trap[0]) begin
+      head_trap_cause = head_cause;
+      head_trap_tval  = decode_trap_value(head_cause, head_pc[0], head_word[0]);
+    end else if (system_illegal || (record_cause_r == CAUSE_ILLEGAL_INSN)) begin
+      head_trap_cause = CAUSE_ILLEGAL_INSN;
+      head_trap_tval  = xlen_t'(head_word[0]);
+    end else begin
+      head_trap_cause = record_cause_r;
+      head_trap_tval  = record_tval_r;
     end
   end
 
@@ -350,16 +366,10 @@ module fl_rob
         trace_nxt[rank[SLOT_W-1:0]].prd      = head_prd[k];
         trace_nxt[rank[SLOT_W-1:0]].cluster  = head_cluster[k];
         trace_nxt[rank[SLOT_W-1:0]].trap     = head_exception[k];
-        trace_nxt[rank[SLOT_W-1:0]].cause    = head_exception[k] ? slot_cause[k] : '0;
+        trace_nxt[rank[SLOT_W-1:0]].cause    = trap_at[k] ? head_trap_cause : '0;
       end
       if (head_last[k] || head_exception[k]) begin
         rank = rank + 1'b1;
-      end
-      if (trap_at[k]) begin
-        trap_valid_nxt = 1'b1;
-        trap_cause_nxt = slot_cause[k];
-        trap_pc_nxt    = head_pc[k];
-        trap_tval_nxt  = slot_tval[k];
       end
       if (replay_at[k]) begin
         redirect_nxt.valid = 1'b1;
@@ -371,6 +381,14 @@ module fl_rob
         redirect_nxt.kind  = REDIRECT_SERIALIZE;
         redirect_nxt.pc    = head_pc[k] + (head_compressed[k] ? xlen_t'(2) : xlen_t'(4));
       end
+    end
+
+    // Report the trap of the oldest entry
+    if (trap_at[0]) begin
+      trap_valid_nxt = 1'b1;
+      trap_cause_nxt = head_trap_cause;
+      trap_pc_nxt    = head_pc[0];
+      trap_tval_nxt  = head_trap_tval;
     end
 
     // Report the interrupt as a trap record of the entry it replaces
@@ -477,8 +495,8 @@ module fl_rob
       tail_r <= tail_nxt;
       count_r <= count_nxt;
       free_r <= free_nxt;
-      redirect_pending_r <= !i_flush &&
-          (redirect_pending_r || trap_valid_nxt || redirect_nxt.valid);
+      redirect_pending_r <= !i_flush && (redirect_pending_r || trap_valid_nxt ||
+          redirect_nxt.valid || (leave[0] && (head_mret || head_sret)));
       dispatch_pending_r <= alloc_fire;
       dispatch_base_r <= tail_r;
       dispatch_count_r <= i_alloc_count;
@@ -595,7 +613,8 @@ module fl_rob
     end
     record_mismatch = 1'b0;
     for (int k = 0; k < COMMIT_WIDTH; k++) begin
-      if (trap_at[k] && !head_trap[k] && !(record_valid_r && (record_id_r == rob_advance(
+      if (trap_at[k] && !head_trap[k] && !((k == 0) && system_illegal) &&
+          !(record_valid_r && (record_id_r == rob_advance(
               head_r, count_t'(k)
           )))) begin
         record_mismatch = 1'b1;
@@ -651,6 +670,9 @@ module fl_rob
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(replay_at | refetch_at | trap_at))
   else $error("fl_rob: more than one stop in the committing run");
+
+  assert property (@(posedge clk) disable iff (!rst_n) trap_at[COMMIT_WIDTH-1:1] == '0)
+  else $error("fl_rob: trap of an entry that is not the oldest");
 
   assert property (@(posedge clk) disable iff (!rst_n) !irq_take || (take == '0))
   else $error("fl_rob: commit in an interrupt cycle");
