@@ -72,8 +72,7 @@ tb_execute = rm -rf $(BUILD)/tb_logs/$(1); mkdir -p $(BUILD)/tb_logs/$(1); \
 	echo "$(1): $$passed passed, $$failed failed"; test $$failed -eq 0
 
 # Each case program with a stressed front end and cache
-TB_MEM_CASES := $(filter mem_% lsu_%,$(TB_CASES))
-TB_CASE_KNOWN_FAIL := $(TB_MEM_CASES) $(PRIV_CASE_KNOWN_FAIL)
+TB_CASE_KNOWN_FAIL := $(PRIV_CASE_KNOWN_FAIL)
 define tb_case
 .PHONY: top-$(1)
 top-$(1): $(call tb_needs,default,$(1))
@@ -229,21 +228,12 @@ TB_STORE_DRAIN_JOBS = $(call tb_job,top-store-drain,default,lsu_store_then_spin,
 top-store-drain: $(call tb_needs,default,lsu_store_then_spin)
 	@$(call tb_execute,top-store-drain,$(TB_STORE_DRAIN_JOBS),lsu_store_then_spin)
 
+# Memory targets in make test
+TOP_TESTS += top-lsu-stress top-page-fault top-reset-miss top-rand-mem top-rand-mem-wrong-path \
+	top-sweep-mem-s40d8 top-load-rate top-store-drain
+
 # Expected failures, each with its reason, reported by test-known
-KNOWN_FAIL_TESTS := $(addprefix top-,$(TB_MEM_CASES)) \
-	top-lsu-stress top-page-fault top-reset-miss top-rand-mem top-sweep-mem-s40d8 top-load-rate \
-	top-store-drain top-rand-mem-wrong-path \
-	$(PRIV_KNOWN_FAIL)
-$(foreach p,$(TB_MEM_CASES),$(eval TB_REASON_top-$(p) := loads and stores need the load-store unit))
-TB_REASON_top-mem_amo := AMO, LR and SC need the load-store unit
-TB_REASON_top-lsu-stress := cache stalls, misses and bank conflicts need the load-store unit
-TB_REASON_top-page-fault := a DTLB page fault needs the load-store unit
-TB_REASON_top-reset-miss := a reset with misses outstanding needs the load-store unit
-TB_REASON_top-rand-mem := random loads, stores and atomics need the load-store unit
-TB_REASON_top-sweep-mem-s40d8 := the smallest queues need the load-store unit
-TB_REASON_top-load-rate := the load rate needs the load-store unit
-TB_REASON_top-store-drain := the store drain needs the load-store unit
-TB_REASON_top-rand-mem-wrong-path := wrong-path accesses need the load-store unit
+KNOWN_FAIL_TESTS := $(PRIV_KNOWN_FAIL)
 
 .PHONY: test-known
 test-known:
