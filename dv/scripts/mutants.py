@@ -74,6 +74,10 @@ def unit_test(path):
     return None
 
 
+# Declarations of any type, whose faults only resize an array
+DECLARATION = re.compile(r"^\s*[A-Za-z_]\w*(\s*\[[^\]]*\])*\s+[A-Za-z_]\w*(\s*\[[^\]]*\])*\s*;")
+
+
 def candidates(files):
     control, data = [], []
     for path in files:
@@ -82,7 +86,7 @@ def candidates(files):
             for number, text in enumerate(handle, 1):
                 if re.search(r"\bassert\b|\bproperty\b", text):
                     in_assertions = True
-                if in_assertions or SKIP.match(text) or not text.strip():
+                if in_assertions or SKIP.match(text) or DECLARATION.match(text) or not text.strip():
                     continue
                 if not any(re.search(pattern, text) for pattern, _ in OPERATORS):
                     continue
