@@ -129,7 +129,7 @@ Environment
   ROB ids and checkpoint bits 0 and 1 are free. Branch broadcasts and flushes may come in any cycle.
 * ``i_mul_slot`` toggles every cycle.
 * The divider follows the sequence of ``fl_div``: busy from the cycle after a divide is selected, any run length up
-  to four cycles, a done tag that waits while a multiply is in EX, then two write cycles. The other cluster of the
+  to four cycles, a done tag that waits while a multiply broadcasts its tag, then two write cycles. The other cluster of the
   pair may take the divider only in its own slot, and only after this cluster has had one of its slots with the
   divider free.
 * The ROB head is free, except that it stays on a tracked must-be-oldest micro-op that has reached it.
@@ -167,7 +167,7 @@ issue port shows. Any micro-op may be the tracked one, so a pass covers every mi
 The scheduler proof is unbounded: k-induction of depth 4 closes for all six checks.
 
 An offered cycle is any cycle for ALU, branch, jump, CSR and memory micro-ops. For a multiply it is a cycle of its
-multiply slot with no multiply result and no divider result due, and not within two cycles after a kill or flush, since
+multiply slot with no multiply result and no divider result due, and not within three cycles after a kill or flush, since
 a multiply killed in its select cycle keeps its result slot without showing at the issue port. A divide also needs the
 divider free. With the toggling multiply slot, an ALU, branch or memory micro-op is therefore selected within 8
 cycles of becoming ready and leaves on its issue port one cycle later.

@@ -76,7 +76,8 @@ module fl_mul
   end
 
   // Name the cluster whose multiply broadcasts its tag now
-  // That multiply left EX one cycle ago, and its scheduler holds the ALU 1 tag for it unless it was killed.
+  // That multiply left EX one cycle ago, and its scheduler holds the ALU 1 tag for it unless
+  // it was killed.
   always_comb begin
     o_broadcast_owner = '0;
     if (operand_r.valid && !bmask_killed(operand_r.bmask, i_branch, i_flush)) begin

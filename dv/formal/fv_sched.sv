@@ -360,10 +360,16 @@ module fv_sched
     return hit;
   endfunction
 
-  // Delay the neighbor tags as the scheduler does
+  // Delay the neighbor tags as the scheduler does, and keep the own tags of the last cycle
+  wakeup_t [ALU_PORTS-1:0] own_wakeup_r;
+  wakeup_t load_wakeup_r;
+
   always_ff @(posedge clk) begin
     lane1_r <= (flush || !rst_n) ? '0 : lane1;
     lane2_r <= (flush || !rst_n) ? '0 : lane2;
+    own_wakeup_r <= own_wakeup;
+    load_wakeup_r <= load_wakeup;
+    load_wakeup_r.valid <= load_wakeup.valid && !flush && rst_n;
   end
 
   // Find the tracked micro-op at the ports
@@ -394,9 +400,13 @@ module fv_sched
     tracked_enter = pending_valid_r && (|pending_track_r) && !flush &&
         !(branch.kill && entering.bmask[branch.kill_id]);
     enter_ready1 = !entering.src1_valid || entering.src1_ready || source_woken(
-        entering.psrc1, entering.psrc1.subset == CLUSTER_ID, own_wakeup, load_wakeup, lane1_r);
+        entering.psrc1, entering.psrc1.subset == CLUSTER_ID, own_wakeup, load_wakeup, lane1_r) ||
+        source_woken(entering.psrc1, entering.psrc1.subset == CLUSTER_ID, own_wakeup_r,
+                     load_wakeup_r, '0);
     enter_ready2 = !entering.src2_valid || entering.src2_ready || source_woken(
-        entering.psrc2, entering.psrc2.subset == CLUSTER_ID, own_wakeup, load_wakeup, lane2_r);
+        entering.psrc2, entering.psrc2.subset == CLUSTER_ID, own_wakeup, load_wakeup, lane2_r) ||
+        source_woken(entering.psrc2, entering.psrc2.subset == CLUSTER_ID, own_wakeup_r,
+                     load_wakeup_r, '0);
     woken1 = source_woken(tracked_src1_r, tracked_src1_r.subset == CLUSTER_ID, own_wakeup,
                           load_wakeup, lane1_r);
     woken2 = source_woken(tracked_src2_r, tracked_src2_r.subset == CLUSTER_ID, own_wakeup,
@@ -405,28 +415,25 @@ module fv_sched
   end
 
   // Offer ALU 1 to a multiply or divide only in its slot, with no multiply result or divider
-  // result due. A multiply killed in its select cycle or in RR still holds the slot two cycles
-  // after its select without showing at the issue port, so two cycles after a kill are not
+  // result due. A multiply killed in its select cycle or in RR still holds the slot three cycles
+  // after its select without showing at the issue port, so three cycles after a kill are not
   // offered either.
-  logic mul_reserved_r;
-  logic [1:0] kill_seen_r;
+  logic [MUL_STAGES-1:0] kill_seen_r;
   logic offered;
   logic eligible;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mul_reserved_r <= 1'b0;
       kill_seen_r <= '0;
     end else begin
-      mul_reserved_r <= issue[PORT_ALU1].valid && (issue[PORT_ALU1].cls == UC_MUL);
-      kill_seen_r <= {kill_seen_r[0], flush || branch.kill};
+      kill_seen_r <= {kill_seen_r[MUL_STAGES-2:0], flush || branch.kill};
     end
   end
 
   always_comb begin
     offered = 1'b1;
     if ((tracked_cls_r == UC_MUL) || (tracked_cls_r == UC_DIV)) begin
-      offered = mul_slot && !div_done.valid && !mul_reserved_r && (kill_seen_r == '0);
+      offered = mul_slot && !div_done.valid && !mul_broadcast_r && (kill_seen_r == '0);
     end
     if (tracked_cls_r == UC_DIV) begin
       offered = offered && !div_busy;
@@ -535,7 +542,7 @@ module fv_sched
     end
     pending_ok = pending_ok && (pending_need_r == (pending_valid_r ? pending_own : '0));
 
-    for (int d = 0; d < 2; d++) begin
+    for (int d = 0; d < MUL_STAGES; d++) begin
       fields_ok = fields_ok && (!u_dut.mul_tag_r[d].live || (u_dut.mul_tag_r[d].tag.subset == CLUSTER_ID));
     end
     fields_ok = fields_ok && ((divider_r != DIVIDER_RUN) && (divider_r != DIVIDER_DONE) ||
