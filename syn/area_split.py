@@ -12,8 +12,8 @@ HEADER_RE = re.compile(r"^=== (.+) ===$")
 AREA_RE = re.compile(r"^\s*Chip area for module '\\?(.+)': ([0-9.eE+-]+)$")
 TOP_AREA_RE = re.compile(r"^\s*Chip area for top module '\\?(.+)': ([0-9.eE+-]+)$")
 CELLS_RE = re.compile(r"^\s*(\d+)\s+[0-9.eE+-]+\s+cells$")
-SUBMODULES_RE = re.compile(r"^\s*\d+\s+-\s+submodules$")
-SUBMODULE_RE = re.compile(r"^\s*(\d+)\s+-\s{3}(\S.*)$")
+SUBMODULES_RE = re.compile(r"^\s*\d+\s+(?:-\s+)?submodules$")
+SUBMODULE_RE = re.compile(r"^\s*(\d+)\s+(?:-\s+)?(\S+)$")
 
 
 def fail(message):
@@ -125,7 +125,7 @@ def main():
     inclusive_cells = {}
     for name in reversed(order):
         module = modules[name]
-        inclusive_cells[name] = module["cells"] - sum(module["children"].values()) + sum(
+        inclusive_cells[name] = module["cells"] + sum(
             count * inclusive_cells[child] for child, count in module["children"].items())
 
     total = inclusive[args.top]
