@@ -65,12 +65,14 @@ Targets and measurements
        ``chain_cross`` and 100% for ``swap_forms``. The last three are dependent chains whose sources fix the
        cluster, so the bias cannot move them. The IPC kernel issues runs of 25 operations that read one register,
        and each run has only three legal clusters, so a window of 128 cannot spread them evenly.
-   * - Area split
-     - The share of the register-file copies, wakeup comparators and bypass muxes in ``make synth`` has not been
-       measured for the full design yet.
+   * - Area split and full-design timing
+     - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
+       design at 384 MHz, are not recorded yet. ``make synth`` at default sizes with the hierarchy kept needs more
+       than 90 minutes and about 3 GB on a loaded 8-core machine, most of it in technology mapping, which runs once
+       per module instance. ``make synth-unit`` times one unit in minutes.
    * - ``make pnr`` and the gate-level run
-     - Not run. Decode (about 70,000 cells, of which the decode queue is 44,000) and rename (about 96,000 cells)
-       are each above the 40,000 cells that one layout run takes, so both need a split or reduced sizes first.
+     - Not run. Rename (about 96,000 cells) is above the 40,000 cells that one layout run takes, so it needs a split
+       or reduced sizes first. Decode has not been counted with its queue in banked storage.
    * - Coverage
      - No coverage target exists yet. It joins CI once every unit runs at the top level.
    * - Formal proofs
