@@ -63,6 +63,11 @@ Unit tests
      - commit order and width, trace records, LQ and SQ release bits, traps, interrupts in place of the oldest entry
        and after a sent atomic or a WFI, replay and serializing redirects, FENCE held for the store drain, must-be-oldest
        entries, cracked instructions, kill and flush
+   * - ``test-csr``
+     - ``fl_csr``
+     - every CSR read and its legality against a model of the privileged rules, writes with read-modify-write,
+       traps with delegation and vectored interrupts, MRET and SRET, the interrupt choice, privilege outputs,
+       translation context and DTLB flush, counters with mcountinhibit, flushed accesses
    * - ``test-sched``
      - ``fl_sched``, ``fl_wakeup``
      - cycle-exact select against a model, readiness timing for own and neighbor tags, lanes, multiplier and divider
@@ -81,7 +86,11 @@ Unit tests
        kill and flush, reset in mid-traffic
    * - ``refmodel-test``
      - reference model
-     - every program against the QEMU log, and 522 directed privileged-mode checks
+     - every program against the QEMU log, every machine-mode program by its own checks, and 537 directed
+       privileged-mode checks
+   * - ``refmodel-priv``
+     - reference model
+     - the recovery and corner-case programs that run in user mode, against the QEMU log
 
 Top-level tests
 ---------------
@@ -94,6 +103,93 @@ fails a run that stops committing.
 
 The programs live in ``dv/tests/cases``. ``dv/tb/tb.mk`` lists the top-level targets, the parameter sweeps and the
 tests that are expected to fail until the missing units exist.
+
+Front end, recovery and interrupts
+----------------------------------
+
+The front-end model runs its own copy of the reference model ahead of fetch to learn the correct path. A test
+chooses where it mispredicts in three ways: a rate over every branch and jump (``+mispredict=PERCENT``), a list of
+PCs whose branches and jumps are always mispredicted (``+mispredict_list=FILE``, built from the program's ``mp_``
+labels), and a rate at which a branch on a wrong path goes the other way (``+wrong_flip=PERCENT``). After a
+mispredict the model fetches the real program bytes at the predicted address and predicts along that wrong path
+until the block redirects it. A wrong JALR target is a nearby instruction half of the time. On a wrong path, a
+branch or jump that could reach the PC of the pending redirect is predicted to go there, because a redirect to that
+PC from a younger wrong-path branch would look the same as the one the model waits for. ``+mispredict_min=N``
+fails a run that reaches its exit call with fewer than N chosen mispredicts.
+
+A mispredict redirect while the model is on the correct path is an error, unless ``+fe_diverge_ok=1`` is given.
+Programs that read mcycle or mip can branch differently in the block and in the model's copy, so their targets set
+it, and the model then waits for the committed state as it does after a trap.
+
+The checker compares the value that the block read from mcycle with the cycles that passed since the last read or
+write, with 16 cycles of slack for the distance between the read and the commit. A read while mcountinhibit.CY is
+set must return the previous value. For a read of mip or sip, the checker gives the model the line levels of the
+last eight cycles that explain the value read.
+
+A program drives the interrupt lines with the hint ``slti x0, x0, COMMAND``, which the interrupt source model sees
+on the commit trace. It is a no-op for the block, QEMU and the reference model.
+
+.. list-table:: Doorbell command
+   :header-rows: 1
+
+   * - Bits
+     - Meaning
+   * - 3:0
+     - the lines ``m_ext``, ``m_timer``, ``m_soft`` and ``s_ext``, in that order from bit 3
+   * - 4
+     - 1 raises the lines and 0 lowers them
+   * - 10:5
+     - delay in cycles from the commit of the hint to the change
+
+Fetch page faults are injected by ``+fetch_fault_pc`` (``top-fetch-fault``), and load and store page faults by the
+DTLB model (``top-page-fault``). A fetch access fault (cause 1) and the load and store access faults (causes 5
+and 7) have no top-level test yet, because neither model injects them. A misaligned fetch (cause 0) cannot occur,
+because compressed instructions are supported.
+
+In ``refmodel-test`` the reference model plays the interrupt source itself, with one instruction for one cycle, and
+a WFI waits there until an interrupt is pending and enabled in mie.
+
+.. list-table:: Recovery and privileged targets (``dv/tb/priv.mk``)
+   :header-rows: 1
+
+   * - Target
+     - Programs and stimulus
+   * - ``top-br-rand``
+     - eight random branchy programs (``dv/scripts/gen_branch.py``) at mispredict rates from 5% to 100%, and
+       ``c_mix`` and ``chain_local`` at 30%
+   * - ``top-br-nested``
+     - ``br_nested.S``: back-to-back mispredicts, a mispredict behind a divide with a younger one that resolves
+       first, and two branches on one multiply result, also with two checkpoints and subset size 40
+   * - ``top-br-jalr``
+     - ``br_jalr.S``: calls through a jump table, computed jumps and returns, with wrong JALR targets
+   * - ``top-br-ckpt``
+     - ``br_ckpt.S``: 48 branches behind two divides, so rename waits for checkpoints, at 16 and at 2 checkpoints
+   * - ``top-corner-pick``
+     - ``corner_pick.S``: a mispredicted branch in the group of four writers that take a whole free-list window,
+       at subset sizes 88, 40 and 41
+   * - ``top-priv``
+     - ``priv_trap.S``, ``priv_exc.S`` and ``priv_csr.S``: illegal instructions in 32-bit and compressed form,
+       breakpoints and ECALL from M, S and U mode with and without delegation, MRET and SRET, illegal CSR accesses,
+       WARL fields, satp modes, counter enables, minstret, mcycle and mcountinhibit
+   * - ``top-priv-mem``
+     - ``priv_mem_exc.S``: misaligned LR (cause 4), SC and AMO (cause 6) in M mode and delegated from U, and
+       misaligned loads and stores that complete
+   * - ``top-priv-rand``
+     - six random machine-mode programs (``dv/scripts/gen_priv.py``) of CSR accesses in every form, illegal and
+       read-only CSRs, mode changes through MRET and SRET, ECALL, EBREAK, illegal words, random delegation, and
+       doorbells that raise every line at random delays, checked against the reference model at every commit
+   * - ``top-irq``
+     - ``irq_timer.S``, ``irq_nested.S`` and ``irq_deleg.S``: timer, software and external interrupts, masking by
+       mstatus.MIE and mie, WFI, priority, vectored mode, an external interrupt nested in the timer handler through
+       MPIE, and the delegated SSI, STI and SEI in M, S and U mode, and ``irq_timer.S`` again with a reset in
+       mid-program while lines may be raised
+   * - ``top-corner-irq``
+     - ``corner_irq_fault.S`` and ``corner_irq_wfi.S``: 64 rounds each, one cycle of delay apart
+   * - ``top-corner-irq-atomic``
+     - ``corner_irq_atomic.S``: 48 rounds of an AMO and an LR/SC pair against a timer interrupt one cycle later
+       each round, with cache misses and stalls
+   * - ``top-corner-sc``
+     - ``corner_sc_wrong_path.S`` against QEMU
 
 Corner cases
 ------------
@@ -108,13 +204,127 @@ Corner cases
    * - A two-source instruction with both sources in one subset
      - ``test-steer`` (directed), ``dyadic_same.S`` at the top level
    * - A mispredict while an exact-count pick is in flight
-     - not yet, because branch recovery is not built
+     - ``top-corner-pick``. Each round has four writers of one cluster and the mispredicted branch in one group,
+       and both paths then write the same subset again.
    * - An interrupt on the cycle the oldest instruction faults
-     - reference model directed checks only, because the CSR unit is not built
+     - ``top-corner-irq`` (``corner_irq_fault.S``), which requires that at least one round took the interrupt in
+       place of the faulting instruction and that every fault was then taken once, and the reference model's
+       directed checks
+   * - An interrupt against a woken WFI
+     - ``top-corner-irq`` (``corner_irq_wfi.S``), which fails if mepc ever holds the WFI
+   * - An interrupt against a sent AMO or SC
+     - ``top-corner-irq-atomic``, where the checker compares every AMO and SC result with the reference model and
+       the program checks that each AMO applied once
    * - An SC after a wrong-path store to its reservation
-     - not yet, because the load-store unit is not built
+     - ``top-corner-sc``
    * - Subset sizes that are not multiples of 8
      - ``test-rename`` at 41, 44 and 100, and the top-level sweeps
+
+Memory tests
+------------
+
+Every top-level run checks memory at the cache port as well as at commit, so a load that returns a stale byte is
+caught both in its destination value and in the stores around it. The checks below apply to every program.
+
+* A committed load's value must equal the reference model's, which reads memory in program order. This is the
+  invariant that a load returns the youngest older store's bytes.
+* Each committed store queues its bytes in program order. Each byte of a ``DC_STORE`` that the cache takes must be
+  the oldest queued byte of its address, with the same value, so a store that reaches the cache before it commits,
+  out of order with an overlapping store, or twice, fails.
+* Two stores to overlapping bytes must never be offered in one cycle.
+* An AMO, LR or SC must reach the cache only when no committed store is queued or unanswered. Its request is matched
+  with the next atomic to commit, and op, address, size, mask, data and AMO operation must agree with the model.
+* After the exit call, the run waits until every queued store has been written (at most ``+drain_limit`` cycles,
+  5,000 by default), and then compares every stored byte of the cache's memory with the model's.
+* The golden trace's store fields are compared with the model's stores. A trace line that cannot be read fails the
+  run.
+
+Random mixed programs come from ``dv/scripts/gen_rand.py``. On a fixed seed, it mixes ALU, multiply and divide, Zba
+and Zbb operations, loads and stores of every size (a fifth of them misaligned), AMOs, LR and SC pairs, forward
+branches and jumps, FENCE and short counted loops. Some addresses are computed through a multiply or divide so that
+stores resolve after younger loads. Region A takes every access and region B only loads, so a fault on region B's
+page always has cause 13. LR and SC pairs never have a write to their doubleword between them, because QEMU and the
+block keep the reservation differently. Even seeds let the assembler compress.
+
+.. list-table:: Memory targets
+   :header-rows: 1
+
+   * - Target
+     - Programs
+     - Stimulus
+   * - ``top-mem_ldst``, ``top-mem_amo``, ``top-mem_forward``, ``top-mem_load_rate``, ``top-lsu_store_then_spin``
+     - the memory cases
+     - the common stressed front end and cache
+   * - ``top-rand-mem``
+     - ``rand_mix_1`` to ``rand_mix_8``
+     - cache stalls, misses up to 80 cycles, 8, 4, 2 or 1 banks, out-of-order answers, DTLB misses
+   * - ``top-rand-mem-wrong-path``
+     - ``rand_mix_5`` to ``rand_mix_8``
+     - as ``top-rand-mem``, with 10% of branches mispredicted, so that wrong-path accesses are killed
+   * - ``top-lsu-stress``
+     - ``mem_ldst``, ``mem_amo``
+     - 40% misses up to 60 cycles, 30% stalls, 20% DTLB misses
+   * - ``top-sweep-mem-s40d8``
+     - ``mem_ldst``, ``mem_forward``, ``rand_mix_1``, ``rand_mix_4``
+     - as ``top-rand-mem``, with a 16-entry load queue and a 12-entry store queue
+   * - ``top-page-fault``
+     - ``mem_ldst``, ``rand_mix_3``
+     - the DTLB faults one data page, and the run ends at the load page fault
+   * - ``top-reset-miss``
+     - ``mem_ldst``, ``rand_mix_2``
+     - a second reset once the cache holds four or six requests, and noise on the response lanes during reset and
+       in the cycle after it
+   * - ``top-store-drain``
+     - ``lsu_store_then_spin``
+     - all hits, and one store must reach the cache within 64 cycles of its commit while loads take every lane
+   * - ``top-load-rate``
+     - ``mem_load_rate``
+     - all hits in one or two cycles, and the committed loads per cycle are reported against the figure of four
+
+The default build has a 64-entry load queue and a 48-entry store queue, so ``top-rand-mem`` covers the top of both
+ranges.
+
+The size sweeps (``top-sweep-*``) run every program of their list against its golden trace, but only for its first
+800 instructions (2,000 in ``top-sweep-mem-s40d8``), and their builds are compiled without C++ optimization. Every
+size of the sweep list is kept. The default build is optimized, because it runs the long programs.
+
+.. list-table:: Cache, DTLB and reset settings
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Effect
+   * - ``+dc_stall``
+     - 0
+     - percentage of cycles in which a lane is not ready
+   * - ``+dc_miss``, ``+dc_miss_latency``
+     - 0, 40
+     - percentage of misses, answered in half to all of the latency
+   * - ``+dc_hit_latency``
+     - 2
+     - hits are answered in one cycle up to this many
+   * - ``+dc_banks``
+     - 8
+     - banks selected by address bits 3 and up, where a younger lane to a bank in use is not ready
+   * - ``+dc_reset_noise``
+     - 0
+     - drive random answers during reset, which the block must ignore
+   * - ``+tlb_miss``, ``+tlb_fault_page``
+     - 0, none
+     - percentage of DTLB misses, and a page number whose accesses fault
+   * - ``+store_bound``
+     - none
+     - most cycles from a store's commit until the cache takes its bytes
+   * - ``+stop_after``
+     - none
+     - end the run, as passed, after this many instructions have been checked
+   * - ``+reset_at``, ``+reset_cycles``, ``+reset_outstanding``
+     - none, 4, 0
+     - the second reset starts at the first cycle from ``reset_at`` on at which the cache holds at least
+       ``reset_outstanding`` requests
+
+At a second reset the cache model abandons its outstanding requests and restores the program image, because the
+program and its golden trace start again from the beginning.
 
 Load-store cases waiting for the load-store unit
 ------------------------------------------------

@@ -113,6 +113,11 @@ package fl_ref_pkg;
   localparam u64_t MIDELEG_MASK = 64'h0000_0000_0000_0222;
   localparam u64_t MIE_MASK = 64'h0000_0000_0000_0AAA;
   localparam u64_t MIP_SOFT_MASK = 64'h0000_0000_0000_0222;
+  localparam u64_t MCOUNTINHIBIT_MASK = 64'h0000_0000_0000_0005;
+
+  // Counter bits of mcountinhibit and the counter enables
+  localparam int COUNTER_CY = 0;
+  localparam int COUNTER_IR = 2;
 
   // RV64 with A, C, I, M, S and U
   localparam u64_t MISA_VALUE = 64'h8000_0000_0014_1105;
@@ -138,6 +143,79 @@ package fl_ref_pkg;
     logic [7:0] store_mask;
     u64_t next_pc;
   } fl_commit_t;
+
+  // One line of a golden trace: PC, word, rd, value, and the address, data
+  // and byte count of a store
+  typedef struct {
+    u64_t pc;
+    u32_t word;
+    int   rd;
+    u64_t value;
+    bit   store;
+    u64_t store_addr;
+    u64_t store_data;
+    int   store_bytes;
+  } trace_line_t;
+
+  // Split a golden-trace line into fields and check each one. Fields are
+  // counted first, because $sscanf returns -1 for a line shorter than its
+  // format.
+  function automatic bit parse_trace_line(string line, output trace_line_t entry);
+    string fields[$];
+    string field;
+    u64_t number[7];
+    bit decimal;
+    byte character;
+    entry = '{default: 0};
+
+    // Split on blanks
+    field = "";
+    for (int i = 0; i < line.len(); i++) begin
+      character = line[i];
+      if (character inside {" ", "\t", "\n", "\r"}) begin
+        if (field.len() != 0) fields.push_back(field);
+        field = "";
+      end else begin
+        field = {field, string'(character)};
+      end
+    end
+    if (field.len() != 0) fields.push_back(field);
+    if (fields.size() != 4 && fields.size() != 7) return 0;
+
+    // Every field is a number of at most 16 digits, rd and the byte count decimal
+    foreach (fields[i]) begin
+      decimal = (i == 2 || i == 6);
+      if (fields[i].len() > 16) return 0;
+      for (int j = 0; j < fields[i].len(); j++) begin
+        character = fields[i][j];
+        if (!(character inside {["0" : "9"]}) &&
+            (decimal || !(character inside {["a" : "f"], ["A" : "F"]}))) begin
+          return 0;
+        end
+      end
+      if (decimal ? $sscanf(
+              fields[i], "%d", number[i]
+          ) != 1 : $sscanf(
+              fields[i], "%h", number[i]
+          ) != 1) begin
+        return 0;
+      end
+    end
+
+    entry.pc = number[0];
+    entry.word = number[1][31:0];
+    entry.rd = int'(number[2]);
+    entry.value = number[3];
+    entry.store = (fields.size() == 7);
+    if (number[1] > 64'hFFFF_FFFF || number[2] > 31) return 0;
+    if (entry.store) begin
+      entry.store_addr  = number[4];
+      entry.store_data  = number[5];
+      entry.store_bytes = int'(number[6]);
+      if (!(number[6] inside {1, 2, 4, 8})) return 0;
+    end
+    return 1;
+  endfunction
 
   // Instruction formats
   function automatic u32_t enc_r(logic [6:0] funct7, logic [4:0] rs2, logic [4:0] rs1,
@@ -379,6 +457,7 @@ package fl_ref_pkg;
     u64_t minstret;
     logic [31:0] mcounteren;
     logic [31:0] scounteren;
+    logic [31:0] mcountinhibit;
 
     // Interrupt lines
     bit line_mei;
@@ -446,6 +525,7 @@ package fl_ref_pkg;
       minstret = '0;
       mcounteren = '0;
       scounteren = '0;
+      mcountinhibit = '0;
       {line_mei, line_mti, line_msi, line_sei} = '0;
       resv_valid = 0;
       fault_armed = 0;
@@ -620,6 +700,7 @@ package fl_ref_pkg;
         CSR_MCAUSE: return mcause;
         CSR_MTVAL: return mtval;
         CSR_MIP: return read_mip();
+        CSR_MCOUNTINHIBIT: return u64_t'(mcountinhibit);
         CSR_MCYCLE, CSR_CYCLE: return mcycle;
         CSR_MINSTRET, CSR_INSTRET: return minstret;
         default: return '0;
@@ -649,6 +730,7 @@ package fl_ref_pkg;
         CSR_MCAUSE: mcause = value;
         CSR_MTVAL: mtval = value;
         CSR_MIP: mip_soft = value & MIP_SOFT_MASK;
+        CSR_MCOUNTINHIBIT: mcountinhibit = value[31:0] & MCOUNTINHIBIT_MASK[31:0];
         CSR_MCYCLE: begin
           mcycle = value;
           cycle_written = 1;
@@ -971,6 +1053,7 @@ package fl_ref_pkg;
       logic [2:0] funct3;
       u64_t operand;
       u64_t old;
+      u64_t base;
       bit writes;
       funct3 = insn[14:12];
       addr   = insn[31:20];
@@ -1019,11 +1102,15 @@ package fl_ref_pkg;
         return;
       end
       old = csr_read(addr);
+      base = old;
+
+      // A set or clear of mip works on the software SEIP bit, not the line
+      if (addr == CSR_MIP) base[IRQ_SEI] = mip_soft[IRQ_SEI];
       if (writes) begin
         case (funct3[1:0])
           2'b01:   csr_write(addr, operand);
-          2'b10:   csr_write(addr, old | operand);
-          default: csr_write(addr, old & ~operand);
+          2'b10:   csr_write(addr, base | operand);
+          default: csr_write(addr, base & ~operand);
         endcase
       end
       write_rd(insn[11:7], old);
@@ -1181,9 +1268,9 @@ package fl_ref_pkg;
           rec.store_mask = 8'((32'd1 << st_size) - 32'd1);
         end
         pc = next_pc;
-        if (!instret_written) minstret++;
+        if (!instret_written && !mcountinhibit[COUNTER_IR]) minstret++;
       end
-      if (!cycle_written) mcycle++;
+      if (!cycle_written && !mcountinhibit[COUNTER_CY]) mcycle++;
       rec.next_pc = pc;
       return rec;
     endfunction

@@ -32,6 +32,12 @@ UNIT_TESTS = [
     ("fl_regfile", "test-cluster"),
     ("fl_mul", "test-muldiv"),
     ("fl_div", "test-muldiv"),
+    ("fl_lsu", "test-lsu"),
+    ("fl_lq", "test-lsu"),
+    ("fl_sq", "test-lsu"),
+    ("fl_recover", "test-recover"),
+    ("fl_ckpt", "test-recover"),
+    ("fl_csr", "test-csr"),
 ]
 
 # Fault operators, tried in this order on a drawn line
@@ -113,10 +119,14 @@ def refresh(rows):
     return kept
 
 
-def draw(control_count, data_count):
-    rows = refresh(read_table())
+def draw(control_count, data_count, units):
+    # Number new rows past every row the table held, including those that leave it now
+    rows = read_table()
+    next_id = max([int(row["id"]) for row in rows], default=0) + 1
+    rows = refresh(rows)
     taken = {(row["file"], row["line"]) for row in rows}
     files = [path for path in sorted(os.listdir("rtl")) if path.endswith(".sv")]
+    files = [path for path in files if not units or path.startswith(tuple(units))]
     files = [os.path.join("rtl", path) for path in files if unit_test(path)]
     control, data = candidates(files)
     picks = []
@@ -125,7 +135,6 @@ def draw(control_count, data_count):
         drawn = subprocess.run(["shuf", "-n", str(count)], input="\n".join(pool), capture_output=True,
                                text=True, check=True).stdout.split()
         picks += [(place, kind) for place in drawn]
-    next_id = max([int(row["id"]) for row in rows], default=0) + 1
     for place, kind in picks:
         path, number = place.rsplit(":", 1)
         old = open(path).read().splitlines()[int(number) - 1].strip()
@@ -226,10 +235,11 @@ def main():
     parser.add_argument("--data", type=int, default=15, help="lines to draw from the datapath")
     parser.add_argument("--build", default="build")
     parser.add_argument("--tests", default="", help="space-separated unit test targets to run")
+    parser.add_argument("--units", default="", help="space-separated file name prefixes to draw from")
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.control, args.data)
+        draw(args.control, args.data, args.units.split())
         return 0
     return run(args.build, args.tests.split(), args.jobs)
 

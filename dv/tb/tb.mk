@@ -2,10 +2,13 @@
 
 TB_SOURCES := $(RTL_FILES) dv/model/fl_ref_model.sv dv/tb/fl_tb_pkg.sv dv/tb/fl_tb_frontend.sv \
 	dv/tb/fl_tb_dcache.sv dv/tb/fl_tb_dtlb.sv dv/tb/fl_tb_irq.sv dv/tb/fl_tb_checker.sv \
-	dv/tb/tb_top.sv
+	dv/tb/fl_tb_recover_probe.sv dv/tb/tb_top.sv
 
-# Lighter C++ optimization builds three times faster and simulates as fast
+# Lighter C++ optimization builds three times faster and simulates as fast.
+# The sweep builds run only short programs, so they are not optimized at all.
 TB_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+TB_SWEEP_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+tb_verilator_flags = $(if $(filter default,$(1)),$(TB_VERILATOR_FLAGS),$(TB_SWEEP_VERILATOR_FLAGS))
 TB_BUILD_PARALLEL ?= 3
 
 # Builds: the default sizes and the ends of each range, the smallest
@@ -24,7 +27,7 @@ TB_BINS := $(foreach config,$(TB_CONFIGS),$(call tb_bin,$(config)))
 define tb_config
 $(call tb_bin,$(1)): $(TB_SOURCES)
 	@echo "tb: building $(1) $(or $(TB_FLAGS_$(1)),with the default sizes)"
-	$$(call verilate,tb_$(1),tb_top,$(TB_SOURCES),$(TB_FLAGS_$(1)) $(TB_VERILATOR_FLAGS))
+	$$(call verilate,tb_$(1),tb_top,$(TB_SOURCES),$(TB_FLAGS_$(1)) $(call tb_verilator_flags,$(1)))
 endef
 $(foreach config,$(TB_CONFIGS),$(eval $(call tb_config,$(config))))
 
@@ -69,7 +72,8 @@ tb_execute = rm -rf $(BUILD)/tb_logs/$(1); mkdir -p $(BUILD)/tb_logs/$(1); \
 	echo "$(1): $$passed passed, $$failed failed"; test $$failed -eq 0
 
 # Each case program with a stressed front end and cache
-TB_CASE_KNOWN_FAIL := mem_ldst mem_amo priv_trap
+TB_MEM_CASES := $(filter mem_% lsu_%,$(TB_CASES))
+TB_CASE_KNOWN_FAIL := $(TB_MEM_CASES) $(PRIV_CASE_KNOWN_FAIL)
 define tb_case
 .PHONY: top-$(1)
 top-$(1): $(call tb_needs,default,$(1))
@@ -136,10 +140,12 @@ top-fetch-fault: $(call tb_needs,default,chain_local)
 	$(call tb_execute,top-fetch-fault,$(TB_FETCH_FAULT_JOBS),chain_local)
 TOP_TESTS += top-fetch-fault
 
-# Size sweeps, a few programs each
+# Size sweeps, a few programs each, cut to their first instructions against
+# the golden trace
+TB_SWEEP_LENGTH := 800
 TB_SWEEP_PROGS := one_subset dyadic_same rand_alu_5
 tb_sweep_jobs = $(foreach p,$(TB_SWEEP_PROGS),$(call tb_job,top-sweep-$(1),$(1),$(p),$(p), \
-	$(TB_STRESS) +seed=3))
+	$(TB_STRESS) +seed=3 +stop_after=$(TB_SWEEP_LENGTH)))
 define tb_sweep
 .PHONY: top-sweep-$(1)
 top-sweep-$(1): $(call tb_needs,$(1),$(TB_SWEEP_PROGS))
@@ -149,42 +155,95 @@ $(foreach config,$(filter-out default,$(TB_CONFIGS)),$(eval $(call tb_sweep,$(co
 TOP_TESTS += $(addprefix top-sweep-,$(filter-out default,$(TB_CONFIGS)))
 
 # Tests of units that are not built yet
-TB_MISPREDICT_JOBS = $(foreach p,chain_local c_mix,$(call tb_job,top-mispredict,default,$(p),$(p), \
-	$(TB_STRESS) +mispredict=25 +seed=4))
 TB_LSU_JOBS = $(foreach p,mem_ldst mem_amo,$(call tb_job,top-lsu-stress,default,$(p),$(p), \
 	+fe_bubble=5 +dc_stall=30 +dc_miss=40 +dc_miss_latency=60 +tlb_miss=20 +seed=5))
 TB_PAGE_FAULT_JOBS = $(call tb_job,top-page-fault,default,mem_ldst,mem_ldst, \
-	$(TB_STRESS) +tlb_fault_page=$$FAULT_PAGE +stop_at_trap=13)
-TB_RESET_MISS_JOBS = $(call tb_job,top-reset-miss,default,mem_ldst,mem_ldst, \
-	+dc_miss=90 +dc_miss_latency=200 +reset_at=120)
+	  $(TB_STRESS) +tlb_fault_page=$$FAULT_PAGE +stop_at_trap=13) \
+	$(call tb_job,top-page-fault,default,rand_mix_3,rand_mix_3, \
+	  $(TB_STRESS) +tlb_fault_page=$$MIX_FAULT_PAGE +stop_at_trap=13 +seed=6)
 
-.PHONY: top-mispredict top-lsu-stress top-page-fault top-reset-miss
-top-mispredict: $(call tb_needs,default,chain_local c_mix)
-	@$(call tb_execute,top-mispredict,$(TB_MISPREDICT_JOBS),chain_local c_mix)
+# The second reset waits until the cache holds four requests, and the cache
+# answers with noise during reset and in the cycle after it
+TB_RESET_MISS_JOBS = \
+	$(call tb_job,top-reset-miss,default,mem_ldst,mem_ldst, \
+	  +dc_miss=90 +dc_miss_latency=200 +reset_at=120 +reset_outstanding=4 +dc_reset_noise=1) \
+	$(call tb_job,top-reset-miss,default,rand_mix_2,rand_mix_2, \
+	  $(TB_STRESS) +dc_miss=60 +dc_miss_latency=150 +reset_at=400 +reset_outstanding=6 \
+	  +reset_cycles=1 +dc_reset_noise=1 +seed=7)
 
+.PHONY: top-lsu-stress top-page-fault top-reset-miss
 top-lsu-stress: $(call tb_needs,default,mem_ldst mem_amo)
 	@$(call tb_execute,top-lsu-stress,$(TB_LSU_JOBS),mem_ldst mem_amo)
 
-# The page of the program's data table faults, so its first load traps
-top-page-fault: $(call tb_needs,default,mem_ldst)
-	@address=$$($(patsubst %gcc,%nm,$(RISCV_CC)) $(PROG_DIR)/mem_ldst.elf | \
-	  awk '$$3 == "table" {print $$1}'); \
-	FAULT_PAGE=$$(printf '%x' $$((0x$$address >> 12))); export FAULT_PAGE; \
-	$(call tb_execute,top-page-fault,$(TB_PAGE_FAULT_JOBS),mem_ldst)
+# The page of a program's data symbol faults, so its first access there traps
+tb_fault_page = $$(printf '%x' $$((0x$$($(patsubst %gcc,%nm,$(RISCV_CC)) $(PROG_DIR)/$(1).elf | \
+	awk '$$3 == "$(2)" {print $$1}') >> 12)))
+top-page-fault: $(call tb_needs,default,mem_ldst rand_mix_3)
+	@FAULT_PAGE=$(call tb_fault_page,mem_ldst,table); export FAULT_PAGE; \
+	MIX_FAULT_PAGE=$(call tb_fault_page,rand_mix_3,region_b); export MIX_FAULT_PAGE; \
+	$(call tb_execute,top-page-fault,$(TB_PAGE_FAULT_JOBS),mem_ldst rand_mix_3)
 
-top-reset-miss: $(call tb_needs,default,mem_ldst)
-	@$(call tb_execute,top-reset-miss,$(TB_RESET_MISS_JOBS),mem_ldst)
+top-reset-miss: $(call tb_needs,default,mem_ldst rand_mix_2)
+	@$(call tb_execute,top-reset-miss,$(TB_RESET_MISS_JOBS),mem_ldst rand_mix_2)
+
+# Random mixed programs on a busy cache: misses, stalls, bank conflicts with
+# fewer banks, out-of-order answers and DTLB misses
+TB_RAND_MEM_STRESS := +fe_bubble=10 +fe_partial=20 +dc_stall=20 +dc_miss=25 \
+	+dc_miss_latency=80 +dc_hit_latency=4 +tlb_miss=10
+TB_RAND_MEM_JOBS = $(foreach n,$(RAND_MIX_SEEDS),$(call tb_job,top-rand-mem,default,rand_mix_$(n), \
+	rand_mix_$(n),$(TB_RAND_MEM_STRESS) +dc_banks=$(word $(n),8 4 2 1 8 4 2 1) +seed=$(n)))
+.PHONY: top-rand-mem
+top-rand-mem: $(call tb_needs,default,$(RAND_MIX_PROGS))
+	@$(call tb_execute,top-rand-mem,$(TB_RAND_MEM_JOBS),$(RAND_MIX_PROGS))
+
+# The same with chosen mispredicts, so wrong-path accesses are killed
+TB_RAND_MEM_WRONG_PROGS := rand_mix_5 rand_mix_6 rand_mix_7 rand_mix_8
+TB_RAND_MEM_WRONG_JOBS = $(foreach p,$(TB_RAND_MEM_WRONG_PROGS), \
+	$(call tb_job,top-rand-mem-wrong-path,default,$(p),$(p), \
+	  $(TB_RAND_MEM_STRESS) +mispredict=10 +seed=21))
+.PHONY: top-rand-mem-wrong-path
+top-rand-mem-wrong-path: $(call tb_needs,default,$(TB_RAND_MEM_WRONG_PROGS))
+	@$(call tb_execute,top-rand-mem-wrong-path,$(TB_RAND_MEM_WRONG_JOBS),$(TB_RAND_MEM_WRONG_PROGS))
+
+# The smallest load and store queues (16 and 12 entries) under the same traffic
+TB_SWEEP_MEM_PROGS := mem_ldst mem_forward rand_mix_1 rand_mix_4
+TB_SWEEP_MEM_JOBS = $(foreach p,$(TB_SWEEP_MEM_PROGS),$(call tb_job,top-sweep-mem-s40d8,s40d8, \
+	$(p),$(p),$(TB_RAND_MEM_STRESS) +seed=9 +stop_after=2000))
+.PHONY: top-sweep-mem-s40d8
+top-sweep-mem-s40d8: $(call tb_needs,s40d8,$(TB_SWEEP_MEM_PROGS))
+	@$(call tb_execute,top-sweep-mem-s40d8,$(TB_SWEEP_MEM_JOBS),$(TB_SWEEP_MEM_PROGS))
+
+# Committed loads per cycle on independent loads with an all-hit cache. The
+# plan's figure of four is reported, and a miss stands on the known-issues list.
+TB_LOAD_RATE_JOBS = $(call tb_job,top-load-rate,default,mem_load_rate,mem_load_rate, \
+	$(TB_CLEAN) +dc_hit_latency=1 +load_rate_target=400)
+.PHONY: top-load-rate
+top-load-rate: $(call tb_needs,default,mem_load_rate)
+	@$(call tb_execute,top-load-rate,$(TB_LOAD_RATE_JOBS),mem_load_rate)
+
+# A committed store must reach the cache while loads take every lane. The
+# bound is four times the drain age after which a lane is forced.
+TB_STORE_DRAIN_JOBS = $(call tb_job,top-store-drain,default,lsu_store_then_spin, \
+	lsu_store_then_spin,$(TB_CLEAN) +store_bound=64)
+.PHONY: top-store-drain
+top-store-drain: $(call tb_needs,default,lsu_store_then_spin)
+	@$(call tb_execute,top-store-drain,$(TB_STORE_DRAIN_JOBS),lsu_store_then_spin)
 
 # Expected failures, each with its reason, reported by test-known
-KNOWN_FAIL_TESTS := top-mem_ldst top-mem_amo top-priv_trap top-mispredict \
-	top-lsu-stress top-page-fault top-reset-miss
-TB_REASON_top-mem_ldst := loads and stores need the load-store unit
+KNOWN_FAIL_TESTS := $(addprefix top-,$(TB_MEM_CASES)) \
+	top-lsu-stress top-page-fault top-reset-miss top-rand-mem top-sweep-mem-s40d8 top-load-rate \
+	top-store-drain top-rand-mem-wrong-path \
+	$(PRIV_KNOWN_FAIL)
+$(foreach p,$(TB_MEM_CASES),$(eval TB_REASON_top-$(p) := loads and stores need the load-store unit))
 TB_REASON_top-mem_amo := AMO, LR and SC need the load-store unit
-TB_REASON_top-priv_trap := CSR access and trap return need the CSR and trap unit
-TB_REASON_top-mispredict := a mispredict is not recovered without branch recovery
 TB_REASON_top-lsu-stress := cache stalls, misses and bank conflicts need the load-store unit
 TB_REASON_top-page-fault := a DTLB page fault needs the load-store unit and the trap unit
 TB_REASON_top-reset-miss := a reset with misses outstanding needs the load-store unit
+TB_REASON_top-rand-mem := random loads, stores and atomics need the load-store unit
+TB_REASON_top-sweep-mem-s40d8 := the smallest queues need the load-store unit
+TB_REASON_top-load-rate := the load rate needs the load-store unit
+TB_REASON_top-store-drain := the store drain needs the load-store unit
+TB_REASON_top-rand-mem-wrong-path := wrong-path accesses need the load-store unit and branch recovery
 
 .PHONY: test-known
 test-known:

@@ -1,0 +1,192 @@
+# Top-level tests of branch recovery, traps, CSRs and interrupts
+
+# This file is read before tb.mk, so prerequisites name the testbench builds
+# and programs directly. Recipes use the run helpers of tb.mk.
+PRIV_FULL_RUN := $(filter all test,$(MAKECMDGOALS))$(if $(MAKECMDGOALS),,all)
+priv_bin = $(BUILD)/tb_$(1)/Vtb_$(1)
+priv_needs = $(if $(PRIV_FULL_RUN),tb-build,$(foreach config,$(1),$(call priv_bin,$(config)))) \
+	$(foreach p,$(2),$(PROG_DIR)/$(p).hex $(if $(filter $(p),$(MACHINE_PROGS)),,$(PROG_DIR)/$(p).trace)) \
+	$(foreach p,$(3),$(PROG_DIR)/$(p).mp)
+
+# Programs that start from reset in M mode and check themselves
+PRIV_MACHINE_PROGS := priv_exc priv_csr priv_mem_exc irq_timer irq_nested irq_deleg corner_irq_fault \
+	corner_irq_wfi corner_irq_atomic
+PRIV_RAND_SEEDS := 1 2 3 4 5 6
+PRIV_RAND_PROGS := $(addprefix priv_rand_,$(PRIV_RAND_SEEDS))
+MACHINE_PROGS += $(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS)
+
+# Programs that QEMU runs in user mode
+PRIV_USER_PROGS := br_nested br_jalr br_ckpt corner_pick corner_sc_wrong_path
+BR_RAND_SEEDS := 1 2 3 4 5 6 7 8
+BR_RAND_PROGS := $(addprefix br_rand_,$(BR_RAND_SEEDS))
+.SECONDARY: $(foreach p,$(PRIV_MACHINE_PROGS) $(PRIV_USER_PROGS) $(BR_RAND_PROGS) $(PRIV_RAND_PROGS) \
+	priv_trap,$(PROG_DIR)/$(p).elf) $(foreach p,$(BR_RAND_PROGS) $(PRIV_RAND_PROGS),$(PROG_DIR)/$(p).S)
+
+# Random branchy programs
+$(PROG_DIR)/br_rand_%.S: $(SCRIPT_DIR)/gen_branch.py $(SCRIPT_DIR)/gen_alu.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< --seed $* -o $@
+
+# Random machine-mode programs with CSR accesses, traps and interrupts
+$(PROG_DIR)/priv_rand_%.S: $(SCRIPT_DIR)/gen_priv.py $(SCRIPT_DIR)/gen_branch.py $(SCRIPT_DIR)/gen_alu.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< --seed $* -o $@
+
+# Branches at mp_ labels are always mispredicted
+$(PROG_DIR)/%.mp: $(PROG_DIR)/%.elf
+	$(patsubst %gcc,%nm,$(RISCV_CC)) $< | awk '$$3 ~ /^mp_/ {print $$1}' > $@
+	@test -s $@ || { echo "priv: $< has no mp_ label"; exit 1; }
+
+# The reference model on the user-mode programs of this file. refmodel-test
+# runs every program of MACHINE_PROGS, so it needs their images as well.
+PRIV_REF_USER := $(PRIV_USER_PROGS) $(BR_RAND_PROGS)
+refmodel-test: $(foreach p,$(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS),$(PROG_DIR)/$(p).hex)
+.PHONY: refmodel-priv
+refmodel-priv: $(REFMODEL_SIM) $(foreach p,$(PRIV_REF_USER),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)
+	@passed=0; failed=0; \
+	for p in $(PRIV_REF_USER); do \
+	  if $(REFMODEL_SIM) +verilator+quiet +name=$$p +hex=$(PROG_DIR)/$$p.hex \
+	      +trace=$(PROG_DIR)/$$p.trace; \
+	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "refmodel-priv: $$p failed"; fi; \
+	done; \
+	echo "refmodel-priv: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+UNIT_TESTS += refmodel-priv
+
+# Stimulus of the recovery tests: a stressed front end and cache, and
+# wrong-path branches that go the other way some of the time
+BR_STRESS = $(TB_STRESS) +wrong_flip=20
+priv_list = +mispredict_list=$(PROG_DIR)/$(1).mp
+
+# Random mispredict rates over random branchy programs and the branchy cases
+BR_RAND_RATES := 5 10 25 50 75 100 15 35
+BR_RAND_JOBS = $(foreach n,$(BR_RAND_SEEDS),$(call tb_job,top-br-rand,default,br_rand_$(n),br_rand_$(n), \
+	$(BR_STRESS) +mispredict=$(word $(n),$(BR_RAND_RATES)) +mispredict_min=1 +seed=$(n))) \
+	$(foreach p,c_mix chain_local,$(call tb_job,top-br-rand,default,$(p),$(p), \
+	  $(BR_STRESS) +mispredict=30 +mispredict_min=1 +seed=9))
+.PHONY: top-br-rand
+top-br-rand: $(call priv_needs,default,$(BR_RAND_PROGS) c_mix chain_local)
+	@$(call tb_execute,top-br-rand,$(BR_RAND_JOBS),$(BR_RAND_PROGS) c_mix chain_local)
+
+# Nested, back-to-back and same-cycle mispredicts, also with two checkpoints
+BR_NESTED_RUNS := nested_1 nested_2 nested_3 nested_s40d8
+BR_NESTED_JOBS = \
+	$(call tb_job,top-br-nested,default,nested_1,br_nested,$(BR_STRESS) $(call priv_list,br_nested) \
+	  +mispredict_min=100 +seed=1) \
+	$(call tb_job,top-br-nested,default,nested_2,br_nested,$(TB_CLEAN) $(call priv_list,br_nested) \
+	  +wrong_flip=60 +mispredict_min=100 +seed=2) \
+	$(call tb_job,top-br-nested,default,nested_3,br_nested,$(BR_STRESS) $(call priv_list,br_nested) \
+	  +mispredict=50 +wrong_flip=50 +mispredict_min=100 +seed=3) \
+	$(call tb_job,top-br-nested,s40d8,nested_s40d8,br_nested,$(BR_STRESS) \
+	  $(call priv_list,br_nested) +mispredict_min=100 +seed=4)
+.PHONY: top-br-nested
+top-br-nested: $(call priv_needs,default s40d8,br_nested,br_nested)
+	@$(call tb_execute,top-br-nested,$(BR_NESTED_JOBS),$(BR_NESTED_RUNS))
+
+# JALR through tables and returns, with wrong targets
+BR_JALR_RUNS := jalr_1 jalr_2
+BR_JALR_JOBS = \
+	$(call tb_job,top-br-jalr,default,jalr_1,br_jalr,$(BR_STRESS) $(call priv_list,br_jalr) \
+	  +mispredict_min=50 +seed=1) \
+	$(call tb_job,top-br-jalr,default,jalr_2,br_jalr,$(TB_CLEAN) +mispredict=40 +wrong_flip=40 \
+	  +mispredict_min=50 +seed=2)
+.PHONY: top-br-jalr
+top-br-jalr: $(call priv_needs,default,br_jalr,br_jalr)
+	@$(call tb_execute,top-br-jalr,$(BR_JALR_JOBS),$(BR_JALR_RUNS))
+
+# Rename stalled on checkpoints, at 16 and at 2
+BR_CKPT_RUNS := ckpt_default ckpt_s40d8
+BR_CKPT_JOBS = \
+	$(call tb_job,top-br-ckpt,default,ckpt_default,br_ckpt,$(TB_CLEAN) $(call priv_list,br_ckpt) \
+	  +mispredict=10 +mispredict_min=20 +seed=1) \
+	$(call tb_job,top-br-ckpt,s40d8,ckpt_s40d8,br_ckpt,$(BR_STRESS) $(call priv_list,br_ckpt) \
+	  +mispredict=10 +mispredict_min=20 +seed=2)
+.PHONY: top-br-ckpt
+top-br-ckpt: $(call priv_needs,default s40d8,br_ckpt,br_ckpt)
+	@$(call tb_execute,top-br-ckpt,$(BR_CKPT_JOBS),$(BR_CKPT_RUNS))
+
+# A mispredict in the group whose writers empty a free-list window
+CORNER_PICK_RUNS := pick_default pick_s40d8 pick_s41
+CORNER_PICK_JOBS = \
+	$(call tb_job,top-corner-pick,default,pick_default,corner_pick,$(TB_CLEAN) \
+	  $(call priv_list,corner_pick) +mispredict_min=64 +seed=1) \
+	$(call tb_job,top-corner-pick,s40d8,pick_s40d8,corner_pick,$(BR_STRESS) \
+	  $(call priv_list,corner_pick) +mispredict_min=64 +seed=2) \
+	$(call tb_job,top-corner-pick,s41,pick_s41,corner_pick,$(TB_CLEAN) \
+	  $(call priv_list,corner_pick) +mispredict_min=64 +seed=3)
+.PHONY: top-corner-pick
+top-corner-pick: $(call priv_needs,default s40d8 s41,corner_pick,corner_pick)
+	@$(call tb_execute,top-corner-pick,$(CORNER_PICK_JOBS),$(CORNER_PICK_RUNS))
+
+# Machine-mode programs: exceptions, CSR rules, delegation and returns
+PRIV_PROGS := priv_trap priv_exc priv_csr
+PRIV_JOBS = $(foreach p,$(PRIV_PROGS),$(call tb_job,top-priv,default,$(p),$(p), \
+	$(TB_STRESS) +mispredict=10 +fe_diverge_ok=1 +seed=5))
+.PHONY: top-priv
+top-priv: $(call priv_needs,default,$(PRIV_PROGS))
+	@$(call tb_execute,top-priv,$(PRIV_JOBS),$(PRIV_PROGS))
+
+# Misaligned atomics, which trap, and misaligned loads and stores, which do not
+PRIV_MEM_JOBS = $(call tb_job,top-priv-mem,default,priv_mem_exc,priv_mem_exc,$(TB_STRESS) \
+	+fe_diverge_ok=1 +seed=5)
+.PHONY: top-priv-mem
+top-priv-mem: $(call priv_needs,default,priv_mem_exc)
+	@$(call tb_execute,top-priv-mem,$(PRIV_MEM_JOBS),priv_mem_exc)
+
+# Random machine-mode programs, checked against the reference model at every commit
+PRIV_RAND_JOBS = $(foreach n,$(PRIV_RAND_SEEDS),$(call tb_job,top-priv-rand,default,priv_rand_$(n), \
+	priv_rand_$(n),$(TB_STRESS) +mispredict=10 +fe_diverge_ok=1 +seed=$(n)))
+.PHONY: top-priv-rand
+top-priv-rand: $(call priv_needs,default,$(PRIV_RAND_PROGS))
+	@$(call tb_execute,top-priv-rand,$(PRIV_RAND_JOBS),$(PRIV_RAND_PROGS))
+
+# Interrupt programs with handlers, lines driven by the programs' doorbells
+IRQ_PROGS := irq_timer irq_nested irq_deleg
+IRQ_RUNS := $(IRQ_PROGS) irq_timer_reset
+IRQ_JOBS = $(foreach p,$(IRQ_PROGS),$(call tb_job,top-irq,default,$(p),$(p), \
+	$(TB_STRESS) +mispredict=10 +fe_diverge_ok=1 +seed=6)) \
+	$(call tb_job,top-irq,default,irq_timer_reset,irq_timer,$(TB_STRESS) +fe_diverge_ok=1 \
+	  +reset_at=400 +seed=7)
+.PHONY: top-irq
+top-irq: $(call priv_needs,default,$(IRQ_PROGS))
+	@$(call tb_execute,top-irq,$(IRQ_JOBS),$(IRQ_RUNS))
+
+# An interrupt on the cycle the oldest instruction faults, and against a
+# woken WFI
+CORNER_IRQ_PROGS := corner_irq_fault corner_irq_wfi
+CORNER_IRQ_JOBS = $(foreach p,$(CORNER_IRQ_PROGS),$(call tb_job,top-corner-irq,default,$(p),$(p), \
+	$(TB_CLEAN) +fe_diverge_ok=1 +seed=7))
+.PHONY: top-corner-irq
+top-corner-irq: $(call priv_needs,default,$(CORNER_IRQ_PROGS))
+	@$(call tb_execute,top-corner-irq,$(CORNER_IRQ_JOBS),$(CORNER_IRQ_PROGS))
+
+# An interrupt against a sent AMO and a sent SC
+CORNER_ATOMIC_JOBS = $(call tb_job,top-corner-irq-atomic,default,corner_irq_atomic,corner_irq_atomic, \
+	+fe_bubble=0 +fe_partial=0 +dc_miss=20 +dc_stall=10 +fe_diverge_ok=1 +seed=9)
+.PHONY: top-corner-irq-atomic
+top-corner-irq-atomic: $(call priv_needs,default,corner_irq_atomic)
+	@$(call tb_execute,top-corner-irq-atomic,$(CORNER_ATOMIC_JOBS),corner_irq_atomic)
+
+# An SC after a wrong-path store to its reservation
+CORNER_SC_JOBS = $(call tb_job,top-corner-sc,default,corner_sc_wrong_path,corner_sc_wrong_path, \
+	$(BR_STRESS) $(call priv_list,corner_sc_wrong_path) +mispredict_min=32 +seed=8)
+.PHONY: top-corner-sc
+top-corner-sc: $(call priv_needs,default,corner_sc_wrong_path,corner_sc_wrong_path)
+	@$(call tb_execute,top-corner-sc,$(CORNER_SC_JOBS),corner_sc_wrong_path)
+
+# Expected failures, reported by test-known through tb.mk
+PRIV_CASE_KNOWN_FAIL := $(PRIV_MACHINE_PROGS) corner_sc_wrong_path
+PRIV_KNOWN_FAIL := top-br-rand top-br-nested top-br-jalr top-br-ckpt top-corner-pick top-priv \
+	top-priv-mem top-priv-rand top-irq top-corner-irq top-corner-irq-atomic top-corner-sc
+TB_REASON_top-br-rand := a mispredict is not recovered without branch recovery
+TB_REASON_top-br-nested := a mispredict is not recovered without branch recovery
+TB_REASON_top-br-jalr := a mispredict is not recovered without branch recovery
+TB_REASON_top-br-ckpt := a mispredict is not recovered without branch recovery
+TB_REASON_top-corner-pick := a mispredict is not recovered without branch recovery
+TB_REASON_top-priv := CSR access, traps and returns need the CSR and trap unit, and mispredicts need recovery
+TB_REASON_top-priv-mem := misaligned atomics and split accesses need the load-store unit and the CSR unit
+TB_REASON_top-priv-rand := CSR access, traps and interrupts need the CSR and trap unit, and mispredicts need recovery
+TB_REASON_top-irq := interrupts need the CSR and trap unit, and mispredicts need recovery
+TB_REASON_top-corner-irq := interrupts need the CSR and trap unit
+TB_REASON_top-corner-irq-atomic := the AMO, LR and SC need the load-store unit
+TB_REASON_top-corner-sc := LR, SC and the wrong-path store need the load-store unit and branch recovery
