@@ -283,8 +283,8 @@ module fl_rename
   );
 
   // Track busy registers
-  // The tags are registered first, because they leave select late and cross the block. The
-  // scheduler compares a group in DS with its own tags of the previous cycle to cover the gap.
+  // Register the tags before the busy table, because they leave select late and cross the
+  // block. The scheduler compares a group in DS with its own tags of the last cycle instead.
   wakeup_t [NUM_CLUSTERS-1:0][RESULTS_PER_CLUSTER-1:0] wakeup_r;
   logic [NUM_CLUSTERS-1:0][SUBSET_SIZE-1:0] busy_r;
   logic [NUM_CLUSTERS-1:0][SUBSET_SIZE-1:0] busy_nxt;
