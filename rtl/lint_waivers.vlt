@@ -13,15 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'value'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_steer.sv" -match "*'i_restore_bit1'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_steer.sv" -match "*'i_restore_bit0'*"
 
-// Inputs and unit outputs that wait for the load-store unit and the rest of
-// branch recovery, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'lq_alloc_count'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'sq_alloc_count'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_dc_*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'i_tlb_resp'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'mem_ctx'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_backend.sv" -match "*'agu'*"
-
 // The mask helpers read only the clear or kill fields of the branch broadcast,
 // and the queue pointer helpers take the depth as a plain int
 lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'branch'*"
@@ -30,3 +21,23 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_pkg.sv" -match "*'depth'*"
 // The ROB takes only the kill and its position from the branch broadcast, because the tail
 // alone bounds what a kill removes
 lint_off -rule UNUSEDSIGNAL -file "*/fl_rob.sv" -match "*'i_branch'*"
+
+// The load-store unit takes only the kill and the queue tails from the branch broadcast, and
+// carries whole micro-op and response records through its stages, each of which reads a few fields
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lq.sv" -match "*'i_branch'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_sq.sv" -match "*'i_branch'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_tags.sv" -match "*'branch'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_tags.sv" -match "*'owner'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pipe.sv" -match "*'branch'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pipe.sv" -match "*'op'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pipe.sv" -match "*'footprint'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_writeback.sv" -match "*'branch'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_writeback.sv" -match "*'stage'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu.sv" -match "*'atomic_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu.sv" -match "*'atomic_resp'*"
+
+// The footprint helpers read the page offset of the address and the doublewords and lanes of a
+// footprint, not its translation state
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'vaddr'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'a'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'b'*"

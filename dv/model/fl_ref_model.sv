@@ -776,33 +776,37 @@ package fl_ref_pkg;
       if (vector[0] && is_interrupt) pc = pc + {cause[61:0], 2'b00};
     endfunction
 
-    // Take the highest-priority pending and enabled interrupt, if any
-    function bit take_interrupt(output fl_commit_t rec);
+    // Number of the highest-priority pending and enabled interrupt, or -1
+    function int pending_interrupt();
       u64_t pending;
       u64_t to_machine;
       u64_t to_supervisor;
       u64_t candidates;
       int order[6] = '{IRQ_MEI, IRQ_MSI, IRQ_MTI, IRQ_SEI, IRQ_SSI, IRQ_STI};
-      rec = '0;
       pending = read_mip() & mie;
       to_machine = pending & ~mideleg;
       to_supervisor = pending & mideleg;
       if (priv == LEVEL_M && !mstatus[MSTATUS_MIE]) to_machine = '0;
       if (priv == LEVEL_M || (priv == LEVEL_S && !mstatus[MSTATUS_SIE])) to_supervisor = '0;
       candidates = (to_machine != 0) ? to_machine : to_supervisor;
-      if (candidates == 0) return 0;
-
       foreach (order[i]) begin
-        if (candidates[order[i]]) begin
-          rec.pc = pc;
-          rec.trap = 1;
-          rec.cause = INTERRUPT_FLAG | u64_t'(order[i]);
-          enter_trap(rec.cause, '0);
-          rec.next_pc = pc;
-          return 1;
-        end
+        if (candidates[order[i]]) return order[i];
       end
-      return 0;
+      return -1;
+    endfunction
+
+    // Take the highest-priority pending and enabled interrupt, if any
+    function bit take_interrupt(output fl_commit_t rec);
+      int number;
+      rec = '0;
+      number = pending_interrupt();
+      if (number < 0) return 0;
+      rec.pc = pc;
+      rec.trap = 1;
+      rec.cause = INTERRUPT_FLAG | u64_t'(number);
+      enter_trap(rec.cause, '0);
+      rec.next_pc = pc;
+      return 1;
     endfunction
 
     // Execution helpers
@@ -1209,8 +1213,12 @@ package fl_ref_pkg;
       fl_commit_t rec;
       u64_t half;
       u64_t fetched;
+      logic [31:0] inhibit_before;
       rec = '0;
       rec.pc = pc;
+
+      // A write to mcountinhibit applies from the next instruction on
+      inhibit_before = mcountinhibit;
       exc = 0;
       wb_rd = '0;
       wb_value = '0;
@@ -1268,9 +1276,9 @@ package fl_ref_pkg;
           rec.store_mask = 8'((32'd1 << st_size) - 32'd1);
         end
         pc = next_pc;
-        if (!instret_written && !mcountinhibit[COUNTER_IR]) minstret++;
+        if (!instret_written && !inhibit_before[COUNTER_IR]) minstret++;
       end
-      if (!cycle_written && !mcountinhibit[COUNTER_CY]) mcycle++;
+      if (!cycle_written && !inhibit_before[COUNTER_CY]) mcycle++;
       rec.next_pc = pc;
       return rec;
     endfunction

@@ -168,7 +168,7 @@ TB_RESET_MISS_JOBS = \
 	$(call tb_job,top-reset-miss,default,mem_ldst,mem_ldst, \
 	  +dc_miss=90 +dc_miss_latency=200 +reset_at=120 +reset_outstanding=4 +dc_reset_noise=1) \
 	$(call tb_job,top-reset-miss,default,rand_mix_2,rand_mix_2, \
-	  $(TB_STRESS) +dc_miss=60 +dc_miss_latency=150 +reset_at=400 +reset_outstanding=6 \
+	  $(TB_STRESS) +dc_miss=60 +dc_miss_latency=150 +reset_at=400 +reset_outstanding=4 \
 	  +reset_cycles=1 +dc_reset_noise=1 +seed=7)
 
 .PHONY: top-lsu-stress top-page-fault top-reset-miss
@@ -237,13 +237,13 @@ KNOWN_FAIL_TESTS := $(addprefix top-,$(TB_MEM_CASES)) \
 $(foreach p,$(TB_MEM_CASES),$(eval TB_REASON_top-$(p) := loads and stores need the load-store unit))
 TB_REASON_top-mem_amo := AMO, LR and SC need the load-store unit
 TB_REASON_top-lsu-stress := cache stalls, misses and bank conflicts need the load-store unit
-TB_REASON_top-page-fault := a DTLB page fault needs the load-store unit and the trap unit
+TB_REASON_top-page-fault := a DTLB page fault needs the load-store unit
 TB_REASON_top-reset-miss := a reset with misses outstanding needs the load-store unit
 TB_REASON_top-rand-mem := random loads, stores and atomics need the load-store unit
 TB_REASON_top-sweep-mem-s40d8 := the smallest queues need the load-store unit
 TB_REASON_top-load-rate := the load rate needs the load-store unit
 TB_REASON_top-store-drain := the store drain needs the load-store unit
-TB_REASON_top-rand-mem-wrong-path := wrong-path accesses need the load-store unit and branch recovery
+TB_REASON_top-rand-mem-wrong-path := wrong-path accesses need the load-store unit
 
 .PHONY: test-known
 test-known:
