@@ -18,19 +18,21 @@ column names the test or run that covers it. A row whose test does not exist yet
      - critical
      - A store marks every younger load that has passed its own store-queue search, with or without data, and the
        search stages of the four pipes are compared with each other in the same cycle.
-     - LSU pipeline model in ``make model``. The directed LSU test is not written yet (no LSU RTL).
+     - ``lsu_same_cycle_store_load_hit`` and ``lsu_same_cycle_store_load_miss`` in ``make test-lsu``, and the LSU
+       pipeline model in ``make model``.
    * - A timer interrupt arrives after a head SC or AMO was sent to the cache. Taking the interrupt in its place
        applies the AMO twice or fails the SC. A woken WFI gets its own PC in mepc and sleeps again.
      - critical
      - A sent AMO, LR or SC and a woken WFI commit first, and the interrupt is taken at the next instruction.
-     - ``make top-corner-irq`` (``corner_irq_wfi.S``) for the WFI. ``make top-corner-irq-atomic`` for the AMO and
-       SC is in the known-fail list until the LSU exists.
+     - ``make top-corner-irq`` (``corner_irq_wfi.S``) for the WFI and ``make top-corner-irq-atomic`` for the AMO and
+       SC.
    * - Reset is asserted with a cache miss outstanding for tag 5. A new load after reset reuses tag 5 and gets the
        old response.
      - critical
      - The neighbors share the reset and abandon outstanding requests. An assertion flags a response whose tag has
        nothing outstanding.
-     - Message model in ``make model``. The top-level reset test with misses outstanding is not written yet (no LSU).
+     - ``make top-reset-miss`` and ``lsu_reset_outstanding`` in ``make test-lsu``, and the message model in
+       ``make model``.
    * - With 44 or 100 registers per subset, eight releases at the ring's end reach banks 0 to 3 twice in one cycle.
      - critical
      - The ring has the subset size rounded up to a multiple of 8 slots.
@@ -40,7 +42,8 @@ column names the test or run that covers it. A row whose test does not exist yet
      - major
      - Cache tags come from a pool of outstanding-request slots. A killed access frees its queue entry at once and
        its late response is dropped.
-     - Message model in ``make model``. The directed LSU test is not written yet.
+     - ``lsu_kill_late_response`` in ``make test-lsu``, ``make top-rand-mem-wrong-path``, and the message model in
+       ``make model``.
    * - The mispredict figure was counted from a rename stage that is always flushed, so it could never be met as
        written.
      - critical
@@ -53,22 +56,23 @@ column names the test or run that covers it. A row whose test does not exist yet
      - critical
      - Form and free bits are drawn per slot ahead of the group, and the two bits are chosen independently, as in
        the reference paper's random commutative policy.
-     - Steering synthesis at 384 MHz (``make synth``) and the IPC measurement.
+     - Steering synthesis at 384 MHz (``make synth-steer``) and the IPC measurement (``make top-ipc``).
    * - A program stores to a watched address and spins. One committed store sits below half occupancy with nothing
        waiting on it, so it never drains.
      - critical
      - The drain takes every lane no load uses, and a store that has waited 16 cycles forces a lane.
-     - LSU pipeline model in ``make model``. The directed test is not written yet.
+     - ``lsu_store_then_spin`` in ``make test-lsu``, ``make top-store-drain``, and the LSU pipeline model in
+       ``make model``.
    * - With flop-based register-file copies, the register file, wakeup comparators and bypass muxes are about 42%
        of cell area.
      - major
      - The register-file copy is a latch array with gated row enables and write data from flops.
-     - Area split by module in ``make synth``.
+     - Area split by module in ``make synth``, not measured yet (known issues).
    * - The register-file subset, ROB and LSU exceed what one layout run routes at default sizes.
      - major
      - The register-file copy, the ROB status and payload, the LQ and the SQ are separate modules, laid out one by
        one.
-     - ``make pnr`` per unit.
+     - ``make pnr`` per unit, not run yet (known issues).
    * - A kernel of 3/4 ``addi`` from one loop-invariant register and 1/4 ``lui`` starves cluster 3 under a bias
        that looks only at scheduler occupancy.
      - major
@@ -90,25 +94,27 @@ A second review of the plan raised the cases below, also by hand.
      - critical
      - Memory micro-ops younger than an AMO, LR or SC with aq set wait before their store-queue search until it
        completes.
-     - LSU pipeline model in ``make model``. The directed test is not written yet.
+     - ``lsu_acquire_forward`` in ``make test-lsu``, and the LSU pipeline model in ``make model``.
    * - SFENCE.VMA neither waits for the page-table store to drain nor discards loads translated before it.
      - critical
      - SFENCE.VMA waits for every older store to be written, flushes the DTLB, discards everything younger and
        redirects to the next instruction.
-     - Not written yet (no CSR unit or LSU).
+     - Not written yet. The drain and the flush meet in the ROB, the CSR unit and the LSU, so the test belongs at
+       the top level with a DTLB model that returns what the program wrote, which the testbench does not have.
    * - Two loads of one address return values out of order when the younger runs first and another hart writes in
        between.
      - critical
      - When a load's address becomes known, it marks the oldest younger overlapping load that has already passed
        its search, as a store does.
-     - LSU pipeline model in ``make model``. The directed test is not written yet.
+     - ``lsu_load_load_retry`` and ``lsu_load_load_forward`` in ``make test-lsu``, and the LSU pipeline model in
+       ``make model``.
    * - The owner of the LR/SC reservation was not stated, and a reservation held in the LSU misses remote writes.
      - major
      - The cache holds the reservation. LR and SC are cache operations and the SC response data gives success or
        failure.
-     - LSU pipeline model in ``make model``, where a remote write clears the cache's reservation. The directed test
-       ``lsu_lr_remote_write`` is not written yet.
+     - ``lsu_lr_remote_write`` in ``make test-lsu``, and the LSU pipeline model in ``make model``, where a remote
+       write clears the cache's reservation.
    * - A load after FENCE takes all its bytes from the store queue before the FENCE completes.
      - critical
      - Loads younger than a FENCE wait before their store-queue search until the FENCE completes.
-     - LSU pipeline model in ``make model``. The directed test is not written yet.
+     - ``lsu_fence_forward`` in ``make test-lsu``, and the LSU pipeline model in ``make model``.

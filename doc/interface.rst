@@ -264,7 +264,8 @@ never offers two requests with one tag in one cycle.
      - load and LR data as the aligned 8-byte word; AMO old value in the same byte lanes; SC result
    * - ``error``
      - 1
-     - the access failed (access fault), and the block raises the load or store access fault
+     - the access failed, and the block raises a load access fault for a load or LR and a store access fault for
+       an AMO or SC (see "Errors on committed stores" for stores)
 
 An access never crosses an aligned 8-byte word. The block splits a misaligned access into two requests.
 
@@ -613,9 +614,8 @@ values, so software must write a register before it reads it. The CSRs take the 
 specification, with mtvec and stvec 0. Reset has no effect on memory. The first bundle can be taken in the first
 cycle after ``rst_n`` rises, and its first valid slot gives the first PC.
 
-What the block does not do yet
-------------------------------
+Errors on committed stores
+--------------------------
 
-The load-store unit is not built yet. Until it is, the cache and DTLB request ports stay idle, and FENCE, FENCE.I and
-SFENCE.VMA retire as soon as they are the oldest, because no store is ever waiting. A load, store, AMO or LR never
-completes, so a program that uses one stops there.
+A store reaches the cache only after it has committed, so an error response to a ``DC_STORE`` cannot raise a precise
+exception. The block frees the store's entry and ignores the error.

@@ -1,10 +1,10 @@
 Known issues
 ============
 
-Each line is a failing test, a missed target, a weakness or a feature not built yet, with its reason.
+Each line is a rule not met, a failing or missing test, a missed target or a weakness, with its reason.
 
-Features not built
-------------------
+Rules not met
+-------------
 
 .. list-table::
    :header-rows: 1
@@ -12,17 +12,23 @@ Features not built
 
    * - Item
      - Reason
+   * - Interrupt against a sent AMO
+     - ``make top-corner-irq-atomic`` fails. When an interrupt is raised as the AMO at the ROB head is sent, the
+       AMO's destination gets the value after the AMO instead of the old value, and the LR and SC that follow send
+       the cache other requests than the reference model expects. This breaks the rule that a sent AMO commits before
+       the interrupt is taken, so it is data corruption and blocks a release. Runs without an interrupt at that point
+       (``make top-rand-mem``, ``make top-lsu-stress``, ``make test-lsu``) pass.
    * - Store drain width
      - The load-store ordering chapter lets the drain take every cache lane that no load uses. The SQ sends one
        committed store per cycle, in program order, so a burst of stores drains at one per cycle.
    * - Access fault of a committed store
      - A cache error on a store arrives after the store has committed, so no precise exception can be raised. The
-       LSU frees the entry and drops the error.
+       LSU frees the entry and drops the error, as the interface specification states.
 
-Tests expected to fail
-----------------------
+Tests expected to fail or not written
+-------------------------------------
 
-``make test-known`` runs these and reports them without failing. Each needs a unit that is not built.
+``make test-known`` runs the failing ones and reports them without failing.
 
 .. list-table::
    :header-rows: 1
@@ -30,25 +36,19 @@ Tests expected to fail
 
    * - Test
      - Reason
-   * - ``top-mem_ldst``, ``top-mem_amo``, ``top-mem_forward``, ``top-mem_load_rate``, ``top-lsu_store_then_spin``,
-       ``top-lsu-stress``, ``top-rand-mem``, ``top-sweep-mem-s40d8``, ``top-reset-miss``, ``top-load-rate``,
-       ``top-store-drain``
-     - need the load-store unit
-   * - ``top-page-fault``
-     - needs the load-store unit
-   * - ``top-rand-mem-wrong-path``
-     - needs the load-store unit and branch recovery
-   * - ``top-corner-irq-atomic``, ``top-priv-mem``
-     - need the load-store unit for the AMO, LR, SC and the split accesses
-   * - ``top-corner-sc``
-     - needs the load-store unit for LR, SC and the wrong-path store
-   * - ``top-priv_mem_exc``, ``top-corner_irq_atomic``, ``top-corner_sc_wrong_path``
-     - the plain per-program runs of the programs above, left out of ``make test`` for the same reason
+   * - ``top-corner-irq-atomic`` and ``top-corner_irq_atomic``
+     - fail, see "Interrupt against a sent AMO" above
    * - ``lsu_sfence_drain``
-     - not written, because SFENCE.VMA and the DTLB flush are outside ``fl_lsu``
+     - Not written. SFENCE.VMA waits in the ROB for the LSU's drain and then flushes the DTLB from the CSR unit, so
+       the test belongs at the top level with a DTLB model that returns the mappings the program writes, which the
+       testbench does not have.
    * - Fetch access fault and load and store access faults at the top level
      - The front-end model injects only fetch page faults and the cache model's error response is not driven by any
-       test yet, so causes 1, 5 and 7 are covered by the reference model's directed checks only.
+       top-level test yet, so causes 1, 5 and 7 are covered by ``make test-lsu`` (load errors) and the reference
+       model's directed checks only.
+   * - Two mispredicts on different clusters in one cycle
+     - ``make top-br-nested`` provokes them, but which cycle they resolve in cannot be seen at the ports, so the
+       top level does not prove that the case occurred. ``make test-recover`` drives it directly.
 
 Targets and measurements
 ------------------------
@@ -74,15 +74,14 @@ Targets and measurements
        up when every cluster sends a load each cycle. At the top level the run reports 1261 bank conflicts and an
        unbalance of 45.6%, and a load holds its LQ entry for about 15 cycles from rename to commit, so 64 entries
        allow at most about 4 loads per cycle. Which of these limits the rate has not been measured.
-   * - Load-store unit timing and area
-     - ``make synth`` has not been run with the load-store unit. Its longest paths are expected in the S stage
-       (youngest older store per byte over 48 entries, then the lane and tag choice) and in the LQ order checks,
-       which compare eight addresses with every LQ entry in one cycle.
    * - Area split and full-design timing
      - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
-       design at 384 MHz, are not recorded yet. ``make synth`` at default sizes with the hierarchy kept needs more
-       than 90 minutes and about 3 GB on a loaded 8-core machine, most of it in technology mapping, which runs once
-       per module instance. ``make synth-unit`` times one unit in minutes.
+       design at 384 MHz, are not recorded yet. ``make synth`` at default sizes with the hierarchy kept did not
+       finish in 90 minutes on a loaded 8-core machine (about 3 GB, most of it in technology mapping, which runs once
+       per module instance), and that run did not include the load-store unit, recovery or the CSR unit.
+       ``make synth-unit`` times one unit in minutes. Of the units added since, only ``fl_recover`` has been timed
+       (+766 ps). The load-store unit's longest paths are expected in the youngest-older-store search per byte over
+       48 entries and in the LQ order checks, which compare eight addresses with every LQ entry in one cycle.
    * - ``make pnr`` and the gate-level run
      - Not run. Rename (about 96,000 cells) is above the 40,000 cells that one layout run takes, so it needs a split
        or reduced sizes first. Decode has not been counted with its queue in banked storage.

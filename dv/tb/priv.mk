@@ -176,11 +176,9 @@ top-corner-sc: $(call priv_needs,default,corner_sc_wrong_path,corner_sc_wrong_pa
 
 # Targets in make test
 TOP_TESTS += top-br-rand top-br-nested top-br-jalr top-br-ckpt top-corner-pick top-priv top-priv-rand \
-	top-irq top-corner-irq
+	top-irq top-corner-irq top-priv-mem top-corner-sc
 
 # Expected failures, reported by test-known through tb.mk
-PRIV_CASE_KNOWN_FAIL := priv_mem_exc corner_irq_atomic corner_sc_wrong_path
-PRIV_KNOWN_FAIL := top-priv-mem top-corner-irq-atomic top-corner-sc
-TB_REASON_top-priv-mem := misaligned atomics and split accesses need the load-store unit
-TB_REASON_top-corner-irq-atomic := the AMO, LR and SC need the load-store unit
-TB_REASON_top-corner-sc := LR, SC and the wrong-path store need the load-store unit
+PRIV_CASE_KNOWN_FAIL := corner_irq_atomic
+PRIV_KNOWN_FAIL := top-corner-irq-atomic
+TB_REASON_top-corner-irq-atomic := an interrupt raised as the head AMO is sent gives the AMO a wrong old value
