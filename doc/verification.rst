@@ -95,6 +95,9 @@ Unit tests
      - every committed load against the ordering reference, every store written once and in order, cache tag
        rules, load port timing, completions and exceptions, queue tails and free counts, the drain age,
        random traffic on nine seeds and the directed cases below, queue depths 64/48 and 16/12
+   * - ``test-lsu-smoke``
+     - ``fl_lsu``
+     - a short random mix of loads, stores and kills with its own memory model, at 64/48 and 16/12
    * - ``refmodel-test``
      - reference model
      - every program against the QEMU log, every machine-mode program by its own checks, and 540 directed
@@ -112,8 +115,8 @@ ports that every destination register lies in the subset of the cluster that exe
 register-write port writes only its own cluster's subset, and that nothing moves during reset. A cycle watchdog
 fails a run that stops committing.
 
-The programs live in ``dv/tests/cases``. ``dv/tb/tb.mk`` lists the top-level targets, the parameter sweeps and the
-tests that are expected to fail until the missing units exist.
+The programs live in ``dv/tests/cases``. ``dv/tb/tb.mk``, ``dv/tb/priv.mk`` and ``dv/tb/recover.mk`` list the
+top-level targets, the parameter sweeps and the tests that are expected to fail, which ``make test-known`` runs.
 
 Front end, recovery and interrupts
 ----------------------------------
