@@ -97,7 +97,8 @@ Unit tests
        random traffic on nine seeds and the directed cases below, queue depths 64/48 and 16/12
    * - ``test-lsu-smoke``
      - ``fl_lsu``
-     - a short random mix of loads, stores and kills with its own memory model, at 64/48 and 16/12
+     - 3,000 random loads and stores checked against a sequential memory, with cache stalls and misses, DTLB
+       misses, kills and flushes, at 64/48 and 16/12
    * - ``refmodel-test``
      - reference model
      - every program against the QEMU log, every machine-mode program by its own checks, and 540 directed
