@@ -222,6 +222,10 @@ the entry after it.
    * - ``o_retired``
      - out
      - instructions retired in the cycle, for minstret
+   * - ``o_head_closed``
+     - out
+     - the head will not commit as it is, because an interrupt takes its place this cycle or a redirect waits for
+       its flush, so the LSU must not send an AMO, LR or SC from it
    * - ``i_store_drained``, ``i_head_sent``
      - in
      - from the LSU, as its port table gives them
@@ -470,6 +474,10 @@ the tails that a kill restores.
      - out
      - ``logic``
      - the AMO, LR or SC at the ROB head has been sent to the cache
+   * - ``i_head_closed``
+     - in
+     - ``logic``
+     - the ROB's ``o_head_closed``: the head atomic must not be sent in this cycle
    * - ``i_mem_ctx``
      - in
      - ``mem_ctx_t``

@@ -135,6 +135,7 @@ module fl_backend
   // Load-store unit
   logic store_drained;
   logic head_sent;
+  logic head_closed;
 
   // Recovery
   branch_bcast_t branch;
@@ -289,6 +290,7 @@ module fl_backend
       .o_commit_sret        (commit_sret),
       .o_commit_sfence      (commit_sfence),
       .i_store_drained      (store_drained),
+      .o_head_closed        (head_closed),
       .i_head_sent          (head_sent),
       .i_irq_valid          (irq_valid),
       .i_irq_cause          (irq_cause),
@@ -457,6 +459,7 @@ module fl_backend
       .i_commit             (commit),
       .o_store_drained      (store_drained),
       .o_head_sent          (head_sent),
+      .i_head_closed        (head_closed),
       .i_mem_ctx            (mem_ctx),
       .i_branch             (branch),
       .i_flush              (flush)

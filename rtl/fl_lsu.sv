@@ -47,6 +47,7 @@ module fl_lsu
     input  commit_reg_t [COMMIT_WIDTH-1:0] i_commit,
     output logic                           o_store_drained,
     output logic                           o_head_sent,
+    input  logic                           i_head_closed,
 
     input mem_ctx_t      i_mem_ctx,
     input branch_bcast_t i_branch,
@@ -339,7 +340,7 @@ module fl_lsu
   owned_resp_t atomic_resp;
 
   always_comb begin
-    atomic_ready = (atomic_state_r == ATOMIC_WAIT) && o_store_drained;
+    atomic_ready = (atomic_state_r == ATOMIC_WAIT) && o_store_drained && !i_head_closed;
     atomic_respond = 1'b0;
     atomic_resp = '0;
     for (int l = 0; l < DC_LANES; l++) begin

@@ -28,6 +28,7 @@ module fl_rob
     output logic                                               o_commit_mret,
     output logic                                               o_commit_sret,
     output logic                                               o_commit_sfence,
+    output logic                                               o_head_closed,
     input  logic                                               i_store_drained,
     input  logic                                               i_head_sent,
     input  logic                                               i_irq_valid,
@@ -556,6 +557,10 @@ module fl_rob
   assign o_commit_mret     = commit_mret_r;
   assign o_commit_sret     = commit_sret_r;
   assign o_commit_sfence   = commit_sfence_r;
+
+  // Close the head to atomics once an interrupt or a redirect has taken its place, because the
+  // flush comes only a cycle or two later and an atomic sent meanwhile would be performed twice
+  assign o_head_closed     = !open || irq_take;
 
   // Checks
 

@@ -111,6 +111,7 @@ module tb_lsu_smoke
       .i_commit             (commit),
       .o_store_drained      (store_drained),
       .o_head_sent          (head_sent),
+      .i_head_closed        (1'b0),
       .i_mem_ctx            (mem_ctx),
       .i_branch             (branch),
       .i_flush              (flush)
