@@ -12,12 +12,6 @@ Rules not met
 
    * - Item
      - Reason
-   * - Interrupt against a sent AMO
-     - ``make top-corner-irq-atomic`` fails. When an interrupt is raised as the AMO at the ROB head is sent, the
-       AMO's destination gets the value after the AMO instead of the old value, and the LR and SC that follow send
-       the cache other requests than the reference model expects. This breaks the rule that a sent AMO commits before
-       the interrupt is taken, so it is data corruption and blocks a release. Runs without an interrupt at that point
-       (``make top-rand-mem``, ``make top-lsu-stress``, ``make test-lsu``) pass.
    * - Store drain width
      - The load-store ordering chapter lets the drain take every cache lane that no load uses. The SQ sends one
        committed store per cycle, in program order, so a burst of stores drains at one per cycle.
@@ -28,7 +22,8 @@ Rules not met
 Tests expected to fail or not written
 -------------------------------------
 
-``make test-known`` runs the failing ones and reports them without failing.
+No test is expected to fail at present. ``make test-known`` runs the ones listed in the make files' known-fail lists
+and reports them without failing.
 
 .. list-table::
    :header-rows: 1
@@ -36,8 +31,9 @@ Tests expected to fail or not written
 
    * - Test
      - Reason
-   * - ``top-corner-irq-atomic`` and ``top-corner_irq_atomic``
-     - fail, see "Interrupt against a sent AMO" above
+   * - The ROB's head closing in ``make test-lsu``
+     - The LSU unit testbench holds ``i_head_closed`` low, so its ROB model never closes the head to an atomic. The
+       rule is checked at the top level by ``make top-corner-irq-atomic``.
    * - ``lsu_sfence_drain``
      - Not written. SFENCE.VMA waits in the ROB for the LSU's drain and then flushes the DTLB from the CSR unit, so
        the test belongs at the top level with a DTLB model that returns the mappings the program writes, which the

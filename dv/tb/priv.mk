@@ -176,9 +176,8 @@ top-corner-sc: $(call priv_needs,default,corner_sc_wrong_path,corner_sc_wrong_pa
 
 # Targets in make test
 TOP_TESTS += top-br-rand top-br-nested top-br-jalr top-br-ckpt top-corner-pick top-priv top-priv-rand \
-	top-irq top-corner-irq top-priv-mem top-corner-sc
+	top-irq top-corner-irq top-priv-mem top-corner-sc top-corner-irq-atomic
 
 # Expected failures, reported by test-known through tb.mk
-PRIV_CASE_KNOWN_FAIL := corner_irq_atomic
-PRIV_KNOWN_FAIL := top-corner-irq-atomic
-TB_REASON_top-corner-irq-atomic := an interrupt raised as the head AMO is sent gives the AMO a wrong old value
+PRIV_CASE_KNOWN_FAIL :=
+PRIV_KNOWN_FAIL :=
