@@ -60,10 +60,15 @@ Targets and measurements
        top-mispredict`` measures 4. Rename state is restored 2 cycles after the branch executes, but the first
        correct-path instruction still spends one cycle each in the redirect, decode and steering before rename.
    * - Unbalance above 85%
-     - ``make test`` reports 89.1% for the IPC kernel (``make top-ipc``), 93.8% for ``dyadic_same``, 100% for
-       ``chain_cross`` and 100% for ``swap_forms``. The last three are dependent chains whose sources fix the
-       cluster, so the bias cannot move them. The IPC kernel issues runs of 25 operations that read one register,
-       and each run has only three legal clusters, so a window of 128 cannot spread them evenly.
+     - ``make test`` reports 89.1% for the IPC kernel (``make top-ipc``, ``make top-reset``), 87.5% to 100% for
+       ``dyadic_same`` (default and every sweep size), and 100% for ``chain_cross``, ``swap_forms``,
+       ``corner_pick`` (``make top-corner-pick``), ``mem_ldst``, ``mem_amo`` and ``mem_forward`` (in their own
+       targets, ``make top-lsu-stress``, ``make top-reset-miss`` and ``make top-sweep-mem-s40d8``), ``c_mix`` under
+       ``make top-mispredict``, and 90.9% for ``lsu_store_then_spin`` under ``make top-store-drain``. The chains and
+       ``corner_pick`` are dependent sequences or fill one subset on purpose, so their sources fix the cluster and
+       the bias cannot move them. The memory programs and ``c_mix`` are short directed programs of two to four
+       groups of 128, mostly address chains from one base register. The IPC kernel issues runs of 25 operations that
+       read one register, and each run has only three legal clusters, so a window of 128 cannot spread them evenly.
    * - Load rate at the top level
      - ``make top-load-rate`` measures 2.56 committed loads per cycle on independent all-hit loads, against the
        plan's 4. The unit testbench reaches 4.00 (``lsu_load_stream`` in ``make test-lsu``), so the LSU pipes keep
