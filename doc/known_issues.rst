@@ -107,10 +107,12 @@ Weaknesses found by review
      - Waived. It selects a bit beyond the declared width of the steering bias's rank counter. Simulation reads that
        bit as 0, so no test can see the fault, and eqy cannot prove it equivalent because the bit is undefined for
        synthesis.
-   * - Planted faults 2, 15, 19 and 33
+   * - Planted faults 2, 15, 19, 33 and 46
      - They survive their tests and are listed in the fault table's ``known`` column, which ``make mutants`` reports
        without running. Faults 15 and 19 look equivalent on reading (a register only an assertion reads, and an
-       array declaration widened past the entries used), but eqy did not prove them.
+       array declaration widened past the entries used), but eqy did not prove them. Fault 46 sets the LQ's
+       replay-sent flag at allocation, but the flag is read only after the load's completion, which rewrites it, so
+       it also looks equivalent on reading and has not been given to eqy.
        Fault 33 lets one lane of the decode compaction network read past its end, which simulation reads as empty.
        Fault 2 fills one more free-list ring slot at reset, just past the tail, where nothing reads it before a
        release overwrites it.
