@@ -162,11 +162,11 @@ def run_one(row, build):
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Follow a line that only moved, when its text is still there exactly once
+        # Follow a line that only moved, to the copy of its text nearest the old place
         matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return "gone", "its line is gone, so the row must leave the table"
-        index = matches[0]
+        index = min(matches, key=lambda number: abs(number - index))
     lines[index] = lines[index].replace(row["old"], row["new"])
     open(path, "w").write("\n".join(lines))
     if row["test"] == "eqy":
