@@ -38,104 +38,34 @@ module fl_decode_queue
     );
   end
 
-  // Fields that decode fills
-  typedef struct packed {
-    xlen_t pc;
-    insn_t word;
-    logic compressed;
-    xlen_t pred_npc;
-    uop_class_e cls;
-    op_e op;
-    mem_size_e mem_size;
-    logic mem_unsigned;
-    logic aq;
-    logic rl;
-    form_e form;
-    logic src1_valid;
-    areg_t src1;
-    dist_t src1_dist;
-    logic src2_valid;
-    areg_t src2;
-    dist_t src2_dist;
-    logic use_imm;
-    logic [31:0] imm;
-    logic rd_valid;
-    areg_t rd;
-    logic first;
-    logic last;
-    logic must_be_oldest;
-    logic needs_ckpt;
-    logic exc_valid;
-    cause_t exc_cause;
-  } entry_t;
+  // Store only the leading fields of the micro-op, which decode fills, up to exc_cause. The
+  // steering and rename fields behind them are zero when written, and an assertion below checks
+  // that nothing is dropped.
+  function automatic int decoded_width();
+    uop_t probe;
+    probe = '0;
+    probe.exc_cause = '1;
+    for (int b = 0; b < $bits(uop_t); b++) begin
+      if (probe[b]) begin
+        return $bits(uop_t) - b;
+      end
+    end
+    return $bits(uop_t);
+  endfunction
 
-  // The steering and rename fields are zero when written, so they are not
-  // stored. An assertion below checks that nothing is dropped.
+  localparam int UOP_W = $bits(uop_t);
+  localparam int ENTRY_W = decoded_width();
+
+  typedef logic [ENTRY_W-1:0] entry_t;
+
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic entry_t to_entry(uop_t uop);
-    entry_t entry;
-    entry.pc = uop.pc;
-    entry.word = uop.word;
-    entry.compressed = uop.compressed;
-    entry.pred_npc = uop.pred_npc;
-    entry.cls = uop.cls;
-    entry.op = uop.op;
-    entry.mem_size = uop.mem_size;
-    entry.mem_unsigned = uop.mem_unsigned;
-    entry.aq = uop.aq;
-    entry.rl = uop.rl;
-    entry.form = uop.form;
-    entry.src1_valid = uop.src1_valid;
-    entry.src1 = uop.src1;
-    entry.src1_dist = uop.src1_dist;
-    entry.src2_valid = uop.src2_valid;
-    entry.src2 = uop.src2;
-    entry.src2_dist = uop.src2_dist;
-    entry.use_imm = uop.use_imm;
-    entry.imm = uop.imm;
-    entry.rd_valid = uop.rd_valid;
-    entry.rd = uop.rd;
-    entry.first = uop.first;
-    entry.last = uop.last;
-    entry.must_be_oldest = uop.must_be_oldest;
-    entry.needs_ckpt = uop.needs_ckpt;
-    entry.exc_valid = uop.exc_valid;
-    entry.exc_cause = uop.exc_cause;
-    return entry;
+    return uop[UOP_W-1-:ENTRY_W];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic uop_t to_uop(entry_t entry);
-    uop_t uop;
-    uop = '0;
-    uop.pc = entry.pc;
-    uop.word = entry.word;
-    uop.compressed = entry.compressed;
-    uop.pred_npc = entry.pred_npc;
-    uop.cls = entry.cls;
-    uop.op = entry.op;
-    uop.mem_size = entry.mem_size;
-    uop.mem_unsigned = entry.mem_unsigned;
-    uop.aq = entry.aq;
-    uop.rl = entry.rl;
-    uop.form = entry.form;
-    uop.src1_valid = entry.src1_valid;
-    uop.src1 = entry.src1;
-    uop.src1_dist = entry.src1_dist;
-    uop.src2_valid = entry.src2_valid;
-    uop.src2 = entry.src2;
-    uop.src2_dist = entry.src2_dist;
-    uop.use_imm = entry.use_imm;
-    uop.imm = entry.imm;
-    uop.rd_valid = entry.rd_valid;
-    uop.rd = entry.rd;
-    uop.first = entry.first;
-    uop.last = entry.last;
-    uop.must_be_oldest = entry.must_be_oldest;
-    uop.needs_ckpt = entry.needs_ckpt;
-    uop.exc_valid = entry.exc_valid;
-    uop.exc_cause = entry.exc_cause;
-    return uop;
+    return {entry, (UOP_W - ENTRY_W)'(0)};
   endfunction
 
   // Pointers and occupancy
