@@ -10,6 +10,8 @@ rtl/fl_steer_bias.sv
 rtl/fl_steer.sv
 rtl/fl_freelist.sv
 rtl/fl_map_table.sv
+rtl/fl_busy_table.sv
+rtl/fl_rename_group.sv
 rtl/fl_rename.sv
 rtl/fl_ckpt.sv
 rtl/fl_recover.sv

@@ -15,9 +15,7 @@ module fl_freelist
     output logic   [FREE_COUNT_W-1:0]                 o_count,
     input  logic                                      i_pick,
     input  count_t                                    i_pick_count,
-    input  logic   [COMMIT_WIDTH-1:0]                 i_release_valid,
-    input  logic   [COMMIT_WIDTH-1:0][PREG_IDX_W-1:0] i_release_index,
-    input  count_t                                    i_commit_count,
+    input  commit_reg_t [COMMIT_WIDTH-1:0]                 i_commit,
     input  logic                                      i_flush,
     input  logic                                      i_restore_valid,
     input  logic   [  RING_PTR_W-1:0]                 i_restore_head,
@@ -66,8 +64,6 @@ module fl_freelist
   ring_ptr_t head_nxt;
   ring_ptr_t pick_head;
   ring_ptr_t base_head;
-  row_t read_head_row;
-  bank_t read_head_bank;
   ring_ptr_t committed_head_r;
   ring_ptr_t committed_head_nxt;
   ring_ptr_t tail_r;
@@ -77,13 +73,7 @@ module fl_freelist
   free_count_t count_nxt;
   logic reload;
   logic take_pick;
-  logic [PREG_IDX_W-1:0] window_end;
-  index_t [WINDOW-1:0] window_r;
-  index_t [WINDOW-1:0] window_now;
-  index_t [WINDOW-1:0] read_window;
-  index_t [2*WINDOW-1:0] window_run;
-  index_t [WINDOW-1:0] window_shifted;
-  index_t [WINDOW-1:0] window_nxt;
+  index_t [WINDOW-1:0] window;
 
   logic [COMMIT_WIDTH-1:0][BANK_W-1:0] release_rank;
   count_t release_count;
@@ -94,6 +84,23 @@ module fl_freelist
   index_t [RENAME_WIDTH-1:0] read_index;
   logic [ROWS-1:0][PREG_IDX_W-1:0] bank_contents[RENAME_WIDTH];
 
+  // Take the commits that free a register of this subset or allocate one from it
+  logic [COMMIT_WIDTH-1:0] release_valid;
+  index_t [COMMIT_WIDTH-1:0] release_index;
+  count_t commit_count;
+
+  always_comb begin
+    commit_count = '0;
+    for (int i = 0; i < COMMIT_WIDTH; i++) begin
+      release_valid[i] = i_commit[i].valid && i_commit[i].rd_valid &&
+          (i_commit[i].old_prd.subset == SUBSET_ID);
+      release_index[i] = i_commit[i].old_prd.index;
+      if (i_commit[i].valid && i_commit[i].rd_valid && (i_commit[i].prd.subset == SUBSET_ID)) begin
+        commit_count = commit_count + 1'b1;
+      end
+    end
+  end
+
   assign restore_head = ring_ptr_t'(i_restore_head);
   assign reload = i_flush || i_restore_valid;
   assign take_pick = i_pick && !reload;
@@ -103,7 +110,7 @@ module fl_freelist
     release_count = '0;
     for (int i = 0; i < COMMIT_WIDTH; i++) begin
       release_rank[i] = release_count[BANK_W-1:0];
-      release_count   = release_count + count_t'(i_release_valid[i]);
+      release_count   = release_count + count_t'(release_valid[i]);
     end
   end
 
@@ -114,9 +121,9 @@ module fl_freelist
       write_index[b] = '0;
       write_row[b] = (bank_t'(b) >= tail_r.bank) ? tail_r.row : next_row(tail_r.row);
       for (int i = 0; i < COMMIT_WIDTH; i++) begin
-        if (i_release_valid[i] && (tail_r.bank + release_rank[i] == bank_t'(b))) begin
+        if (release_valid[i] && (tail_r.bank + release_rank[i] == bank_t'(b))) begin
           write_en[b] = 1'b1;
-          write_index[b] = write_index[b] | i_release_index[i];
+          write_index[b] = write_index[b] | release_index[i];
         end
       end
     end
@@ -124,21 +131,15 @@ module fl_freelist
 
   // Move the pointers. The pick only selects between values prepared from early signals.
   always_comb begin
-    committed_head_nxt = ring_advance(committed_head_r, i_commit_count);
+    committed_head_nxt = ring_advance(committed_head_r, commit_count);
     tail_nxt = ring_advance(tail_r, release_count);
     pick_head = ring_advance(head_r, i_pick_count);
-    window_end = PREG_IDX_W'(ring_advance(head_r, count_t'(WINDOW)));
     if (i_flush) begin
       base_head = committed_head_nxt;
     end else if (i_restore_valid) begin
       base_head = restore_head;
     end else begin
       base_head = head_r;
-    end
-    if (reload) begin
-      {read_head_row, read_head_bank} = {base_head.row, base_head.bank};
-    end else begin
-      {read_head_row, read_head_bank} = window_end;
     end
     head_nxt = take_pick ? pick_head : base_head;
     if (reload) begin
@@ -150,16 +151,18 @@ module fl_freelist
     end
   end
 
-  // Read the slots after the window, or at the restored head
+  // Read the slots at the head
   always_comb begin
     for (int b = 0; b < RENAME_WIDTH; b++) begin
-      read_row[b] = (bank_t'(b) >= read_head_bank) ? read_head_row : next_row(read_head_row);
+      read_row[b] = (bank_t'(b) >= head_r.bank) ? head_r.row : next_row(head_r.row);
     end
   end
 
   // Store the ring, one array per bank
+  // The rows are a packed vector written row by row, because a memory of eleven rows is built
+  // with sixteen.
   for (genvar b = 0; b < RENAME_WIDTH; b++) begin : g_bank
-    index_t slot_r[ROWS];
+    index_t [ROWS-1:0] slot_r;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -170,14 +173,16 @@ module fl_freelist
             slot_r[r] <= '0;
           end
         end
-      end else if (write_en[b]) begin
-        slot_r[write_row[b]] <= write_index[b];
+      end else begin
+        for (int r = 0; r < ROWS; r++) begin
+          if (write_en[b] && (write_row[b] == row_t'(r))) begin
+            slot_r[r] <= write_index[b];
+          end
+        end
       end
     end
 
-    // Pass a release written this cycle straight to the read
-    assign read_index[b] = (write_en[b] && (write_row[b] == read_row[b])) ? write_index[b] :
-        slot_r[read_row[b]];
+    assign read_index[b] = slot_r[read_row[b]];
 
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       assign bank_contents[b][r] = slot_r[r];
@@ -185,35 +190,11 @@ module fl_freelist
   end
 
   // Rotate the bank reads into rank order
+  // Every register that a pick may take was released in an earlier cycle, so the window is read
+  // from the ring with no bypass of this cycle's releases.
   always_comb begin
     for (int k = 0; k < WINDOW; k++) begin
-      read_window[k] = read_index[read_head_bank+bank_t'(k)];
-    end
-  end
-
-  // Write releases into the window too. While the list is short, the window holds slots beyond
-  // the tail, and a release to one of them must replace the stale entry.
-  always_comb begin
-    for (int k = 0; k < WINDOW; k++) begin
-      automatic bank_t bank = head_r.bank + bank_t'(k);
-      automatic row_t  row = (bank < head_r.bank) ? next_row(head_r.row) : head_r.row;
-      window_now[k] = (write_en[bank] && (write_row[bank] == row)) ? write_index[bank] : window_r[k];
-    end
-  end
-
-  // Shift the picked entries out and the next slots in
-  assign window_run = {read_window, window_now};
-
-  always_comb begin
-    for (int k = 0; k < WINDOW; k++) begin
-      window_shifted[k] = window_run[k+int'(i_pick_count)];
-    end
-    if (reload) begin
-      window_nxt = read_window;
-    end else if (take_pick) begin
-      window_nxt = window_shifted;
-    end else begin
-      window_nxt = window_now;
+      window[k] = read_index[head_r.bank+bank_t'(k)];
     end
   end
 
@@ -223,19 +204,15 @@ module fl_freelist
       committed_head_r <= '0;
       tail_r <= ring_ptr_t'(RING_PTR_W'(RESET_COUNT));
       count_r <= free_count_t'(RESET_COUNT);
-      for (int k = 0; k < WINDOW; k++) begin
-        window_r[k] <= index_t'(FIRST_FREE + k);
-      end
     end else begin
       head_r <= head_nxt;
       committed_head_r <= committed_head_nxt;
       tail_r <= tail_nxt;
       count_r <= count_nxt;
-      window_r <= window_nxt;
     end
   end
 
-  assign o_window = window_r;
+  assign o_window = window;
   assign o_count = count_r;
   assign o_head = head_r;
   assign o_committed_head = committed_head_r;
@@ -262,8 +239,8 @@ module fl_freelist
     if (take_pick) begin
       for (int k = 0; k < WINDOW; k++) begin
         if (count_t'(k) < i_pick_count) begin
-          pick_taken = pick_taken || allocated_r[window_r[k]] || picked[window_r[k]];
-          picked[window_r[k]] = 1'b1;
+          pick_taken = pick_taken || allocated_r[window[k]] || picked[window[k]];
+          picked[window[k]] = 1'b1;
         end
       end
     end
@@ -274,10 +251,10 @@ module fl_freelist
     released = '0;
     release_unowned = 1'b0;
     for (int i = 0; i < COMMIT_WIDTH; i++) begin
-      if (i_release_valid[i]) begin
-        release_unowned = release_unowned || (int'(i_release_index[i]) >= SUBSET_SIZE) ||
-            !allocated_r[i_release_index[i]] || released[i_release_index[i]];
-        released[i_release_index[i]] = 1'b1;
+      if (release_valid[i]) begin
+        release_unowned = release_unowned || (int'(release_index[i]) >= SUBSET_SIZE) ||
+            !allocated_r[release_index[i]] || released[release_index[i]];
+        released[release_index[i]] = 1'b1;
       end
     end
   end
@@ -355,7 +332,7 @@ module fl_freelist
     bank_conflict = 1'b0;
     for (int b = 0; b < RENAME_WIDTH; b++) begin
       for (int i = 0; i < COMMIT_WIDTH; i++) begin
-        bank_hits[b][i] = i_release_valid[i] && (tail_r.bank + release_rank[i] == bank_t'(b));
+        bank_hits[b][i] = release_valid[i] && (tail_r.bank + release_rank[i] == bank_t'(b));
       end
       bank_conflict = bank_conflict || ((bank_hits[b] & (bank_hits[b] - 1'b1)) != '0);
     end
@@ -394,7 +371,7 @@ module fl_freelist
   else $error("fl_freelist %0d: ring holds more than the subset", SUBSET_ID);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_count_t'(i_commit_count) <= ring_distance(
+      free_count_t'(commit_count) <= ring_distance(
       committed_head_r, head_r, RING_SLOTS
   ))
   else $error("fl_freelist %0d: commit beyond the allocations", SUBSET_ID);

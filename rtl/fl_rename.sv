@@ -54,162 +54,70 @@ module fl_rename
   localparam int FREE_COUNT_W = PREG_IDX_W + 1;
   localparam int RING_SLOTS = ring_slots(SUBSET_SIZE);
 
-  typedef logic [SLOT_W-1:0] slot_t;
-  typedef logic [SCHED_COUNT_W:0] sched_used_t;
-  typedef logic [FREE_COUNT_W-1:0] free_count_t;
   typedef logic [CLUSTER_GROUP_LIMIT-1:0][PREG_IDX_W-1:0] window_t;
-  typedef logic [$clog2(CLUSTER_GROUP_LIMIT)-1:0] rank_t;
 
-  // Count writers and scheduler entries per cluster
-  logic [RENAME_WIDTH-1:0] writer;
-  rank_t [RENAME_WIDTH-1:0] writer_rank;
-  count_t [NUM_CLUSTERS-1:0] writer_count;
-  count_t [NUM_CLUSTERS-1:0] sched_need;
-  count_t group_size;
-  logic group_checkpoint;
-  logic [RENAME_WIDTH-1:0] lq_holder;
-  logic [RENAME_WIDTH-1:0] sq_holder;
-  count_t [RENAME_WIDTH-1:0] lq_rank;
-  count_t [RENAME_WIDTH-1:0] sq_rank;
-  count_t lq_count;
-  count_t sq_count;
-
-  always_comb begin
-    writer_count = '0;
-    sched_need = '0;
-    group_size = '0;
-    group_checkpoint = 1'b0;
-    lq_count = '0;
-    sq_count = '0;
-    for (int s = 0; s < RENAME_WIDTH; s++) begin
-      writer[s] = i_group_slot_valid[s] && i_group_uop[s].rd_valid;
-      writer_rank[s] = rank_t'(writer_count[i_group_uop[s].cluster]);
-      if (writer[s]) begin
-        writer_count[i_group_uop[s].cluster] = writer_count[i_group_uop[s].cluster] + 1'b1;
-      end
-      if (i_group_slot_valid[s] && (i_group_uop[s].cls != UC_SYSTEM)) begin
-        sched_need[i_group_uop[s].cluster] = sched_need[i_group_uop[s].cluster] + 1'b1;
-      end
-      group_size = group_size + count_t'(i_group_slot_valid[s]);
-
-      // Rank the queue entries in program order
-      lq_holder[s] = i_group_slot_valid[s] && (i_group_uop[s].cls inside {UC_LOAD, UC_LR});
-      sq_holder[s] = i_group_slot_valid[s] &&
-          (i_group_uop[s].cls inside {UC_STORE, UC_AMO, UC_SC});
-      lq_rank[s] = lq_count;
-      sq_rank[s] = sq_count;
-      lq_count = lq_count + count_t'(lq_holder[s]);
-      sq_count = sq_count + count_t'(sq_holder[s]);
-
-      group_checkpoint = group_checkpoint || (i_group_slot_valid[s] && i_group_uop[s].needs_ckpt);
-    end
-  end
-
-  // Find a free checkpoint for the group's branch
-  // The mask lists the live checkpoints, and a checkpoint that clears in this cycle is not reused
-  // before the next, so a micro-op never sees one bit cleared and set at once.
-  bmask_t branch_mask_r;
-  bmask_t branch_mask_nxt;
-  bmask_t live_mask;
-  logic ckpt_available;
-  ckpt_id_t ckpt_id;
-
-  always_comb begin
-    ckpt_available = 1'b0;
-    ckpt_id = '0;
-    for (int k = NUM_CHECKPOINTS - 1; k >= 0; k--) begin
-      if (!branch_mask_r[k]) begin
-        ckpt_available = 1'b1;
-        ckpt_id = ckpt_id_t'(k);
-      end
-    end
-  end
-
-  assign live_mask = bmask_cleared(branch_mask_r, i_branch);
-
-  // Decide whether the whole group goes
-  count_t [NUM_CLUSTERS-1:0] dispatch_need_r;
-  sched_used_t [NUM_CLUSTERS-1:0] sched_used;
-  free_count_t [NUM_CLUSTERS-1:0] free_count;
-  logic rob_ok;
-  logic credit_ok;
-  logic list_ok;
-  logic queue_ok;
-  logic ckpt_ok;
-  logic fire;
-
-  // Compare the ROB space and scheduler room with every size a group can need, so that only a
-  // select by the group's counts remains on the path to fire.
-  // The group in DS is written into the schedulers this cycle and is missing from their
-  // occupancy, so it is counted here. Occupancy grows only by those writes, so the room is
-  // never overstated.
-  logic [RENAME_WIDTH:0] rob_enough;
-  logic [RENAME_WIDTH:0] lq_enough;
-  logic [RENAME_WIDTH:0] sq_enough;
-  logic [NUM_CLUSTERS-1:0][RENAME_WIDTH:0] credit_enough;
-
-  always_comb begin
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      sched_used[c] = sched_used_t'(i_sched_occupancy[c]) + sched_used_t'(dispatch_need_r[c]);
-    end
-    for (int k = 0; k <= RENAME_WIDTH; k++) begin
-      rob_enough[k] = (i_rob_free >= ROB_COUNT_W'(k));
-      lq_enough[k] = (i_lq_free >= LSQ_COUNT_W'(k));
-      sq_enough[k] = (i_sq_free >= LSQ_COUNT_W'(k));
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        credit_enough[c][k] = (k == 0) || (sched_used[c] <= sched_used_t'(SCHED_DEPTH - k));
-      end
-    end
-
-    rob_ok = 1'b1;
-    for (int s = 0; s < RENAME_WIDTH; s++) begin
-      rob_ok = rob_ok && (!i_group_slot_valid[s] || rob_enough[s+1]);
-    end
-    credit_ok = 1'b1;
-    list_ok   = 1'b1;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      credit_ok = credit_ok && credit_enough[c][sched_need[c]];
-      list_ok   = list_ok && (free_count[c] >= free_count_t'(i_group_writers[c]));
-    end
-    queue_ok = lq_enough[lq_count] && sq_enough[sq_count];
-    ckpt_ok = !group_checkpoint || ckpt_available;
-    fire = rst_n && i_group_valid && !i_flush && !i_branch.kill && rob_ok && credit_ok && list_ok &&
-        queue_ok && ckpt_ok;
-  end
-
-  assign o_group_ready = fire;
-  assign o_rob_alloc_valid = fire;
-  assign o_rob_alloc_count = group_size;
-  assign o_lq_alloc_count = lq_count;
-  assign o_sq_alloc_count = sq_count;
-
-  // Pick from the four free lists
+  // Group control and dispatch register
+  logic [NUM_CLUSTERS-1:0][FREE_COUNT_W-1:0] free_count;
   window_t [NUM_CLUSTERS-1:0] window;
-  logic [NUM_CLUSTERS-1:0][COMMIT_WIDTH-1:0] release_valid;
-  logic [COMMIT_WIDTH-1:0][PREG_IDX_W-1:0] release_index;
-  count_t [NUM_CLUSTERS-1:0] commit_count;
+  logic pick;
+  logic [RENAME_WIDTH-1:0] map_write_valid;
+  preg_t [RENAME_WIDTH-1:0] new_prd;
+  preg_t [SOURCE_READS-1:0] source_preg;
+  logic [SOURCE_READS-1:0] source_ready;
+  preg_t [RENAME_WIDTH-1:0] dest_preg;
+  logic list_restore;
+
+  fl_rename_group #(
+      .SCHED_DEPTH    (SCHED_DEPTH),
+      .LQ_DEPTH       (LQ_DEPTH),
+      .SQ_DEPTH       (SQ_DEPTH),
+      .NUM_CHECKPOINTS(NUM_CHECKPOINTS)
+  ) u_group (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .i_group_valid        (i_group_valid),
+      .i_group_slot_valid   (i_group_slot_valid),
+      .i_group_uop          (i_group_uop),
+      .i_group_writers      (i_group_writers),
+      .o_group_ready        (o_group_ready),
+      .i_rob_free           (i_rob_free),
+      .i_rob_tail           (i_rob_tail),
+      .o_rob_alloc_valid    (o_rob_alloc_valid),
+      .o_rob_alloc_count    (o_rob_alloc_count),
+      .i_lq_free            (i_lq_free),
+      .i_sq_free            (i_sq_free),
+      .i_lq_tail            (i_lq_tail),
+      .i_sq_tail            (i_sq_tail),
+      .o_lq_alloc_count     (o_lq_alloc_count),
+      .o_sq_alloc_count     (o_sq_alloc_count),
+      .i_sched_occupancy    (i_sched_occupancy),
+      .i_free_count         (free_count),
+      .i_window             (window),
+      .o_pick               (pick),
+      .o_write_valid        (map_write_valid),
+      .o_new_prd            (new_prd),
+      .i_source_preg        (source_preg),
+      .i_source_ready       (source_ready),
+      .i_dest_preg          (dest_preg),
+      .o_dispatch_valid     (o_dispatch_valid),
+      .o_dispatch_slot_valid(o_dispatch_slot_valid),
+      .o_dispatch_uop       (o_dispatch_uop),
+      .i_flush              (i_flush),
+      .i_branch             (i_branch),
+      .i_ckpt_restore_mask  (i_ckpt_restore_mask),
+      .o_list_restore       (list_restore),
+      .o_restore_valid      (o_restore_valid),
+      .o_ckpt_save_valid    (o_ckpt_save_valid),
+      .o_ckpt_save_id       (o_ckpt_save_id),
+      .o_ckpt_lq_tail       (o_ckpt_lq_tail),
+      .o_ckpt_sq_tail       (o_ckpt_sq_tail),
+      .o_ckpt_mask          (o_ckpt_mask)
+  );
+
+  // Free lists
   logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] head;
   logic [NUM_CLUSTERS-1:0][RING_PTR_W-1:0] committed_head;
-  logic list_restore;
   preg_t [ARCH_REGS-1:0] retired_map;
-
-  // Sort the commits by subset
-  always_comb begin
-    commit_count = '0;
-    for (int i = 0; i < COMMIT_WIDTH; i++) begin
-      release_index[i] = i_commit[i].old_prd.index;
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        release_valid[c][i] = i_commit[i].valid && i_commit[i].rd_valid &&
-            (i_commit[i].old_prd.subset == cluster_t'(c));
-        if (i_commit[i].valid && i_commit[i].rd_valid && (i_commit[i].prd.subset == cluster_t'(c)))
-        begin
-          commit_count[c] = commit_count[c] + 1'b1;
-        end
-      end
-    end
-  end
-
-  assign list_restore = i_branch.kill && !i_flush;
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_list
     fl_freelist #(
@@ -220,11 +128,9 @@ module fl_rename
         .rst_n           (rst_n),
         .o_window        (window[c]),
         .o_count         (free_count[c]),
-        .i_pick          (fire),
+        .i_pick          (pick),
         .i_pick_count    (i_group_writers[c]),
-        .i_release_valid (release_valid[c]),
-        .i_release_index (release_index),
-        .i_commit_count  (commit_count[c]),
+        .i_commit        (i_commit),
         .i_flush         (i_flush),
         .i_restore_valid (list_restore),
         .i_restore_head  (i_ckpt_restore_head[c]),
@@ -234,34 +140,18 @@ module fl_rename
     );
   end
 
-  // Expand and merge the picked registers
-  preg_t [RENAME_WIDTH-1:0] new_prd;
+  assign o_ckpt_head = head;
 
-  always_comb begin
-    for (int s = 0; s < RENAME_WIDTH; s++) begin
-      new_prd[s].subset = i_group_uop[s].cluster;
-      new_prd[s].index  = window[i_group_uop[s].cluster][writer_rank[s]];
-    end
-  end
-
-  // Read and write the map table
+  // Map table
   areg_t [SOURCE_READS-1:0] source_areg;
-  preg_t [SOURCE_READS-1:0] source_preg;
   areg_t [RENAME_WIDTH-1:0] dest_areg;
-  preg_t [RENAME_WIDTH-1:0] dest_preg;
-  logic [RENAME_WIDTH-1:0] map_write_valid;
-  preg_t [ARCH_REGS-1:1] map;
   preg_t [ARCH_REGS-1:0] restore_next;
 
-  always_comb begin
-    for (int s = 0; s < RENAME_WIDTH; s++) begin
-      source_areg[2*s]   = i_group_uop[s].src1;
-      source_areg[2*s+1] = i_group_uop[s].src2;
-      dest_areg[s]       = i_group_uop[s].rd;
-    end
+  for (genvar s = 0; s < RENAME_WIDTH; s++) begin : g_slot
+    assign source_areg[2*s]   = i_group_uop[s].src1;
+    assign source_areg[2*s+1] = i_group_uop[s].src2;
+    assign dest_areg[s]       = i_group_uop[s].rd;
   end
-
-  assign map_write_valid = fire ? writer : '0;
 
   fl_map_table u_map_table (
       .clk            (clk),
@@ -277,260 +167,30 @@ module fl_rename
       .i_flush        (i_flush),
       .i_restore_valid(list_restore),
       .i_restore_map  (i_ckpt_restore_map),
-      .o_map          (map),
+      .o_map          (o_ckpt_map),
       .o_restore_next (restore_next),
       .o_retired_map  (retired_map)
   );
 
-  // Track busy registers
-  // Register the tags before the busy table, because they leave select late and cross the
-  // block. The scheduler compares a group in DS with its own tags of the last cycle instead.
-  wakeup_t [NUM_CLUSTERS-1:0][RESULTS_PER_CLUSTER-1:0] wakeup_r;
-  logic [NUM_CLUSTERS-1:0][SUBSET_SIZE-1:0] busy_r;
-  logic [NUM_CLUSTERS-1:0][SUBSET_SIZE-1:0] busy_nxt;
-
-  function automatic logic woken(preg_t preg,
-                                 wakeup_t [NUM_CLUSTERS-1:0][RESULTS_PER_CLUSTER-1:0] tags);
-    logic hit;
-    hit = 1'b0;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      for (int r = 0; r < RESULTS_PER_CLUSTER; r++) begin
-        hit = hit || (tags[c][r].valid && (tags[c][r].tag == preg));
-      end
-    end
-    return hit;
-  endfunction
-
-  always_comb begin
-    busy_nxt = busy_r;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      for (int r = 0; r < RESULTS_PER_CLUSTER; r++) begin
-        if (wakeup_r[c][r].valid) begin
-          busy_nxt[wakeup_r[c][r].tag.subset][wakeup_r[c][r].tag.index] = 1'b0;
-        end
-      end
-    end
-    for (int s = 0; s < RENAME_WIDTH; s++) begin
-      if (map_write_valid[s]) begin
-        busy_nxt[new_prd[s].subset][new_prd[s].index] = 1'b1;
-      end
-    end
-    if (i_flush) begin
-      busy_nxt = '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wakeup_r <= '0;
-      busy_r   <= '0;
-    end else begin
-      wakeup_r <= i_wakeup;
-      busy_r   <= busy_nxt;
-    end
-  end
-
-  // Rename each micro-op
-  uop_t  [RENAME_WIDTH-1:0] renamed;
-  logic  [RENAME_WIDTH-1:0] src1_present;
-  logic  [RENAME_WIDTH-1:0] src2_present;
-  logic  [RENAME_WIDTH-1:0] src1_forward;
-  logic  [RENAME_WIDTH-1:0] src2_forward;
-  preg_t [RENAME_WIDTH-1:0] src1_producer;
-  preg_t [RENAME_WIDTH-1:0] src2_producer;
-  preg_t [RENAME_WIDTH-1:0] old_prd;
-
-  always_comb begin
-    for (int s = 0; s < RENAME_WIDTH; s++) begin
-      src1_present[s] = i_group_uop[s].src1_valid && (i_group_uop[s].src1 != '0);
-      src2_present[s] = i_group_uop[s].src2_valid && (i_group_uop[s].src2 != '0);
-      src1_forward[s] = (i_group_uop[s].src1_dist != '0) && (i_group_uop[s].src1_dist <= dist_t'(s));
-      src2_forward[s] = (i_group_uop[s].src2_dist != '0) && (i_group_uop[s].src2_dist <= dist_t'(s));
-
-      // Take the new register of the producer at slot - dist
-      src1_producer[s] = '0;
-      src2_producer[s] = '0;
-      for (int j = 0; j < s; j++) begin
-        if (i_group_uop[s].src1_dist == dist_t'(s - j)) begin
-          src1_producer[s] = new_prd[j];
-        end
-        if (i_group_uop[s].src2_dist == dist_t'(s - j)) begin
-          src2_producer[s] = new_prd[j];
-        end
-      end
-
-      // Forward the previous mapping from the nearest older writer of rd
-      old_prd[s] = dest_preg[s];
-      for (int j = 0; j < s; j++) begin
-        if (writer[j] && (i_group_uop[j].rd == i_group_uop[s].rd)) begin
-          old_prd[s] = new_prd[j];
-        end
-      end
-    end
-
-    for (int s = 0; s < RENAME_WIDTH; s++) begin
-      renamed[s] = i_group_uop[s];
-
-      renamed[s].psrc1 = '0;
-      renamed[s].src1_ready = 1'b1;
-      if (src1_present[s] && src1_forward[s]) begin
-        renamed[s].psrc1 = src1_producer[s];
-        renamed[s].src1_ready = 1'b0;
-      end else if (src1_present[s]) begin
-        renamed[s].psrc1 = source_preg[2*s];
-        renamed[s].src1_ready = !busy_r[source_preg[2*s].subset][source_preg[2*s].index] ||
-            woken(source_preg[2*s], wakeup_r);
-      end
-
-      renamed[s].psrc2 = '0;
-      renamed[s].src2_ready = 1'b1;
-      if (src2_present[s] && src2_forward[s]) begin
-        renamed[s].psrc2 = src2_producer[s];
-        renamed[s].src2_ready = 1'b0;
-      end else if (src2_present[s]) begin
-        renamed[s].psrc2 = source_preg[2*s+1];
-        renamed[s].src2_ready = !busy_r[source_preg[2*s+1].subset][source_preg[2*s+1].index] ||
-            woken(source_preg[2*s+1], wakeup_r);
-      end
-
-      renamed[s].prd = writer[s] ? new_prd[s] : '0;
-      renamed[s].old_prd = writer[s] ? old_prd[s] : '0;
-
-      // Number the micro-op from the ROB tail
-      renamed[s].rob_id = rob_advance(i_rob_tail, count_t'(s));
-
-      // Mark the dependence on every live branch
-      renamed[s].bmask = live_mask;
-      renamed[s].ckpt = i_group_uop[s].needs_ckpt ? ckpt_id : '0;
-      // Name the own entry, or the next one to allocate
-      renamed[s].lq_id = lsq_advance(i_lq_tail, lq_rank[s], LQ_DEPTH);
-      renamed[s].sq_id = lsq_advance(i_sq_tail, sq_rank[s], SQ_DEPTH);
-    end
-  end
-
-  // Remember the scheduler entries of the group going to DS
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      dispatch_need_r <= '0;
-    end else begin
-      dispatch_need_r <= fire ? sched_need : '0;
-    end
-  end
-
-  // Register the group for dispatch
-  logic dispatch_valid_r;
-  logic [RENAME_WIDTH-1:0] dispatch_slot_valid_r;
-  uop_t [RENAME_WIDTH-1:0] dispatch_uop_r;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      dispatch_valid_r <= 1'b0;
-      dispatch_slot_valid_r <= '0;
-    end else begin
-      dispatch_valid_r <= fire;
-      dispatch_slot_valid_r <= fire ? i_group_slot_valid : '0;
-    end
-  end
-
-  // Load the payload without waiting for fire, which is late and would fan out to every bit
-  always_ff @(posedge clk) begin
-    if (i_group_valid) begin
-      dispatch_uop_r <= renamed;
-    end
-  end
-
-  // Clear the resolved bits of the group in DS
-  // The group stays valid in a kill or flush cycle, because every unit that takes it drops it by
-  // its mask and the ROB checks that the group it allocated arrives.
-  always_comb begin
-    for (int s = 0; s < RENAME_WIDTH; s++) begin
-      o_dispatch_uop[s] = dispatch_uop_r[s];
-      o_dispatch_uop[s].bmask = bmask_cleared(dispatch_uop_r[s].bmask, i_branch);
-    end
-  end
-
-  assign o_dispatch_valid = dispatch_valid_r;
-  assign o_dispatch_slot_valid = dispatch_slot_valid_r;
-
-  // Track the live checkpoints
-  always_comb begin
-    branch_mask_nxt = live_mask;
-    if (i_flush) begin
-      branch_mask_nxt = '0;
-    end else if (i_branch.kill) begin
-      branch_mask_nxt = bmask_cleared(i_ckpt_restore_mask, i_branch);
-    end else if (fire && group_checkpoint) begin
-      branch_mask_nxt[ckpt_id] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      branch_mask_r <= '0;
-    end else begin
-      branch_mask_r <= branch_mask_nxt;
-    end
-  end
-
-  // Save the branch's checkpoint in the next cycle, from the updated map and heads
-  logic ckpt_save_r;
-  ckpt_id_t ckpt_save_id_r;
-  bmask_t ckpt_mask_r;
-  lq_id_t ckpt_lq_tail_r;
-  sq_id_t ckpt_sq_tail_r;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ckpt_save_r <= 1'b0;
-    end else begin
-      ckpt_save_r <= fire && group_checkpoint;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fire && group_checkpoint) begin
-      ckpt_save_id_r <= ckpt_id;
-      ckpt_mask_r <= live_mask;
-      ckpt_lq_tail_r <= lsq_advance(i_lq_tail, lq_count, LQ_DEPTH);
-      ckpt_sq_tail_r <= lsq_advance(i_sq_tail, sq_count, SQ_DEPTH);
-    end
-  end
-
-  assign o_ckpt_save_valid = ckpt_save_r;
-  assign o_ckpt_save_id = ckpt_save_id_r;
-  assign o_ckpt_map = map;
-  assign o_ckpt_head = head;
-  assign o_ckpt_lq_tail = ckpt_lq_tail_r;
-  assign o_ckpt_sq_tail = ckpt_sq_tail_r;
-  assign o_ckpt_mask = ckpt_mask_r;
-
   // Give steering the subset bits of the restored map in the same cycle
-  always_comb begin
-    for (int a = 0; a < ARCH_REGS; a++) begin
-      o_restore_bit1[a] = restore_next[a].subset[1];
-      o_restore_bit0[a] = restore_next[a].subset[0];
-    end
+  for (genvar a = 0; a < ARCH_REGS; a++) begin : g_restore_bits
+    assign o_restore_bit1[a] = restore_next[a].subset[1];
+    assign o_restore_bit0[a] = restore_next[a].subset[0];
   end
 
-  assign o_restore_valid = i_flush || i_branch.kill;
-
-  // Check the parameters
-  if (SCHED_DEPTH < SCHED_DEPTH_MIN || SCHED_DEPTH > SCHED_DEPTH_MAX) begin : g_sched_check
-    $error("fl_rename: SCHED_DEPTH out of range");
-  end
-
-  if (LQ_DEPTH < LQ_DEPTH_MIN || LQ_DEPTH > LQ_DEPTH_MAX) begin : g_lq_check
-    $error("fl_rename: LQ_DEPTH out of range");
-  end
-
-  if (SQ_DEPTH < SQ_DEPTH_MIN || SQ_DEPTH > SQ_DEPTH_MAX) begin : g_sq_check
-    $error("fl_rename: SQ_DEPTH out of range");
-  end
-
-  if (NUM_CHECKPOINTS < NUM_CHECKPOINTS_MIN || NUM_CHECKPOINTS > MAX_CHECKPOINTS)
-  begin : g_ckpt_check
-    $error("fl_rename: NUM_CHECKPOINTS out of range");
-  end
+  // Busy table
+  fl_busy_table #(
+      .SUBSET_SIZE(SUBSET_SIZE)
+  ) u_busy_table (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .i_wakeup    (i_wakeup),
+      .i_set_valid (map_write_valid),
+      .i_set_preg  (new_prd),
+      .i_flush     (i_flush),
+      .i_read_preg (source_preg),
+      .o_read_ready(source_ready)
+  );
 
   // Account for every register of a subset as free, in flight or retired
   logic [NUM_CLUSTERS-1:0][FREE_COUNT_W:0] accounted;
@@ -549,67 +209,6 @@ module fl_rename
     assert property (@(posedge clk) disable iff (!rst_n)
         accounted[c] == (FREE_COUNT_W + 1)'(SUBSET_SIZE))
     else $error("fl_rename: subset %0d holds %0d registers", c, accounted[c]);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !i_group_valid || (i_group_writers[c] == writer_count[c]))
-    else $error("fl_rename: writer count of subset %0d does not match the group", c);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !fire || (free_count_t'(i_group_writers[c]) <= free_count[c]))
-    else $error("fl_rename: pick beyond the count of subset %0d", c);
-
-    assert property (@(posedge clk) disable iff (!rst_n) sched_used[c] <= sched_used_t'(SCHED_DEPTH))
-    else $error("fl_rename: scheduler of cluster %0d filled past its depth", c);
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !fire || ((LSQ_COUNT_W'(lq_count) <= i_lq_free) && (LSQ_COUNT_W'(sq_count) <= i_sq_free)))
-  else $error("fl_rename: group takes more queue entries than are free");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (i_lq_free <= LSQ_COUNT_W'(LQ_DEPTH)) && (i_sq_free <= LSQ_COUNT_W'(SQ_DEPTH)))
-  else $error("fl_rename: free queue count beyond the depth");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !i_group_valid || ((i_group_slot_valid != '0) &&
-      ((i_group_slot_valid & (i_group_slot_valid + 1'b1)) == '0)))
-  else $error("fl_rename: group slots are not a prefix");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (branch_mask_r & ~bmask_t'((1 << NUM_CHECKPOINTS) - 1)) == '0)
-  else $error("fl_rename: live checkpoint beyond NUM_CHECKPOINTS");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !i_branch.kill || i_flush || branch_mask_r[i_branch.kill_id])
-  else $error("fl_rename: kill of checkpoint %0d, which is not live", i_branch.kill_id);
-
-  assert property (@(posedge clk) disable iff (!rst_n) (i_branch.clear & ~branch_mask_r) == '0)
-  else $error("fl_rename: clear of checkpoints %b, which are not all live", i_branch.clear);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !i_branch.kill || i_flush || ((i_ckpt_restore_mask & ~branch_mask_r) == '0))
-  else $error("fl_rename: restored branch mask holds checkpoints that are not live");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(i_group_valid && group_checkpoint && !ckpt_available) || !fire)
-  else $error("fl_rename: branch renamed without a free checkpoint");
-
-  for (genvar s = 0; s < RENAME_WIDTH; s++) begin : g_slot_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(i_group_valid && writer[s]) || (i_group_uop[s].rd != '0))
-    else $error("fl_rename: slot %0d writes x0", s);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(i_group_valid && i_group_slot_valid[s] && src1_present[s] && src1_forward[s]) ||
-        (writer[s-int'(i_group_uop[s].src1_dist)] &&
-         (i_group_uop[s-int'(i_group_uop[s].src1_dist)].rd == i_group_uop[s].src1)))
-    else $error("fl_rename: slot %0d src1 distance does not name its producer", s);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !(i_group_valid && i_group_slot_valid[s] && src2_present[s] && src2_forward[s]) ||
-        (writer[s-int'(i_group_uop[s].src2_dist)] &&
-         (i_group_uop[s-int'(i_group_uop[s].src2_dist)].rd == i_group_uop[s].src2)))
-    else $error("fl_rename: slot %0d src2 distance does not name its producer", s);
   end
 
 endmodule

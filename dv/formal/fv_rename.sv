@@ -281,7 +281,7 @@ module fv_rename
     branch = '0;
     branch.kill = ckpt_restore_valid;
     branch.kill_id = ckpt_id_r;
-    branch.clear = u_dut.branch_mask_r;
+    branch.clear = u_dut.u_group.branch_mask_r;
     if (ckpt_valid_r) begin
       branch.clear[ckpt_id_r] = 1'b0;
     end

@@ -1,6 +1,7 @@
 # Rename and free list unit test
 
-RENAME_SOURCES := rtl/fl_pkg.sv rtl/fl_freelist.sv rtl/fl_map_table.sv rtl/fl_rename.sv \
+RENAME_SOURCES := rtl/fl_pkg.sv rtl/fl_freelist.sv rtl/fl_map_table.sv rtl/fl_busy_table.sv \
+	rtl/fl_rename_group.sv rtl/fl_rename.sv \
 	rtl/fl_ckpt.sv dv/unit/rename/tb_rename.sv
 RENAME_SEEDS := 1 2
 

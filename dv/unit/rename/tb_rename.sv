@@ -796,7 +796,6 @@ module tb_rename
       int c;
       int r;
       preg_t tag;
-      c = int'($urandom % NUM_CLUSTERS);
       r = int'($urandom % RESULTS_PER_CLUSTER);
       if (s_valid && chance(50)) begin
         int s;
@@ -806,6 +805,8 @@ module tb_rename
       end else begin
         tag = make_preg(int'($urandom % NUM_CLUSTERS), int'($urandom % SUBSET_SIZE));
       end
+      // Send the tag from the cluster that writes its subset
+      c = int'(tag.subset);
       wakeup[c][r].valid = 1'b1;
       wakeup[c][r].tag   = tag;
     end
@@ -1392,7 +1393,7 @@ module tb_rename
           "%0d branch groups renamed with %0d checkpoints", fired_groups - previous,
           NUM_CHECKPOINTS));
     check(s_valid, "branch group waits for a checkpoint");
-    check(int'(dut.branch_mask_r) == (1 << NUM_CHECKPOINTS) - 1, "every checkpoint live");
+    check(int'(dut.u_group.branch_mask_r) == (1 << NUM_CHECKPOINTS) - 1, "every checkpoint live");
     clear_pct = 100;
     run_forced(10);
     check(fired_groups == previous + NUM_CHECKPOINTS + 1, "branch group goes after a clear");
