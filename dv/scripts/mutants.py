@@ -21,6 +21,7 @@ UNIT_TESTS = [
     ("fl_freelist", "test-rename"),
     ("fl_map_table", "test-rename"),
     ("fl_rename", "test-rename"),
+    ("fl_busy_table", "test-rename"),
     ("fl_rob", "test-rob"),
     ("fl_ram_1r1w", "test-rob"),
     ("fl_wakeup", "test-sched"),
