@@ -28,7 +28,7 @@ Units
      - ``fl_steer``
      - subset-bit vectors, in-group chains, operand swap, cluster choice and group cut
    * - Rename
-     - ``fl_rename``, ``fl_freelist`` (four), ``fl_map_table``
+     - ``fl_rename``, ``fl_rename_group``, ``fl_freelist`` (four), ``fl_map_table``, ``fl_busy_table``
      - exact-count pick, expand and merge, map table, busy table, retirement map, branch masks, LQ and SQ
        allocation
    * - Reorder buffer
@@ -66,7 +66,7 @@ Pipeline
    * - S
      - take up to 8 micro-ops, choose clusters, cut the group, count the registers needed per subset
    * - R
-     - pick registers from the free-list windows, read and update the map table, allocate the ROB
+     - pick registers from the free-list head windows, read and update the map table, allocate the ROB
    * - DS
      - write the schedulers and the ROB
    * - IS
@@ -131,22 +131,47 @@ would be the fifth in the group for one cluster, so a scheduler takes at most fo
 Rename and free lists
 ---------------------
 
+``fl_rename`` holds no logic of its own. It connects the units below, so that each one can be synthesized and laid
+out alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``fl_rename_group``
+     - per-cluster writer and scheduler counts, LQ and SQ ranks, the decision to take the group, checkpoint
+       allocation and the live-checkpoint mask, expand and merge, in-group forwarding, and the register that holds
+       the group for DS
+   * - ``fl_map_table``
+     - the speculative map and the retirement map, 16 source reads and 8 destination reads
+   * - ``fl_freelist`` (four)
+     - one subset's ring with its head, committed head and tail
+   * - ``fl_busy_table``
+     - one busy bit per physical register and the registered wakeup tags
+
 Each subset has a circular free list in eight banks by position. The ring has the subset size rounded up to a
 multiple of 8 slots, so eight consecutive entries always fall in eight different banks, also at the ring's end. Each
-list keeps a registered window of the four entries at its head, because a group holds at most four micro-ops of one
-cluster. A group that needs n registers of subset i takes exactly the first n entries of list i's window, each writer
-taking the entry at its rank among the group's writers of that subset. The head moves by n and the window is
-refilled from the ring in the same cycle. A group whose need exceeds a list's count waits in R.
+list reads the four entries at its head (its window) straight from the ring at the start of the cycle, because a
+group holds at most four micro-ops of one cluster. Every entry that a group can take was released in an earlier
+cycle, so the read needs no bypass of the current cycle's releases. A group that needs n registers of subset i takes
+exactly the first n entries of list i's window, each writer taking the entry at its rank among the group's writers
+of that subset. The head moves by n. A group whose need exceeds a list's count waits in R.
 
 The map table holds 31 entries of 9 bits. A source whose producer is inside the group takes the producer's new
 register, and every other source reads the map table. Rename also keeps a busy bit per physical register, set at
 allocation and cleared when the register's tag is broadcast, and gives the scheduler each source's readiness. The
-tags are registered at rename's input, because they leave select late in the cycle and still have to cross the
-block. Rename therefore sees the tags of the previous cycle, with a bypass of those tags around the busy table, and
-the scheduler catches the tags of the cycle in which the group was in R. A group goes only when every scheduler has room for it: the
-scheduler's registered occupancy, plus the entries of the group in DS, plus the group's own entries for that
-cluster, must not exceed the scheduler depth. It also waits until the LSU's registered free counts cover its loads
-and stores, and until a checkpoint is free when it ends in a branch.
+busy bits are kept in one bank per subset. Cluster c writes only subset c, so only its three tags clear bits of bank
+c, and a source is compared only with the tags of the cluster that writes its subset. The tags are registered at
+rename's input, because they leave select late in the cycle and still have to cross the block. Rename therefore sees
+the tags of the previous cycle, with a bypass of those tags around the busy table, and the scheduler catches the tags
+of the cycle in which the group was in R. A group goes only when every scheduler has room for it: the scheduler's
+registered occupancy, plus the entries of the group in DS, plus the group's own entries for that cluster, must not
+exceed the scheduler depth. It also waits until the LSU's registered free counts cover its loads and stores, and
+until a checkpoint is free when it ends in a branch.
+
+The register for DS keeps the group's branch mask once rather than once per slot, because every micro-op of a group
+carries the same live checkpoints.
 
 Commit releases each committed micro-op's previous mapping to the tail of the list of that register's own subset and
 writes the retirement map. Each list also has a committed head that advances with every committed writer of its
@@ -315,7 +340,7 @@ because the kill frees their checkpoints. For a branch in EX in cycle t the sequ
    * - t+1
      - ``fl_recover`` picks the oldest mispredict, broadcasts the kill and drives the redirect. Every micro-op whose
        mask has the branch's bit is removed, and the decode queue and the steering group are emptied. The map
-       table, the free-list heads and windows, the steering vectors and rename's live-checkpoint mask are loaded from
+       table, the free-list heads, the steering vectors and rename's live-checkpoint mask are loaded from
        the checkpoint at the end of the cycle.
    * - t+2
      - rename can take a group with the restored state, and the front end offers the first bundle of the correct

@@ -94,7 +94,9 @@ module fl_decode
 
   // Compact the valid parts to the front. Each part moves down by the
   // number of empty parts ahead of it, one bit of that gap per stage,
-  // lowest bit first, so no two parts meet in any stage.
+  // lowest bit first, so no two parts meet in any stage. The steering
+  // and rename fields are cleared on the way in, so the network carries
+  // only what decode fills.
   logic [PARTS-1:0] stage_valid[SHIFT_STAGES+1];
   logic [PARTS-1:0][PART_W-1:0] stage_gap[SHIFT_STAGES+1];
   uop_t [PARTS-1:0] stage_uop[SHIFT_STAGES+1];
@@ -103,7 +105,7 @@ module fl_decode
   for (genvar c = 0; c < PARTS; c++) begin : g_part_gap
     assign stage_valid[0][c] = part_valid[c];
     assign stage_gap[0][c]   = PART_W'(c - c % 2) - PART_W'(slot_rank[c/2]);
-    assign stage_uop[0][c]   = part_uop[c];
+    assign stage_uop[0][c]   = uop_decoded(part_uop[c]);
   end
 
   for (genvar stage = 0; stage < SHIFT_STAGES; stage++) begin : g_shift
@@ -239,6 +241,8 @@ module fl_decode
                      !decoded_part_valid[s][1] || decoded_part_valid[s][0]);
     assert property (@(posedge clk) disable iff (!rst_n)
                      !decoded_uop[s].exc_valid || decoded_uop[s].cls == UC_SYSTEM);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     uop_decoded(decoded_uop[s]) == decoded_uop[s]);
   end
 
 endmodule

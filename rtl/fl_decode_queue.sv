@@ -38,34 +38,20 @@ module fl_decode_queue
     );
   end
 
-  // Store only the leading fields of the micro-op, which decode fills, up to exc_cause. The
-  // steering and rename fields behind them are zero when written, and an assertion below checks
-  // that nothing is dropped.
-  function automatic int decoded_width();
-    uop_t probe;
-    probe = '0;
-    probe.exc_cause = '1;
-    for (int b = 0; b < $bits(uop_t); b++) begin
-      if (probe[b]) begin
-        return $bits(uop_t) - b;
-      end
-    end
-    return $bits(uop_t);
-  endfunction
-
+  // Store only the fields that decode fills. The steering and rename fields behind them are zero
+  // when written, and an assertion below checks that nothing is dropped.
   localparam int UOP_W = $bits(uop_t);
-  localparam int ENTRY_W = decoded_width();
 
-  typedef logic [ENTRY_W-1:0] entry_t;
+  typedef logic [UOP_DECODED_W-1:0] entry_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic entry_t to_entry(uop_t uop);
-    return uop[UOP_W-1-:ENTRY_W];
+    return uop[UOP_W-1-:UOP_DECODED_W];
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic uop_t to_uop(entry_t entry);
-    return {entry, (UOP_W - ENTRY_W)'(0)};
+    return {entry, (UOP_W - UOP_DECODED_W)'(0)};
   endfunction
 
   // Pointers and occupancy

@@ -319,6 +319,28 @@ package fl_pkg;
     sq_id_t sq_id;
   } uop_t;
 
+  // Count the leading micro-op bits, up to exc_cause, that decode fills
+  function automatic int uop_decoded_width();
+    uop_t probe;
+    probe = '0;
+    probe.exc_cause = '1;
+    for (int b = 0; b < $bits(uop_t); b++) begin
+      if (probe[b]) begin
+        return $bits(uop_t) - b;
+      end
+    end
+    return $bits(uop_t);
+  endfunction
+
+  localparam int UOP_DECODED_W = uop_decoded_width();
+
+  // Keep the fields that decode fills and clear the steering and rename fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic uop_t uop_decoded(uop_t uop);
+    return {uop[$bits(uop_t)-1-:UOP_DECODED_W], ($bits(uop_t) - UOP_DECODED_W)'(0)};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Bundle slot from the front end
   typedef struct packed {
     logic   valid;
