@@ -37,8 +37,9 @@ which names the failing check and the trace file.
 Rename conservation
 -------------------
 
-The wrapper ``fv_rename`` instantiates ``fl_rename`` (four ``fl_freelist`` and ``fl_map_table``) at SUBSET_SIZE 40
-or 41 and SCHED_DEPTH 8. Size 41 is not a multiple of the rename width, so its free-list ring has unused slots.
+The wrapper ``fv_rename`` instantiates ``fl_rename`` (``fl_rename_group``, four ``fl_freelist``, ``fl_map_table`` and
+``fl_busy_table``) at SUBSET_SIZE 40 or 41 and SCHED_DEPTH 8. Size 41 is not a multiple of the rename width, so its
+free-list ring has unused slots.
 
 Environment
 ~~~~~~~~~~~

@@ -55,7 +55,7 @@ Unit tests
      - cluster legality against a register-comparing model, swap forms, group cut, writer counts, vectors and restore,
        all registers in one subset, two sources in one subset, the unbalance degree of two streams
    * - ``test-rename``
-     - ``fl_rename``, ``fl_freelist``, ``fl_ckpt``
+     - ``fl_rename``, ``fl_rename_group``, ``fl_freelist``, ``fl_map_table``, ``fl_busy_table``, ``fl_ckpt``
      - every renamed field against a model, no register handed out twice, conservation per subset every cycle, sizes
        40, 41, 44, 88, 100 and 128, a group that waits for registers, LQ, SQ or a checkpoint, branch masks and
        clears, 2 to 16 checkpoints, flush, and a kill while an exact-count pick waits in R
