@@ -159,8 +159,8 @@ module fl_freelist
   end
 
   // Store the ring, one array per bank
-  // The rows are a packed vector written row by row, because a memory of eleven rows is built
-  // with sixteen.
+  // Keep the rows in a packed vector written row by row, because synthesis rounds a memory of
+  // eleven rows up to sixteen.
   for (genvar b = 0; b < RENAME_WIDTH; b++) begin : g_bank
     index_t [ROWS-1:0] slot_r;
 
