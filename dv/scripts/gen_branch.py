@@ -4,7 +4,7 @@
 import argparse
 import random
 
-from gen_alu import IMM12, ONE_SOURCE, SHIFT32, SHIFT64, TWO_SOURCE, value
+from gen_alu import instruction, value
 
 # ra links calls, s0 counts passes and s1 counts loop turns
 RESERVED = {1, 8, 9}
@@ -12,25 +12,8 @@ WRITABLE = [r for r in range(2, 32) if r not in RESERVED]
 BRANCHES = "beq bne blt bge bltu bgeu".split()
 
 
-def operation(rng, writable=WRITABLE):
-    rd = f"x{rng.choice(writable)}"
-    rs1, rs2 = f"x{rng.randrange(32)}", f"x{rng.randrange(32)}"
-    roll = rng.random()
-    if roll < 0.45:
-        return f"{rng.choice(TWO_SOURCE)} {rd}, {rs1}, {rs2}"
-    if roll < 0.60:
-        return f"{rng.choice(ONE_SOURCE)} {rd}, {rs1}"
-    if roll < 0.80:
-        return f"{rng.choice(IMM12)} {rd}, {rs1}, {rng.randrange(-2048, 2048)}"
-    if roll < 0.92:
-        return f"{rng.choice(SHIFT64)} {rd}, {rs1}, {rng.randrange(64)}"
-    if roll < 0.97:
-        return f"{rng.choice(SHIFT32)} {rd}, {rs1}, {rng.randrange(32)}"
-    return f"li {rd}, {value(rng)}"
-
-
 def operations(rng, low, high):
-    return [operation(rng) for _ in range(rng.randint(low, high))]
+    return [instruction(rng, dests=WRITABLE) for _ in range(rng.randint(low, high))]
 
 
 class Program:

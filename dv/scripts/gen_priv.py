@@ -8,8 +8,7 @@ import sys
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from gen_branch import operation  # noqa: E402
-from gen_alu import value  # noqa: E402
+from gen_alu import instruction, value  # noqa: E402
 
 # x28 and x29 belong to the machine handler and x30 and x31 to the supervisor
 # handler, which can run between any two instructions, and a7 is set only for
@@ -97,7 +96,7 @@ class Program:
         rng = self.rng
         roll = rng.random()
         if roll < 0.40:
-            self.emit(operation(rng, POOL))
+            self.emit(instruction(rng, dests=POOL))
         elif roll < 0.72:
             self.csr_access()
         elif roll < 0.78:

@@ -28,7 +28,7 @@ $(PROG_DIR)/br_rand_%.S: $(SCRIPT_DIR)/gen_branch.py $(SCRIPT_DIR)/gen_alu.py
 	$(PYTHON) $< --seed $* -o $@
 
 # Random machine-mode programs with CSR accesses, traps and interrupts
-$(PROG_DIR)/priv_rand_%.S: $(SCRIPT_DIR)/gen_priv.py $(SCRIPT_DIR)/gen_branch.py $(SCRIPT_DIR)/gen_alu.py
+$(PROG_DIR)/priv_rand_%.S: $(SCRIPT_DIR)/gen_priv.py $(SCRIPT_DIR)/gen_alu.py
 	@mkdir -p $(@D)
 	$(PYTHON) $< --seed $* -o $@
 
