@@ -6,6 +6,14 @@ JOBS ?= 4
 
 RTL_FILES := $(shell sed -e 's/\#.*//' rtl/fl_backend.f)
 
+# Compiler cache in the build folder, so that a run needs no HOME. Precompiled
+# headers are cached only when their defines and time stamps are not hashed.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 # Simulation flags shared by every testbench
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -j $(JOBS) -Irtl
