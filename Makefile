@@ -40,7 +40,9 @@ include $(wildcard dv/murphi/*.mk)
 include $(wildcard dv/formal/*.mk)
 include syn/synth.mk
 
-test: $(UNIT_TESTS) $(TOP_TESTS)
+# Start the longest builds first, so that a parallel run does not end waiting for them
+TEST_FIRST := $(if $(TB_FULL_RUN),tb-build) $(filter test-lsu test-rename,$(UNIT_TESTS))
+test: $(TEST_FIRST) $(UNIT_TESTS) $(TOP_TESTS)
 	@echo "test: all $(words $(UNIT_TESTS) $(TOP_TESTS)) test targets passed"
 
 formal: $(FORMAL_TESTS)

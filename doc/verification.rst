@@ -302,8 +302,9 @@ The default build has a 64-entry load queue and a 48-entry store queue, so ``top
 ranges.
 
 The size sweeps (``top-sweep-*``) run every program of their list against its golden trace, but only for its first
-800 instructions (2,000 in ``top-sweep-mem-s40d8``), and their builds are compiled without C++ optimization. Every
-size of the sweep list is kept. The default build is optimized, because it runs the long programs.
+800 instructions (2,000 in ``top-sweep-mem-s40d8``). Their builds are compiled without C++ optimization, and
+Verilator keeps every loop of more than four passes as a loop, which halves their C++. Every size of the sweep list
+is kept. The default build is optimized and fully unrolled, because it runs the long programs.
 
 .. list-table:: Cache, DTLB and reset settings
    :header-rows: 1

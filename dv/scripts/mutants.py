@@ -40,6 +40,22 @@ UNIT_TESTS = [
     ("fl_csr", "test-csr"),
 ]
 
+# Rough cost of each test in build and run minutes, so that the longest rows start first
+TEST_COST = {
+    "test-lsu": 12,
+    "test-rename": 6,
+    "test-cluster": 4,
+    "test-recover": 3,
+    "test-sched": 3,
+    "eqy": 3,
+    "test-decode": 2,
+    "test-rob": 2,
+    "test-csr": 2,
+    "test-steer": 1,
+    "test-muldiv": 1,
+    "test-alu": 1,
+}
+
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
     (r"==", "!="),
@@ -171,9 +187,12 @@ def run_one(row, build):
     open(path, "w").write("\n".join(lines))
     if row["test"] == "eqy":
         return prove_equivalent(row, work, path)
+    # Share one compiler cache, so that the C++ files that the fault leaves unchanged are not compiled again
+    environment = dict(os.environ)
+    environment.setdefault("CCACHE_DIR", os.path.join(build, "ccache"))
     try:
         result = subprocess.run(["make", "-C", work, row["test"], "BUILD=build", "JOBS=2"],
-                                capture_output=True, text=True, timeout=1200)
+                                capture_output=True, text=True, timeout=1200, env=environment)
     except subprocess.TimeoutExpired:
         return "survived", "timed out, which is not a kill"
     output = result.stdout + result.stderr
@@ -216,7 +235,8 @@ def run(build, only, jobs):
     for row in known:
         print(f"mutant {row['id']}: {row['file']}:{row['line']} survives, a known issue, not run ({row['known']})")
     rows = [row for row in rows if not row.get("known")]
-    print(f"mutants: running {len(rows)} rows, {jobs} at a time", flush=True)
+    rows.sort(key=lambda row: TEST_COST.get(row["test"], 1), reverse=True)
+    print(f"mutants: running {len(rows)} rows, {jobs} at a time, longest tests first", flush=True)
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
         futures = {pool.submit(run_one, row, os.path.abspath(build)): row for row in rows}
