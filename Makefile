@@ -6,6 +6,14 @@ JOBS ?= 4
 
 RTL_FILES := $(shell sed -e 's/\#.*//' rtl/fl_backend.f)
 
+# Compiler cache in the build folder, so that a run needs no HOME. Precompiled
+# headers are cached only when their defines and time stamps are not hashed.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 # Simulation flags shared by every testbench
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -j $(JOBS) -Irtl
@@ -32,7 +40,9 @@ include $(wildcard dv/murphi/*.mk)
 include $(wildcard dv/formal/*.mk)
 include syn/synth.mk
 
-test: $(UNIT_TESTS) $(TOP_TESTS)
+# Start the longest builds first, so that a parallel run does not end waiting for them
+TEST_FIRST := $(if $(TB_FULL_RUN),tb-build) $(filter test-lsu test-rename,$(UNIT_TESTS))
+test: $(TEST_FIRST) $(UNIT_TESTS) $(TOP_TESTS)
 	@echo "test: all $(words $(UNIT_TESTS) $(TOP_TESTS)) test targets passed"
 
 formal: $(FORMAL_TESTS)
