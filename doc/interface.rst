@@ -273,7 +273,7 @@ The meaning of each operation is:
 
 * ``DC_LOAD`` reads the bytes in ``mask``. Bytes outside the mask in the response are ignored.
 * ``DC_STORE`` writes the bytes in ``mask``. Its response says that the write is performed and visible to every
-  later access. The block sends stores only after they commit, in program order.
+  later access. The block sends stores only after they commit, in program order for any one byte.
 * ``DC_AMO`` atomically reads the word or double at ``paddr``, returns the old value and writes the result of
   ``amo`` applied to the old value and ``data``.
 * ``DC_LR`` reads like a load and sets the cache's reservation on the aligned 8-byte word.
@@ -286,8 +286,10 @@ this hart to that word. The block never sends a store that has not committed, so
 the reservation.
 
 When requests meet on one address, the cache performs them in the order in which it takes them, and among requests
-taken in one cycle in lane order, lane 0 first. The block relies on this order only between stores, AMOs, LR and SC,
-which it sends in program order, and it never offers two stores to overlapping bytes in one cycle. The order of loads against each other and against stores at the cache is free,
+taken in one cycle in lane order, lane 0 first. The block relies on this order only between stores, AMOs, LR and SC.
+It sends an AMO, LR or SC only when every older store has been answered, it sends stores that share a byte in
+program order, and it never offers two stores to overlapping bytes in one cycle. Stores to disjoint bytes may be
+taken in any order. The order of loads against each other and against stores at the cache is free,
 because the block resolves load ordering itself (see the load-store chapter of the microarchitecture description).
 
 DTLB port

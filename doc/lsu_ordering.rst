@@ -97,7 +97,9 @@ Stores
 ------
 
 A store moves to the committed part of the SQ at commit and writes the cache
-later. The drain takes every lane that no load uses. A lane is forced for the
+later. Each cycle the SQ offers the four oldest committed stores that the cache
+has not yet taken, and the drain places them, oldest first, on the lanes that
+no load uses. A split store offers one half at a time. A lane is forced for the
 oldest committed store when any of these holds:
 
 * it has been passed over by loads for 16 cycles,
@@ -107,8 +109,12 @@ oldest committed store when any of these holds:
 Stores that share a byte are never presented in the same cycle. A younger store
 waits until every older store to an overlapping byte has been accepted, because
 a lane can reject the older one while accepting the younger. Stores to disjoint
-bytes may go in one cycle and in any order. The SQ entry is freed when the
-store's response arrives.
+bytes may go in one cycle and in any order, so a younger store can be taken
+while an older one is rejected. The SQ entry is freed when the store's response
+arrives, up to four entries per cycle from the head in program order.
+
+Committed stores are never killed or flushed. A reset abandons every store that
+has not been answered, as stated for the cache port.
 
 Atomics, fences and SFENCE.VMA
 ------------------------------

@@ -569,9 +569,14 @@ cycle after its address is written, so its marks never reach the ROB after its c
 Stores
 ~~~~~~
 
-Committed stores go to the cache one per cycle in program order, on the first lane that no load uses. A store that
-has waited 16 cycles, an SQ at least half full, or an AMO, LR, SC or FENCE at the ROB head waiting for the drain
-takes lane 3 even from a load. The SQ frees up to two written stores from its head per cycle.
+The SQ looks at a window of four committed entries from its drain pointer and offers every store in it that the
+cache has not taken, one half of a split store at a time. A store is held back while an older store in the window
+has an untaken half on one of its bytes. The offers are packed oldest first and placed on the lanes that no load or
+resent load uses, so a burst of stores drains at up to four per cycle. The drain pointer steps past the leading
+entries that are fully taken or atomic, and the head frees up to four written stores per cycle.
+
+The oldest offer is forced onto lane 3, even over a load, when it has waited 16 cycles, when the SQ is at least half
+full, or when an AMO, LR, SC or FENCE at the ROB head waits for the drain.
 
 Atomics and fences
 ~~~~~~~~~~~~~~~~~~

@@ -158,8 +158,8 @@ module fl_lsu
   accept_t [DC_LANES-1:0] load_accept;
   owned_resp_t [DC_LANES-1:0] owned_resp;
   resend_t resend;
-  resend_t drain;
-  logic drain_accept;
+  resend_t [DRAIN_WIDTH-1:0] drain;
+  logic [DRAIN_WIDTH-1:0] drain_accept;
   logic drain_force;
   logic atomic_accept;
   pipe_op_t lq_retry;
@@ -427,24 +427,27 @@ module fl_lsu
   logic store_forced;
   logic head_wait;
 
+  logic [DC_LANES-1:0] lane_store;
+  logic [DC_LANES-1:0][$clog2(DRAIN_WIDTH)-1:0] lane_drain;
+
   always_comb begin
     logic resend_placed;
-    logic drain_placed;
-    int   drain_lane;
+    int   drain_next;
 
     head_wait = ((atomic_state_r == ATOMIC_WAIT) && !o_store_drained) ||
         (barrier_active_r && (barrier_first_r == i_rob_head));
-    store_forced = drain.valid && (drain_force || head_wait);
+    store_forced = drain[0].valid && (drain_force || head_wait);
     resend_placed = 1'b0;
-    drain_placed = 1'b0;
-    drain_lane = DC_LANES - 1;
+    drain_next = 0;
     lane_used = '0;
+    lane_store = '0;
+    lane_drain = '0;
     o_dc_req = '0;
     lane_owner = '0;
     load_accept = '0;
     atomic_accept = 1'b0;
     atomic_lane_accept = 1'b0;
-    drain_accept = 1'b0;
+    drain_accept = '0;
 
     // Give the atomic lane 0 and a forced store the last lane
     if (atomic_ready) begin
@@ -461,7 +464,8 @@ module fl_lsu
     end
     if (store_forced) begin
       lane_used[DC_LANES-1] = 1'b1;
-      drain_placed = 1'b1;
+      lane_store[DC_LANES-1] = 1'b1;
+      drain_next = 1;
     end
 
     // Give each pipe its own lane for a load
@@ -474,7 +478,7 @@ module fl_lsu
       end
     end
 
-    // Fill the other lanes with a resent load and then the store drain
+    // Fill the other lanes with a resent load and then the stores, oldest first
     for (int l = 0; l < DC_LANES; l++) begin
       if (!lane_used[l] && resend.valid && !resend_placed) begin
         lane_used[l] = 1'b1;
@@ -482,17 +486,20 @@ module fl_lsu
         o_dc_req[l] = resend.req;
         lane_owner[l].half = resend.half;
         lane_owner[l].id = resend.id;
-      end else if (!lane_used[l] && drain.valid && !drain_placed) begin
+      end else if (!lane_used[l] && (drain_next < DRAIN_WIDTH) && drain[drain_next].valid) begin
         lane_used[l] = 1'b1;
-        drain_placed = 1'b1;
-        drain_lane   = l;
+        lane_store[l] = 1'b1;
+        lane_drain[l] = drain_next[$clog2(DRAIN_WIDTH)-1:0];
+        drain_next++;
       end
     end
-    if (drain_placed) begin
-      o_dc_req[drain_lane] = drain.req;
-      lane_owner[drain_lane].store = 1'b1;
-      lane_owner[drain_lane].half = drain.half;
-      lane_owner[drain_lane].id = drain.id;
+    for (int l = 0; l < DC_LANES; l++) begin
+      if (lane_store[l]) begin
+        o_dc_req[l] = drain[lane_drain[l]].req;
+        lane_owner[l].store = 1'b1;
+        lane_owner[l].half = drain[lane_drain[l]].half;
+        lane_owner[l].id = drain[lane_drain[l]].id;
+      end
     end
 
     for (int l = 0; l < DC_LANES; l++) begin
@@ -506,10 +513,12 @@ module fl_lsu
         load_accept[l].dword = o_dc_req[l].paddr[PADDR_W-1:3];
         load_accept[l].lanes = o_dc_req[l].mask;
       end
+      if (lane_store[l] && lane_take[l]) begin
+        drain_accept[lane_drain[l]] = 1'b1;
+      end
     end
     atomic_lane_accept = atomic_ready && lane_take[0];
     atomic_accept = atomic_lane_accept && (atomic_r.cls != UC_LR);
-    drain_accept = drain_placed && lane_take[drain_lane];
   end
 
   fl_lsu_tags u_tags (
@@ -553,6 +562,11 @@ module fl_lsu
       assert property (@(posedge clk) disable iff (!rst_n)
           o_dc_req_valid[l] && o_dc_req_valid[m] |-> o_dc_req[l].tag != o_dc_req[m].tag)
       else $error("lsu: lanes %0d and %0d offer tag %0d", m, l, o_dc_req[l].tag);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          o_dc_req_valid[l] && o_dc_req_valid[m] && (o_dc_req[l].op == DC_STORE) &&
+          (o_dc_req[m].op == DC_STORE) && (o_dc_req[l].paddr[PADDR_W-1:3] == o_dc_req[m].paddr[PADDR_W-1:3])
+          |-> !(|(o_dc_req[l].mask & o_dc_req[m].mask)))
+      else $error("lsu: stores on lanes %0d and %0d share a byte", m, l);
     end
   end
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -8,6 +8,7 @@ package fl_lsu_pkg;
   localparam int PAGE_DWORD_W = 9;
   localparam int DRAIN_AGE = 16;
   localparam int DRAIN_AGE_W = 5;
+  localparam int DRAIN_WIDTH = DC_LANES;
   localparam int PIPES = NUM_CLUSTERS;
 
   typedef logic [DWORD_W-1:0] dword_t;

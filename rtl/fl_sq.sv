@@ -28,10 +28,10 @@ module fl_sq
     output xlen_t  [DEPTH-1:0]            o_data,
     output logic   [DEPTH-1:0]            o_data_ready,
 
-    // Store drain
-    output resend_t o_drain,
-    input  logic    i_drain_accept,
-    output logic    o_drain_force,
+    // Store drain, oldest first
+    output resend_t [DRAIN_WIDTH-1:0] o_drain,
+    input  logic    [DRAIN_WIDTH-1:0] i_drain_accept,
+    output logic                      o_drain_force,
 
     // Atomic address part sent and answered
     input logic                 i_atomic_accept,
@@ -88,7 +88,6 @@ module fl_sq
   sq_id_t                                   commit_r;
   sq_id_t                                   tail_r;
   sq_id_t                                   drain_r;
-  logic                                     drain_half_r;
   lsq_count_t                               free_r;
   logic       [DRAIN_AGE_W-1:0]             drain_age_r;
 
@@ -96,7 +95,6 @@ module fl_sq
   sq_id_t                                   commit_nxt;
   sq_id_t                                   tail_nxt;
   sq_id_t                                   drain_nxt;
-  logic                                     drain_half_nxt;
   lsq_count_t                               count_nxt;
 
   logic       [      DEPTH-1:0]             live;
@@ -141,71 +139,135 @@ module fl_sq
     o_data_ready = ~atomic_r;
   end
 
-  // Present the oldest committed store
-  // Stores drain one at a time in program order, so two stores to one byte are never on the
-  // lanes together and a rejected store is never overtaken.
-  logic drain_atomic;
-  logic drain_valid;
-  logic drain_last_half;
+  // Look at the oldest committed stores not yet accepted
+  // A younger store is held back while an older store in the window still has an unaccepted
+  // half on a shared byte, because a lane can reject the older one and take the younger.
+  lsq_count_t                         committed;
+  sq_id_t     [DRAIN_WIDTH-1:0]       window_id;
+  index_t     [DRAIN_WIDTH-1:0]       window_index;
+  logic       [DRAIN_WIDTH-1:0]       window_valid;
+  logic       [DRAIN_WIDTH-1:0][HALVES-1:0] window_open;
+  logic       [DRAIN_WIDTH-1:0]       window_half;
+  logic       [DRAIN_WIDTH-1:0]       window_offer;
 
   always_comb begin
-    drain_atomic = atomic_r[drain_r.index];
-    drain_valid = before_bound(drain_r, commit_r) && (drain_r != commit_r);
-    drain_last_half = drain_half_r || !footprint_r[drain_r.index].split;
+    committed = lsq_distance(drain_r, commit_r, DEPTH);
+    for (int w = 0; w < DRAIN_WIDTH; w++) begin
+      window_id[w] = lsq_advance(drain_r, count_t'(w), DEPTH);
+      window_index[w] = window_id[w].index;
+      window_valid[w] = LSQ_COUNT_W'(w) < committed;
+      for (int g = 0; g < HALVES; g++) begin
+        window_open[w][g] = window_valid[w] && !atomic_r[window_index[w]] &&
+            !accepted_r[window_index[w]][g] && (g == 0 || footprint_r[window_index[w]].split);
+      end
+      window_half[w] = !window_open[w][0];
+      window_offer[w] = |window_open[w];
+    end
 
-    o_drain = '0;
-    o_drain.valid = drain_valid && !drain_atomic;
-    o_drain.id = drain_r;
-    o_drain.half = drain_half_r;
-    o_drain.req.op = DC_STORE;
-    o_drain.req.paddr = {
-      footprint_r[drain_r.index].dword[drain_half_r],
-      drain_half_r ? 3'b000 : vaddr_r[drain_r.index][2:0]
-    };
-    o_drain.req.size = size_r[drain_r.index];
-    o_drain.req.mask = footprint_r[drain_r.index].lanes[drain_half_r];
-    o_drain.req.data = data_r[drain_r.index];
-    o_drain.req.amo = AMO_SWAP;
-
-    drain_nxt = drain_r;
-    drain_half_nxt = drain_half_r;
-    if (drain_valid && drain_atomic) begin
-      drain_nxt = lsq_advance(drain_r, count_t'(1), DEPTH);
-      drain_half_nxt = 1'b0;
-    end else if (o_drain.valid && i_drain_accept) begin
-      if (drain_last_half) begin
-        drain_nxt = lsq_advance(drain_r, count_t'(1), DEPTH);
-        drain_half_nxt = 1'b0;
-      end else begin
-        drain_half_nxt = 1'b1;
+    // Hold back stores that share a byte with an older open half
+    for (int w = 1; w < DRAIN_WIDTH; w++) begin
+      for (int v = 0; v < w; v++) begin
+        for (int g = 0; g < HALVES; g++) begin
+          if (window_open[v][g] &&
+              (footprint_r[window_index[v]].dword[g] ==
+               footprint_r[window_index[w]].dword[window_half[w]]) &&
+              |(footprint_r[window_index[v]].lanes[g] &
+                footprint_r[window_index[w]].lanes[window_half[w]])) begin
+            window_offer[w] = 1'b0;
+          end
+        end
       end
     end
   end
 
-  // Force a lane for a store passed over too long or a queue half full
-  assign o_drain_force = o_drain.valid &&
-      ((drain_age_r >= DRAIN_AGE_W'(DRAIN_AGE)) || (DEPTH - int'(free_r) >= DEPTH / 2));
-
-  // Free written stores from the head, two per cycle
-  logic [1:0] head_step;
-  sq_id_t head_second;
+  // Pack the offers oldest first
+  logic [DRAIN_WIDTH-1:0][$clog2(DRAIN_WIDTH)-1:0] offer_slot;
+  logic [DRAIN_WIDTH-1:0]                          slot_accept;
 
   always_comb begin
-    head_second = lsq_advance(head_r, count_t'(1), DEPTH);
-    head_step   = '0;
-    if ((head_r != commit_r) && written_r[head_r.index][0] &&
-        (written_r[head_r.index][1] || !footprint_r[head_r.index].split)) begin
-      head_step = 2'd1;
-      if ((head_second != commit_r) && written_r[head_second.index][0] &&
-          (written_r[head_second.index][1] || !footprint_r[head_second.index].split)) begin
-        head_step = 2'd2;
+    int offers;
+    offers = 0;
+    o_drain = '0;
+    offer_slot = '0;
+    for (int w = 0; w < DRAIN_WIDTH; w++) begin
+      if (window_offer[w]) begin
+        offer_slot[offers] = w[$clog2(DRAIN_WIDTH)-1:0];
+        o_drain[offers].valid = 1'b1;
+        o_drain[offers].id = window_id[w];
+        o_drain[offers].half = window_half[w];
+        o_drain[offers].req.op = DC_STORE;
+        o_drain[offers].req.paddr = {
+          footprint_r[window_index[w]].dword[window_half[w]],
+          window_half[w] ? 3'b000 : vaddr_r[window_index[w]][2:0]
+        };
+        o_drain[offers].req.size = size_r[window_index[w]];
+        o_drain[offers].req.mask = footprint_r[window_index[w]].lanes[window_half[w]];
+        o_drain[offers].req.data = data_r[window_index[w]];
+        o_drain[offers].req.amo = AMO_SWAP;
+        offers++;
+      end
+    end
+  end
+
+  always_comb begin
+    slot_accept = '0;
+    for (int k = 0; k < DRAIN_WIDTH; k++) begin
+      if (o_drain[k].valid && i_drain_accept[k]) begin
+        slot_accept[offer_slot[k]] = 1'b1;
+      end
+    end
+  end
+
+  // Step past the leading entries that are fully accepted or atomic
+  logic [DRAIN_WIDTH-1:0] window_done;
+  count_t                 drain_step;
+
+  always_comb begin
+    logic counting;
+    counting = 1'b1;
+    drain_step = '0;
+    for (int w = 0; w < DRAIN_WIDTH; w++) begin
+      window_done[w] = window_valid[w];
+      for (int g = 0; g < HALVES; g++) begin
+        if (window_open[w][g] && !(slot_accept[w] && (window_half[w] == g[0]))) begin
+          window_done[w] = 1'b0;
+        end
+      end
+      if (counting && window_done[w]) begin
+        drain_step = drain_step + 1'b1;
+      end else begin
+        counting = 1'b0;
+      end
+    end
+    drain_nxt = lsq_advance(drain_r, drain_step, DEPTH);
+  end
+
+  // Force a lane for a store passed over too long or a queue half full
+  assign o_drain_force = o_drain[0].valid &&
+      ((drain_age_r >= DRAIN_AGE_W'(DRAIN_AGE)) || (DEPTH - int'(free_r) >= DEPTH / 2));
+
+  // Free written stores from the head, up to one per lane each cycle
+  count_t head_step;
+
+  always_comb begin
+    logic   counting;
+    index_t position;
+    counting  = 1'b1;
+    head_step = '0;
+    for (int k = 0; k < DRAIN_WIDTH; k++) begin
+      position = lsq_advance(head_r, count_t'(k), DEPTH).index;
+      if (counting && (LSQ_COUNT_W'(k) < lsq_distance(head_r, commit_r, DEPTH)) &&
+          written_r[position][0] && (written_r[position][1] || !footprint_r[position].split)) begin
+        head_step = head_step + 1'b1;
+      end else begin
+        counting = 1'b0;
       end
     end
   end
 
   // Move the pointers
   always_comb begin
-    head_nxt   = lsq_advance(head_r, count_t'(head_step), DEPTH);
+    head_nxt   = lsq_advance(head_r, head_step, DEPTH);
     commit_nxt = lsq_advance(commit_r, i_commit_count, DEPTH);
     tail_nxt   = tail_r;
     if (i_flush) begin
@@ -224,7 +286,6 @@ module fl_sq
       commit_r <= '0;
       tail_r <= '0;
       drain_r <= '0;
-      drain_half_r <= 1'b0;
       free_r <= LSQ_COUNT_W'(DEPTH);
       drain_age_r <= '0;
     end else begin
@@ -232,9 +293,8 @@ module fl_sq
       commit_r <= commit_nxt;
       tail_r <= tail_nxt;
       drain_r <= drain_nxt;
-      drain_half_r <= drain_half_nxt;
       free_r <= LSQ_COUNT_W'(DEPTH) - count_nxt;
-      if (!o_drain.valid || i_drain_accept) begin
+      if (!o_drain[0].valid || i_drain_accept[0]) begin
         drain_age_r <= '0;
       end else if (drain_age_r < DRAIN_AGE_W'(DRAIN_AGE)) begin
         drain_age_r <= drain_age_r + 1'b1;
@@ -245,7 +305,7 @@ module fl_sq
   assign o_tail = tail_r;
   assign o_free = free_r;
   assign o_store_drained = (head_r == commit_r);
-  assign o_event = i_drain_accept || i_atomic_accept;
+  assign o_event = (|i_drain_accept) || i_atomic_accept;
 
   // Hold back store completions for a cycle
   // The store marks younger loads in the stage after its address is written, and the marks
@@ -374,8 +434,10 @@ module fl_sq
     end else if (i_done_taken) begin
       done_pending_r[done_index] <= 1'b0;
     end
-    if (o_drain.valid && i_drain_accept) begin
-      accepted_r[drain_r.index][drain_half_r] <= 1'b1;
+    for (int k = 0; k < DRAIN_WIDTH; k++) begin
+      if (o_drain[k].valid && i_drain_accept[k]) begin
+        accepted_r[o_drain[k].id.index][o_drain[k].half] <= 1'b1;
+      end
     end
     if (i_atomic_accept) begin
       accepted_r[i_atomic_index][0] <= 1'b1;
@@ -427,6 +489,20 @@ module fl_sq
       commit_r, tail_r, DEPTH
   ))
   else $error("sq: commit of a store that was not allocated");
+  assert property (@(posedge clk) disable iff (!rst_n) lsq_distance(
+      head_r, drain_r, DEPTH
+  ) <= lsq_distance(
+      head_r, commit_r, DEPTH
+  ))
+  else $error("sq: drain pointer outside the committed stores");
+  for (genvar k = 1; k < DRAIN_WIDTH; k++) begin : g_drain_check
+    assert property (@(posedge clk) disable iff (!rst_n) o_drain[k].valid |-> o_drain[k-1].valid)
+    else $error("sq: drain offer %0d without offer %0d", k, k - 1);
+  end
+  for (genvar k = 0; k < DRAIN_WIDTH; k++) begin : g_accept_check
+    assert property (@(posedge clk) disable iff (!rst_n) i_drain_accept[k] |-> o_drain[k].valid)
+    else $error("sq: drain offer %0d accepted without being made", k);
+  end
   assert property (@(posedge clk) disable iff (!rst_n) i_retry_taken |-> o_retry.valid)
   else $error("sq: retry taken with none offered");
   assert property (@(posedge clk) disable iff (!rst_n) i_done_taken |-> o_done.valid)

@@ -134,6 +134,9 @@ module tb_lsu_smoke
   int kills;
   int kill_permille;
   int forwarded_checks;
+  int stores_taken;
+  int wide_drain_cycles;
+  int max_stores_taken;
   int group_start[$];
   int group_size[$];
   int last_group_start;
@@ -227,6 +230,24 @@ module tb_lsu_smoke
       dc_resp_valid <= '0;
       dc_req_ready  <= '0;
     end else begin
+      // Check that stores presented together share no byte
+      for (int l = 0; l < DC_LANES; l++) begin
+        for (int m = 0; m < l; m++) begin
+          if (dc_req_valid[l] && dc_req_valid[m] && dc_req[l].op == DC_STORE &&
+              dc_req[m].op == DC_STORE && (dc_req[l].paddr >> 3) == (dc_req[m].paddr >> 3) &&
+              (dc_req[l].mask & dc_req[m].mask) != 0)
+            fail($sformatf("stores on lanes %0d and %0d share a byte", m, l));
+        end
+      end
+
+      // Count the stores taken this cycle
+      stores_taken = 0;
+      for (int l = 0; l < DC_LANES; l++) begin
+        if (dc_req_valid[l] && dc_req_ready[l] && dc_req[l].op == DC_STORE) stores_taken++;
+      end
+      if (stores_taken > 1) wide_drain_cycles++;
+      if (stores_taken > max_stores_taken) max_stores_taken = stores_taken;
+
       for (int l = 0; l < DC_LANES; l++) begin
         if (dc_req_valid[l] && dc_req_ready[l]) begin
           longint unsigned word;
@@ -528,6 +549,8 @@ module tb_lsu_smoke
     kill_permille = 20;
     if ($value$plusargs("kill=%d", kill_permille));
     forwarded_checks = 0;
+    wide_drain_cycles = 0;
+    max_stores_taken = 0;
     cycle = 0;
     next_alloc = 0;
     next_commit = 0;
@@ -575,6 +598,9 @@ module tb_lsu_smoke
     end
     $display("lsu_smoke: %0d cycles, %0d load results, %0d replays, %0d kills", cycle,
              forwarded_checks, replays, kills);
+    $display("lsu_smoke: %0d cycles with more than one store taken, at most %0d in a cycle",
+             wide_drain_cycles, max_stores_taken);
+    if (max_stores_taken < 2) fail("the drain never had two stores taken in one cycle");
     if (errors == 0) $display("lsu_smoke: passed");
     else $fatal(1, "lsu_smoke: failed with %0d errors", errors);
     $finish;
