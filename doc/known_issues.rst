@@ -12,9 +12,6 @@ Rules not met
 
    * - Item
      - Reason
-   * - Store drain width
-     - The load-store ordering chapter lets the drain take every cache lane that no load uses. The SQ sends one
-       committed store per cycle, in program order, so a burst of stores drains at one per cycle.
    * - Access fault of a committed store
      - A cache error on a store arrives after the store has committed, so no precise exception can be raised. The
        LSU frees the entry and drops the error, as the interface specification states.
