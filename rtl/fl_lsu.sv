@@ -487,7 +487,7 @@ module fl_lsu
         lane_owner[l].half = resend.half;
         lane_owner[l].id = resend.id;
       end else if (!lane_used[l] && (drain_next < DRAIN_WIDTH) && drain[drain_next].valid) begin
-        lane_used[l] = 1'b1;
+        lane_used[l]  = 1'b1;
         lane_store[l] = 1'b1;
         lane_drain[l] = drain_next[$clog2(DRAIN_WIDTH)-1:0];
         drain_next++;

@@ -142,13 +142,13 @@ module fl_sq
   // Look at the oldest committed stores not yet accepted
   // A younger store is held back while an older store in the window still has an unaccepted
   // half on a shared byte, because a lane can reject the older one and take the younger.
-  lsq_count_t                         committed;
-  sq_id_t     [DRAIN_WIDTH-1:0]       window_id;
-  index_t     [DRAIN_WIDTH-1:0]       window_index;
-  logic       [DRAIN_WIDTH-1:0]       window_valid;
+  lsq_count_t                               committed;
+  sq_id_t     [DRAIN_WIDTH-1:0]             window_id;
+  index_t     [DRAIN_WIDTH-1:0]             window_index;
+  logic       [DRAIN_WIDTH-1:0]             window_valid;
   logic       [DRAIN_WIDTH-1:0][HALVES-1:0] window_open;
-  logic       [DRAIN_WIDTH-1:0]       window_half;
-  logic       [DRAIN_WIDTH-1:0]       window_offer;
+  logic       [DRAIN_WIDTH-1:0]             window_half;
+  logic       [DRAIN_WIDTH-1:0]             window_offer;
 
   always_comb begin
     committed = lsq_distance(drain_r, commit_r, DEPTH);
@@ -160,7 +160,7 @@ module fl_sq
         window_open[w][g] = window_valid[w] && !atomic_r[window_index[w]] &&
             !accepted_r[window_index[w]][g] && (g == 0 || footprint_r[window_index[w]].split);
       end
-      window_half[w] = !window_open[w][0];
+      window_half[w]  = !window_open[w][0];
       window_offer[w] = |window_open[w];
     end
 
@@ -219,12 +219,12 @@ module fl_sq
   end
 
   // Step past the leading entries that are fully accepted or atomic
-  logic [DRAIN_WIDTH-1:0] window_done;
-  count_t                 drain_step;
+  logic   [DRAIN_WIDTH-1:0] window_done;
+  count_t                   drain_step;
 
   always_comb begin
     logic counting;
-    counting = 1'b1;
+    counting   = 1'b1;
     drain_step = '0;
     for (int w = 0; w < DRAIN_WIDTH; w++) begin
       window_done[w] = window_valid[w];
@@ -250,14 +250,16 @@ module fl_sq
   count_t head_step;
 
   always_comb begin
-    logic   counting;
-    index_t position;
+    logic       counting;
+    index_t     position;
+    lsq_count_t waiting;
     counting  = 1'b1;
+    waiting   = lsq_distance(head_r, commit_r, DEPTH);
     head_step = '0;
     for (int k = 0; k < DRAIN_WIDTH; k++) begin
       position = lsq_advance(head_r, count_t'(k), DEPTH).index;
-      if (counting && (LSQ_COUNT_W'(k) < lsq_distance(head_r, commit_r, DEPTH)) &&
-          written_r[position][0] && (written_r[position][1] || !footprint_r[position].split)) begin
+      if (counting && (LSQ_COUNT_W'(k) < waiting) && written_r[position][0] &&
+          (written_r[position][1] || !footprint_r[position].split)) begin
         head_step = head_step + 1'b1;
       end else begin
         counting = 1'b0;
@@ -289,11 +291,11 @@ module fl_sq
       free_r <= LSQ_COUNT_W'(DEPTH);
       drain_age_r <= '0;
     end else begin
-      head_r <= head_nxt;
+      head_r   <= head_nxt;
       commit_r <= commit_nxt;
-      tail_r <= tail_nxt;
-      drain_r <= drain_nxt;
-      free_r <= LSQ_COUNT_W'(DEPTH) - count_nxt;
+      tail_r   <= tail_nxt;
+      drain_r  <= drain_nxt;
+      free_r   <= LSQ_COUNT_W'(DEPTH) - count_nxt;
       if (!o_drain[0].valid || i_drain_accept[0]) begin
         drain_age_r <= '0;
       end else if (drain_age_r < DRAIN_AGE_W'(DRAIN_AGE)) begin
