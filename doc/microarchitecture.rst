@@ -171,8 +171,10 @@ The trace gives one record per instruction, so a cracked instruction counts once
 (``commit_reg_t``) are registered, and their ``load`` and ``store`` bits mark the micro-ops that held an LQ entry
 (load, LR) or an SQ entry (store, and the address part of an AMO or SC).
 
-The run stops at the entries below. A replay or serializing redirect leaves in the same cycle as the commit records
-of the entries before it, and a trap or xRET redirect leaves the CSR unit one cycle later. After any of them the ROB
+The run stops at the entries below. A replay redirect leaves in the same cycle as the commit records of the entries
+before it. A serializing redirect and a trap or xRET redirect leave one cycle later, the serializing one from the ROB
+and the others from the CSR unit, so the DTLB flush of SFENCE.VMA or of a satp, mstatus or sstatus write is never
+later than the redirect. After any of them the ROB
 commits nothing more until the flush that the recovery unit raises.
 
 .. list-table::
@@ -212,7 +214,8 @@ the entry after it.
      - ``commit_reg_t [8]``, the committed micro-ops (C2)
    * - ``o_commit_redirect``
      - out
-     - ``commit_redirect_t``, a replay or serializing redirect, in the cycle of the commit records before it
+     - ``commit_redirect_t``, a replay redirect in the cycle of the commit records before it, or a serializing
+       redirect one cycle later
    * - ``o_trap_valid``, ``o_trap_irq``, ``o_trap_cause``, ``o_trap_pc``, ``o_trap_tval``
      - out
      - the trap taken at commit, to the CSR unit

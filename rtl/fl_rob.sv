@@ -114,6 +114,8 @@ module fl_rob
   xlen_t                                 trap_tval_nxt;
   commit_redirect_t                      redirect_r;
   commit_redirect_t                      redirect_nxt;
+  commit_redirect_t                      serialize_r;
+  logic                                  serialize_nxt;
   logic                                  commit_csr_r;
   logic                                  commit_mret_r;
   logic                                  commit_sret_r;
@@ -277,6 +279,10 @@ module fl_rob
   // the entries behind it may already be complete on the wrong path.
   assign branch_offset = rob_distance(head_r, i_branch.rob_id);
   assign open = !redirect_pending_r && !i_flush;
+
+  // Hold a serializing redirect one cycle longer, so that the DTLB flush that the CSR unit sends
+  // a cycle after SFENCE.VMA or a translation CSR write commits never comes after it
+  assign serialize_nxt = redirect_nxt.valid && (redirect_nxt.kind == REDIRECT_SERIALIZE);
 
   // Check the privilege of a system instruction at the head, where the state is current
   assign system_illegal = (head_mret && i_mret_illegal) || (head_sret && i_sret_illegal) ||
@@ -520,6 +526,7 @@ module fl_rob
       trap_pc_r       <= '0;
       trap_tval_r     <= '0;
       redirect_r      <= '0;
+      serialize_r     <= '0;
       commit_csr_r    <= 1'b0;
       commit_mret_r   <= 1'b0;
       commit_sret_r   <= 1'b0;
@@ -533,7 +540,8 @@ module fl_rob
       trap_cause_r    <= trap_cause_nxt;
       trap_pc_r       <= trap_pc_nxt;
       trap_tval_r     <= trap_tval_nxt;
-      redirect_r      <= redirect_nxt;
+      redirect_r      <= serialize_nxt ? '0 : redirect_nxt;
+      serialize_r     <= serialize_nxt ? redirect_nxt : '0;
       commit_csr_r    <= leave[0] && head_csr;
       commit_mret_r   <= leave[0] && head_mret;
       commit_sret_r   <= leave[0] && head_sret;
@@ -552,7 +560,7 @@ module fl_rob
   assign o_trap_cause      = trap_cause_r;
   assign o_trap_pc         = trap_pc_r;
   assign o_trap_tval       = trap_tval_r;
-  assign o_commit_redirect = redirect_r;
+  assign o_commit_redirect = serialize_r.valid ? serialize_r : redirect_r;
   assign o_commit_csr      = commit_csr_r;
   assign o_commit_mret     = commit_mret_r;
   assign o_commit_sret     = commit_sret_r;
