@@ -315,9 +315,9 @@ follow a lookup on that lane.
    * - ``sum``, ``mxr``
      - 1 each
      - the mstatus bits of those names
-   * - ``satp_mode``, ``asid``
-     - 4, 16
-     - the fields of satp
+   * - ``satp_mode``, ``asid``, ``root_ppn``
+     - 4, 16, 44
+     - the fields of satp, ``root_ppn`` being the page number of the root page table
    * - ``paddr``
      - 56
      - translated physical address

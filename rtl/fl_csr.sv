@@ -35,7 +35,6 @@ module fl_csr
 
   localparam int IRQ_BITS = 12;
   localparam int COUNTER_BITS = 32;
-  localparam int SATP_PPN_W = 44;
 
   typedef logic [CSR_ADDR_W-1:0] csr_addr_t;
   typedef logic [IRQ_BITS-1:0] irq_bits_t;
@@ -164,7 +163,7 @@ module fl_csr
   logic             [COUNTER_BITS-1:0] mcountinhibit_r;
   logic             [             3:0] satp_mode_r;
   logic             [      ASID_W-1:0] satp_asid_r;
-  logic             [  SATP_PPN_W-1:0] satp_ppn_r;
+  logic             [  ROOT_PPN_W-1:0] satp_ppn_r;
   xlen_t                               mcycle_r;
   xlen_t                               minstret_r;
   irq_t                                irq_r;
@@ -387,6 +386,7 @@ module fl_csr
     o_mem_ctx.mxr       = status_mxr_r;
     o_mem_ctx.satp_mode = satp_mode_r;
     o_mem_ctx.asid      = satp_asid_r;
+    o_mem_ctx.root_ppn  = satp_ppn_r;
   end
 
   // Redirect for a trap or xRET, and the DTLB flush

@@ -100,6 +100,7 @@ module fl_lsu_pipe
     o_tlb_req.mxr = i_mem_ctx.mxr;
     o_tlb_req.satp_mode = i_mem_ctx.satp_mode;
     o_tlb_req.asid = i_mem_ctx.asid;
+    o_tlb_req.root_ppn = i_mem_ctx.root_ppn;
   end
 
   // Hand store data of an AMO or SC to the LSU

@@ -72,6 +72,7 @@ package fl_pkg;
   localparam int DC_TAG_W = 4;
   localparam int DC_BYTES = 8;
   localparam int ASID_W = 16;
+  localparam int ROOT_PPN_W = 44;
 
   // Result ports of a cluster, in tag order
   localparam int PORT_ALU0 = 0;
@@ -529,6 +530,7 @@ package fl_pkg;
     logic mxr;
     logic [3:0] satp_mode;
     logic [ASID_W-1:0] asid;
+    logic [ROOT_PPN_W-1:0] root_ppn;
   } tlb_req_t;
 
   typedef struct packed {
@@ -553,6 +555,7 @@ package fl_pkg;
     logic mxr;
     logic [3:0] satp_mode;
     logic [ASID_W-1:0] asid;
+    logic [ROOT_PPN_W-1:0] root_ppn;
   } mem_ctx_t;
 
   // CSR access of a cluster's ALU 0: address in RR, read value in EX, and the
