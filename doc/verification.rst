@@ -206,6 +206,62 @@ a WFI waits there until an interrupt is pending and enabled in mie.
        each round, with cache misses and stalls
    * - ``top-corner-sc``
      - ``corner_sc_wrong_path.S`` against QEMU
+   * - ``top-sfence-remap``
+     - ``sfence_remap.S`` with the DTLB walking its page table: remapping, read-only, invalid, user and superpage
+       entries, clear A and D bits and a non-canonical address, on a clean run, a busy cache with 20% DTLB misses,
+       and 30% mispredicts
+   * - ``top-sfence-drain``
+     - ``sfence_drain.S`` (runs ``lsu_sfence_drain`` and ``lsu_sfence_drain_banks``): eight rounds of 16 stores and
+       a PTE store before SFENCE.VMA, with stores stalled 30% of the time and missing 60% up to 80 cycles, and
+       again with one bank and the common stress
+
+Translation and SFENCE.VMA
+--------------------------
+
+With ``+tlb_walk=1`` the DTLB model translates like a hardware TLB. A lookup is translated when ``satp_mode`` is 8
+(Sv39) and ``priv`` is below M. The model walks the Sv39 table in the cache model's memory, so it sees every store
+that the cache has taken, and keeps the leaf per virtual page. A flush on ``o_tlb_flush`` or a reset drops every kept
+leaf. A walk that faults is not kept. The DTLB port carries no root page number, so the run gives it with
+``+tlb_root_ppn``, and the programs build their table at 0x80000 and write that page into satp. Without
+``+tlb_walk`` the model maps every address to itself as before.
+
+The reference model translates every data access under Sv39 in the same way, with MPRV applied. Instruction fetch is
+not translated, because the front-end model fetches from the program image by PC, so the programs map their code to
+itself. Both models never write a PTE. A leaf with A clear, or with D clear for a store or AMO, raises a page fault
+(cause 13 or 15), as the privileged specification allows. PTE bits 63 to 54 must be zero. Sv48 is not modelled, so
+under satp mode 9 both models leave addresses untranslated.
+
+``fl_tb_sfence_check`` watches the ports in every top-level run and checks each SFENCE.VMA that commits without a
+trap against the rules of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Flush time
+     - ``o_tlb_flush.valid`` in the cycle after the commit record, with ``all_addr`` and ``all_asid`` set
+   * - Store drain
+     - at the flush, every byte of every store committed before the SFENCE.VMA has been taken by the cache and
+       every such store has been answered
+   * - Redirect
+     - the next redirect is ``REDIRECT_SERIALIZE`` to the PC after the SFENCE.VMA, in the cycle of the flush or
+       later
+   * - Younger accesses
+     - with ``+sfence_younger_page=P`` and ``+sfence_younger_pages=N``, the cache takes no access to page P + k
+       (k below N) before the (k + 1)-th SFENCE.VMA of the run commits
+   * - Case reached
+     - with ``+sfence_min_waits=N``, at least N SFENCE.VMA found a store committed and unwritten when the last older
+       instruction committed, checked at the exit call
+
+The rule on younger accesses follows from the load-store unit's barrier, which holds a load younger than an
+SFENCE.VMA before its store-queue search until the SFENCE.VMA has left the ROB, and from stores reaching the cache
+only after they commit. DTLB lookups of the younger pages before their flush are counted and reported but not
+failed. A load looks up the
+DTLB before it waits behind the SFENCE.VMA, and the redirect discards it, so the lookup is allowed.
+``sfence_remap.S`` checks the other half of the rule end to end. The DTLB model keeps the leaf that a younger load
+looked up before the flush, so a load that used it after the SFENCE.VMA would read the old page and disagree with
+the reference model.
 
 Corner cases
 ------------
@@ -329,6 +385,9 @@ size of the sweep list is kept. The default build is optimized, because it runs 
    * - ``+tlb_miss``, ``+tlb_fault_page``
      - 0, none
      - percentage of DTLB misses, and a page number whose accesses fault
+   * - ``+tlb_walk``, ``+tlb_root_ppn``
+     - 0, none
+     - translate Sv39 accesses by walking the table whose root is at this page number
    * - ``+store_bound``
      - none
      - most cycles from a store's commit until the cache takes its bytes
@@ -414,5 +473,3 @@ and resets. To repeat one run, start ``build/lsu_default/Vlsu_default +test=NAME
    * - ``lsu_load_stream``
      - 2,400 independent all-hit loads, reporting loads per cycle and the load-to-use latency. ``make test-lsu``
        measures 4.00 loads per cycle, with the tag 4 cycles and the value 6 cycles after address generation.
-   * - ``lsu_sfence_drain``
-     - not written, because SFENCE.VMA and the DTLB flush belong to the CSR unit, outside ``fl_lsu``

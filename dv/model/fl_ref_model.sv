@@ -104,6 +104,9 @@ package fl_ref_pkg;
   localparam int MSTATUS_TW = 21;
   localparam int MSTATUS_TSR = 22;
 
+  localparam int MSTATUS_SUM = 18;
+  localparam int MSTATUS_MXR = 19;
+
   // Writable and visible fields
   localparam u64_t MSTATUS_WRITE_MASK = 64'h0000_0000_007E_19AA;
   localparam u64_t MSTATUS_FIXED = 64'h0000_000A_0000_0000;
@@ -121,6 +124,19 @@ package fl_ref_pkg;
 
   // RV64 with A, C, I, M, S and U
   localparam u64_t MISA_VALUE = 64'h8000_0000_0014_1105;
+
+  // Sv39 page-table entries
+  localparam logic [3:0] SATP_MODE_SV39 = 4'd8;
+  localparam int PAGE_SHIFT = 12;
+  localparam int VPN_W = 9;
+  localparam int PTE_V = 0;
+  localparam int PTE_R = 1;
+  localparam int PTE_W = 2;
+  localparam int PTE_X = 3;
+  localparam int PTE_U = 4;
+  localparam int PTE_A = 6;
+  localparam int PTE_D = 7;
+  localparam int PTE_PPN_LO = 10;
 
   // Retired instruction. insn holds the bits in memory (16 for a compressed
   // instruction) and expanded the word the back end decodes, which is insn
@@ -431,6 +447,52 @@ package fl_ref_pkg;
     endcase
   endfunction
 
+  // Check a PTE read by a walk. Bits 54 to 63 are reserved, because no
+  // extension that defines them is implemented.
+  function automatic bit pte_invalid(u64_t pte);
+    return !pte[PTE_V] || (!pte[PTE_R] && pte[PTE_W]) || pte[63:54] != 0;
+  endfunction
+
+  function automatic bit pte_leaf(u64_t pte);
+    return pte[PTE_R] || pte[PTE_X];
+  endfunction
+
+  // Index into the table of a walk level, 2 for the root
+  function automatic u64_t vpn_index(u64_t vaddr, int level);
+    return (vaddr >> (PAGE_SHIFT + VPN_W * level)) & ((64'd1 << VPN_W) - 64'd1);
+  endfunction
+
+  function automatic u64_t pte_table(u64_t pte);
+    return {20'd0, pte[53:PTE_PPN_LO]} << PAGE_SHIFT;
+  endfunction
+
+  // Whether a leaf found at a level allows a data access. No walk sets A or
+  // D, so a leaf with A clear, or D clear for a store or AMO, faults.
+  function automatic bit pte_allows(u64_t pte, int level, bit is_store, level_e mode, bit sum,
+                                    bit mxr);
+    u64_t superpage_mask;
+    superpage_mask = (64'd1 << (VPN_W * level)) - 64'd1;
+    if (((pte >> PTE_PPN_LO) & superpage_mask) != 0) return 0;
+    if (!pte[PTE_A] || (is_store && !pte[PTE_D])) return 0;
+    if (is_store ? !pte[PTE_W] : !(pte[PTE_R] || (mxr && pte[PTE_X]))) return 0;
+    if (mode == LEVEL_U) return pte[PTE_U];
+    return !pte[PTE_U] || sum;
+  endfunction
+
+  // Physical address of a leaf, with the virtual page bits below a superpage
+  function automatic u64_t pte_paddr(u64_t pte, int level, u64_t vaddr);
+    u64_t superpage_mask;
+    u64_t page;
+    superpage_mask = (64'd1 << (VPN_W * level)) - 64'd1;
+    page = ({20'd0, pte[53:PTE_PPN_LO]} & ~superpage_mask) |
+        ((vaddr >> PAGE_SHIFT) & superpage_mask);
+    return (page << PAGE_SHIFT) | {52'd0, vaddr[PAGE_SHIFT-1:0]};
+  endfunction
+
+  function automatic bit canonical_sv39(u64_t vaddr);
+    return vaddr[63:38] == '0 || vaddr[63:38] == '1;
+  endfunction
+
   class fl_ref_model;
     u64_t x[32];
     u64_t pc;
@@ -493,6 +555,8 @@ package fl_ref_pkg;
     protected u64_t st_addr;
     protected u64_t st_data;
     protected int unsigned st_size;
+    protected u64_t access_paddr[8];
+    protected u64_t st_paddr[8];
     protected bit cycle_written;
     protected bit instret_written;
 
@@ -826,11 +890,66 @@ package fl_ref_pkg;
       wb_value = value;
     endfunction
 
-    protected function void queue_store(u64_t addr, int unsigned size, u64_t data);
+    // Queue a store to the bytes that the access in progress has mapped
+    protected function void queue_store(int unsigned size, u64_t data);
       st_valid = 1;
-      st_addr  = addr;
+      st_paddr = access_paddr;
+      st_addr  = access_paddr[0];
       st_size  = size;
       st_data  = (size == 8) ? data : data & ((64'd1 << (size * 8)) - 1);
+    endfunction
+
+    // Sv39 translation of one data address, with MPRV applied. The front end
+    // fetches without translation, so instruction fetch is never translated.
+    protected function bit translate(u64_t vaddr, bit is_store, output u64_t paddr);
+      level_e mode;
+      u64_t   table_addr;
+      u64_t   pte;
+      paddr = vaddr;
+      mode  = (priv == LEVEL_M && mstatus[MSTATUS_MPRV]) ? level_e'(mstatus[MSTATUS_MPP_LO+:2]) :
+          priv;
+      if (satp[63:60] != SATP_MODE_SV39 || mode == LEVEL_M) return 1;
+      if (!canonical_sv39(vaddr)) return 0;
+      table_addr = {20'd0, satp[43:0]} << PAGE_SHIFT;
+      for (int level = 2; level >= 0; level--) begin
+        pte = read_mem(table_addr + (vpn_index(vaddr, level) << 3), 8);
+        if (pte_invalid(pte)) return 0;
+        if (pte_leaf(pte)) begin
+          if (!pte_allows(pte, level, is_store, mode, mstatus[MSTATUS_SUM], mstatus[MSTATUS_MXR]))
+            return 0;
+          paddr = pte_paddr(pte, level, vaddr);
+          return 1;
+        end
+        table_addr = pte_table(pte);
+      end
+      return 0;
+    endfunction
+
+    // Translate every byte of a data access into access_paddr, once per page,
+    // and raise a page fault at the access address if a page fails
+    protected function bit map_access(u64_t vaddr, int unsigned size, bit is_store);
+      u64_t byte_vaddr;
+      u64_t page_vaddr;
+      u64_t page_paddr;
+      for (int unsigned i = 0; i < size; i++) begin
+        byte_vaddr = vaddr + u64_t'(i);
+        if (i == 0 || byte_vaddr[PAGE_SHIFT-1:0] == 0) begin
+          page_vaddr = byte_vaddr;
+          if (!translate(byte_vaddr, is_store, page_paddr)) begin
+            raise(is_store ? EXC_STORE_PAGE : EXC_LOAD_PAGE, vaddr);
+            return 0;
+          end
+        end
+        access_paddr[i] = page_paddr + (byte_vaddr - page_vaddr);
+      end
+      return 1;
+    endfunction
+
+    protected function u64_t read_mapped(int unsigned size);
+      u64_t value;
+      value = '0;
+      for (int unsigned i = 0; i < size; i++) value[i*8+:8] = read_byte(access_paddr[i]);
+      return value;
     endfunction
 
     // Raise the armed fault if it matches this access
@@ -1027,16 +1146,17 @@ package fl_ref_pkg;
         return;
       end
       if (data_fault(funct5 != 5'b00010, a)) return;
+      if (!map_access(a, size, funct5 != 5'b00010)) return;
 
       case (funct5)
         5'b00010: begin
-          write_rd(insn[11:7], sext_bytes(read_mem(a, size), size));
+          write_rd(insn[11:7], sext_bytes(read_mapped(size), size));
           resv_valid = 1;
-          resv_word  = a >> 3;
+          resv_word  = access_paddr[0] >> 3;
         end
         5'b00011: begin
-          if (resv_valid && resv_word == a >> 3) begin
-            queue_store(a, size, b);
+          if (resv_valid && resv_word == access_paddr[0] >> 3) begin
+            queue_store(size, b);
             write_rd(insn[11:7], 64'd0);
           end else begin
             write_rd(insn[11:7], 64'd1);
@@ -1044,8 +1164,8 @@ package fl_ref_pkg;
           resv_valid = 0;
         end
         default: begin
-          value = sext_bytes(read_mem(a, size), size);
-          queue_store(a, size, amo_result(funct5, value, sext_bytes(b, size)));
+          value = sext_bytes(read_mapped(size), size);
+          queue_store(size, amo_result(funct5, value, sext_bytes(b, size)));
           write_rd(insn[11:7], value);
         end
       endcase
@@ -1184,8 +1304,8 @@ package fl_ref_pkg;
           end
           addr = a + imm_i;
           size = 1 << funct3[1:0];
-          if (data_fault(0, addr)) return;
-          write_rd(rd, funct3[2] ? read_mem(addr, size) : sext_bytes(read_mem(addr, size), size));
+          if (data_fault(0, addr) || !map_access(addr, size, 0)) return;
+          write_rd(rd, funct3[2] ? read_mapped(size) : sext_bytes(read_mapped(size), size));
         end
         OPC_STORE: begin
           if (funct3[2]) begin
@@ -1194,8 +1314,8 @@ package fl_ref_pkg;
           end
           addr = a + imm_s;
           size = 1 << funct3[1:0];
-          if (data_fault(1, addr)) return;
-          queue_store(addr, size, b);
+          if (data_fault(1, addr) || !map_access(addr, size, 1)) return;
+          queue_store(size, b);
         end
         OPC_OP_IMM: exec_op_imm(insn, a);
         OPC_OP_IMM32: exec_op_imm32(insn, a);
@@ -1267,9 +1387,10 @@ package fl_ref_pkg;
 
         // A committed store ends an overlapping reservation
         if (st_valid) begin
-          write_mem(st_addr, st_size, st_data);
-          if (st_addr >> 3 == resv_word || (st_addr + u64_t'(st_size) - 64'd1) >> 3 == resv_word)
-            resv_valid = 0;
+          for (int unsigned i = 0; i < st_size; i++) begin
+            write_byte(st_paddr[i], st_data[i*8+:8]);
+            if (st_paddr[i] >> 3 == resv_word) resv_valid = 0;
+          end
           rec.store = 1;
           rec.store_addr = st_addr;
           rec.store_data = st_data;

@@ -17,40 +17,119 @@ module fl_tb_dtlb
     input  tlb_flush_t                i_flush
 );
 
-  localparam int PAGE_SHIFT = 12;
+  // Leaf found by a walk, kept per virtual page
+  typedef struct {
+    u64_t pte;
+    int   level;
+  } tlb_entry_t;
 
   int miss_percent;
   u64_t fault_page;
   fl_tb_random random;
 
+  // Page-table walks
+  bit walk_enabled;
+  u64_t root_ppn;
+  tlb_entry_t entries[u64_t];
+
   // Statistics
   longint unsigned lookups;
   longint unsigned faults;
   longint unsigned flushes;
+  longint unsigned walks;
+  longint unsigned walk_faults;
+  longint unsigned hits;
+  longint unsigned dropped;
 
   initial begin
     miss_percent = plusarg_int("tlb_miss", 0);
     fault_page = plusarg_hex("tlb_fault_page", '1);
+    walk_enabled = plusarg_int("tlb_walk", 0) != 0;
+    root_ppn = plusarg_hex("tlb_root_ppn", '1);
+    if (walk_enabled && root_ppn == '1) $fatal(1, "DTLB: +tlb_walk needs +tlb_root_ppn=PPN");
     random = new(plusarg_int("seed", 1), 3);
     lookups = 0;
     faults = 0;
     flushes = 0;
+    walks = 0;
+    walk_faults = 0;
+    hits = 0;
+    dropped = 0;
   end
 
-  // Map every page to itself, except the one chosen to fault
+  // Walk the Sv39 table in the cache model's memory. The port carries no
+  // root, so the run names the page that the program writes into satp.
+  function automatic bit walk(u64_t vaddr, output tlb_entry_t entry);
+    u64_t table_addr;
+    table_addr = root_ppn << PAGE_SHIFT;
+    walks++;
+    for (int level = 2; level >= 0; level--) begin
+      entry.pte = data_memory.read_dword((table_addr + (vpn_index(vaddr, level) << 3)) >> 3);
+      entry.level = level;
+      if (pte_invalid(entry.pte)) return 0;
+      if (pte_leaf(entry.pte)) return 1;
+      table_addr = pte_table(entry.pte);
+    end
+    return 0;
+  endfunction
+
+  // Translate through the cached leaf of the page, walking on a miss.
+  // Faulting walks are not kept, as in a hardware TLB.
+  function automatic bit translate(tlb_req_t req, output logic [PADDR_W-1:0] paddr);
+    tlb_entry_t entry;
+    u64_t page;
+    paddr = req.vaddr[PADDR_W-1:0];
+    if (!walk_enabled || req.satp_mode != SATP_MODE_SV39 || req.priv == PRIV_M) return 1;
+    if (!canonical_sv39(req.vaddr)) return 0;
+    page = req.vaddr >> PAGE_SHIFT;
+    if (entries.exists(page)) begin
+      entry = entries[page];
+      hits++;
+    end else if (walk(req.vaddr, entry)) begin
+      entries[page] = entry;
+    end else begin
+      walk_faults++;
+      return 0;
+    end
+    if (!pte_allows(
+            entry.pte,
+            entry.level,
+            req.access != ACCESS_LOAD,
+            level_e'(req.priv),
+            req.sum,
+            req.mxr
+        )) begin
+      return 0;
+    end
+    paddr = PADDR_W'(pte_paddr(entry.pte, entry.level, req.vaddr));
+    return 1;
+  endfunction
+
+  // Answer every lookup, after a flush of the same cycle
   initial begin
     bit miss;
     bit fault;
+    logic [PADDR_W-1:0] paddr;
     tlb_resp_t [DC_LANES-1:0] responses;
     forever begin
       @(posedge clk);
+      if (!rst_n || i_flush.valid) begin
+        dropped += longint'(entries.num());
+        entries.delete();
+      end
+      if (rst_n && i_flush.valid) flushes++;
       for (int lane = 0; lane < DC_LANES; lane++) begin
         if (rst_n && i_req_valid[lane]) begin
           lookups++;
           miss  = random.chance(miss_percent);
-          fault = !miss && (i_req[lane].vaddr >> PAGE_SHIFT) == fault_page;
+          fault = 0;
+          paddr = i_req[lane].vaddr[PADDR_W-1:0];
+          if (!miss) begin
+            fault = (i_req[lane].vaddr >> PAGE_SHIFT) == fault_page ||
+                !translate(i_req[lane], paddr);
+          end
           if (fault) faults++;
-          responses[lane].paddr = i_req[lane].vaddr[PADDR_W-1:0];
+          responses[lane].paddr = paddr;
           responses[lane].miss = miss;
           responses[lane].page_fault = fault;
           responses[lane].access_fault = 1'b0;
@@ -60,13 +139,16 @@ module fl_tb_dtlb
         end
       end
       o_resp <= responses;
-      if (rst_n && i_flush.valid) flushes++;
     end
   end
 
   final begin
     $display("%s: DTLB answered %0d lookups, %0d page faults, %0d flushes", test_name, lookups,
              faults, flushes);
+    if (walk_enabled) begin
+      $display("%s: DTLB walked %0d times (%0d faults), %0d hits, %0d entries flushed", test_name,
+               walks, walk_faults, hits, dropped);
+    end
   end
 
 endmodule

@@ -10,7 +10,7 @@ priv_needs = $(if $(PRIV_FULL_RUN),tb-build,$(foreach config,$(1),$(call priv_bi
 
 # Programs that start from reset in M mode and check themselves
 PRIV_MACHINE_PROGS := priv_exc priv_csr priv_mem_exc irq_timer irq_nested irq_deleg corner_irq_fault \
-	corner_irq_wfi corner_irq_atomic
+	corner_irq_wfi corner_irq_atomic sfence_remap sfence_drain
 PRIV_RAND_SEEDS := 1 2 3 4 5 6
 PRIV_RAND_PROGS := $(addprefix priv_rand_,$(PRIV_RAND_SEEDS))
 MACHINE_PROGS += $(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS)
@@ -173,6 +173,40 @@ CORNER_SC_JOBS = $(call tb_job,top-corner-sc,default,corner_sc_wrong_path,corner
 .PHONY: top-corner-sc
 top-corner-sc: $(call priv_needs,default,corner_sc_wrong_path,corner_sc_wrong_path)
 	@$(call tb_execute,top-corner-sc,$(CORNER_SC_JOBS),corner_sc_wrong_path)
+
+# The DTLB walks the Sv39 table that the SFENCE.VMA programs build at
+# 0x80000, also in their own case targets
+SFENCE_WALK := +tlb_walk=1 +tlb_root_ppn=80
+TB_CASE_ARGS_sfence_remap := $(SFENCE_WALK)
+TB_CASE_ARGS_sfence_drain := $(SFENCE_WALK)
+
+# Remapping with SFENCE.VMA, on a clean run, a busy cache and a mispredicting front end
+SFENCE_REMAP_RUNS := remap_clean remap_stress remap_mispredict
+SFENCE_REMAP_JOBS = \
+	$(call tb_job,top-sfence-remap,default,remap_clean,sfence_remap,$(TB_CLEAN) $(SFENCE_WALK)) \
+	$(call tb_job,top-sfence-remap,default,remap_stress,sfence_remap,$(SFENCE_WALK) +tlb_miss=20 \
+	  $(TB_STRESS) +seed=2) \
+	$(call tb_job,top-sfence-remap,default,remap_mispredict,sfence_remap,$(BR_STRESS) $(SFENCE_WALK) \
+	  +mispredict=30 +seed=3)
+.PHONY: top-sfence-remap
+top-sfence-remap: $(call priv_needs,default,sfence_remap)
+	@$(call tb_execute,top-sfence-remap,$(SFENCE_REMAP_JOBS),$(SFENCE_REMAP_RUNS))
+
+# SFENCE.VMA at the ROB head behind stores that the cache is slow to take and
+# answer. Page k of the program's younger pages is touched only after its
+# k-th SFENCE.VMA, and every SFENCE.VMA must find stores still unwritten.
+SFENCE_DRAIN_RUNS := lsu_sfence_drain lsu_sfence_drain_banks
+SFENCE_DRAIN_ARGS = $(SFENCE_WALK) +sfence_check=1 +sfence_younger_page=$$YOUNGER_PAGE +sfence_younger_pages=8 \
+	+sfence_min_waits=8
+SFENCE_DRAIN_JOBS = \
+	$(call tb_job,top-sfence-drain,default,lsu_sfence_drain,sfence_drain,$(SFENCE_DRAIN_ARGS) \
+	  +fe_bubble=0 +dc_stall=30 +dc_miss=60 +dc_miss_latency=80 +seed=4) \
+	$(call tb_job,top-sfence-drain,default,lsu_sfence_drain_banks,sfence_drain,$(SFENCE_DRAIN_ARGS) \
+	  +dc_banks=1 +dc_miss=40 +dc_miss_latency=60 $(TB_STRESS) +seed=5)
+.PHONY: top-sfence-drain
+top-sfence-drain: $(call priv_needs,default,sfence_drain)
+	@YOUNGER_PAGE=$(call tb_fault_page,sfence_drain,younger); export YOUNGER_PAGE; \
+	$(call tb_execute,top-sfence-drain,$(SFENCE_DRAIN_JOBS),$(SFENCE_DRAIN_RUNS))
 
 # Targets in make test
 TOP_TESTS += top-br-rand top-br-nested top-br-jalr top-br-ckpt top-corner-pick top-priv top-priv-rand \

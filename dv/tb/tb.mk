@@ -2,7 +2,7 @@
 
 TB_SOURCES := $(RTL_FILES) dv/model/fl_ref_model.sv dv/tb/fl_tb_pkg.sv dv/tb/fl_tb_frontend.sv \
 	dv/tb/fl_tb_dcache.sv dv/tb/fl_tb_dtlb.sv dv/tb/fl_tb_irq.sv dv/tb/fl_tb_checker.sv \
-	dv/tb/fl_tb_recover_probe.sv dv/tb/tb_top.sv
+	dv/tb/fl_tb_recover_probe.sv dv/tb/fl_tb_sfence_check.sv dv/tb/tb_top.sv
 
 # Lighter C++ optimization builds three times faster and simulates as fast.
 # The sweep builds run only short programs, so they are not optimized at all.
@@ -76,7 +76,8 @@ TB_CASE_KNOWN_FAIL := $(PRIV_CASE_KNOWN_FAIL)
 define tb_case
 .PHONY: top-$(1)
 top-$(1): $(call tb_needs,default,$(1))
-	@$$(call tb_execute,top-$(1),$$(call tb_job,top-$(1),default,$(1),$(1),$$(TB_STRESS) +seed=1),$(1))
+	@$$(call tb_execute,top-$(1),$$(call tb_job,top-$(1),default,$(1),$(1),$$(TB_STRESS) \
+	  $$(TB_CASE_ARGS_$(1)) +seed=1),$(1))
 endef
 $(foreach p,$(TB_CASES),$(eval $(call tb_case,$(p))))
 TOP_TESTS += $(addprefix top-,$(filter-out $(TB_CASE_KNOWN_FAIL),$(TB_CASES)))

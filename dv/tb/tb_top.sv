@@ -100,6 +100,23 @@ module tb_top;
       .i_flush    (tlb_flush)
   );
 
+  fl_tb_sfence_check sfence_check (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_dc_req_valid  (dc_req_valid),
+      .i_dc_req_ready  (dc_req_ready),
+      .i_dc_req        (dc_req),
+      .i_dc_resp_valid (dc_resp_valid),
+      .i_dc_resp       (dc_resp),
+      .i_tlb_req_valid (tlb_req_valid),
+      .i_tlb_req       (tlb_req),
+      .i_tlb_flush     (tlb_flush),
+      .i_redirect_valid(redirect_valid),
+      .i_redirect_pc   (redirect_pc),
+      .i_redirect_kind (redirect_kind),
+      .i_trace_commit  (trace_commit)
+  );
+
   fl_tb_irq irq_source (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -1,0 +1,154 @@
+# SFENCE.VMA behind a burst of stores
+# The program exits with a0 = 0, or with the number of the first failed
+# check. Round k stores a burst and a window PTE, fences, and only then
+# touches page k of the younger pages.
+  .option norvc
+
+  .equ ROOT, 0x80000
+  .equ LEVEL1, 0x81000
+  .equ LEVEL0, 0x82000
+  .equ WINDOW, 0x100000
+  .equ WINDOW_PTE, LEVEL0 + (WINDOW >> 12) * 8
+  .equ ROUNDS, 8
+  .equ BURST, 16
+
+  # PTE bits
+  .equ PTE_V, 0x01
+  .equ PTE_R, 0x02
+  .equ PTE_W, 0x04
+  .equ PTE_X, 0x08
+  .equ PTE_A, 0x40
+  .equ PTE_D, 0x80
+  .equ PTE_RW, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D
+
+  .macro expect_equal reg, other
+  addi  s11, s11, 1
+  bne   \reg, \other, fail
+  .endm
+
+  .text
+  .globl _start
+_start:
+  li    s11, 0
+  la    t0, mhandler
+  csrw  mtvec, t0
+
+  # Map the first 2 MiB to itself
+  li    t0, LEVEL0
+  li    t1, 0
+  li    t2, 512
+1:
+  slli  t3, t1, 10
+  ori   t3, t3, PTE_RW | PTE_X
+  sd    t3, 0(t0)
+  addi  t0, t0, 8
+  addi  t1, t1, 1
+  bne   t1, t2, 1b
+
+  # Link the levels
+  li    t0, ROOT
+  li    t1, ((LEVEL1 >> 12) << 10) | PTE_V
+  sd    t1, 0(t0)
+  li    t0, LEVEL1
+  li    t1, ((LEVEL0 >> 12) << 10) | PTE_V
+  sd    t1, 0(t0)
+
+  # PTEs of the two pages that the window alternates between
+  la    s4, page_a
+  srli  s4, s4, 12
+  slli  s4, s4, 10
+  ori   s4, s4, PTE_RW
+  la    s5, page_b
+  srli  s5, s5, 12
+  slli  s5, s5, 10
+  ori   s5, s5, PTE_RW
+  li    s7, WINDOW_PTE
+  sd    s5, 0(s7)
+
+  # Turn on Sv39 and drop to S mode
+  li    t0, (8 << 60) | (ROOT >> 12)
+  csrw  satp, t0
+  li    t0, 0x1800
+  csrc  mstatus, t0
+  li    t0, 0x800
+  csrs  mstatus, t0
+  la    t0, in_s
+  csrw  mepc, t0
+  mret
+
+in_s:
+  li    s6, WINDOW
+  li    s8, 0
+  la    s9, younger
+  la    s10, burst
+
+round:
+  # Store a burst, then point the window at page a in even rounds and page b in odd ones
+  li    t1, BURST
+  mv    t2, s10
+  slli  t3, s8, 32
+2:
+  add   t4, t3, t1
+  sd    t4, 0(t2)
+  addi  t2, t2, 8
+  addi  t1, t1, -1
+  bnez  t1, 2b
+  andi  t0, s8, 1
+  mv    t5, s4
+  beqz  t0, 3f
+  mv    t5, s5
+3:
+  sd    t5, 0(s7)
+  sfence.vma
+
+  # Read the younger page of this round, the window and the first burst store
+  ld    t1, 0(s9)
+  li    t2, 0x700
+  add   t2, t2, s8
+  expect_equal t1, t2
+  ld    t1, 0(s6)
+  srli  t5, t5, 10
+  slli  t5, t5, 12
+  ld    t2, 0(t5)
+  expect_equal t1, t2
+  ld    t1, 0(s10)
+  addi  t2, t3, BURST
+  expect_equal t1, t2
+
+  li    t0, 4096
+  add   s9, s9, t0
+  addi  s10, s10, BURST * 8
+  addi  s8, s8, 1
+  li    t0, ROUNDS
+  blt   s8, t0, round
+
+  li    a0, 0
+  li    a7, 93
+  ecall
+
+fail:
+  mv    a0, s11
+  li    a7, 93
+  ecall
+
+  # Nothing should trap on the way
+  .balign 4
+mhandler:
+  li    s11, 1000
+  j     fail
+
+  .data
+  .balign 4096
+page_a:
+  .dword 0xa0a0a0a000000000
+  .balign 4096
+page_b:
+  .dword 0xb0b0b0b000000000
+  .balign 4096
+younger:
+  .irp k, 0, 1, 2, 3, 4, 5, 6, 7
+  .dword 0x700 + \k
+  .balign 4096
+  .endr
+burst:
+  .fill ROUNDS * BURST, 8, 0
