@@ -22,8 +22,7 @@ Rules not met
 Tests expected to fail or not written
 -------------------------------------
 
-No test is expected to fail at present. ``make test-known`` runs the ones listed in the make files' known-fail lists
-and reports them without failing.
+``make test-known`` runs the tests listed in the make files' known-fail lists and reports them without failing.
 
 .. list-table::
    :header-rows: 1
@@ -34,10 +33,17 @@ and reports them without failing.
    * - The ROB's head closing in ``make test-lsu``
      - The LSU unit testbench holds ``i_head_closed`` low, so its ROB model never closes the head to an atomic. The
        rule is checked at the top level by ``make top-corner-irq-atomic``.
-   * - ``lsu_sfence_drain``
-     - Not written. SFENCE.VMA waits in the ROB for the LSU's drain and then flushes the DTLB from the CSR unit, so
-       the test belongs at the top level with a DTLB model that returns the mappings the program writes, which the
-       testbench does not have.
+   * - ``make top-sfence-drain`` (``lsu_sfence_drain``, ``lsu_sfence_drain_banks``, ``lsu_sfence_drain_hit``)
+     - Fails. When a lone store commits just before SFENCE.VMA, the SFENCE.VMA commits in the cycle the cache takes
+       that store, so the DTLB flush comes before the store is answered (store committed at cycle 1187, taken and
+       SFENCE.VMA committed at 1188, flush at 1189 in ``lsu_sfence_drain_hit``). The interface specification wants
+       every older store written before the flush. In every SFENCE.VMA the serializing redirect also leaves in the
+       commit cycle, one cycle before the flush, where the specification puts the flush first. The remapping itself
+       is correct (``make top-sfence-remap`` passes), because the cache model writes its memory when it takes a
+       store.
+   * - Root page of the testbench DTLB's walk
+     - ``tlb_req_t`` carries satp's mode and ASID but not its root page number, so a DTLB cannot walk from the port
+       alone. The testbench DTLB takes the root from ``+tlb_root_ppn``.
    * - Fetch access fault and load and store access faults at the top level
      - The front-end model injects only fetch page faults and the cache model's error response is not driven by any
        top-level test yet, so causes 1, 5 and 7 are covered by ``make test-lsu`` (load errors) and the reference

@@ -211,9 +211,10 @@ a WFI waits there until an interrupt is pending and enabled in mie.
        entries, clear A and D bits and a non-canonical address, on a clean run, a busy cache with 20% DTLB misses,
        and 30% mispredicts
    * - ``top-sfence-drain``
-     - ``sfence_drain.S`` (runs ``lsu_sfence_drain`` and ``lsu_sfence_drain_banks``): eight rounds of 16 stores and
-       a PTE store before SFENCE.VMA, with stores stalled 30% of the time and missing 60% up to 80 cycles, and
-       again with one bank and the common stress
+     - ``sfence_drain.S``: eight rounds of a PTE store before SFENCE.VMA, behind 16 stores in even rounds and
+       alone in odd ones, with the checks below. ``lsu_sfence_drain`` stalls the cache 30% of the time and misses
+       60% up to 80 cycles, ``lsu_sfence_drain_banks`` has one bank and the common stress, and
+       ``lsu_sfence_drain_hit`` an all-hit cache.
 
 Translation and SFENCE.VMA
 --------------------------
@@ -227,12 +228,12 @@ leaf. A walk that faults is not kept. The DTLB port carries no root page number,
 
 The reference model translates every data access under Sv39 in the same way, with MPRV applied. Instruction fetch is
 not translated, because the front-end model fetches from the program image by PC, so the programs map their code to
-itself. Both models never write a PTE. A leaf with A clear, or with D clear for a store or AMO, raises a page fault
+itself. Neither model writes a PTE. A leaf with A clear, or with D clear for a store or AMO, raises a page fault
 (cause 13 or 15), as the privileged specification allows. PTE bits 63 to 54 must be zero. Sv48 is not modelled, so
 under satp mode 9 both models leave addresses untranslated.
 
-``fl_tb_sfence_check`` watches the ports in every top-level run and checks each SFENCE.VMA that commits without a
-trap against the rules of the interface specification.
+With ``+sfence_check=1``, ``fl_tb_sfence_check`` watches the ports and checks each SFENCE.VMA that commits without
+a trap against the rules of the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -257,8 +258,8 @@ trap against the rules of the interface specification.
 The rule on younger accesses follows from the load-store unit's barrier, which holds a load younger than an
 SFENCE.VMA before its store-queue search until the SFENCE.VMA has left the ROB, and from stores reaching the cache
 only after they commit. DTLB lookups of the younger pages before their flush are counted and reported but not
-failed. A load looks up the
-DTLB before it waits behind the SFENCE.VMA, and the redirect discards it, so the lookup is allowed.
+failed. A load looks up the DTLB before it waits behind the SFENCE.VMA, and the redirect discards it, so the lookup
+is allowed.
 ``sfence_remap.S`` checks the other half of the rule end to end. The DTLB model keeps the leaf that a younger load
 looked up before the flush, so a load that used it after the SFENCE.VMA would read the old page and disagree with
 the reference model.

@@ -95,9 +95,9 @@ module fl_tb_sfence_check
 
   // Close the SFENCE.VMA in progress once both its flush and its redirect came
   function automatic void finish_sfence();
-    $display({"%s: SFENCE.VMA at pc %h committed at cycle %0d (last older store at %0d), ",
-              "DTLB flush at %0d, redirect at %0d"}, test_name, sfence_pc, commit_cycle,
-             last_store_commit, flush_cycle, redirect_cycle);
+    $display("%s: SFENCE.VMA at pc %h committed at cycle %0d, last older store at %0d%s", test_name,
+             sfence_pc, commit_cycle, last_store_commit,
+             $sformatf(", DTLB flush at %0d, redirect at %0d", flush_cycle, redirect_cycle));
     active = 0;
   endfunction
 

@@ -193,16 +193,18 @@ top-sfence-remap: $(call priv_needs,default,sfence_remap)
 	@$(call tb_execute,top-sfence-remap,$(SFENCE_REMAP_JOBS),$(SFENCE_REMAP_RUNS))
 
 # SFENCE.VMA at the ROB head behind stores that the cache is slow to take and
-# answer. Page k of the program's younger pages is touched only after its
+# answer, and behind stores answered at once. Page k of the program's younger pages is touched only after its
 # k-th SFENCE.VMA, and every SFENCE.VMA must find stores still unwritten.
-SFENCE_DRAIN_RUNS := lsu_sfence_drain lsu_sfence_drain_banks
+SFENCE_DRAIN_RUNS := lsu_sfence_drain lsu_sfence_drain_banks lsu_sfence_drain_hit
 SFENCE_DRAIN_ARGS = $(SFENCE_WALK) +sfence_check=1 +sfence_younger_page=$$YOUNGER_PAGE +sfence_younger_pages=8 \
 	+sfence_min_waits=8
 SFENCE_DRAIN_JOBS = \
 	$(call tb_job,top-sfence-drain,default,lsu_sfence_drain,sfence_drain,$(SFENCE_DRAIN_ARGS) \
 	  +fe_bubble=0 +dc_stall=30 +dc_miss=60 +dc_miss_latency=80 +seed=4) \
 	$(call tb_job,top-sfence-drain,default,lsu_sfence_drain_banks,sfence_drain,$(SFENCE_DRAIN_ARGS) \
-	  +dc_banks=1 +dc_miss=40 +dc_miss_latency=60 $(TB_STRESS) +seed=5)
+	  +dc_banks=1 +dc_miss=40 +dc_miss_latency=60 $(TB_STRESS) +seed=5) \
+	$(call tb_job,top-sfence-drain,default,lsu_sfence_drain_hit,sfence_drain,$(SFENCE_DRAIN_ARGS) \
+	  $(TB_CLEAN) +seed=6)
 .PHONY: top-sfence-drain
 top-sfence-drain: $(call priv_needs,default,sfence_drain)
 	@YOUNGER_PAGE=$(call tb_fault_page,sfence_drain,younger); export YOUNGER_PAGE; \
@@ -210,8 +212,10 @@ top-sfence-drain: $(call priv_needs,default,sfence_drain)
 
 # Targets in make test
 TOP_TESTS += top-br-rand top-br-nested top-br-jalr top-br-ckpt top-corner-pick top-priv top-priv-rand \
-	top-irq top-corner-irq top-priv-mem top-corner-sc top-corner-irq-atomic
+	top-irq top-corner-irq top-priv-mem top-corner-sc top-corner-irq-atomic top-sfence-remap
 
 # Expected failures, reported by test-known through tb.mk
 PRIV_CASE_KNOWN_FAIL :=
-PRIV_KNOWN_FAIL :=
+PRIV_KNOWN_FAIL := top-sfence-drain
+TB_REASON_top-sfence-drain := SFENCE.VMA commits in the cycle the cache takes a store that committed one cycle \
+	earlier, so the DTLB flush comes before that store is answered, and the redirect leaves one cycle before the flush

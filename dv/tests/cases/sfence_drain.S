@@ -1,7 +1,7 @@
 # SFENCE.VMA behind a burst of stores
 # The program exits with a0 = 0, or with the number of the first failed
-# check. Round k stores a burst and a window PTE, fences, and only then
-# touches page k of the younger pages.
+# check. Round k stores a burst (in even rounds) and a window PTE, fences,
+# and only then touches page k of the younger pages.
   .option norvc
 
   .equ ROOT, 0x80000
@@ -83,21 +83,25 @@ in_s:
   la    s10, burst
 
 round:
-  # Store a burst, then point the window at page a in even rounds and page b in odd ones
+  # Store a burst in even rounds only, so that the PTE store is alone in odd ones
+  andi  s3, s8, 1
+  slli  t3, s8, 32
+  bnez  s3, 3f
   li    t1, BURST
   mv    t2, s10
-  slli  t3, s8, 32
 2:
   add   t4, t3, t1
   sd    t4, 0(t2)
   addi  t2, t2, 8
   addi  t1, t1, -1
   bnez  t1, 2b
-  andi  t0, s8, 1
-  mv    t5, s4
-  beqz  t0, 3f
-  mv    t5, s5
+
+  # Point the window at page a in even rounds and page b in odd ones
 3:
+  mv    t5, s4
+  beqz  s3, 4f
+  mv    t5, s5
+4:
   sd    t5, 0(s7)
   sfence.vma
 
@@ -111,10 +115,12 @@ round:
   slli  t5, t5, 12
   ld    t2, 0(t5)
   expect_equal t1, t2
+  bnez  s3, 5f
   ld    t1, 0(s10)
   addi  t2, t3, BURST
   expect_equal t1, t2
 
+5:
   li    t0, 4096
   add   s9, s9, t0
   addi  s10, s10, BURST * 8
