@@ -64,7 +64,7 @@ module fl_tb_dtlb
     table_addr = root_ppn << PAGE_SHIFT;
     walks++;
     for (int level = 2; level >= 0; level--) begin
-      entry.pte = data_memory.read_dword((table_addr + (vpn_index(vaddr, level) << 3)) >> 3);
+      entry.pte   = data_memory.read_dword((table_addr + (vpn_index(vaddr, level) << 3)) >> 3);
       entry.level = level;
       if (pte_invalid(entry.pte)) return 0;
       if (pte_leaf(entry.pte)) return 1;
@@ -92,12 +92,7 @@ module fl_tb_dtlb
       return 0;
     end
     if (!pte_allows(
-            entry.pte,
-            entry.level,
-            req.access != ACCESS_LOAD,
-            level_e'(req.priv),
-            req.sum,
-            req.mxr
+            entry.pte, entry.level, req.access != ACCESS_LOAD, level_e'(req.priv), req.sum, req.mxr
         )) begin
       return 0;
     end

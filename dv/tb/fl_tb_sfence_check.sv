@@ -95,10 +95,27 @@ module fl_tb_sfence_check
 
   // Close the SFENCE.VMA in progress once both its flush and its redirect came
   function automatic void finish_sfence();
-    $display("%s: SFENCE.VMA at pc %h committed at cycle %0d, last older store at %0d%s", test_name,
-             sfence_pc, commit_cycle, last_store_commit,
+    $display("%s: SFENCE.VMA at pc %h committed at cycle %0d, last older store at %0d%s",
+             test_name, sfence_pc, commit_cycle, last_store_commit,
              $sformatf(", DTLB flush at %0d, redirect at %0d", flush_cycle, redirect_cycle));
     active = 0;
+  endfunction
+
+  // Report at the exit call, and fail a run that did not reach the case often enough
+  function automatic void report();
+    $display("%s: %0d SFENCE.VMA checked, %0d with older stores unwritten at the head", test_name,
+             sfences, waits);
+    if (younger_page != '1) begin
+      $display("%s: %0d DTLB lookups of younger pages before their flush, which are discarded",
+               test_name, early_lookups);
+    end
+    if (waits < minimum_waits) begin
+      fail($sformatf(
+           "only %0d SFENCE.VMA found older stores unwritten at the head, %0d wanted",
+           waits,
+           minimum_waits
+           ));
+    end
   endfunction
 
   // Commit records, slot 0 oldest
@@ -108,15 +125,7 @@ module fl_tb_sfence_check
     for (int slot = 0; slot < COMMIT_WIDTH; slot++) begin
       if (!i_trace_commit[slot].valid) continue;
       if (i_trace_commit[slot].trap) begin
-        if (!i_trace_commit[slot].irq && i_trace_commit[slot].word == ECALL && minimum_waits > 0 &&
-            waits < minimum_waits) begin
-          fail($sformatf(
-               "only %0d of %0d SFENCE.VMA found older stores unwritten at the head, %0d wanted",
-               waits,
-               sfences,
-               minimum_waits
-               ));
-        end
+        if (!i_trace_commit[slot].irq && i_trace_commit[slot].word == ECALL) report();
         continue;
       end
       if (i_trace_commit[slot].word[6:0] == OPC_STORE) begin
@@ -164,7 +173,7 @@ module fl_tb_sfence_check
       if (!(i_dc_req_valid[lane] && i_dc_req_ready[lane])) continue;
       if (i_dc_req[lane].op == DC_STORE) begin
         unsent_bytes -= $countones(i_dc_req[lane].mask);
-        store_tag[i_dc_req[lane].tag] = 1;
+        store_tag[i_dc_req[lane].tag]   = 1;
         store_taken[i_dc_req[lane].tag] = cycle;
       end
       index = younger_index(64'(i_dc_req[lane].paddr));
@@ -187,12 +196,18 @@ module fl_tb_sfence_check
       flush_cycle = cycle;
       sfence_flushes++;
       if (cycle != commit_cycle + 1) begin
-        fail($sformatf("DTLB flush %0d cycles after the SFENCE.VMA at pc %h committed",
-                       cycle - commit_cycle, sfence_pc));
+        fail($sformatf(
+             "DTLB flush %0d cycles after the SFENCE.VMA at pc %h committed",
+             cycle - commit_cycle,
+             sfence_pc
+             ));
       end
       if (redirected && redirect_cycle < cycle) begin
-        fail($sformatf("redirect of the SFENCE.VMA at pc %h at cycle %0d, before its DTLB flush",
-                       sfence_pc, redirect_cycle));
+        fail($sformatf(
+             "redirect of the SFENCE.VMA at pc %h at cycle %0d, before its DTLB flush",
+             sfence_pc,
+             redirect_cycle
+             ));
       end
       if (!i_tlb_flush.all_addr || !i_tlb_flush.all_asid) begin
         fail($sformatf("DTLB flush of SFENCE.VMA at pc %h does not cover every entry", sfence_pc));
@@ -210,8 +225,8 @@ module fl_tb_sfence_check
       end
     end
     if (active && !flushed && cycle > commit_cycle + 1) begin
-      fail($sformatf("no DTLB flush in the cycle after the SFENCE.VMA at pc %h committed",
-                     sfence_pc));
+      fail($sformatf("no DTLB flush in the cycle after the SFENCE.VMA at pc %h committed", sfence_pc
+           ));
       flushed = 1;
       flush_cycle = cycle;
       sfence_flushes++;
@@ -228,8 +243,13 @@ module fl_tb_sfence_check
     redirected = 1;
     redirect_cycle = cycle;
     if (i_redirect_kind != REDIRECT_SERIALIZE || i_redirect_pc != sfence_pc + 64'd4) begin
-      fail($sformatf("redirect %s to %h after the SFENCE.VMA at pc %h, expected a serializing one to %h",
-                     i_redirect_kind.name(), i_redirect_pc, sfence_pc, sfence_pc + 64'd4));
+      fail($sformatf(
+           "redirect %s to %h after the SFENCE.VMA at pc %h, expected a serializing one to %h",
+           i_redirect_kind.name(),
+           i_redirect_pc,
+           sfence_pc,
+           sfence_pc + 64'd4
+           ));
     end
   endfunction
 
@@ -247,17 +267,6 @@ module fl_tb_sfence_check
         watch_dtlb();
         if (active && flushed && redirected) finish_sfence();
       end
-    end
-  end
-
-  final begin
-    if (enabled) begin
-      $display("%s: %0d SFENCE.VMA checked, %0d with older stores unwritten at the head", test_name,
-               sfences, waits);
-    end
-    if (younger_page != '1) begin
-      $display("%s: %0d DTLB lookups of younger pages before their flush, which are discarded",
-               test_name, early_lookups);
     end
   end
 
