@@ -209,7 +209,7 @@ a WFI waits there until an interrupt is pending and enabled in mie.
    * - ``top-sfence-remap``
      - ``sfence_remap.S`` with the DTLB walking its page table: remapping, read-only, invalid, user and superpage
        entries, clear A and D bits and a non-canonical address, on a clean run, a busy cache with 20% DTLB misses,
-       and 30% mispredicts
+       30% mispredicts, and a reset in mid-program once it runs in S mode
    * - ``top-sfence-drain``
      - ``sfence_drain.S``: eight rounds of a PTE store before SFENCE.VMA, behind 16 stores in even rounds and
        alone in odd ones, with the checks below. ``lsu_sfence_drain`` stalls the cache 30% of the time and misses

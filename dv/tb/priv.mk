@@ -180,14 +180,17 @@ SFENCE_WALK := +tlb_walk=1 +tlb_root_ppn=80
 TB_CASE_ARGS_sfence_remap := $(SFENCE_WALK)
 TB_CASE_ARGS_sfence_drain := $(SFENCE_WALK)
 
-# Remapping with SFENCE.VMA, on a clean run, a busy cache and a mispredicting front end
-SFENCE_REMAP_RUNS := remap_clean remap_stress remap_mispredict
+# Remapping with SFENCE.VMA, on a clean run, a busy cache, a mispredicting front
+# end, and a reset once the program runs in S mode with leaves in the DTLB
+SFENCE_REMAP_RUNS := remap_clean remap_stress remap_mispredict remap_reset
 SFENCE_REMAP_JOBS = \
 	$(call tb_job,top-sfence-remap,default,remap_clean,sfence_remap,$(TB_CLEAN) $(SFENCE_WALK)) \
 	$(call tb_job,top-sfence-remap,default,remap_stress,sfence_remap,$(SFENCE_WALK) +tlb_miss=20 \
 	  $(TB_STRESS) +seed=2) \
 	$(call tb_job,top-sfence-remap,default,remap_mispredict,sfence_remap,$(BR_STRESS) $(SFENCE_WALK) \
-	  +mispredict=30 +seed=3)
+	  +mispredict=30 +seed=3) \
+	$(call tb_job,top-sfence-remap,default,remap_reset,sfence_remap,$(TB_STRESS) $(SFENCE_WALK) \
+	  +reset_at=1150 +seed=7)
 .PHONY: top-sfence-remap
 top-sfence-remap: $(call priv_needs,default,sfence_remap)
 	@$(call tb_execute,top-sfence-remap,$(SFENCE_REMAP_JOBS),$(SFENCE_REMAP_RUNS))
