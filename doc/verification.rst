@@ -222,7 +222,7 @@ Translation and SFENCE.VMA
 With ``+tlb_walk=1`` the DTLB model translates like a hardware TLB. A lookup is translated when ``satp_mode`` is 8
 (Sv39) and ``priv`` is below M. The model walks the Sv39 table in the cache model's memory, so it sees every store
 that the cache has taken, and keeps the leaf per virtual page. A flush on ``o_tlb_flush`` or a reset drops every kept
-leaf. A walk that faults is not kept. The DTLB port carries no root page number, so the run gives it with
+leaf, and a lookup in the cycle of a flush is answered after it. A walk that faults is not kept. The DTLB port carries no root page number, so the run gives it with
 ``+tlb_root_ppn``, and the programs build their table at 0x80000 and write that page into satp. Without
 ``+tlb_walk`` the model maps every address to itself as before.
 
