@@ -120,8 +120,8 @@ module fl_tb_sfence_check
 
   // Commit records, slot 0 oldest
   function automatic void watch_commits();
-    bit committed;
-    committed = 0;
+    bit older_committed;
+    older_committed = 0;
     for (int slot = 0; slot < COMMIT_WIDTH; slot++) begin
       if (!i_trace_commit[slot].valid) continue;
       if (i_trace_commit[slot].trap) begin
@@ -135,10 +135,10 @@ module fl_tb_sfence_check
       if (is_sfence(i_trace_commit[slot].word)) begin
         start_sfence(i_trace_commit[slot].pc);
       end else begin
-        committed = 1;
+        older_committed = 1;
       end
     end
-    if (committed) unwritten_at_last_commit = stores_unwritten();
+    if (older_committed) unwritten_at_last_commit = stores_unwritten();
   endfunction
 
   function automatic void start_sfence(u64_t pc);
