@@ -53,7 +53,7 @@ _start:
   li    t1, ((LEVEL0 >> 12) << 10) | PTE_V
   sd    t1, 0(t0)
 
-  # PTEs of the two pages that the window alternates between
+  # Build the PTEs of the two pages that the window alternates between
   la    s4, page_a
   srli  s4, s4, 12
   slli  s4, s4, 10
@@ -137,7 +137,7 @@ fail:
   li    a7, 93
   ecall
 
-  # Nothing should trap on the way
+  # Fail on any trap
   .balign 4
 mhandler:
   li    s11, 1000

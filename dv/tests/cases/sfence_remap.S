@@ -115,14 +115,14 @@ in_s:
   ld    t1, 8(s6)
   expect t1, 0xb0b0b0b000000001
 
-  # Back to page a, which holds the store
+  # Map page a again, which holds the store
   map_window page_a, PTE_RW
   ld    t1, 8(s6)
   expect t1, 0x5151
   ld    t1, 0(s6)
   expect t1, 0xa0a0a0a000000000
 
-  # Page b read-only, so a store faults and a load does not
+  # Make page b read-only, so that a store faults and a load does not
   map_window page_b, PTE_V | PTE_R | PTE_A | PTE_D
   mv    a1, s6
 w_read_only:
@@ -131,7 +131,7 @@ w_read_only:
   ld    t1, 0(s6)
   expect t1, 0xb0b0b0b000000000
 
-  # An invalid entry faults
+  # Clear the entry, so that a load faults
   sd    zero, 0(s7)
   sfence.vma
   addi  a1, s6, 16
@@ -139,7 +139,7 @@ r_invalid:
   ld    t1, 16(s6)
   expect_trap r_invalid, 13
 
-  # A clear A bit faults, and a clear D bit faults a store only
+  # Clear A, which faults a load, then D, which faults a store only
   map_window page_a, PTE_V | PTE_R | PTE_W | PTE_D
   mv    a1, s6
 r_no_access:
@@ -153,7 +153,7 @@ w_not_dirty:
   sd    zero, 8(s6)
   expect_trap w_not_dirty, 15
 
-  # A user page needs SUM from S mode
+  # Mark the page user, which S mode reaches only with SUM
   map_window page_a, PTE_RW | PTE_U
   mv    a1, s6
 r_user:
@@ -165,7 +165,7 @@ r_user:
   expect t1, 0x5151
   csrc  sstatus, t3
 
-  # The read-only 2 MiB alias reaches page b's bytes
+  # Read page b through the read-only 2 MiB alias
   la    t0, page_b
   li    t1, ALIAS
   add   t0, t0, t1
@@ -176,7 +176,7 @@ w_alias:
   sd    t2, 0(t0)
   expect_trap w_alias, 15
 
-  # A non-canonical address faults
+  # Load from a non-canonical address
   li    a1, 0x0000800000000000
 r_noncanonical:
   ld    t1, 0(a1)
