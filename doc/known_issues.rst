@@ -38,9 +38,9 @@ Tests expected to fail or not written
        that store, so the DTLB flush comes before the store is answered (store committed at cycle 1187, taken and
        SFENCE.VMA committed at 1188, flush at 1189 in ``lsu_sfence_drain_hit``). The interface specification wants
        every older store written before the flush. In every SFENCE.VMA the serializing redirect also leaves in the
-       commit cycle, one cycle before the flush, where the specification puts the flush first. The remapping itself
-       is correct (``make top-sfence-remap`` passes), because the cache model writes its memory when it takes a
-       store.
+       commit cycle, one cycle before the flush, where the specification puts the flush first. ``make
+       top-sfence-remap`` still passes, because the cache model writes its memory when it takes a store, so the
+       walk after the flush already sees the new PTE.
    * - Root page of the testbench DTLB's walk
      - ``tlb_req_t`` carries satp's mode and ASID but not its root page number, so a DTLB cannot walk from the port
        alone. The testbench DTLB takes the root from ``+tlb_root_ppn``.
