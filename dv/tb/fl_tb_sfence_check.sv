@@ -50,6 +50,7 @@ module fl_tb_sfence_check
   longint unsigned redirect_cycle;
 
   // Statistics
+  bit reported;
   int sfences;
   int sfence_flushes;
   int waits;
@@ -69,6 +70,7 @@ module fl_tb_sfence_check
     unwritten_at_last_commit = 0;
     last_store_commit = 0;
     active = 0;
+    reported = 0;
     sfences = 0;
     sfence_flushes = 0;
     waits = 0;
@@ -103,6 +105,8 @@ module fl_tb_sfence_check
 
   // Report at the exit call, and fail a run that did not reach the case often enough
   function automatic void report();
+    if (reported) return;
+    reported = 1;
     $display("%s: %0d SFENCE.VMA checked, %0d with older stores unwritten at the head", test_name,
              sfences, waits);
     if (younger_page != '1) begin
