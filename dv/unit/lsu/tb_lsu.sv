@@ -13,6 +13,7 @@ module tb_lsu;
   localparam int FAULT_PAGE = 5;
   localparam int DRAIN_AGE = 16;
   localparam int DRAIN_SLACK = 2;
+  localparam int DRAIN_START = 3;
   localparam int AGU_DELAY = 4;
   localparam int WATCHDOG_CYCLES = 3000;
   localparam int HEAD_LIMIT = 500;
@@ -140,6 +141,9 @@ module tb_lsu;
     bit bank_conflicts;
     bit oldest_first;
     bit full_groups;
+    int close_wait;
+    int close_atomic_percent;
+    bit check_drain_width;
   } settings_t;
 
   // Design ports
@@ -171,6 +175,7 @@ module tb_lsu;
   commit_reg_t [COMMIT_WIDTH-1:0] commit;
   logic store_drained;
   logic head_sent;
+  logic head_closed;
   mem_ctx_t mem_ctx;
   branch_bcast_t branch;
   logic flush;
@@ -207,7 +212,7 @@ module tb_lsu;
       .i_commit         (commit),
       .o_store_drained  (store_drained),
       .o_head_sent      (head_sent),
-      .i_head_closed    (1'b0),
+      .i_head_closed    (head_closed),
       .i_mem_ctx        (mem_ctx),
       .i_branch         (branch),
       .i_flush          (flush)
@@ -285,6 +290,13 @@ module tb_lsu;
   bit stopping;
   longint last_progress_cycle;
 
+  // Redirect waiting for its flush, with the head closed meanwhile
+  bit close_pending;
+  int close_left;
+  string close_reason;
+  int close_restart;
+  bit head_closed_now;
+
   // Cycle decisions
   bit flush_now;
   string flush_reason;
@@ -345,6 +357,11 @@ module tb_lsu;
   longint cache_rejects;
   longint tlb_misses;
   longint max_drain_passed_over;
+  longint head_closes;
+  longint atomic_closes;
+  longint drain_cycles_checked;
+  longint drain_full_cycles;
+  bit store_rejected_last;
   longint stream_results[$];
   longint latency_tag_sum;
   longint latency_value_sum;
@@ -550,6 +567,9 @@ module tb_lsu;
     quiet.bank_conflicts = 1;
     quiet.oldest_first = 1;
     quiet.full_groups = 1;
+    quiet.close_wait = 0;
+    quiet.close_atomic_percent = 0;
+    quiet.check_drain_width = 0;
     return quiet;
   endfunction
 
@@ -587,6 +607,8 @@ module tb_lsu;
     random_run.bank_conflicts = 1;
     random_run.oldest_first = 0;
     random_run.full_groups = 0;
+    random_run.close_wait = 3;
+    random_run.close_atomic_percent = plusarg_int("close_atomic", 5);
     return random_run;
   endfunction
 
@@ -894,32 +916,57 @@ module tb_lsu;
     endcase
   endfunction
 
+  // Close the head for a redirect, which flushes after a few cycles
+  function automatic void close_head(string reason, int restart);
+    close_pending = 1;
+    close_left = random_range(0, run.close_wait);
+    close_reason = reason;
+    close_restart = restart;
+    head_closes++;
+  endfunction
+
   // Decide this cycle's commits or flush from last cycle's state
   function automatic void plan_commit();
     int limit;
     micro_op head;
+    bit atomic_waiting;
     commit_now.delete();
     flush_now = 0;
+    head_closed_now = 0;
     if (!rst_n || reset_left > 0 || rob.size() == 0) return;
     head = rob[0];
-    if (head.replay) begin
+
+    // Take an interrupt in place of an atomic that may go to the cache now
+    atomic_waiting = is_atomic(head) && head.agu_done && !head.sent && !head_sent &&
+        !head.wrong_path && !head.exc;
+    if (!close_pending && atomic_waiting && chance(run.close_atomic_percent)) begin
+      close_head("interrupt", head.instr_index);
+      atomic_closes++;
+      note({"interrupt closes the head at ", describe(head)});
+    end
+
+    if (!close_pending && head.replay) begin
       if (head.uop.cls != UC_LOAD) fail({"replay mark on ", describe(head)});
-      flush_now = 1;
-      flush_reason = "replay";
-      restart_index = head.instr_index;
-      return;
+      close_head("replay", head.instr_index);
+    end else if (!close_pending && head.complete && head.exc) begin
+      close_head("trap", head.instr_index + 1);
+    end else if (!close_pending && head.uop.first && !head.wrong_path &&
+                 !(head.sent || head_sent) && chance_permille(run.flush_permille)) begin
+      close_head("interrupt", head.instr_index);
     end
-    if (head.complete && head.exc) begin
+
+    // Commit nothing while the redirect waits, and keep the head closed
+    // through the flush cycle
+    if (close_pending) begin
+      head_closed_now = 1;
+      if (close_left > 0) begin
+        close_left--;
+        return;
+      end
+      close_pending = 0;
       flush_now = 1;
-      flush_reason = "trap";
-      restart_index = head.instr_index + 1;
-      return;
-    end
-    if (head.uop.first && !head.wrong_path && !(head.sent || head_sent) &&
-        chance_permille(run.flush_permille)) begin
-      flush_now = 1;
-      flush_reason = "interrupt";
-      restart_index = head.instr_index;
+      flush_reason = close_reason;
+      restart_index = close_restart;
       return;
     end
     if (chance(run.commit_bubble_percent)) return;
@@ -995,6 +1042,7 @@ module tb_lsu;
     commit = '0;
     branch = '0;
     flush = 0;
+    head_closed = head_closed_now;
     rob_head = (rob.size() > 0) ? rob[0].uop.rob_id : next_rob_id;
 
     // Commit or flush
@@ -1290,6 +1338,10 @@ module tb_lsu;
       end
       req = dc_req[lane];
       tag = int'(req.tag);
+      if (head_closed && req.op inside {DC_AMO, DC_LR, DC_SC}) begin
+        fail($sformatf("cache took %s on lane %0d while the ROB head is closed", req.op.name(),
+                       lane));
+      end
       note($sformatf("cache takes %s lane %0d tag %0d word %h mask %b data %h", req.op.name(), lane,
                      req.tag, req.paddr >> 3, req.mask, req.data));
       word = req.paddr[PADDR_W-1:3];
@@ -1699,6 +1751,62 @@ module tb_lsu;
     end
   endfunction
 
+  // Drain width: committed stores take every lane that no load or atomic
+  // uses, as far as tags allow. A store counts from the third cycle after
+  // its commit, and a cycle after a rejected store is not checked, because
+  // the LSU may offer a rejected request again later.
+  function automatic void check_drain_width();
+    int other_lanes;
+    int store_lanes;
+    int eligible;
+    int free_tags;
+    int expected;
+    bit rejected;
+    piece_t older[$];
+    other_lanes = 0;
+    store_lanes = 0;
+    rejected = 0;
+    for (int lane = 0; lane < DC_LANES; lane++) begin
+      if (!dc_req_valid[lane]) continue;
+      if (dc_req[lane].op == DC_STORE) begin
+        store_lanes++;
+        if (!dc_req_ready[lane]) rejected = 1;
+      end else begin
+        other_lanes++;
+      end
+    end
+
+    // Count the waiting stores that no older waiting store overlaps
+    eligible = 0;
+    foreach (memory.waiting[position]) begin
+      own_write_t write;
+      bit blocked;
+      write = memory.writes[memory.waiting[position]];
+      blocked = 0;
+      foreach (older[k]) begin
+        if (older[k].word == write.piece.word && (older[k].mask & write.piece.mask) != 0)
+          blocked = 1;
+      end
+      older.push_back(write.piece);
+      if (!blocked && write.commit_cycle + u64_t'(DRAIN_START) <= u64_t'(cycle)) eligible++;
+    end
+    free_tags = DC_TAGS - busy_slots() - other_lanes;
+    expected = DC_LANES - other_lanes;
+    if (eligible < expected) expected = eligible;
+    if (free_tags < expected) expected = free_tags;
+
+    if (run.check_drain_width && !store_rejected_last && expected > 0) begin
+      drain_cycles_checked++;
+      if (store_lanes == DC_LANES - other_lanes) drain_full_cycles++;
+      if (store_lanes < expected) begin
+        fail($sformatf({"drain offers %0d stores with %0d lanes free of loads, %0d stores ",
+                        "waiting and %0d tags free"}, store_lanes, DC_LANES - other_lanes,
+                       eligible, free_tags));
+      end
+    end
+    store_rejected_last = rejected;
+  endfunction
+
   function automatic void check_head_sent();
     micro_op head;
     bit head_atomic_sent;
@@ -1738,6 +1846,9 @@ module tb_lsu;
     tails_known = 0;
     drain_watch_id = -1;
     drain_passed_over = 0;
+    close_pending = 0;
+    head_closed_now = 0;
+    store_rejected_last = 0;
     resets++;
     last_progress_cycle = cycle;
   endfunction
@@ -1828,6 +1939,7 @@ module tb_lsu;
     check_head_sent();
     finish_responses_before_requests();
     check_drain();
+    check_drain_width();
 
     // Let another hart write before the cache takes this cycle's requests
     if (chance_permille(run.remote_permille)) begin
@@ -1883,6 +1995,7 @@ module tb_lsu;
     commit = '0;
     branch = '0;
     flush = 0;
+    head_closed = 0;
     rob_head = '0;
     dc_resp_valid = '0;
     dc_resp = '0;
@@ -1961,6 +2074,13 @@ module tb_lsu;
     stopping = 0;
     flush_now = 0;
     kill_now = 0;
+    close_pending = 0;
+    head_closed_now = 0;
+    head_closes = 0;
+    atomic_closes = 0;
+    drain_cycles_checked = 0;
+    drain_full_cycles = 0;
+    store_rejected_last = 0;
     latency_tag_min = -1;
     check_lq_exact = 0;
     last_head_atomic_sent = 0;
@@ -2377,6 +2497,80 @@ module tb_lsu;
     if (in_window < 4 * int'(last - first + 1) - 4) fail("four loads per cycle not sustained");
   endtask
 
+  // Interrupts in place of atomics at the ROB head, each behind a store
+  task automatic directed_head_closed_atomic();
+    kind_e kinds[3] = '{K_AMO, K_LR, K_SC};
+    run.close_wait = 3;
+    run.close_atomic_percent = 25;
+    for (int k = 0; k < 60; k++) begin
+      instr_t atomic;
+      listing.push_back(memory_instr(K_STORE, SIZE_D, page_address(k % 3, 8 * (k % 8)),
+                                     random_next(), k % 4, 0));
+      atomic = memory_instr(kinds[k%3], chance(50) ? SIZE_W : SIZE_D,
+                            page_address(2, 64 + 8 * (k % 4)), random_next(), (k + 1) % 4, 0);
+      atomic.amo = op_e'(int'(OP_AMOSWAP) + random_range(0, 8));
+      atomic.aq = chance(50);
+      listing.push_back(atomic);
+      listing.push_back(memory_instr(K_LOAD, SIZE_D, page_address(k % 3, 16), 0, (k + 2) % 4, 0));
+    end
+    run_program();
+    $display("lsu %s: %0d interrupts met an atomic waiting at the head, %0d head closes in all",
+             run.name, atomic_closes, head_closes);
+    if (atomic_closes == 0) fail("no interrupt met an atomic waiting at the ROB head");
+  endtask
+
+  // Page of the drain tests, skipping the alias of page 1
+  function automatic int drain_page(int k);
+    return (k % 4 == 3) ? 4 : k % 4;
+  endfunction
+
+  // A burst of committed stores with no loads, then a burst while loads
+  // take lanes 0 and 1. Each burst waits behind a gated load until its
+  // stores have their addresses, so it commits eight stores per cycle.
+  task automatic directed_drain_width();
+    int burst;
+    int second_head;
+    run.bank_conflicts = 0;
+    run.check_drain_width = 1;
+    burst = SQ_DEPTH - 4;
+
+    // Build the burst without loads
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, page_address(0, 0), 0, 0, 1));
+    for (int k = 0; k < burst; k++) begin
+      listing.push_back(memory_instr(K_STORE, SIZE_D, page_address(drain_page(k), 64 + 8 * (k / 4)),
+                                     random_next(), k % 4, 0));
+    end
+
+    // Build the burst with loads on two clusters
+    second_head = listing.size();
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, page_address(0, 8), 0, 0, 2));
+    for (int k = 0; k < burst; k++) begin
+      listing.push_back(memory_instr(K_STORE, SIZE_D, page_address(drain_page(k),
+                                                                   512 + 8 * (k / 4)),
+                                     random_next(), k % 4, 0));
+    end
+    for (int k = 0; k < 120; k++) begin
+      listing.push_back(memory_instr(K_LOAD, SIZE_D, page_address(drain_page(k / 2),
+                                                                  1024 + 8 * (k % 32)),
+                                     0, k % 2, 2));
+    end
+
+    fork
+      begin
+        wait_dispatched(burst, AGU_DELAY + 24);
+        $display("lsu %s: releasing %0d stores with no loads", run.name, burst);
+        open_gate(1);
+        wait_dispatched(second_head + burst, AGU_DELAY + 24);
+        $display("lsu %s: releasing %0d stores with loads on two lanes", run.name, burst);
+        open_gate(2);
+      end
+      run_program();
+    join
+    $display("lsu %s: drain used every free lane in %0d of %0d checked cycles", run.name,
+             drain_full_cycles, drain_cycles_checked);
+    if (drain_cycles_checked < longint'(burst / 2)) fail("too few cycles with stores waiting");
+  endtask
+
   // Random traffic
   task automatic random_traffic();
     random_program();
@@ -2390,6 +2584,8 @@ module tb_lsu;
              run.name, replays, traps, kills, flushes, resets, remote_writes);
     $display("lsu %s: cache took %0d requests and rejected %0d, %0d DTLB misses, longest pass-over %0d",
              run.name, cache_accepts, cache_rejects, tlb_misses, max_drain_passed_over);
+    $display("lsu %s: %0d head closes, %0d of them at an atomic waiting to go", run.name,
+             head_closes, atomic_closes);
   endfunction
 
   // Stop a run that hangs outside the cycle loop
@@ -2435,6 +2631,8 @@ module tb_lsu;
       "lsu_lr_remote_write": directed_lr_remote_write(0);
       "lsu_sc_wrong_path_store": directed_lr_remote_write(1);
       "lsu_load_stream": directed_load_stream();
+      "lsu_head_closed_atomic": directed_head_closed_atomic();
+      "lsu_drain_width": directed_drain_width();
       default: fail({"unknown test ", test});
     endcase
     report();
