@@ -419,6 +419,7 @@ module fl_tb_checker
     fl_commit_t expected;
     irq_t lines;
     bit fetch_fault;
+    bit cache_fault;
     bit exit_call;
     bit is_store;
     bit compressed;
@@ -492,8 +493,12 @@ module fl_tb_checker
       end
     end
 
-    // Plain stores go to the cache after commit, atomics before it
-    if (!expected.trap && expected.expanded[6:0] == OPC_AMO) begin
+    // Plain stores go to the cache after commit, atomics before it. An
+    // access fault of an atomic comes from the cache's error response, so
+    // its request was sent as well.
+    cache_fault = expected.trap && !commit.irq &&
+        (expected.cause == EXC_LOAD_ACCESS || expected.cause == EXC_STORE_ACCESS);
+    if ((!expected.trap || cache_fault) && expected.expanded[6:0] == OPC_AMO) begin
       check_atomic(expected, access_addr, operand);
     end else if (expected.store) begin
       expect_store(expected);

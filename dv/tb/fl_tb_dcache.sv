@@ -26,6 +26,7 @@ module fl_tb_dcache
   typedef struct {
     dc_tag_t tag;
     logic [63:0] data;
+    bit error;
     longint unsigned due;
   } pending_t;
 
@@ -37,6 +38,7 @@ module fl_tb_dcache
   int miss_latency;
   int banks;
   bit reset_noise;
+  logic [63:0] error_page;
 
   fl_tb_random random;
   pending_t pending[$];
@@ -56,6 +58,9 @@ module fl_tb_dcache
   longint unsigned misses;
   longint unsigned stores;
   longint unsigned abandoned;
+  longint unsigned load_errors;
+  longint unsigned atomic_errors;
+  longint unsigned store_errors;
 
   initial begin
     if (!$value$plusargs("hex=%s", hex_path)) $fatal(1, "data cache: give +hex=IMAGE");
@@ -65,6 +70,7 @@ module fl_tb_dcache
     miss_latency = plusarg_int("dc_miss_latency", 40);
     banks = plusarg_int("dc_banks", 8);
     reset_noise = plusarg_int("dc_reset_noise", 0) != 0;
+    error_page = plusarg_hex("dc_error_page", '1);
     if (!(banks inside {1, 2, 4, 8})) $fatal(1, "data cache: +dc_banks must be 1, 2, 4 or 8");
     random = new(plusarg_int("seed", 1), 2);
     data_memory = new();
@@ -74,6 +80,9 @@ module fl_tb_dcache
     misses = 0;
     stores = 0;
     abandoned = 0;
+    load_errors = 0;
+    atomic_errors = 0;
+    store_errors = 0;
     in_reset = 0;
     running = 0;
     stall = '0;
@@ -130,6 +139,30 @@ module fl_tb_dcache
     stores++;
   endfunction
 
+  // Answer an access to the error page with an error and perform nothing,
+  // except a store. Its error is dropped after commit, so it still writes
+  // its bytes and memory matches the program at the end of the run.
+  function automatic bit error_access(dc_req_t req, inout pending_t answer);
+    logic [63:0] index;
+    if (64'(req.paddr >> 12) != error_page) return 0;
+    index = 64'(req.paddr >> 3);
+    answer.error = 1'b1;
+    answer.data = {random.next(), random.next()};
+    case (req.op)
+      DC_STORE: begin
+        write(index, req.data, req.mask);
+        store_errors++;
+      end
+      DC_LOAD, DC_LR: load_errors++;
+      default: begin
+        // Every SC ends the reservation, whether it performs or not
+        if (req.op == DC_SC) reservation_valid = 0;
+        atomic_errors++;
+      end
+    endcase
+    return 1;
+  endfunction
+
   // Perform an access when it is taken and queue its answer
   function automatic void take(dc_req_t req);
     logic [63:0] index;
@@ -140,26 +173,29 @@ module fl_tb_dcache
     dword = data_memory.read_dword(index);
     answer.tag = req.tag;
     answer.data = dword;
+    answer.error = 1'b0;
     requests++;
     if (outstanding[req.tag]) fail($sformatf("cache request reuses outstanding tag %0d", req.tag));
     outstanding[req.tag] = 1'b1;
-    case (req.op)
-      DC_STORE: write(index, req.data, req.mask);
-      DC_AMO: begin
-        result = amo_apply(req.amo, operand(req, dword), operand(req, req.data));
-        write(index, result << {req.paddr[2:0], 3'b000}, req.mask);
-      end
-      DC_LR: begin
-        reservation_valid = 1;
-        reservation_word  = index;
-      end
-      DC_SC: begin
-        answer.data = 64'(!(reservation_valid && reservation_word == index));
-        if (answer.data == 0) write(index, req.data, req.mask);
-        reservation_valid = 0;
-      end
-      default:  ;
-    endcase
+    if (!error_access(req, answer)) begin
+      case (req.op)
+        DC_STORE: write(index, req.data, req.mask);
+        DC_AMO: begin
+          result = amo_apply(req.amo, operand(req, dword), operand(req, req.data));
+          write(index, result << {req.paddr[2:0], 3'b000}, req.mask);
+        end
+        DC_LR: begin
+          reservation_valid = 1;
+          reservation_word  = index;
+        end
+        DC_SC: begin
+          answer.data = 64'(!(reservation_valid && reservation_word == index));
+          if (answer.data == 0) write(index, req.data, req.mask);
+          reservation_valid = 0;
+        end
+        default: ;
+      endcase
+    end
     if (random.chance(miss_percent)) begin
       misses++;
       answer.due = cycle + longint'(random.range(miss_latency / 2, miss_latency));
@@ -195,7 +231,7 @@ module fl_tb_dcache
       responses[lanes[sent]] = '{
           tag: pending[due[i]].tag,
           data: pending[due[i]].data,
-          error: 1'b0
+          error: pending[due[i]].error
       };
       pending.delete(due[i]);
       sent++;
@@ -259,6 +295,10 @@ module fl_tb_dcache
              test_name, requests, misses, stores, bank_conflicts);
     if (abandoned != 0)
       $display("%s: data cache abandoned %0d requests at reset", test_name, abandoned);
+    if (error_page != '1) begin
+      $display("%s: data cache answered with an error %0d loads and LR, %0d AMO and SC, %0d stores",
+               test_name, load_errors, atomic_errors, store_errors);
+    end
   end
 
 endmodule

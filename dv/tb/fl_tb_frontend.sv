@@ -31,6 +31,7 @@ module fl_tb_frontend
     u64_t pred_npc;
     u64_t actual_npc;
     bit fault;
+    cause_t fault_cause;
     bit correct;
     bit leaves_path;
     bit exit_call;
@@ -46,6 +47,7 @@ module fl_tb_frontend
   int wrong_flip_percent;
   int mispredict_minimum;
   bit diverge_ok;
+  bit trace;
   bit listed[u64_t];
 
   // Correct path, learned from a model that runs ahead
@@ -87,6 +89,7 @@ module fl_tb_frontend
     wrong_flip_percent = plusarg_int("wrong_flip", 0);
     mispredict_minimum = plusarg_int("mispredict_min", 0);
     diverge_ok = plusarg_int("fe_diverge_ok", 0) != 0;
+    trace = plusarg_int("fe_trace", 0) != 0;
     if ($value$plusargs("mispredict_list=%s", mispredict_list)) read_list(mispredict_list);
     random = new(plusarg_int("seed", 1), 1);
     in_reset = 0;
@@ -193,6 +196,7 @@ module fl_tb_frontend
     entry.exit_call = record.trap && record.expanded == 32'h0000_0073 && path.get_reg(17) == 64'd93;
     entry.fault = record.trap && (record.cause == EXC_FETCH_PAGE ||
                                   record.cause == EXC_FETCH_ACCESS);
+    entry.fault_cause = entry.fault ? cause_t'(record.cause) : '0;
     if (entry.fault) entry.word = random.next();
     fall_through = record.pc + (record.compressed ? 64'd2 : 64'd4);
 
@@ -225,6 +229,7 @@ module fl_tb_frontend
     entry.pred_npc = wrong_path_prediction(entry.word, pc, fall_through, waiting, waited_pc);
     entry.actual_npc = entry.pred_npc;
     entry.fault = 0;
+    entry.fault_cause = '0;
     entry.correct = 0;
     entry.leaves_path = 0;
     entry.exit_call = 0;
@@ -284,7 +289,7 @@ module fl_tb_frontend
         slots[slot].compressed = offered[index].compressed;
         slots[slot].pred_npc = offered[index].pred_npc;
         slots[slot].fault = offered[index].fault;
-        slots[slot].fault_cause = offered[index].fault ? CAUSE_FETCH_PAGE : '0;
+        slots[slot].fault_cause = offered[index].fault_cause;
         index++;
       end else begin
         // Fill holes with noise, which the block must ignore
@@ -302,6 +307,10 @@ module fl_tb_frontend
 
   // Take the offered instructions off the queues
   function automatic void consume();
+    if (trace) begin
+      $display("%s: [%0d] front end delivers %h to %h, first %s", test_name, cycle, offered[0].pc,
+               offered[$].pc, offered[0].correct ? "on the correct path" : "on a wrong path");
+    end
     foreach (offered[i]) begin
       delivered++;
       if (offered[i].correct) begin
@@ -334,6 +343,11 @@ module fl_tb_frontend
 
   // Follow a redirect from the block
   function automatic void redirect(u64_t pc, redirect_kind_e kind);
+    if (trace) begin
+      $display("%s: [%0d] redirect %s to %h, %s, waiting for %s to %h", test_name, cycle, kind.name(),
+               pc, on_wrong_path ? "on a wrong path" : "on the correct path",
+               expect_valid ? expect_kind.name() : "nothing", expect_pc);
+    end
     redirects++;
     offered.delete();
     if (kind == REDIRECT_MISPREDICT && on_wrong_path) begin

@@ -117,24 +117,51 @@ package fl_tb_pkg;
   // Faults injected by plusargs, read once
   bit faults_read = 0;
   u64_t injected_fetch_fault_pc;
+  u64_t injected_fetch_fault_cause;
   u64_t injected_fault_page;
+  u64_t injected_error_page;
+
+  // Access fault of an access that touches the cache's error page. A plain
+  // store commits before its error arrives, so it never faults. A split
+  // access that only enters the page reports the page's first byte.
+  function automatic bit cache_error_fault(fl_ref_model model, output u64_t cause,
+                                           output u64_t tval);
+    u32_t word;
+    bit   compressed;
+    u64_t addr;
+    u64_t last;
+    bit   is_store;
+    fetch_word(model, model.pc, word, compressed);
+    if (!data_access(model, addr, is_store) || word[6:0] == OPC_STORE) return 0;
+    last = addr + (u64_t'(1) << ((word[6:0] == OPC_LOAD) ? word[13:12] : {1'b1, word[12]})) - 1;
+    if ((addr >> 12) != injected_error_page && (last >> 12) != injected_error_page) return 0;
+    cause = is_store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS;
+    tval  = ((addr >> 12) == injected_error_page) ? addr : injected_error_page << 12;
+    return 1;
+  endfunction
 
   // Arm the faults that the plusargs inject for the next step of a model.
   // The front end and the checker both call this, so their paths agree.
   function automatic void arm_faults(fl_ref_model model);
     u64_t addr;
     bit   is_store;
+    u64_t cause;
+    u64_t tval;
     if (!faults_read) begin
       injected_fetch_fault_pc = plusarg_hex("fetch_fault_pc", '1);
+      injected_fetch_fault_cause = u64_t'(plusarg_int("fetch_fault_cause", int'(EXC_FETCH_PAGE)));
       injected_fault_page = plusarg_hex("tlb_fault_page", '1);
+      injected_error_page = plusarg_hex("dc_error_page", '1);
       faults_read = 1;
     end
     if (model.pc == injected_fetch_fault_pc) begin
-      model.inject_fault(EXC_FETCH_PAGE);
+      model.inject_fault(injected_fetch_fault_cause);
     end else if (injected_fault_page != '1 && data_access(
             model, addr, is_store
         ) && (addr >> 12) == injected_fault_page) begin
       model.inject_fault(is_store ? EXC_STORE_PAGE : EXC_LOAD_PAGE);
+    end else if (injected_error_page != '1 && cache_error_fault(model, cause, tval)) begin
+      model.inject_fault(cause, 1, tval);
     end
   endfunction
 
