@@ -14,7 +14,11 @@ Rules not met
      - Reason
    * - Store drain width
      - The load-store ordering chapter lets the drain take every cache lane that no load uses. The SQ sends one
-       committed store per cycle, in program order, so a burst of stores drains at one per cycle.
+       committed store per cycle, in program order, so a burst of stores drains at one per cycle, and
+       ``lsu_drain_width`` fails.
+   * - Access fault tval of a split load
+     - A split load whose second part alone gets a cache error must report the first byte of that part. The LSU
+       reports the load's own address, so ``top-fault-split`` fails on a load that enters the erroring page.
    * - Access fault of a committed store
      - A cache error on a store arrives after the store has committed, so no precise exception can be raised. The
        LSU frees the entry and drops the error, as the interface specification states.
@@ -22,8 +26,8 @@ Rules not met
 Tests expected to fail or not written
 -------------------------------------
 
-No test is expected to fail at present. ``make test-known`` runs the ones listed in the make files' known-fail lists
-and reports them without failing.
+``make test-known`` runs the tests listed in the make files' known-fail lists and reports them without failing, and
+``make test-lsu-known`` does the same for the runs of the LSU unit test.
 
 .. list-table::
    :header-rows: 1
@@ -31,17 +35,15 @@ and reports them without failing.
 
    * - Test
      - Reason
-   * - The ROB's head closing in ``make test-lsu``
-     - The LSU unit testbench holds ``i_head_closed`` low, so its ROB model never closes the head to an atomic. The
-       rule is checked at the top level by ``make top-corner-irq-atomic``.
+   * - ``lsu_drain_width`` (``make test-lsu-known``)
+     - Fails, because the drain offers one store per cycle where the rule asks for every free lane (see above).
+   * - ``top-fault-split`` (``make test-known``)
+     - Fails on its first load that enters the erroring page, because of the tval (see above). Its other loads
+       pass.
    * - ``lsu_sfence_drain``
      - Not written. SFENCE.VMA waits in the ROB for the LSU's drain and then flushes the DTLB from the CSR unit, so
        the test belongs at the top level with a DTLB model that returns the mappings the program writes, which the
        testbench does not have.
-   * - Fetch access fault and load and store access faults at the top level
-     - The front-end model injects only fetch page faults and the cache model's error response is not driven by any
-       top-level test yet, so causes 1, 5 and 7 are covered by ``make test-lsu`` (load errors) and the reference
-       model's directed checks only.
    * - Two mispredicts on different clusters in one cycle
      - ``make top-br-nested`` provokes them, but which cycle they resolve in cannot be seen at the ports, so the
        top level does not prove that the case occurred. ``make test-recover`` drives it directly.

@@ -116,8 +116,10 @@ ports that every destination register lies in the subset of the cluster that exe
 register-write port writes only its own cluster's subset, and that nothing moves during reset. A cycle watchdog
 fails a run that stops committing.
 
-The programs live in ``dv/tests/cases``. ``dv/tb/tb.mk``, ``dv/tb/priv.mk`` and ``dv/tb/recover.mk`` list the
-top-level targets, the parameter sweeps and the tests that are expected to fail, which ``make test-known`` runs.
+The programs live in ``dv/tests/cases``, except the access-fault programs, which pass only with their faults
+injected and therefore sit in ``dv/tests/cases/fault``. ``dv/tb/tb.mk``, ``dv/tb/priv.mk``, ``dv/tb/recover.mk``
+and ``dv/tb/fault.mk`` list the top-level targets, the parameter sweeps and the tests that are expected to fail,
+which ``make test-known`` runs.
 
 Front end, recovery and interrupts
 ----------------------------------
@@ -130,7 +132,8 @@ mispredict the model fetches the real program bytes at the predicted address and
 until the block redirects it. A wrong JALR target is a nearby instruction half of the time. On a wrong path, a
 branch or jump that could reach the PC of the pending redirect is predicted to go there, because a redirect to that
 PC from a younger wrong-path branch would look the same as the one the model waits for. ``+mispredict_min=N``
-fails a run that reaches its exit call with fewer than N chosen mispredicts.
+fails a run that reaches its exit call with fewer than N chosen mispredicts. ``+fe_trace=1`` prints every bundle
+that the block takes and every redirect, with the path that the model believes it is on.
 
 A mispredict redirect while the model is on the correct path is an error, unless ``+fe_diverge_ok=1`` is given.
 Programs that read mcycle or mip can branch differently in the block and in the model's copy, so their targets set
@@ -158,9 +161,44 @@ on the commit trace. It is a no-op for the block, QEMU and the reference model.
      - delay in cycles from the commit of the hint to the change
 
 Fetch page faults are injected by ``+fetch_fault_pc`` (``top-fetch-fault``), and load and store page faults by the
-DTLB model (``top-page-fault``). A fetch access fault (cause 1) and the load and store access faults (causes 5
-and 7) have no top-level test yet, because neither model injects them. A misaligned fetch (cause 0) cannot occur,
-because compressed instructions are supported.
+DTLB model (``top-page-fault``). A misaligned fetch (cause 0) cannot occur, because compressed instructions are
+supported.
+
+Access faults
+-------------
+
+With ``+fetch_fault_cause=1`` the front end gives the fetch at ``+fetch_fault_pc`` an instruction access fault in
+place of the page fault. The cache model answers every access to the page named by ``+dc_error_page`` with an
+error. The reference model then takes a load access fault (cause 5) for a load or LR that touches the page and a
+store access fault (cause 7) for an AMO or SC. Its tval is the access address, or the first byte of the page when
+only the second part of a split access lies in it. A plain store to the page commits before its error arrives, so
+the block drops the error, as the interface specification requires, and the cache model still writes the store's
+bytes, which keeps the final memory comparison valid. Note that a load whose bytes all come from the store queue
+makes no cache access and cannot fault, so the programs never load bytes of the page that they have stored.
+
+The programs are machine-mode programs with their own trap handlers. Each handler records the cause, xepc and xtval
+and resumes two instructions past the trap, so the instruction after a trap site must never execute. The program
+compares what the handler saw with the trap site and the address it used, and the checker compares every trap,
+every value that the handler read and every store with the reference model.
+
+.. list-table:: Access-fault targets (``dv/tb/fault.mk``)
+   :header-rows: 1
+
+   * - Target
+     - Programs and stimulus
+   * - ``top-fault-fetch``
+     - ``fault/fetch_access.S``: a routine whose second instruction faults, called 12 times in M mode and 12 times
+       from U mode with cause 1 delegated to S. One run has the stressed front end and cache with 10% of branches
+       mispredicted, and one run is clean.
+   * - ``top-fault-data``
+     - ``fault/data_access.S``: loads of every size, LR.W and LR.D, three AMOs and an SC, a good load and a good
+       AMO between them, 256 plain stores to the page and a FENCE, all in M mode, then a load and an AMO from U
+       mode with causes 5 and 7 delegated to S, and 64 more stores. A branch that is always mispredicted sends two
+       loads of the page down a wrong path. The runs use the stressed front end and cache with 10% mispredicts,
+       the ``top-rand-mem`` stimulus with two banks, and a clean cache.
+   * - ``top-fault-split``
+     - ``fault/split_access.S``: split loads that leave the page, one split inside it, and three that enter it,
+       whose tval must be the page's first byte, with the stressed front end and cache
 
 In ``refmodel-test`` the reference model plays the interrupt source itself, with one instruction for one cycle, and
 a WFI waits there until an interrupt is pending and enabled in mie.
@@ -329,6 +367,12 @@ size of the sweep list is kept. The default build is optimized, because it runs 
    * - ``+tlb_miss``, ``+tlb_fault_page``
      - 0, none
      - percentage of DTLB misses, and a page number whose accesses fault
+   * - ``+dc_error_page``
+     - none
+     - a page number whose accesses the cache answers with an error
+   * - ``+fetch_fault_pc``, ``+fetch_fault_cause``
+     - none, 12
+     - the PC whose fetch faults, and the cause that the front end gives it
    * - ``+store_bound``
      - none
      - most cycles from a store's commit until the cache takes its bytes
@@ -348,7 +392,8 @@ Load-store unit test
 --------------------
 
 ``tb_lsu`` plays every neighbor of ``fl_lsu``: rename and dispatch in program order, the address generation of the
-four clusters, a ROB that commits, flushes and replays, the branch broadcast, a DTLB with misses and page faults, and
+four clusters, a ROB that commits, flushes and replays and closes its head while a redirect waits for its flush, the
+branch broadcast, a DTLB with misses and page faults, and
 a banked cache with stalls, misses, out-of-order responses on any lane, error responses, writes by another hart
 between cycles, and the LR/SC reservation. The ordering reference (``dv/unit/lsu/fl_lsu_ref.sv``) keeps every value
 that each memory byte has held. At commit, a load's byte must equal the youngest older store of this hart while that
@@ -373,6 +418,17 @@ returned. The numbers that the checks use are given below.
      - ``tval`` is the access address, or the first byte of the second part when only that part faults
    * - Load throughput
      - the stream of independent all-hit loads must retire four loads in every cycle of its steady window
+   * - Closed head
+     - the cache never takes an AMO, LR or SC in a cycle in which ``i_head_closed`` is high. The ROB model raises it
+       from the cycle in which it decides a trap, replay or interrupt until the flush, which follows 0 to 3 cycles
+       later in the random runs and in the same cycle in the other directed runs. The random runs also take an
+       interrupt in place of an atomic waiting at the head in 5% of its cycles (``+close_atomic``).
+   * - Drain width
+     - in ``lsu_drain_width`` only, the stores offered in a cycle must be at least the smallest of three numbers:
+       the lanes that no load or atomic uses, the free tags, and the stores among the four oldest committed ones
+       not yet taken that no older waiting store overlaps, with one half of a split store each. A store counts from
+       the third cycle after its commit, and a cycle after a rejected store is not checked, because a rejected
+       request may be offered again later.
 
 Each directed case below is a separate run of ``make test-lsu`` with its own pass or fail line. The random runs
 draw loads, stores, atomics, FENCE and branches, with misaligned and page-crossing accesses, a faulting page, an
@@ -414,5 +470,13 @@ and resets. To repeat one run, start ``build/lsu_default/Vlsu_default +test=NAME
    * - ``lsu_load_stream``
      - 2,400 independent all-hit loads, reporting loads per cycle and the load-to-use latency. ``make test-lsu``
        measures 4.00 loads per cycle, with the tag 4 cycles and the value 6 cycles after address generation.
+   * - ``lsu_head_closed_atomic``
+     - 60 AMO, LR and SC in turn, each behind a store, where the ROB model takes an interrupt in place of the atomic
+       in a quarter of the cycles in which it waits at the head to go, and holds the head closed for up to three
+       cycles before the flush. The run fails if no interrupt met a waiting atomic.
+   * - ``lsu_drain_width``
+     - 44 committed stores released at once with no loads, which must drain four per cycle, then 44 more while
+       loads take lanes 0 and 1, which must drain on lanes 2 and 3. Only the default queues are used, because the
+       burst needs 44 SQ entries.
    * - ``lsu_sfence_drain``
      - not written, because SFENCE.VMA and the DTLB flush belong to the CSR unit, outside ``fl_lsu``

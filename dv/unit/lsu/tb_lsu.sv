@@ -361,6 +361,7 @@ module tb_lsu;
   longint atomic_closes;
   longint drain_cycles_checked;
   longint drain_full_cycles;
+  longint drain_mixed_cycles;
   bit store_rejected_last;
   longint stream_results[$];
   longint latency_tag_sum;
@@ -1752,9 +1753,10 @@ module tb_lsu;
   endfunction
 
   // Drain width: committed stores take every lane that no load or atomic
-  // uses, as far as tags allow. A store counts from the third cycle after
-  // its commit, and a cycle after a rejected store is not checked, because
-  // the LSU may offer a rejected request again later.
+  // uses, as far as tags allow. Only the four oldest waiting stores count,
+  // each with one half of a split store, and a store counts from the third
+  // cycle after its commit. A cycle after a rejected store is not checked,
+  // because the LSU may offer a rejected request again later.
   function automatic void check_drain_width();
     int other_lanes;
     int store_lanes;
@@ -1763,6 +1765,7 @@ module tb_lsu;
     int expected;
     bit rejected;
     piece_t older[$];
+    longint entries[$];
     other_lanes = 0;
     store_lanes = 0;
     rejected = 0;
@@ -1776,18 +1779,24 @@ module tb_lsu;
       end
     end
 
-    // Count the waiting stores that no older waiting store overlaps
+    // Count the oldest waiting stores that no older waiting store overlaps
     eligible = 0;
     foreach (memory.waiting[position]) begin
       own_write_t write;
       bit blocked;
+      bit seen;
       write = memory.writes[memory.waiting[position]];
       blocked = 0;
+      seen = 0;
       foreach (older[k]) begin
         if (older[k].word == write.piece.word && (older[k].mask & write.piece.mask) != 0)
           blocked = 1;
       end
       older.push_back(write.piece);
+      foreach (entries[k]) if (entries[k] == write.entry) seen = 1;
+      if (seen) continue;
+      entries.push_back(write.entry);
+      if (entries.size() > DC_LANES) break;
       if (!blocked && write.commit_cycle + u64_t'(DRAIN_START) <= u64_t'(cycle)) eligible++;
     end
     free_tags = DC_TAGS - busy_slots() - other_lanes;
@@ -1798,6 +1807,7 @@ module tb_lsu;
     if (run.check_drain_width && !store_rejected_last && expected > 0) begin
       drain_cycles_checked++;
       if (store_lanes == DC_LANES - other_lanes) drain_full_cycles++;
+      if (other_lanes > 0 && store_lanes > 0) drain_mixed_cycles++;
       if (store_lanes < expected) begin
         fail($sformatf({"drain offers %0d stores with %0d lanes free of loads, %0d stores ",
                         "waiting and %0d tags free"}, store_lanes, DC_LANES - other_lanes,
@@ -2080,6 +2090,7 @@ module tb_lsu;
     atomic_closes = 0;
     drain_cycles_checked = 0;
     drain_full_cycles = 0;
+    drain_mixed_cycles = 0;
     store_rejected_last = 0;
     latency_tag_min = -1;
     check_lq_exact = 0;
@@ -2566,9 +2577,10 @@ module tb_lsu;
       end
       run_program();
     join
-    $display("lsu %s: drain used every free lane in %0d of %0d checked cycles", run.name,
-             drain_full_cycles, drain_cycles_checked);
+    $display("lsu %s: drain used every free lane in %0d of %0d checked cycles, %0d of them with loads",
+             run.name, drain_full_cycles, drain_cycles_checked, drain_mixed_cycles);
     if (drain_cycles_checked < longint'(burst / 2)) fail("too few cycles with stores waiting");
+    if (drain_mixed_cycles == 0) fail("no checked cycle had loads and stores together");
   endtask
 
   // Random traffic
