@@ -75,4 +75,5 @@ test-fault-known:
 	@$(foreach t,$(FAULT_KNOWN_FAIL),if $(MAKE) --no-print-directory $(t) \
 	  > $(BUILD)/tb_known/$(t).log 2>&1; then echo "test-known: $(t) passes now"; \
 	else echo "test-known: $(t) fails as expected, because $(FAULT_REASON_$(t))"; fi;)
+	@echo "test-known: access-fault tests expected to fail: $(words $(FAULT_KNOWN_FAIL)), logs in $(BUILD)/tb_known"
 test-known: test-fault-known
