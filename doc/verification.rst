@@ -137,7 +137,9 @@ that the block takes and every redirect, with the path that the model believes i
 
 A mispredict redirect while the model is on the correct path is an error, unless ``+fe_diverge_ok=1`` is given.
 Programs that read mcycle or mip can branch differently in the block and in the model's copy, so their targets set
-it, and the model then waits for the committed state as it does after a trap.
+it, and the model then waits for the committed state as it does after a trap. A branch on a load that is later
+replayed can also redirect fetch on a value that never commits, so a program without that setting keeps a FENCE
+between an AMO and a younger load of its address.
 
 The checker compares the value that the block read from mcycle with the cycles that passed since the last read or
 write, with 16 cycles of slack for the distance between the read and the commit. A read while mcountinhibit.CY is
@@ -161,44 +163,8 @@ on the commit trace. It is a no-op for the block, QEMU and the reference model.
      - delay in cycles from the commit of the hint to the change
 
 Fetch page faults are injected by ``+fetch_fault_pc`` (``top-fetch-fault``), and load and store page faults by the
-DTLB model (``top-page-fault``). A misaligned fetch (cause 0) cannot occur, because compressed instructions are
-supported.
-
-Access faults
--------------
-
-With ``+fetch_fault_cause=1`` the front end gives the fetch at ``+fetch_fault_pc`` an instruction access fault in
-place of the page fault. The cache model answers every access to the page named by ``+dc_error_page`` with an
-error. The reference model then takes a load access fault (cause 5) for a load or LR that touches the page and a
-store access fault (cause 7) for an AMO or SC. Its tval is the access address, or the first byte of the page when
-only the second part of a split access lies in it. A plain store to the page commits before its error arrives, so
-the block drops the error, as the interface specification requires, and the cache model still writes the store's
-bytes, which keeps the final memory comparison valid. Note that a load whose bytes all come from the store queue
-makes no cache access and cannot fault, so the programs never load bytes of the page that they have stored.
-
-The programs are machine-mode programs with their own trap handlers. Each handler records the cause, xepc and xtval
-and resumes two instructions past the trap, so the instruction after a trap site must never execute. The program
-compares what the handler saw with the trap site and the address it used, and the checker compares every trap,
-every value that the handler read and every store with the reference model.
-
-.. list-table:: Access-fault targets (``dv/tb/fault.mk``)
-   :header-rows: 1
-
-   * - Target
-     - Programs and stimulus
-   * - ``top-fault-fetch``
-     - ``fault/fetch_access.S``: a routine whose second instruction faults, called 12 times in M mode and 12 times
-       from U mode with cause 1 delegated to S. One run has the stressed front end and cache with 10% of branches
-       mispredicted, and one run is clean.
-   * - ``top-fault-data``
-     - ``fault/data_access.S``: loads of every size, LR.W and LR.D, three AMOs and an SC, a good load and a good
-       AMO between them, 256 plain stores to the page and a FENCE, all in M mode, then a load and an AMO from U
-       mode with causes 5 and 7 delegated to S, and 64 more stores. A branch that is always mispredicted sends two
-       loads of the page down a wrong path. The runs use the stressed front end and cache with 10% mispredicts,
-       the ``top-rand-mem`` stimulus with two banks, and a clean cache.
-   * - ``top-fault-split``
-     - ``fault/split_access.S``: split loads that leave the page, one split inside it, and three that enter it,
-       whose tval must be the page's first byte, with the stressed front end and cache
+DTLB model (``top-page-fault``). Access faults are injected as the next section describes. A misaligned fetch
+(cause 0) cannot occur, because compressed instructions are supported.
 
 In ``refmodel-test`` the reference model plays the interrupt source itself, with one instruction for one cycle, and
 a WFI waits there until an interrupt is pending and enabled in mie.
@@ -244,6 +210,42 @@ a WFI waits there until an interrupt is pending and enabled in mie.
        each round, with cache misses and stalls
    * - ``top-corner-sc``
      - ``corner_sc_wrong_path.S`` against QEMU
+
+Access faults
+-------------
+
+With ``+fetch_fault_cause=1`` the front end gives the fetch at ``+fetch_fault_pc`` an instruction access fault in
+place of the page fault. The cache model answers every access to the page named by ``+dc_error_page`` with an
+error. The reference model then takes a load access fault (cause 5) for a load or LR that touches the page and a
+store access fault (cause 7) for an AMO or SC. Its tval is the access address, or the first byte of the page when
+only the second part of a split access lies in it. A plain store to the page commits before its error arrives, so
+the block drops the error, as the interface specification requires, and the cache model still writes the store's
+bytes, which keeps the final memory comparison valid. Note that a load whose bytes all come from the store queue
+makes no cache access and cannot fault, so the programs never load bytes of the page that they have stored.
+
+The programs are machine-mode programs with their own trap handlers. Each handler records the cause, xepc and xtval
+and resumes two instructions past the trap, so the instruction after a trap site must never execute. The program
+compares what the handler saw with the trap site and the address it used, and the checker compares every trap,
+every value that the handler read and every store with the reference model.
+
+.. list-table:: Access-fault targets (``dv/tb/fault.mk``)
+   :header-rows: 1
+
+   * - Target
+     - Programs and stimulus
+   * - ``top-fault-fetch``
+     - ``fault/fetch_access.S``: a routine whose second instruction faults, called 12 times in M mode and 12 times
+       from U mode with cause 1 delegated to S. One run has the stressed front end and cache with 10% of branches
+       mispredicted, and one run is clean.
+   * - ``top-fault-data``
+     - ``fault/data_access.S``: loads of every size, LR.W and LR.D, three AMOs and an SC, a good load and a good
+       AMO between them, 256 plain stores to the page and a FENCE, all in M mode, then a load and an AMO from U
+       mode with causes 5 and 7 delegated to S, and 64 more stores. A branch that is always mispredicted sends two
+       loads of the page down a wrong path. The runs use the stressed front end and cache with 10% mispredicts,
+       the ``top-rand-mem`` stimulus with two banks, and a clean cache.
+   * - ``top-fault-split``
+     - ``fault/split_access.S``: split loads that leave the page, one split inside it, and three that enter it,
+       whose tval must be the page's first byte, with the stressed front end and cache
 
 Corner cases
 ------------
