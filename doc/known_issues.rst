@@ -18,7 +18,8 @@ Rules not met
        ``lsu_drain_width`` fails.
    * - Access fault tval of a split load
      - A split load whose second part alone gets a cache error must report the first byte of that part. The LSU
-       reports the load's own address, so ``top-fault-split`` fails on a load that enters the erroring page.
+       reports the load's own address, so ``top-fault-split`` fails on a load that enters the erroring page, and
+       ``lsu_error_split_tval`` fails on its first load.
    * - Access fault of a committed store
      - A cache error on a store arrives after the store has committed, so no precise exception can be raised. The
        LSU frees the entry and drops the error, as the interface specification states.
@@ -37,6 +38,8 @@ Tests expected to fail or not written
      - Reason
    * - ``lsu_drain_width`` (``make test-lsu-known``)
      - Fails, because the drain offers one store per cycle where the rule asks for every free lane (see above).
+   * - ``lsu_error_split_tval`` (``make test-lsu-known``)
+     - Fails on the tval of a split load whose second part alone gets a cache error (see above).
    * - ``top-fault-split`` (``make test-known``)
      - Fails on its first load that enters the erroring page, because of the tval (see above). Its other loads
        pass.

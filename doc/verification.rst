@@ -416,8 +416,10 @@ returned. The numbers that the checks use are given below.
        rule and 2 cycles of pipeline)
    * - Watchdog
      - a run fails after 3,000 cycles without a commit
-   * - Page fault value
-     - ``tval`` is the access address, or the first byte of the second part when only that part faults
+   * - Page fault and access fault value
+     - ``tval`` is the access address, or the first byte of the second part when only that part faults. For
+       access faults this is checked only in ``lsu_error_split_tval``, because the random error responses do not
+       predict which loads fault.
    * - Load throughput
      - the stream of independent all-hit loads must retire four loads in every cycle of its steady window
    * - Closed head
@@ -480,5 +482,9 @@ and resets. To repeat one run, start ``build/lsu_default/Vlsu_default +test=NAME
      - 44 committed stores released at once with no loads, which must drain four per cycle, then 44 more while
        loads take lanes 0 and 1, which must drain on lanes 2 and 3. Only the default queues are used, because the
        burst needs 44 SQ entries.
+   * - ``lsu_error_split_tval``
+     - eight loads next to two doublewords that always answer with an error: split loads that enter one, leave it,
+       stay inside it, and cross a page into the other. The six that fault must give cause 5 with the address of
+       the first byte of the part that failed.
    * - ``lsu_sfence_drain``
      - not written, because SFENCE.VMA and the DTLB flush belong to the CSR unit, outside ``fl_lsu``

@@ -14,7 +14,7 @@ LSU_DIRECTED := lsu_same_cycle_store_load_hit lsu_same_cycle_store_load_miss \
 	lsu_reset_outstanding lsu_kill_late_response lsu_two_lane_tags_2 lsu_two_lane_tags_3 \
 	lsu_two_lane_tags_4 lsu_load_load_retry lsu_load_load_forward lsu_acquire_forward \
 	lsu_fence_forward lsu_store_then_spin lsu_drain_overlap lsu_lr_remote_write \
-	lsu_sc_wrong_path_store lsu_load_stream lsu_head_closed_atomic lsu_drain_width
+	lsu_sc_wrong_path_store lsu_load_stream lsu_head_closed_atomic lsu_drain_width lsu_error_split_tval
 LSU_SMALL_DIRECTED := $(filter-out lsu_load_stream lsu_drain_width,$(LSU_DIRECTED))
 LSU_SEEDS := 1 2 3 4 5 6
 LSU_SMALL_SEEDS := 11 12 13
@@ -27,8 +27,9 @@ LSU_RUNS := $(foreach t,$(LSU_DIRECTED),default/$(t)/1) \
 
 # Runs that fail, each listed with its reason in the known issues, and
 # reported by test-lsu-known without failing
-LSU_KNOWN_FAIL := default/lsu_drain_width/1
-LSU_KNOWN_REASON := the SQ drains one committed store per cycle, not every lane that no load uses
+LSU_KNOWN_FAIL := default/lsu_drain_width/1 default/lsu_error_split_tval/1 small/lsu_error_split_tval/1
+LSU_KNOWN_REASON := the SQ drains one committed store per cycle (lsu_drain_width), and a split load whose second \
+	part alone gets a cache error reports the load's address as tval (lsu_error_split_tval)
 LSU_ACTIVE := $(filter-out $(LSU_KNOWN_FAIL),$(LSU_RUNS))
 
 lsu_bin = $(BUILD)/lsu_$(1)/Vlsu_$(1)

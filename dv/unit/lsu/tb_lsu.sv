@@ -321,6 +321,7 @@ module tb_lsu;
   bit reservation_valid;
   paddr_t reservation_word;
   int miss_word_latency[paddr_t];
+  bit error_word[paddr_t];
   bit hold_stores;
   bit hold_atomics;
   logic [DC_LANES-1:0] hold_lanes;
@@ -692,6 +693,18 @@ module tb_lsu;
       op.expect_exc = 1;
       op.expect_cause = (op.uop.cls inside {UC_LOAD, UC_LR}) ? CAUSE_LOAD_PAGE : CAUSE_STORE_PAGE;
       if (!page_faults(op.instr.vaddr)) op.expect_tval = last & ~u64_t'(PAGE_BYTES - 1);
+    end else if (op.uop.cls == UC_LOAD && error_word.num() > 0) begin
+      piece_t pieces[$];
+
+      // A failing second part reports its own first byte
+      access_pieces(op.instr.vaddr, op.instr.size, 0, pieces);
+      foreach (pieces[k]) begin
+        if (!op.expect_exc && error_word.exists(pieces[k].word)) begin
+          op.expect_exc = 1;
+          op.expect_cause = CAUSE_LOAD_ACCESS;
+          if (k > 0) op.expect_tval = (op.instr.vaddr | 64'h7) + 1;
+        end
+      end
     end
   endfunction
 
@@ -1366,7 +1379,7 @@ module tb_lsu;
           noise = random_next();
           slots[tag].data = (memory.read_word(word) & memory.byte_mask(req.mask)) |
               (noise & ~memory.byte_mask(req.mask));
-          slots[tag].error = chance_permille(run.dc_error_permille);
+          slots[tag].error = chance_permille(run.dc_error_permille) || error_word.exists(word);
           if (!accepted_loads_with_mask.exists(int'(req.mask))) accepted_loads_with_mask[int'(req.mask)] = 0;
           accepted_loads_with_mask[int'(req.mask)]++;
         end
@@ -1516,6 +1529,10 @@ module tb_lsu;
                 error_response_cycle[pieces[k].word] >= op.dispatch_cycle) error_seen = 1;
           end
           if (!error_seen) fail({"load access fault without an error response: ", describe(op)});
+          if (op.expect_exc && complete[lane].tval != op.expect_tval) begin
+            fail($sformatf("%s takes its access fault with tval %h, expected %h", describe(op),
+                           complete[lane].tval, op.expect_tval));
+          end
         end else if (!op.expect_exc || complete[lane].exc_cause != op.expect_cause) begin
           fail($sformatf("%s completes with cause %0d, expected %s", describe(op),
                          complete[lane].exc_cause,
@@ -2583,6 +2600,29 @@ module tb_lsu;
     if (drain_mixed_cycles == 0) fail("no checked cycle had loads and stores together");
   endtask
 
+  // Split loads next to doublewords that always answer with an error
+  task automatic directed_error_split_tval();
+    u64_t base;
+    u64_t page_end;
+    base = page_address(0, 256);
+    page_end = page_address(1, PAGE_BYTES - 4);
+    error_word[translate(base + 8) >> 3] = 1;
+    error_word[translate(page_address(2, 0)) >> 3] = 1;
+
+    // Enter the erroring doubleword, leave it, stay inside it, and cross a page into one
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, base + 4, 0, 0, 0));
+    listing.push_back(memory_instr(K_LOAD, SIZE_W, base + 6, 0, 1, 0));
+    listing.push_back(memory_instr(K_LOAD, SIZE_H, base + 7, 0, 2, 0));
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, base + 12, 0, 3, 0));
+    listing.push_back(memory_instr(K_LOAD, SIZE_W, base + 8, 0, 0, 0));
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, page_end, 0, 1, 0));
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, base, 0, 2, 0));
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, base + 16, 0, 3, 0));
+    run_program();
+    $display("lsu %s: %0d loads trapped", run.name, traps);
+    if (traps != 6) fail($sformatf("%0d loads trapped, expected 6", traps));
+  endtask
+
   // Random traffic
   task automatic random_traffic();
     random_program();
@@ -2645,6 +2685,7 @@ module tb_lsu;
       "lsu_load_stream": directed_load_stream();
       "lsu_head_closed_atomic": directed_head_closed_atomic();
       "lsu_drain_width": directed_drain_width();
+      "lsu_error_split_tval": directed_error_split_tval();
       default: fail({"unknown test ", test});
     endcase
     report();
