@@ -12,6 +12,10 @@ Rules not met
 
    * - Item
      - Reason
+   * - Access fault tval of a split load
+     - A split load whose second part alone gets a cache error must report the first byte of that part. The LSU
+       reports the load's own address, so ``top-fault-split`` fails on a load that enters the erroring page, and
+       ``lsu_error_split_tval`` fails on its first load.
    * - Access fault of a committed store
      - A cache error on a store arrives after the store has committed, so no precise exception can be raised. The
        LSU frees the entry and drops the error, as the interface specification states.
@@ -19,7 +23,8 @@ Rules not met
 Tests expected to fail or not written
 -------------------------------------
 
-``make test-known`` runs the tests listed in the make files' known-fail lists and reports them without failing.
+``make test-known`` runs the tests listed in the make files' known-fail lists and reports them without failing, and
+``make test-lsu-known`` does the same for the runs of the LSU unit test.
 
 .. list-table::
    :header-rows: 1
@@ -27,9 +32,6 @@ Tests expected to fail or not written
 
    * - Test
      - Reason
-   * - The ROB's head closing in ``make test-lsu``
-     - The LSU unit testbench holds ``i_head_closed`` low, so its ROB model never closes the head to an atomic. The
-       rule is checked at the top level by ``make top-corner-irq-atomic``.
    * - ``make top-sfence-drain`` (``lsu_sfence_drain``, ``lsu_sfence_drain_banks``, ``lsu_sfence_drain_hit``)
      - Fails. When a lone store commits just before SFENCE.VMA, the SFENCE.VMA commits in the cycle the cache takes
        that store, so the DTLB flush comes before the store is answered (store committed at cycle 1187, taken and
@@ -38,13 +40,13 @@ Tests expected to fail or not written
        commit cycle, one cycle before the flush, where the specification puts the flush first. ``make
        top-sfence-remap`` still passes, because the cache model writes its memory when it takes a store, so the
        walk after the flush already sees the new PTE.
-   * - Root page of the testbench DTLB's walk
-     - ``tlb_req_t`` carries satp's mode and ASID but not its root page number, so a DTLB cannot walk from the port
-       alone. The testbench DTLB takes the root from ``+tlb_root_ppn``.
-   * - Fetch access fault and load and store access faults at the top level
-     - The front-end model injects only fetch page faults and the cache model's error response is not driven by any
-       top-level test yet, so causes 1, 5 and 7 are covered by ``make test-lsu`` (load errors) and the reference
-       model's directed checks only.
+   * - ``lsu_drain_width`` (``make test-lsu-known``)
+     - Fails, because the drain offers one store per cycle where the rule asks for every free lane (see above).
+   * - ``lsu_error_split_tval`` (``make test-lsu-known``)
+     - Fails on the tval of a split load whose second part alone gets a cache error (see above).
+   * - ``top-fault-split`` (``make test-known``)
+     - Fails on its first load that enters the erroring page, because of the tval (see above). Its other loads
+       pass.
    * - Two mispredicts on different clusters in one cycle
      - ``make top-br-nested`` provokes them, but which cycle they resolve in cannot be seen at the ports, so the
        top level does not prove that the case occurred. ``make test-recover`` drives it directly.
