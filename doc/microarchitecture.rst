@@ -647,7 +647,8 @@ These rules hold at the ``fl_lsu`` ports, and the unit testbench checks them.
 #. Rename allocates nothing in a kill or flush cycle. The group in DS is not presented in a flush cycle, and in a
    kill cycle it is presented and partly killed.
 #. ``o_head_sent`` is high from the cycle after the cache takes the head AMO, LR or SC until it leaves the head.
-#. ``o_store_drained`` is low while a store committed in an earlier cycle has no response.
+#. ``o_store_drained`` is low in the cycle of a commit record with ``store`` set, and afterwards while a store
+   committed in an earlier cycle has no response.
 #. The drain age counts the cycles in which the oldest committed store waits without being taken. After 16 of
    them the store is forced onto lane 3, so it is presented within two more cycles.
 #. AMO.W and LR.W return the old word sign-extended, and SC returns 0 on success and 1 on failure.
