@@ -627,9 +627,11 @@ Faults
 
 A DTLB page fault gives cause 13 for a load or LR and 15 for a store, AMO or SC, and a DTLB access fault or a cache
 error gives 5 or 7. A misaligned AMO or SC gives cause 6 and a misaligned LR cause 4, without a lookup. The tval is
-the address of the access, except when the second part of a split access faults, which reports the first byte of
-that part (the start of the next page). A cache error on a committed store is dropped, because no precise exception
-can be raised after commit.
+the address of the access, except when only the second part of a split access faults, which reports the first byte
+of that part (the next aligned doubleword, which is the start of the next page for a page fault). When the second
+part of a load gets a cache error before its first part has been answered, the load keeps sending the first part
+and waits for its response, and an error there reports the address of the access. A cache error on a committed
+store is dropped, because no precise exception can be raised after commit.
 
 Port rules
 ~~~~~~~~~~

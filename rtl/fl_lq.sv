@@ -80,6 +80,7 @@ module fl_lq
   logic       [DEPTH-1:0]             hold_r;
   logic       [DEPTH-1:0]             passed_r;
   logic       [DEPTH-1:0]             fault_r;
+  logic       [DEPTH-1:0]             fault_second_r;
   cause_t     [DEPTH-1:0]             cause_r;
   logic       [DEPTH-1:0][HALVES-1:0] need_r;
   logic       [DEPTH-1:0][HALVES-1:0] sent_r;
@@ -247,7 +248,8 @@ module fl_lq
     half  = 1'b0;
     for (int e = DEPTH - 1; e >= 0; e--) begin
       for (int h = HALVES - 1; h >= 0; h--) begin
-        if (live[e] && passed_r[e] && !fault_r[e] && need_r[e][h] && !sent_r[e][h]) begin
+        if (live[e] && passed_r[e] && (!fault_r[e] || fault_second_r[e]) && need_r[e][h] &&
+            !sent_r[e][h]) begin
           found = 1'b1;
           pick  = index_t'(e);
           half  = h[0];
@@ -297,10 +299,13 @@ module fl_lq
   logic [DEPTH-1:0] finished;
   index_t [NUM_CLUSTERS-1:0] pick_index;
 
+  // Hold a fault of the second part until the first part has answered, because an error on
+  // the first part takes precedence for tval. The first part is still resent meanwhile.
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       finished[e] = live[e] && !done_r[e] &&
-          (fault_r[e] || (passed_r[e] && ((need_r[e] & ~got_r[e]) == '0)));
+          ((fault_r[e] && !(fault_second_r[e] && need_r[e][0] && !got_r[e][0])) ||
+           (passed_r[e] && ((need_r[e] & ~got_r[e]) == '0)));
     end
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       logic found;
@@ -321,6 +326,7 @@ module fl_lq
       o_pick[c].size = size_r[pick_index[c]];
       o_pick[c].is_unsigned = unsigned_r[pick_index[c]];
       o_pick[c].fault = fault_r[pick_index[c]];
+      o_pick[c].fault_second = fault_second_r[pick_index[c]];
       o_pick[c].cause = cause_r[pick_index[c]];
       o_pick[c].vaddr = vaddr_r[pick_index[c]];
       o_sent_replay[c] = replay_r[i_sent_index[c]] || mark[i_sent_index[c]];
@@ -444,7 +450,18 @@ module fl_lq
         if (i_resp[l].error) begin
           fault_r[i_resp[l].index] <= 1'b1;
           cause_r[i_resp[l].index] <= CAUSE_LOAD_ACCESS;
+          if (i_resp[l].half && !fault_r[i_resp[l].index]) begin
+            fault_second_r[i_resp[l].index] <= 1'b1;
+          end
         end
+      end
+    end
+
+    // Let an error on the first part win over one on the second
+    for (int l = 0; l < DC_LANES; l++) begin
+      if (i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic && i_resp[l].error &&
+          !i_resp[l].half) begin
+        fault_second_r[i_resp[l].index] <= 1'b0;
       end
     end
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -468,6 +485,7 @@ module fl_lq
         hold_r[e] <= 1'b0;
         passed_r[e] <= 1'b0;
         fault_r[e] <= 1'b0;
+        fault_second_r[e] <= 1'b0;
         need_r[e] <= '0;
         sent_r[e] <= '0;
         got_r[e] <= '0;
@@ -483,6 +501,7 @@ module fl_lq
       hold_r <= '0;
       passed_r <= '0;
       fault_r <= '0;
+      fault_second_r <= '0;
       need_r <= '0;
       sent_r <= '0;
       got_r <= '0;

@@ -84,6 +84,7 @@ package fl_lsu_pkg;
     mem_size_e size;
     logic is_unsigned;
     logic fault;
+    logic fault_second;
     cause_t cause;
     xlen_t vaddr;
   } pick_t;

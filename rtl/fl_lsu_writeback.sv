@@ -70,6 +70,9 @@ module fl_lsu_writeback
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       o_read_index[c] = r_stage_r[c].pick.id.index;
       r_stage[c] = r_stage_r[c];
+      if (r_stage_r[c].pick.fault_second) begin
+        r_stage[c].pick.vaddr = {r_stage_r[c].pick.vaddr[XLEN-1:3] + 1'b1, 3'b000};
+      end
       if (!r_stage_r[c].atomic) begin
         r_stage[c].value = load_extend(
           from_lanes(
