@@ -78,7 +78,9 @@ Targets and measurements
        finish in 90 minutes on a loaded 8-core machine (about 3 GB, most of it in technology mapping, which runs once
        per module instance), and that run did not include the load-store unit, recovery or the CSR unit.
        ``make synth-unit`` times one unit in minutes. Of the units added since, only ``fl_recover`` has been timed
-       (+766 ps). The load-store unit's longest paths are expected in the youngest-older-store search per byte over
+       (+766 ps). ``make synth-unit UNIT=fl_sq`` with the four-wide store drain did not finish within 50 minutes on
+       the loaded machine (most of it in technology mapping of ``fl_sq``), so the drain's timing is not known. The
+       load-store unit's longest paths are expected in the youngest-older-store search per byte over
        48 entries and in the LQ order checks, which compare eight addresses with every LQ entry in one cycle.
    * - ``make pnr`` and the gate-level run
      - Not run. Rename (about 96,000 cells) is above the 40,000 cells that one layout run takes, so it needs a split
