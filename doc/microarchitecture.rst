@@ -655,9 +655,11 @@ Faults
 
 A DTLB page fault gives cause 13 for a load or LR and 15 for a store, AMO or SC, and a DTLB access fault or a cache
 error gives 5 or 7. A misaligned AMO or SC gives cause 6 and a misaligned LR cause 4, without a lookup. The tval is
-the address of the access, except when the second part of a split access faults, which reports the first byte of
-that part (the start of the next page). A cache error on a committed store is dropped, because no precise exception
-can be raised after commit.
+the address of the access, except when only the second part of a split access faults, which reports the first byte
+of that part (the next aligned doubleword, which is the start of the next page for a page fault). When the second
+part of a load gets a cache error before its first part has been answered, the load keeps sending the first part
+and waits for its response, and an error there reports the address of the access. A cache error on a committed
+store is dropped, because no precise exception can be raised after commit.
 
 Port rules
 ~~~~~~~~~~
@@ -675,7 +677,8 @@ These rules hold at the ``fl_lsu`` ports, and the unit testbench checks them.
 #. Rename allocates nothing in a kill or flush cycle. The group in DS is not presented in a flush cycle, and in a
    kill cycle it is presented and partly killed.
 #. ``o_head_sent`` is high from the cycle after the cache takes the head AMO, LR or SC until it leaves the head.
-#. ``o_store_drained`` is low while a store committed in an earlier cycle has no response.
+#. ``o_store_drained`` is low in the cycle of a commit record with ``store`` set, and afterwards while a store
+   committed in an earlier cycle has no response.
 #. The drain age counts the cycles in which the oldest committed store waits without being taken. After 16 of
    them the store is forced onto lane 3, so it is presented within two more cycles.
 #. AMO.W and LR.W return the old word sign-extended, and SC returns 0 on success and 1 on failure.
