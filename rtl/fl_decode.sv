@@ -205,19 +205,60 @@ module fl_decode
   end
 
   // Decode queue
-  fl_decode_queue #(
-      .WRITE_WIDTH(PARTS)
-  ) u_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .i_write_count(write_count),
-      .i_write_uop  (write_uop),
-      .o_room       (queue_room),
-      .o_head_valid (o_head_valid),
-      .o_head_uop   (o_head_uop),
-      .i_pop_count  (i_pop_count),
-      .i_flush      (i_flush)
-  );
+  // Split the queue into bit slices with their own pointers, so that each slice can be laid out
+  // alone. Every slice sees the same writes and pops, so their pointers always agree.
+  localparam int UOP_W = $bits(uop_t);
+  localparam int QUEUE_SLICES = 3;
+  localparam int SLICE_W = (UOP_DECODED_W + QUEUE_SLICES - 1) / QUEUE_SLICES;
+
+  logic [UOP_DECODED_W-1:0] write_data[PARTS];
+  logic [RENAME_WIDTH-1:0][UOP_DECODED_W-1:0] head_data;
+  logic [QUEUE_SLICES-1:0] slice_room;
+  logic [QUEUE_SLICES-1:0][RENAME_WIDTH-1:0] slice_head_valid;
+
+  for (genvar k = 0; k < PARTS; k++) begin : g_write_data
+    assign write_data[k] = write_uop[k][UOP_W-1-:UOP_DECODED_W];
+  end
+
+  for (genvar slice = 0; slice < QUEUE_SLICES; slice++) begin : g_queue
+    localparam int LOW = slice * SLICE_W;
+    localparam int WIDTH = (UOP_DECODED_W - LOW < SLICE_W) ? UOP_DECODED_W - LOW : SLICE_W;
+
+    logic [PARTS-1:0][WIDTH-1:0] slice_write;
+    logic [RENAME_WIDTH-1:0][WIDTH-1:0] slice_head;
+
+    for (genvar k = 0; k < PARTS; k++) begin : g_lane
+      assign slice_write[k] = write_data[k][LOW+:WIDTH];
+    end
+
+    fl_decode_queue #(
+        .WRITE_WIDTH(PARTS),
+        .DATA_W     (WIDTH)
+    ) u_queue (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .i_write_count(write_count),
+        .i_write_data (slice_write),
+        .o_room       (slice_room[slice]),
+        .o_head_valid (slice_head_valid[slice]),
+        .o_head_data  (slice_head),
+        .i_pop_count  (i_pop_count),
+        .i_flush      (i_flush)
+    );
+
+    for (genvar j = 0; j < RENAME_WIDTH; j++) begin : g_head
+      assign head_data[j][LOW+:WIDTH] = slice_head[j];
+    end
+  end
+
+  assign queue_room = slice_room[0];
+  assign o_head_valid = slice_head_valid[0];
+
+  always_comb begin
+    for (int j = 0; j < RENAME_WIDTH; j++) begin
+      o_head_uop[j] = {head_data[j], (UOP_W - UOP_DECODED_W)'(0)};
+    end
+  end
 
   // Handshake and compaction checks
   assert property (@(posedge clk) rst_n || !o_bundle_ready);
@@ -228,6 +269,18 @@ module fl_decode
   assert property (@(posedge clk) disable iff (!rst_n) !$past(i_flush) || history_valid_r == '0);
   assert property (@(posedge clk) disable iff (!rst_n)
                    stage_valid[SHIFT_STAGES] == PARTS'((1 << part_count) - 1));
+
+  // Queue slice checks
+  for (genvar slice = 1; slice < QUEUE_SLICES; slice++) begin : g_slice_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     slice_room[slice] == slice_room[0] &&
+                     slice_head_valid[slice] == slice_head_valid[0]);
+  end
+
+  for (genvar k = 0; k < PARTS; k++) begin : g_write_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     PART_COUNT_W'(k) >= write_count || uop_decoded(write_uop[k]) == write_uop[k]);
+  end
 
   // Register invariants of each word decoder
   for (genvar s = 0; s < FETCH_WIDTH; s++) begin : g_decoder_check

@@ -1,20 +1,21 @@
-// Decode queue
+// Decode queue slice
 
 module fl_decode_queue
   import fl_pkg::*;
 #(
     parameter  int WRITE_WIDTH   = 2 * FETCH_WIDTH,
+    parameter  int DATA_W        = UOP_DECODED_W,
     localparam int WRITE_COUNT_W = $clog2(WRITE_WIDTH + 1)
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic   [WRITE_COUNT_W-1:0] i_write_count,
-    input  uop_t   [  WRITE_WIDTH-1:0] i_write_uop,
-    output logic                       o_room,
-    output logic   [ RENAME_WIDTH-1:0] o_head_valid,
-    output uop_t   [ RENAME_WIDTH-1:0] o_head_uop,
-    input  count_t                     i_pop_count,
-    input  logic                       i_flush
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic   [WRITE_COUNT_W-1:0]              i_write_count,
+    input  logic   [  WRITE_WIDTH-1:0][DATA_W-1:0] i_write_data,
+    output logic                                    o_room,
+    output logic   [ RENAME_WIDTH-1:0]              o_head_valid,
+    output logic   [ RENAME_WIDTH-1:0][DATA_W-1:0] o_head_data,
+    input  count_t                                  i_pop_count,
+    input  logic                                    i_flush
 );
 
   // Sixteen banks by position, so that the sixteen consecutive entries of a write and the
@@ -38,21 +39,7 @@ module fl_decode_queue
     );
   end
 
-  // Store only the fields that decode fills. The steering and rename fields behind them are zero
-  // when written, and an assertion below checks that nothing is dropped.
-  localparam int UOP_W = $bits(uop_t);
-
-  typedef logic [UOP_DECODED_W-1:0] entry_t;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic entry_t to_entry(uop_t uop);
-    return uop[UOP_W-1-:UOP_DECODED_W];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic uop_t to_uop(entry_t entry);
-    return {entry, (UOP_W - UOP_DECODED_W)'(0)};
-  endfunction
+  typedef logic [DATA_W-1:0] entry_t;
 
   // Pointers and occupancy
   logic [PTR_W-1:0] head_r;
@@ -95,7 +82,7 @@ module fl_decode_queue
 
   for (genvar k = 0; k < BANKS; k++) begin : g_write_lane
     assign rotate_valid[0][k] = WRITE_COUNT_W'(k) < i_write_count;
-    assign rotate_entry[0][k] = to_entry(i_write_uop[k]);
+    assign rotate_entry[0][k] = i_write_data[k];
   end
 
   for (genvar level = 0; level < BANK_W; level++) begin : g_write_rotate
@@ -165,26 +152,18 @@ module fl_decode_queue
   always_comb begin
     for (int j = 0; j < RENAME_WIDTH; j++) begin
       o_head_valid[j] = count_r > QUEUE_COUNT_W'(j);
-      o_head_uop[j]   = '0;
+      o_head_data[j]  = '0;
       if (o_head_valid[j]) begin
-        o_head_uop[j] = to_uop(head_entry[COLUMN_W][j]);
+        o_head_data[j] = head_entry[COLUMN_W][j];
       end
     end
   end
 
   // Queue checks
   logic [QUEUE_COUNT_W-1:0] head_count;
-  logic [  WRITE_WIDTH-1:0] write_lossless;
 
   assign head_count = count_r < QUEUE_COUNT_W'(RENAME_WIDTH) ? count_r :
       QUEUE_COUNT_W'(RENAME_WIDTH);
-
-  always_comb begin
-    for (int k = 0; k < WRITE_WIDTH; k++) begin
-      write_lossless[k] = WRITE_COUNT_W'(k) >= i_write_count ||
-          to_uop(to_entry(i_write_uop[k])) == i_write_uop[k];
-    end
-  end
 
   assert property (@(posedge clk) disable iff (!rst_n) QUEUE_COUNT_W'(i_pop_count) <= head_count);
   assert property (@(posedge clk) disable iff (!rst_n) i_write_count == '0 || (o_room && !i_flush));
@@ -196,7 +175,6 @@ module fl_decode_queue
                    count_r == QUEUE_COUNT_W'(DQ_DEPTH));
   assert property (@(posedge clk) disable iff (!rst_n)
                    (o_head_valid & (o_head_valid + 1'b1)) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) &write_lossless);
   assert property (@(posedge clk) disable iff (!rst_n) !$past(i_flush) || count_r == '0);
 
 endmodule
