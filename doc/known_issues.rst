@@ -84,8 +84,9 @@ Targets and measurements
        (+766 ps). The load-store unit's longest paths are expected in the youngest-older-store search per byte over
        48 entries and in the LQ order checks, which compare eight addresses with every LQ entry in one cycle.
    * - ``make pnr`` and the gate-level run
-     - Not run. Rename (about 96,000 cells) is above the 40,000 cells that one layout run takes, so it needs a split
-       or reduced sizes first. Decode has not been counted with its queue in banked storage.
+     - Not run. Rename is built from layout units of at most 24,167 cells (``make synth-unit UNIT=fl_rename`` lists
+       them), within the 40,000 cells that one layout run takes, and ``fl_rename`` itself holds no logic. Decode
+       has not been counted with its queue in bit slices.
    * - Coverage
      - No coverage target exists yet. It joins CI once every unit runs at the top level.
    * - Formal proofs

@@ -100,9 +100,13 @@ All figures are at the default sizes with random initial state.
 | Unbalance degree, 20 random ALU programs | 12% to 44% | report, above 85% listed | `make top-rand-alu` |
 | Unbalance degree, dependent chains across clusters | 100% | report, above 85% listed | `make top-chain_cross` |
 | Unbalance degree, independent loads | 45.6% | report, above 85% listed | `make top-load-rate` |
-| Worst setup slack at 384 MHz, slow corner, before placement: rename (95,623 cells) | +361 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
+| Worst setup slack at 384 MHz, slow corner, before placement: rename (78,732 cells) | +435 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,817 cells) | +766 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
+| Cells of rename's layout units: map table `fl_map_table` | 24,167 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
+| Same, busy table `fl_busy_table` | 18,699 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
+| Same, group control and dispatch register `fl_rename_group` | 13,348 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
+| Same, one of four free lists `fl_freelist` | 5,638 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
 85%. The area split of `make synth`, the timing of the whole back end and `make pnr` have not been measured yet.
