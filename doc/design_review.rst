@@ -47,8 +47,8 @@ column names the test or run that covers it. A row whose test does not exist yet
    * - The mispredict figure was counted from a rename stage that is always flushed, so it could never be met as
        written.
      - critical
-     - The free lists keep registered head windows so rename needs no separate pick stage. The figure is measured
-       as written and the expected 4 cycles stand on the known-issues list.
+     - The free lists read their head windows from the ring at the start of R, so rename needs no separate pick
+       stage. The figure is measured as written and the expected 4 cycles stand on the known-issues list.
      - ``make top-mispredict`` (rename state restored after 2 cycles, first correct-path micro-op renamed after 4).
        The rename unit test checks the restore in the kill cycle.
    * - Choosing the first legal cluster in a slot order couples the two cluster bits, and the in-group chain takes
