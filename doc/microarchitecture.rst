@@ -22,7 +22,7 @@ Units
      - Module
      - Job
    * - Decode and crack
-     - ``fl_decode``, ``fl_decoder``, ``fl_decode_queue``
+     - ``fl_decode``, ``fl_decoder`` (eight), ``fl_decode_queue`` (three slices)
      - eight decoders, AMO and SC cracking, the decode queue with producer distances
    * - Steering
      - ``fl_steer``
@@ -103,6 +103,11 @@ The queue is stored in 16 banks by position, two entries each, because a bundle 
 has one write and one read per cycle. A write is rotated by the tail's bank index, so lane k of the write reaches
 its own bank with no per-bank crossbar. A read takes one entry from each bank, folds the two banks that share a
 column of the 8-wide head window into one, and rotates the window into head order. Empty head slots read as zero.
+
+The queue and the compaction network before it carry only the leading micro-op fields that decode fills, up to
+``exc_cause``, and the steering and rename fields are added back as zero at the queue's output. The queue is built
+as three bit slices (``fl_decode_queue``), each with its own copy of the pointers, so that each slice fits one layout
+run. Every slice sees the same writes and pops, and an assertion checks that their counts agree.
 
 Steering
 --------
