@@ -107,7 +107,8 @@ column of the 8-wide head window into one, and rotates the window into head orde
 The queue and the compaction network before it carry only the leading micro-op fields that decode fills, up to
 ``exc_cause``, and the steering and rename fields are added back as zero at the queue's output. The queue is built
 as three bit slices (``fl_decode_queue``), each with its own copy of the pointers, so that each slice fits one layout
-run. Every slice sees the same writes and pops, and an assertion checks that their counts agree.
+run. Every slice sees the same writes and pops, and an assertion checks that their room and head valid bits
+agree.
 
 Steering
 --------
