@@ -86,7 +86,9 @@ Targets and measurements
    * - ``make pnr`` and the gate-level run
      - Not run. Rename is built from layout units of at most 24,167 cells (``make synth-unit UNIT=fl_rename`` lists
        them), within the 40,000 cells that one layout run takes, and ``fl_rename`` itself holds no logic. Decode
-       has not been counted with its queue in bit slices.
+       (122,479 cells, ``make synth-unit UNIT=fl_decode``) is built from three queue slices of 31,434 cells and
+       eight decoders, but its own crack, compaction and distance logic (20,513 cells) still sits in ``fl_decode``
+       next to those instances, so a layout run of that logic alone needs the instances kept out of it.
    * - Coverage
      - No coverage target exists yet. It joins CI once every unit runs at the top level.
    * - Formal proofs

@@ -107,6 +107,10 @@ All figures are at the default sizes with random initial state.
 | Same, busy table `fl_busy_table` | 18,699 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, group control and dispatch register `fl_rename_group` | 13,348 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, one of four free lists `fl_freelist` | 5,638 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
+| Worst setup slack at 384 MHz, slow corner, before placement: decode with its queue (122,479 cells) | +206 ps | no negative slack | `make synth-unit UNIT=fl_decode` |
+| Cells of decode's layout units: one of three queue slices `fl_decode_queue` | 31,434 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
+| Same, crack, compaction and producer distances in `fl_decode` itself | 20,513 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
+| Same, one of eight word decoders `fl_decoder` | 958 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
 
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
 85%. The area split of `make synth`, the timing of the whole back end and `make pnr` have not been measured yet.
