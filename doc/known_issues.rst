@@ -86,9 +86,9 @@ Targets and measurements
    * - ``make pnr`` and the gate-level run
      - Not run. Rename is built from layout units of at most 24,167 cells (``make synth-unit UNIT=fl_rename`` lists
        them), within the 40,000 cells that one layout run takes, and ``fl_rename`` itself holds no logic. Decode
-       (122,479 cells, ``make synth-unit UNIT=fl_decode``) is built from three queue slices of 31,434 cells and
-       eight decoders, but its own crack, compaction and distance logic (20,513 cells) still sits in ``fl_decode``
-       next to those instances, so a layout run of that logic alone needs the instances kept out of it.
+       (122,479 cells, ``make synth-unit UNIT=fl_decode``) has its queue in three slices of 31,434 cells and eight
+       decoders of 958, but its crack, compaction and distance logic (20,513 cells) is still in ``fl_decode`` beside
+       those instances rather than in a module of its own.
    * - Coverage
      - No coverage target exists yet. It joins CI once every unit runs at the top level.
    * - Formal proofs
