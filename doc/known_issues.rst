@@ -91,8 +91,11 @@ Targets and measurements
        load-store unit's longest paths are expected in the youngest-older-store search per byte over
        48 entries and in the LQ order checks, which compare eight addresses with every LQ entry in one cycle.
    * - ``make pnr`` and the gate-level run
-     - Not run. Rename (about 96,000 cells) is above the 40,000 cells that one layout run takes, so it needs a split
-       or reduced sizes first. Decode has not been counted with its queue in banked storage.
+     - Not run. Rename is built from layout units of at most 24,167 cells (``make synth-unit UNIT=fl_rename`` lists
+       them), within the 40,000 cells that one layout run takes, and ``fl_rename`` itself holds no logic. Decode
+       (122,479 cells, ``make synth-unit UNIT=fl_decode``) has its queue in three slices of 31,434 cells and eight
+       decoders of 958, but its crack, compaction and distance logic (20,513 cells) is still in ``fl_decode`` beside
+       those instances rather than in a module of its own.
    * - Coverage
      - No coverage target exists yet. It joins CI once every unit runs at the top level.
    * - Formal proofs
