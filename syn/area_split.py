@@ -151,6 +151,19 @@ def main():
         print(f"{name:<22} {group['instances']:>9} {group['cells']:>10} {group['local']:>12.1f} "
               f"{group['inclusive']:>13.1f} {group['inclusive'] / total:>7.1%}")
 
+    # Split the top into its units and its own glue logic
+    units = {}
+    for child, count in modules[args.top]["children"].items():
+        unit = units.setdefault(base_name(child), {"instances": 0, "area": 0.0})
+        unit["instances"] += count
+        unit["area"] += count * inclusive[child]
+    print(f"area split: top-level units of {args.top}")
+    print(f"{'unit':<22} {'instances':>9} {'area_um2':>12} {'share':>7}")
+    for name, unit in sorted(units.items(), key=lambda item: -item[1]["area"]):
+        print(f"{name:<22} {unit['instances']:>9} {unit['area']:>12.1f} {unit['area'] / total:>7.1%}")
+    glue = modules[args.top]["area"]
+    print(f"{'(top-level logic)':<22} {1:>9} {glue:>12.1f} {glue / total:>7.1%}")
+
     if args.no_limit:
         print(f"area split: PASS: {args.top} listed, no area limit applies to a unit")
         return

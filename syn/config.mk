@@ -15,6 +15,9 @@ export VERILOG_INCLUDE_DIRS = $(FL_ROOT)/rtl
 export CLKGATE_MAP_FILE = $(FL_ROOT)/syn/clock_gate_asap7.v
 export SDC_FILE = $(FL_ROOT)/syn/constraint.sdc
 
+# Map each distinct module once, however many instances it has
+export SYNTH_CANONICALIZE_TCL = $(FL_ROOT)/syn/canonicalize.tcl
+
 # Synthesize with slang and keep every module for the area split
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

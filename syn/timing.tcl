@@ -53,9 +53,13 @@ set last_slack ""
 foreach path [find_timing_paths -path_delay max -group_path_count $unit_path_count \
     -endpoint_path_count 1 -sort_by_slack] {
   set end [get_full_name [get_property $path endpoint]]
-  set unit "(ports)"
-  if {[string first "/" $end] >= 0} {
-    set unit [lindex [split $end "/"] 0]
+  set levels [split $end "/"]
+  if {[llength $levels] > 2} {
+    set unit [lindex $levels 0]
+  } elseif {[llength $levels] == 2} {
+    set unit "(top)"
+  } else {
+    set unit "(ports)"
   }
   set last_slack [get_property $path slack]
   if {![dict exists $unit_worst $unit]} {
