@@ -7,15 +7,25 @@ SYNTH_REPORTS = $(SYNTH_WORK)/orfs/reports/asap7/$(SYNTH_TOP)/base
 SYNTH_TIMING = $(SYNTH_WORK)/$(SYNTH_TOP)-timing.txt
 SYNTH_AREA = $(SYNTH_WORK)/$(SYNTH_TOP)-area.txt
 
+# Cap the ABC processes that Yosys runs side by side, one module each
+SYNTH_THREADS ?= 4
+
 .PHONY: synth synth-netlist synth-timing synth-area synth-unit synth-steer
-synth: synth-netlist synth-area synth-timing
+
+# Report the area split and the timing even when one of them fails
+synth: synth-netlist
+	@status=0; \
+		$(MAKE) --no-print-directory synth-area || status=1; \
+		$(MAKE) --no-print-directory synth-timing || status=1; \
+		if [ $$status -eq 0 ]; then echo "synth: PASS: area split and timing of $(SYNTH_TOP)"; \
+		else echo "synth: FAIL: area split or timing of $(SYNTH_TOP), see above"; exit 1; fi
 
 # Synthesize with the stock flow, hierarchy kept
 synth-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FAIL: FLOW_HOME is not set"; exit 1; }
 	@echo "synth: OpenROAD flow synthesis of $(SYNTH_TOP), log in $(SYNTH_WORK)/orfs/logs"
 	@mkdir -p $(SYNTH_WORK)
-	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk FL_ROOT=$(CURDIR) \
+	@YOSYS_MAX_THREADS=$(SYNTH_THREADS) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk FL_ROOT=$(CURDIR) \
 		FL_TOP=$(SYNTH_TOP) WORK_HOME=$(SYNTH_WORK)/orfs synth > $(SYNTH_WORK)/$(SYNTH_TOP)-flow.txt 2>&1 \
 		|| { tail -30 $(SYNTH_WORK)/$(SYNTH_TOP)-flow.txt; echo "synth: FAIL: flow synthesis of $(SYNTH_TOP)"; exit 1; }
 	@echo "synth: netlist of $(SYNTH_TOP) written"
