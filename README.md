@@ -103,6 +103,11 @@ All figures are at the default sizes with random initial state.
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (95,623 cells) | +361 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,817 cells) | +766 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
+| Same, scheduler with its wakeup arrays (94,597 cells) | +233 ps | no negative slack | `make synth-unit UNIT=fl_sched` |
+| Same, cluster execute and bypass (23,392 cells) | +317 ps | no negative slack | `make synth-unit UNIT=fl_cluster` |
+| Same, decode with its queue (123,945 cells) | +307 ps | no negative slack | `make synth-unit UNIT=fl_decode` |
+| Same, reorder buffer (247,757 cells) | +699 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
+| Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
 85%. The area split of `make synth`, the timing of the whole back end and `make pnr` have not been measured yet.
