@@ -77,15 +77,27 @@ Targets and measurements
        allow at most about 4 loads per cycle. Which of these limits the rate has not been measured.
    * - Area split and full-design timing
      - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
-       design at 384 MHz, are not recorded yet. ``make synth`` at default sizes with the hierarchy kept did not
-       finish in 90 minutes on a loaded 8-core machine (about 3 GB, most of it in technology mapping, which runs once
-       per module instance), and that run did not include the load-store unit, recovery or the CSR unit.
-       ``make synth-unit`` times one unit in minutes. Of the units added since, only ``fl_recover`` has been timed
-       (+766 ps). The load-store unit's longest paths are expected in the youngest-older-store search per byte over
-       48 entries and in the LQ order checks, which compare eight addresses with every LQ entry in one cycle.
+       design at 384 MHz, are not recorded yet because ``make synth`` has not finished. Before synthesis it merges
+       instances that elaborate to the same module, so the eight register-file copies, the sixteen bypass networks,
+       the eight ALUs and the other repeated units are each mapped once (253 modules instead of 1,018). At default
+       sizes on a loaded 8-core machine the run then takes about 55 minutes and 5 GB to reach technology mapping.
+       There the load queue (``fl_lq``) enters ABC as 588,882 generic gates and was still being mapped after 40
+       minutes, with the four schedulers (about 12 minutes each), the store queue and the ROB still to come. The
+       unit runs below give each unit's own slack.
+   * - Load-store unit timing
+     - ``make synth-unit UNIT=fl_lsu`` did not finish for the same reason, so the LQ has no cell count or slack yet.
+       Its order checks compare eight footprints with all 64 entries in one cycle and each also reads the entry at
+       four dynamic indices, which is where most of its gates are expected.
    * - ``make pnr`` and the gate-level run
-     - Not run. Rename (about 96,000 cells) is above the 40,000 cells that one layout run takes, so it needs a split
-       or reduced sizes first. Decode has not been counted with its queue in banked storage.
+     - Not run. One layout run takes at most 40,000 cells, and these units are above it (cell counts from ``make
+       synth-unit``): the ROB (247,757), decode (123,945), rename (95,623) and each of the four schedulers (94,597).
+       In the ROB, the eight payload banks of ``fl_ram_1r1w`` are 175,328 cells (71%). Each bank holds 28 rows of
+       143 bits, below the 4,096 bits above which the wrapper would use a PDK macro, so it is built from 4,147
+       flip-flops with its write enables and read multiplexer. In decode, the queue is 89,052 cells, of which 7,920
+       are flip-flops for its 32 entries and the rest the crossbar that writes and reads its eight banks. In each
+       scheduler, 84,460 cells lie outside the wakeup arrays and select, with 7,900 flip-flops for the 28 entries and
+       the multiplexers that read them at issue. These units need macros for their storage, a split or reduced sizes
+       before layout.
    * - Coverage
      - No coverage target exists yet. It joins CI once every unit runs at the top level.
    * - Formal proofs

@@ -77,7 +77,9 @@ make lint test elab mutants
 `.ci/run` installs the packages and runs it. `make model` runs the Murphi models (needs `rumur`), `make formal` the
 SymbiYosys proofs of `doc/formal.rst`, `make synth` synthesizes the whole back end with the OpenROAD flow and splits
 its area by module, and `make synth-unit UNIT=name` synthesizes and times one unit (both need `FLOW_HOME`). None of
-these is part of CI.
+these is part of CI. Before synthesis, instances that elaborate to the same logic (the register-file copies, for
+example) are merged into one module, so each distinct module is mapped once. `SYNTH_THREADS` (default 4) caps the
+ABC processes that Yosys runs at once.
 
 Spike is not available from the package registries this project builds from, so the golden commit log comes from
 QEMU's RISC-V user-mode emulator (`qemu-riscv64` from Debian's `qemu-user`), run one instruction per translation block
@@ -110,4 +112,5 @@ All figures are at the default sizes with random initial state.
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
-85%. The area split of `make synth`, the timing of the whole back end and `make pnr` have not been measured yet.
+85%. The area split of `make synth`, the timing of the whole back end, the load queue and `make pnr` have not been
+measured yet (see `doc/known_issues.rst`).
