@@ -7,7 +7,7 @@ SYNTH_REPORTS = $(SYNTH_WORK)/orfs/reports/asap7/$(SYNTH_TOP)/base
 SYNTH_TIMING = $(SYNTH_WORK)/$(SYNTH_TOP)-timing.txt
 SYNTH_AREA = $(SYNTH_WORK)/$(SYNTH_TOP)-area.txt
 
-# Cap the ABC processes that Yosys runs side by side, one module each
+# Cap the threads of each Yosys run
 SYNTH_THREADS ?= 4
 
 .PHONY: synth synth-netlist synth-timing synth-area synth-unit synth-steer

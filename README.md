@@ -79,7 +79,7 @@ SymbiYosys proofs of `doc/formal.rst`, `make synth` synthesizes the whole back e
 its area by module, and `make synth-unit UNIT=name` synthesizes and times one unit (both need `FLOW_HOME`). None of
 these is part of CI. Before synthesis, instances that elaborate to the same logic (the register-file copies, for
 example) are merged into one module, so each distinct module is mapped once. `SYNTH_THREADS` (default 4) caps the
-ABC processes that Yosys runs at once.
+threads of each Yosys run.
 
 Spike is not available from the package registries this project builds from, so the golden commit log comes from
 QEMU's RISC-V user-mode emulator (`qemu-riscv64` from Debian's `qemu-user`), run one instruction per translation block
