@@ -77,7 +77,9 @@ make lint test elab mutants
 `.ci/run` installs the packages and runs it. `make model` runs the Murphi models (needs `rumur`), `make formal` the
 SymbiYosys proofs of `doc/formal.rst`, `make synth` synthesizes the whole back end with the OpenROAD flow and splits
 its area by module, and `make synth-unit UNIT=name` synthesizes and times one unit (both need `FLOW_HOME`). None of
-these is part of CI.
+these is part of CI. Before synthesis, instances that elaborate to the same logic (the register-file copies, for
+example) are merged into one module, so each distinct module is mapped once. `SYNTH_THREADS` (default 4) caps the
+threads of each Yosys run.
 
 Spike is not available from the package registries this project builds from, so the golden commit log comes from
 QEMU's RISC-V user-mode emulator (`qemu-riscv64` from Debian's `qemu-user`), run one instruction per translation block
@@ -103,6 +105,10 @@ All figures are at the default sizes with random initial state.
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (78,732 cells) | +435 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,817 cells) | +766 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
+| Same, scheduler with its wakeup arrays (94,597 cells) | +233 ps | no negative slack | `make synth-unit UNIT=fl_sched` |
+| Same, cluster execute and bypass (23,392 cells) | +317 ps | no negative slack | `make synth-unit UNIT=fl_cluster` |
+| Same, reorder buffer (247,757 cells) | +699 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
+| Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Cells of rename's layout units: map table `fl_map_table` | 24,167 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, busy table `fl_busy_table` | 18,699 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, group control and dispatch register `fl_rename_group` | 13,348 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
@@ -113,4 +119,5 @@ All figures are at the default sizes with random initial state.
 | Same, one of eight word decoders `fl_decoder` | 958 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
 
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
-85%. The area split of `make synth`, the timing of the whole back end and `make pnr` have not been measured yet.
+85%. The area split of `make synth`, the timing of the whole back end, the load queue and `make pnr` have not been
+measured yet (see `doc/known_issues.rst`).
