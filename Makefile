@@ -19,10 +19,16 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -j $(JOBS) -Irtl
 SIM_RUN_FLAGS := +verilator+rand+reset+2
 
+# Unit testbenches run short programs, so their C++ is lightly optimized and
+# loops of more than four passes stay loops, which builds them in half the time.
+# One object per C++ file lets the compiler cache skip every file that a small
+# RTL change leaves alone. A build's own flags come later and override these.
+UNIT_BUILD_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --unroll-count 4 --output-groups 0
+
 # Build a Verilator testbench: $(call verilate,NAME,TOP,SOURCES,EXTRA_FLAGS)
 define verilate
 	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(SIM_FLAGS) $(4) --top-module $(2) --Mdir $(BUILD)/$(1) -o V$(1) $(3) > $(BUILD)/$(1)/build.log 2>&1 \
+	$(VERILATOR) $(SIM_FLAGS) $(UNIT_BUILD_FLAGS) $(4) --top-module $(2) --Mdir $(BUILD)/$(1) -o V$(1) $(3) > $(BUILD)/$(1)/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/$(1)/build.log; echo "verilate: build failed"; exit 1)
 endef
 

@@ -5,11 +5,13 @@ TB_SOURCES := $(RTL_FILES) dv/model/fl_ref_model.sv dv/tb/fl_tb_pkg.sv dv/tb/fl_
 	dv/tb/fl_tb_recover_probe.sv dv/tb/tb_top.sv
 
 # Lighter C++ optimization builds three times faster and simulates as fast.
+# The default build unrolls loops fully, because loops run it twice as slowly.
 # The sweep builds run only short programs, so they are not optimized at all,
-# and loops of more than four passes stay loops. That halves their C++ and
-# slows their runs by a third.
-TB_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-TB_SWEEP_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --unroll-count 4
+# and loops of more than four passes stay loops, which halves their C++.
+TB_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --unroll-count 64 \
+	--output-groups $(JOBS)
+TB_SWEEP_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --unroll-count 4 \
+	--output-groups $(JOBS)
 tb_verilator_flags = $(if $(filter default,$(1)),$(TB_VERILATOR_FLAGS),$(TB_SWEEP_VERILATOR_FLAGS))
 TB_BUILD_PARALLEL ?= 3
 

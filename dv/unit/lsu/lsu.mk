@@ -2,8 +2,9 @@
 
 LSU_SOURCES := $(RTL_FILES) dv/unit/lsu/fl_lsu_ref.sv dv/unit/lsu/tb_lsu.sv
 
-# Lighter C++ optimization builds the class-heavy testbench much faster
-LSU_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+# Lighter C++ optimization builds the class-heavy testbench much faster.
+# Loops are unrolled fully, because the random runs are long.
+LSU_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --unroll-count 64
 
 # Builds: the default queues and the smallest of each range
 LSU_CONFIGS := default small
