@@ -42,17 +42,17 @@ UNIT_TESTS = [
 
 # Rough cost of each test in build and run minutes, so that the longest rows start first
 TEST_COST = {
-    "test-lsu": 12,
-    "test-rename": 6,
-    "test-cluster": 4,
-    "test-recover": 3,
-    "test-sched": 3,
+    "test-rename": 10,
+    "test-sched": 5,
+    "test-cluster": 5,
+    "test-lsu": 4,
     "eqy": 3,
-    "test-decode": 2,
-    "test-rob": 2,
-    "test-csr": 2,
+    "test-rob": 3,
+    "test-decode": 3,
+    "test-recover": 2,
     "test-steer": 1,
     "test-muldiv": 1,
+    "test-csr": 1,
     "test-alu": 1,
 }
 
