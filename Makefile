@@ -64,11 +64,13 @@ mutants:
 lint:
 	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint_waivers.vlt $(RTL_FILES) --top-module fl_backend
 	slang --top fl_backend -Irtl $(RTL_FILES)
+	@echo "lint: Verilator and slang passed"
 
 # Yosys structural checks on the whole design
 elab:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	@echo "elab: passed"
 
 clean:
 	rm -rf $(BUILD)
