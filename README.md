@@ -74,7 +74,9 @@ is
 make lint test elab mutants
 ```
 
-`.ci/run` installs the packages and runs it. `make model` runs the Murphi models (needs `rumur`), `make formal` the
+`.ci/run` installs the packages and runs it. If `ccache` is installed, the Verilator builds keep a compiler cache in
+`build/ccache`. A unit testbench rebuilt after a small RTL change, as in every planted-fault run, then compiles only
+the C++ files that changed. `make model` runs the Murphi models (needs `rumur`), `make formal` the
 SymbiYosys proofs of `doc/formal.rst`, `make synth` synthesizes the whole back end with the OpenROAD flow and splits
 its area by module, and `make synth-unit UNIT=name` synthesizes and times one unit (both need `FLOW_HOME`). None of
 these is part of CI.
