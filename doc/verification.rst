@@ -227,9 +227,9 @@ Translation and SFENCE.VMA
 With ``+tlb_walk=1`` the DTLB model translates like a hardware TLB. A lookup is translated when ``satp_mode`` is 8
 (Sv39) and ``priv`` is below M. The model walks the Sv39 table in the cache model's memory, so it sees every store
 that the cache has taken, and keeps the leaf per virtual page. A flush on ``o_tlb_flush`` or a reset drops every kept
-leaf, and a lookup in the cycle of a flush is answered after it. A walk that faults is not kept. The DTLB port carries no root page number, so the run gives it with
-``+tlb_root_ppn``, and the programs build their table at 0x80000 and write that page into satp. Without
-``+tlb_walk`` the model maps every address to itself as before.
+leaf, and a lookup in the cycle of a flush is answered after it. A walk that faults is not kept. The walk starts at
+the lookup's ``root_ppn``, the page that the program wrote into satp. Without ``+tlb_walk`` the model maps every
+address to itself as before.
 
 The reference model translates every data access under Sv39 in the same way, with MPRV applied. Instruction fetch is
 not translated, because the front-end model fetches from the program image by PC, so the programs map their code to
@@ -428,9 +428,9 @@ is kept. The default build is optimized and fully unrolled, because it runs the 
    * - ``+tlb_miss``, ``+tlb_fault_page``
      - 0, none
      - percentage of DTLB misses, and a page number whose accesses fault
-   * - ``+tlb_walk``, ``+tlb_root_ppn``
-     - 0, none
-     - translate Sv39 accesses by walking the table whose root is at this page number
+   * - ``+tlb_walk``
+     - 0
+     - translate Sv39 accesses by walking the table at the lookup's ``root_ppn``
    * - ``+dc_error_page``
      - none
      - a page number whose accesses the cache answers with an error

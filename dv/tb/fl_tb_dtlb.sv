@@ -29,7 +29,6 @@ module fl_tb_dtlb
 
   // Page-table walks
   bit walk_enabled;
-  u64_t root_ppn;
   tlb_entry_t entries[u64_t];
 
   // Statistics
@@ -45,8 +44,6 @@ module fl_tb_dtlb
     miss_percent = plusarg_int("tlb_miss", 0);
     fault_page = plusarg_hex("tlb_fault_page", '1);
     walk_enabled = plusarg_int("tlb_walk", 0) != 0;
-    root_ppn = plusarg_hex("tlb_root_ppn", '1);
-    if (walk_enabled && root_ppn == '1) $fatal(1, "DTLB: +tlb_walk needs +tlb_root_ppn=PPN");
     random = new(plusarg_int("seed", 1), 3);
     lookups = 0;
     faults = 0;
@@ -57,11 +54,12 @@ module fl_tb_dtlb
     dropped = 0;
   end
 
-  // Walk the Sv39 table in the cache model's memory. The port carries no
-  // root, so the run names the page that the program writes into satp.
-  function automatic bit walk(u64_t vaddr, output tlb_entry_t entry);
+  // Walk the Sv39 table in the cache model's memory from the root of the lookup
+  function automatic bit walk(tlb_req_t req, output tlb_entry_t entry);
     u64_t table_addr;
-    table_addr = root_ppn << PAGE_SHIFT;
+    u64_t vaddr;
+    vaddr = req.vaddr;
+    table_addr = u64_t'(req.root_ppn) << PAGE_SHIFT;
     walks++;
     for (int level = 2; level >= 0; level--) begin
       entry.pte   = data_memory.read_dword((table_addr + (vpn_index(vaddr, level) << 3)) >> 3);
@@ -85,7 +83,7 @@ module fl_tb_dtlb
     if (entries.exists(page)) begin
       entry = entries[page];
       hits++;
-    end else if (walk(req.vaddr, entry)) begin
+    end else if (walk(req, entry)) begin
       entries[page] = entry;
     end else begin
       walk_faults++;

@@ -176,7 +176,7 @@ top-corner-sc: $(call priv_needs,default,corner_sc_wrong_path,corner_sc_wrong_pa
 
 # The DTLB walks the Sv39 table that the SFENCE.VMA programs build at
 # 0x80000, also in their own case targets
-SFENCE_WALK := +tlb_walk=1 +tlb_root_ppn=80
+SFENCE_WALK := +tlb_walk=1
 TB_CASE_ARGS_sfence_remap := $(SFENCE_WALK)
 TB_CASE_ARGS_sfence_drain := $(SFENCE_WALK)
 
