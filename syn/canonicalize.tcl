@@ -1,8 +1,8 @@
 # Merge copies of one module
 
-# The slang front end names the module of every instance after its path, so the eight
-# register-file copies and the other repeated units would each be synthesized and mapped
-# again. Point every instance at one module per distinct body, so each is mapped once.
+# Point every instance at one module per distinct body before synthesis. The slang front
+# end gives every instance a module of its own, and mapping the eight register-file copies
+# and the other repeated units one by one kept the run from finishing.
 set design_file $::env(OBJECTS_DIR)/elaborated.il
 set merge_script [file join [file dirname [info script]] merge_modules.py]
 
