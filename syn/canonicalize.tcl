@@ -1,8 +1,8 @@
 # Merge copies of one module
 
 # Point every instance at one module per distinct body before synthesis. The slang front
-# end gives every instance a module of its own, and mapping the eight register-file copies
-# and the other repeated units one by one kept the run from finishing.
+# end gives every instance a module of its own, so the eight register-file copies and the
+# other repeated units would otherwise each be mapped again.
 set design_file $::env(OBJECTS_DIR)/elaborated.il
 set merge_script [file join [file dirname [info script]] merge_modules.py]
 
