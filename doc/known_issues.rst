@@ -82,25 +82,25 @@ Targets and measurements
        eight ALUs and the other repeated units are each mapped once (253 modules instead of 1,018). At default sizes on
        a loaded 8-core machine the run then takes about 55 minutes and 5 GB to reach technology mapping. There the load
        queue (``fl_lq``) enters ABC as 588,882 generic gates and was still being mapped after 75 minutes, more than two
-       hours into the run, with the store queue, rename, the ROB and the four schedulers (about 12 minutes each) still
+       hours into the run, with the SQ, rename, the ROB and the four schedulers (about 12 minutes each) still
        to come. The unit runs in the README give each unit's own slack.
    * - Load-store unit timing
-     - The LQ and the SQ have no cell count or slack yet, because neither finishes technology mapping in a unit run
-       either. ``make synth-unit UNIT=fl_lsu`` was stopped after 66 minutes, the last 36 of them mapping the LQ, and
-       ``make synth-unit UNIT=fl_sq`` (315,210 generic gates) after 35 minutes. The LQ's order checks compare eight
-       footprints with all 64 entries in one cycle and each also reads the entry at four dynamic indices. The SQ
-       searches all 48 entries per byte for the youngest older store. These are where most of their gates are expected.
-       One memory pipe (``fl_lsu_pipe``) meets timing.
+     - The LQ has no cell count or slack yet, because it does not finish technology mapping in a unit run either. ``make
+       synth-unit UNIT=fl_lsu`` was stopped after 66 minutes, the last 36 of them mapping the LQ. Its order checks
+       compare eight footprints with all 64 entries in one cycle and each also reads the entry at four dynamic indices,
+       which is where most of its gates are expected. The SQ (``make synth-unit UNIT=fl_sq``, 26 minutes) and one memory
+       pipe (``fl_lsu_pipe``) meet timing.
    * - ``make pnr`` and the gate-level run
      - Not run. One layout run takes at most 40,000 cells, and these units are above it (cell counts from ``make
-       synth-unit``): the ROB (247,757), decode (123,945), rename (95,623) and each of the four schedulers (94,597). In
-       the ROB, the eight payload banks of ``fl_ram_1r1w`` are 175,328 cells (71%). Each bank holds 28 rows of 143 bits,
-       below the 4,096 bits above which the wrapper would use a PDK macro, so it is built from 4,147 flip-flops with its
-       write enables and read multiplexer. In decode, the queue is 89,052 cells, of which 7,920 are flip-flops for its
-       32 entries and the rest the crossbar that writes and reads its eight banks. In each scheduler, 84,460 cells lie
-       outside the wakeup arrays and select, with 7,900 flip-flops for the 28 entries and the multiplexers that read
-       them at issue. These units need macros for their storage, a split or reduced sizes before layout. The LQ and the
-       SQ are not counted yet.
+       synth-unit``): the SQ (263,512), the ROB (247,757), decode (123,945), rename (95,623) and each of the four
+       schedulers (94,597). In the ROB, the eight payload banks of ``fl_ram_1r1w`` are 175,328 cells (71%). Each bank
+       holds 28 rows of 143 bits, below the 4,096 bits above which the wrapper would use a PDK macro, so it is built
+       from 4,147 flip-flops with its write enables and read multiplexer. In decode, the queue is 89,052 cells, of which
+       7,920 are flip-flops for its 32 entries and the rest the crossbar that writes and reads its eight banks. In each
+       scheduler, 84,460 cells lie outside the wakeup arrays and select, with 7,900 flip-flops for the 28 entries and
+       the multiplexers that read them at issue. The SQ keeps its 48 entries in 15,333 flip-flops, and most of the
+       rest is expected in its per-byte search for the youngest older store. These units need macros for their
+       storage, a split or reduced sizes before layout. The LQ is not counted yet.
    * - Coverage
      - No coverage target exists yet. It joins CI once every unit runs at the top level.
    * - Formal proofs

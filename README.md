@@ -111,6 +111,7 @@ All figures are at the default sizes with random initial state.
 | Same, reorder buffer (247,757 cells) | +699 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (13,839 cells) | +783 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
+| Same, store queue (263,512 cells) | +967 ps | no negative slack | `make synth-unit UNIT=fl_sq` |
 
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
 85%. The area split of `make synth`, the timing of the whole back end, the load queue and `make pnr` have not been
