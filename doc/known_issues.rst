@@ -81,7 +81,7 @@ Targets and measurements
        instances that elaborate to the same module, so the eight register-file copies, the sixteen bypass networks, the
        eight ALUs and the other repeated units are each mapped once (253 modules instead of 1,018). At default sizes on
        a loaded 8-core machine the run then takes about 55 minutes and 5 GB to reach technology mapping. There the load
-       queue (``fl_lq``) enters ABC as 588,882 generic gates and was still being mapped after 75 minutes, more than two
+       queue (``fl_lq``) enters ABC as 588,882 generic gates and was still being mapped after 68 minutes, more than two
        hours into the run, with the SQ, rename, the ROB and the four schedulers (about 12 minutes each) still
        to come. The unit runs in the README give each unit's own slack.
    * - Load-store unit timing
