@@ -83,31 +83,36 @@ Targets and measurements
    * - Area split and full-design timing
      - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
        design at 384 MHz, are not recorded yet because ``make synth`` has not finished. Before synthesis it merges
-       instances that elaborate to the same module, so the eight register-file copies, the sixteen bypass networks,
-       the eight ALUs and the other repeated units are each mapped once (253 modules instead of 1,018). At default
-       sizes on a loaded 8-core machine the run then takes about 55 minutes and 5 GB to reach technology mapping.
-       There the load queue (``fl_lq``) enters ABC as 588,882 generic gates and was still being mapped after 40
-       minutes, with the four schedulers (about 12 minutes each), the store queue and the ROB still to come. The
-       unit runs below give each unit's own slack.
+       instances that elaborate to the same module, so the eight register-file copies, the sixteen bypass networks, the
+       eight ALUs and the other repeated units are each mapped once (253 modules instead of 1,018). At default sizes on
+       a loaded 8-core machine the run then takes about 55 minutes and 5 GB to reach technology mapping. There the load
+       queue (``fl_lq``) enters ABC as 588,882 generic gates and was still being mapped after 68 minutes, more than two
+       hours into the run, with the SQ, rename, the ROB and the four schedulers (about 12 minutes each) still
+       to come. The unit runs in the README give each unit's own slack.
    * - Load-store unit timing
-     - ``make synth-unit UNIT=fl_lsu`` did not finish for the same reason, so the LQ has no cell count or slack yet.
-       Its order checks compare eight footprints with all 64 entries in one cycle and each also reads the entry at
-       four dynamic indices, which is where most of its gates are expected.
+     - The LQ has no cell count or slack yet, because it does not finish technology mapping in a unit run either.
+       ``make synth-unit UNIT=fl_lsu`` was stopped after 66 minutes, the last 36 of them mapping the LQ. Its order
+       checks compare eight footprints with all 64 entries in one cycle and each also reads the entry at four dynamic
+       indices, which is where most of its gates are expected. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``)
+       meets timing.
    * - Store queue timing
-     - ``make synth-unit UNIT=fl_sq`` with the four-wide store drain did not finish within 50 minutes on the loaded
-       machine (most of it in technology mapping of ``fl_sq``), so the drain's timing is not known.
+     - With the one-store drain, ``make synth-unit UNIT=fl_sq`` gave 263,512 cells and +967 ps. With the current
+       four-wide drain the same run did not finish within 50 minutes on the loaded machine (most of it in technology
+       mapping of ``fl_sq``), so the drain's timing is not known.
    * - ``make pnr`` and the gate-level run
      - Not run. One layout run takes at most 40,000 cells. Rename is built from layout units of at most 24,167 cells
        (``make synth-unit UNIT=fl_rename`` lists them), and ``fl_rename`` itself holds no logic. Decode (122,479
        cells, ``make synth-unit UNIT=fl_decode``) has its queue in three slices of 31,434 cells and eight decoders of
        958, but its crack, compaction and distance logic (20,513 cells) is still in ``fl_decode`` beside those
        instances rather than in a module of its own. These units are above the limit (cell counts from ``make
-       synth-unit``): the ROB (247,757) and each of the four schedulers (94,597). In the ROB, the eight payload banks
-       of ``fl_ram_1r1w`` are 175,328 cells (71%). Each bank holds 28 rows of 143 bits, and the wrapper is still a
-       flip-flop model that maps to no PDK macro, so each bank is 4,147 flip-flops with its write enables and read
-       multiplexer. In each scheduler, 84,460 cells lie outside the wakeup arrays and select, with 7,900 flip-flops
-       for the 28 entries and the multiplexers that read them at issue. These units need macros for their storage,
-       a split or reduced sizes before layout.
+       synth-unit``): the SQ (263,512 with the one-store drain), the ROB (247,757) and each of the four schedulers
+       (94,597). In the ROB, the eight payload banks of ``fl_ram_1r1w`` are 175,328 cells (71%). Each bank holds 28
+       rows of 143 bits, and the wrapper is still a flip-flop model that maps to no PDK macro, so each bank is 4,147
+       flip-flops with its write enables and read multiplexer. In each scheduler, 84,460 cells lie outside the wakeup
+       arrays and select, with 7,900 flip-flops for the 28 entries and the multiplexers that read them at issue. The
+       SQ keeps its 48 entries in 15,333 flip-flops, and most of the rest is expected in its per-byte search for the
+       youngest older store. These units need macros for their storage, a split or reduced sizes before layout. The
+       LQ is not counted yet.
    * - Coverage
      - No coverage target exists yet. It joins CI once every unit runs at the top level.
    * - Formal proofs
