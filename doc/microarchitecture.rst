@@ -526,7 +526,7 @@ Queues
 ~~~~~~
 
 The LQ and SQ are flop arrays, because both are searched by address every cycle. Entries are live between the head
-and the tail. A kill sets the tail from ``branch_bcast_t`` and a flush sets the LQ tail to its head and the SQ tail
+and the tail, and both queues keep these pointers in one ring module (``fl_lsu_ring``). A kill sets the tail from ``branch_bcast_t`` and a flush sets the LQ tail to its head and the SQ tail
 to its commit pointer, so committed stores keep draining. A micro-op in a pipe is removed the same way, by comparing
 its own queue position with the new tail, so no branch mask is kept in the LSU. An access that is split keeps two
 doubleword addresses with disjoint byte lanes, and store data is kept rotated into the lanes of its doubleword, so

@@ -91,57 +91,40 @@ module fl_lq
   logic       [DEPTH-1:0]             replay_sent_r;
 
   // Pointers
-  lq_id_t                             head_r;
-  lq_id_t                             tail_r;
-  lsq_count_t                         free_r;
-  lq_id_t                             head_nxt;
-  lq_id_t                             tail_nxt;
+  lq_id_t                             head;
+  lq_id_t                             tail;
+  lsq_count_t                         free_count;
+  lq_id_t                             flush_tail;
 
   logic       [DEPTH-1:0]             live;
   logic       [DEPTH-1:0]             allocate;
   lq_id_t     [DEPTH-1:0]             id;
 
-  // Classify the entries
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      id[e] = entry_id(index_t'(e), head_r);
-      live[e] = in_window(index_t'(e), head_r, tail_r);
-      allocate[e] = 1'b0;
-    end
-    for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (i_alloc_valid && (count_t'(k) < i_alloc_count)) begin
-        allocate[lsq_advance(tail_r, count_t'(k), DEPTH).index] = 1'b1;
-      end
-    end
-  end
+  // Drop every uncommitted load on a flush
+  assign flush_tail = lsq_advance(head, i_commit_count, DEPTH);
 
-  // Move the pointers
-  always_comb begin
-    head_nxt = lsq_advance(head_r, i_commit_count, DEPTH);
-    tail_nxt = tail_r;
-    if (i_flush) begin
-      tail_nxt = head_nxt;
-    end else if (i_branch.kill) begin
-      tail_nxt = i_branch.lq_tail;
-    end else if (i_alloc_valid) begin
-      tail_nxt = lsq_advance(tail_r, i_alloc_count, DEPTH);
-    end
-  end
+  fl_lsu_ring #(
+      .DEPTH(DEPTH)
+  ) u_ring (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_alloc_valid(i_alloc_valid),
+      .i_alloc_count(i_alloc_count),
+      .i_head_step  (i_commit_count),
+      .i_kill       (i_branch.kill),
+      .i_kill_tail  (i_branch.lq_tail),
+      .i_flush      (i_flush),
+      .i_flush_tail (flush_tail),
+      .o_head       (head),
+      .o_tail       (tail),
+      .o_free       (free_count),
+      .o_id         (id),
+      .o_live       (live),
+      .o_allocate   (allocate)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_r <= '0;
-      tail_r <= '0;
-      free_r <= LSQ_COUNT_W'(DEPTH);
-    end else begin
-      head_r <= head_nxt;
-      tail_r <= tail_nxt;
-      free_r <= LSQ_COUNT_W'(DEPTH) - lsq_distance(head_nxt, tail_nxt, DEPTH);
-    end
-  end
-
-  assign o_tail = tail_r;
-  assign o_free = free_r;
+  assign o_tail = tail;
+  assign o_free = free_count;
 
   // Order checks
   // Each check marks only the oldest younger load that overlaps it, because the replay flush
@@ -512,18 +495,7 @@ module fl_lq
     end
   end
 
-  // Check the pointers and handshakes
-  assert property (@(posedge clk) disable iff (!rst_n) lsq_distance(
-      head_r, tail_r, DEPTH
-  ) <= LSQ_COUNT_W'(DEPTH))
-  else $error("lq: more than %0d entries", DEPTH);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      i_alloc_valid && !i_flush && !i_branch.kill |-> LSQ_COUNT_W'(i_alloc_count) <= free_r)
-  else $error("lq: allocation beyond the free entries");
-  assert property (@(posedge clk) disable iff (!rst_n) LSQ_COUNT_W'(i_commit_count) <= lsq_distance(
-      head_r, tail_r, DEPTH
-  ))
-  else $error("lq: commit of a load that was not allocated");
+  // Check the handshakes
   assert property (@(posedge clk) disable iff (!rst_n) i_retry_taken |-> o_retry.valid)
   else $error("lq: retry taken with none offered");
   assert property (@(posedge clk) disable iff (!rst_n) i_replay_taken |-> o_replay.valid)

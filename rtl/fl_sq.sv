@@ -84,36 +84,40 @@ module fl_sq
   logic       [      DEPTH-1:0][HALVES-1:0] written_r;
 
   // Pointers
-  sq_id_t                                   head_r;
+  sq_id_t                                   head;
   sq_id_t                                   commit_r;
-  sq_id_t                                   tail_r;
+  sq_id_t                                   tail;
   sq_id_t                                   drain_r;
-  lsq_count_t                               free_r;
+  lsq_count_t                               free_count;
   logic       [DRAIN_AGE_W-1:0]             drain_age_r;
 
-  sq_id_t                                   head_nxt;
   sq_id_t                                   commit_nxt;
-  sq_id_t                                   tail_nxt;
+  count_t                                   head_step;
   sq_id_t                                   drain_nxt;
-  lsq_count_t                               count_nxt;
 
   logic       [      DEPTH-1:0]             live;
   logic       [      DEPTH-1:0]             allocate;
   sq_id_t     [      DEPTH-1:0]             id;
 
-  // Classify the entries
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      id[e] = entry_id(index_t'(e), head_r);
-      live[e] = in_window(index_t'(e), head_r, tail_r);
-      allocate[e] = 1'b0;
-    end
-    for (int k = 0; k < RENAME_WIDTH; k++) begin
-      if (i_alloc_valid && (count_t'(k) < i_alloc_count)) begin
-        allocate[lsq_advance(tail_r, count_t'(k), DEPTH).index] = 1'b1;
-      end
-    end
-  end
+  fl_lsu_ring #(
+      .DEPTH(DEPTH)
+  ) u_ring (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_alloc_valid(i_alloc_valid),
+      .i_alloc_count(i_alloc_count),
+      .i_head_step  (head_step),
+      .i_kill       (i_branch.kill),
+      .i_kill_tail  (i_branch.sq_tail),
+      .i_flush      (i_flush),
+      .i_flush_tail (commit_nxt),
+      .o_head       (head),
+      .o_tail       (tail),
+      .o_free       (free_count),
+      .o_id         (id),
+      .o_live       (live),
+      .o_allocate   (allocate)
+  );
 
   // Search for loads
   always_comb begin
@@ -244,20 +248,18 @@ module fl_sq
 
   // Force a lane for a store passed over too long or a queue half full
   assign o_drain_force = o_drain[0].valid &&
-      ((drain_age_r >= DRAIN_AGE_W'(DRAIN_AGE)) || (DEPTH - int'(free_r) >= DEPTH / 2));
+      ((drain_age_r >= DRAIN_AGE_W'(DRAIN_AGE)) || (DEPTH - int'(free_count) >= DEPTH / 2));
 
   // Free written stores from the head, up to one per lane each cycle
-  count_t head_step;
-
   always_comb begin
     logic       counting;
     index_t     position;
     lsq_count_t waiting;
     counting  = 1'b1;
-    waiting   = lsq_distance(head_r, commit_r, DEPTH);
+    waiting   = lsq_distance(head, commit_r, DEPTH);
     head_step = '0;
     for (int k = 0; k < DRAIN_WIDTH; k++) begin
-      position = lsq_advance(head_r, count_t'(k), DEPTH).index;
+      position = lsq_advance(head, count_t'(k), DEPTH).index;
       if (counting && (LSQ_COUNT_W'(k) < waiting) && written_r[position][0] &&
           (written_r[position][1] || !footprint_r[position].split)) begin
         head_step = head_step + 1'b1;
@@ -267,35 +269,19 @@ module fl_sq
     end
   end
 
-  // Move the pointers
+  // Move the commit and drain pointers
   always_comb begin
-    head_nxt   = lsq_advance(head_r, head_step, DEPTH);
     commit_nxt = lsq_advance(commit_r, i_commit_count, DEPTH);
-    tail_nxt   = tail_r;
-    if (i_flush) begin
-      tail_nxt = commit_nxt;
-    end else if (i_branch.kill) begin
-      tail_nxt = i_branch.sq_tail;
-    end else if (i_alloc_valid) begin
-      tail_nxt = lsq_advance(tail_r, i_alloc_count, DEPTH);
-    end
-    count_nxt = lsq_distance(head_nxt, tail_nxt, DEPTH);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_r <= '0;
       commit_r <= '0;
-      tail_r <= '0;
       drain_r <= '0;
-      free_r <= LSQ_COUNT_W'(DEPTH);
       drain_age_r <= '0;
     end else begin
-      head_r   <= head_nxt;
       commit_r <= commit_nxt;
-      tail_r   <= tail_nxt;
       drain_r  <= drain_nxt;
-      free_r   <= LSQ_COUNT_W'(DEPTH) - count_nxt;
       if (!o_drain[0].valid || i_drain_accept[0]) begin
         drain_age_r <= '0;
       end else if (drain_age_r < DRAIN_AGE_W'(DRAIN_AGE)) begin
@@ -304,9 +290,9 @@ module fl_sq
     end
   end
 
-  assign o_tail = tail_r;
-  assign o_free = free_r;
-  assign o_store_drained = (head_r == commit_r);
+  assign o_tail = tail;
+  assign o_free = free_count;
+  assign o_store_drained = (head == commit_r);
   assign o_event = (|i_drain_accept) || i_atomic_accept;
 
   // Hold back store completions for a cycle
@@ -320,7 +306,7 @@ module fl_sq
       done_delay_r[p] <= i_update[p].valid && !i_update[p].atomic &&
           (i_update[p].pass inside {PASS_DONE, PASS_FAULT}) && !i_flush &&
           !(i_branch.kill && !before_bound(
-          entry_id(i_update[p].index, head_r), i_branch.sq_tail
+          entry_id(i_update[p].index, head), i_branch.sq_tail
       ));
       done_delay_index_r[p] <= i_update[p].index;
     end
@@ -475,26 +461,19 @@ module fl_sq
 
   // Check the pointers and handshakes
   assert property (@(posedge clk) disable iff (!rst_n) lsq_distance(
-      head_r, commit_r, DEPTH
+      head, commit_r, DEPTH
   ) <= lsq_distance(
-      head_r, tail_r, DEPTH
+      head, tail, DEPTH
   ))
   else $error("sq: commit pointer outside the queue");
-  assert property (@(posedge clk) disable iff (!rst_n) lsq_distance(
-      head_r, tail_r, DEPTH
-  ) <= LSQ_COUNT_W'(DEPTH))
-  else $error("sq: more than %0d entries", DEPTH);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      i_alloc_valid && !i_flush && !i_branch.kill |-> LSQ_COUNT_W'(i_alloc_count) <= free_r)
-  else $error("sq: allocation beyond the free entries");
   assert property (@(posedge clk) disable iff (!rst_n) LSQ_COUNT_W'(i_commit_count) <= lsq_distance(
-      commit_r, tail_r, DEPTH
+      commit_r, tail, DEPTH
   ))
   else $error("sq: commit of a store that was not allocated");
   assert property (@(posedge clk) disable iff (!rst_n) lsq_distance(
-      head_r, drain_r, DEPTH
+      head, drain_r, DEPTH
   ) <= lsq_distance(
-      head_r, commit_r, DEPTH
+      head, commit_r, DEPTH
   ))
   else $error("sq: drain pointer outside the committed stores");
   for (genvar k = 1; k < DRAIN_WIDTH; k++) begin : g_drain_check
