@@ -1158,7 +1158,7 @@ module tb_lsu;
       note($sformatf("DTLB lookup lane %0d va %h", lane, tlb_req[lane].vaddr));
       if (tlb_req[lane].priv != mem_ctx.priv || tlb_req[lane].sum != mem_ctx.sum ||
           tlb_req[lane].mxr != mem_ctx.mxr || tlb_req[lane].satp_mode != mem_ctx.satp_mode ||
-          tlb_req[lane].asid != mem_ctx.asid) begin
+          tlb_req[lane].asid != mem_ctx.asid || tlb_req[lane].root_ppn != mem_ctx.root_ppn) begin
         fail($sformatf("DTLB lane %0d lookup does not carry the translation context", lane));
       end
     end
@@ -2139,6 +2139,7 @@ module tb_lsu;
     mem_ctx.mxr = 0;
     mem_ctx.satp_mode = 4'd8;
     mem_ctx.asid = 16'h0005;
+    mem_ctx.root_ppn = 44'h0_1234_5678;
   endfunction
 
   // Directed programs
