@@ -75,6 +75,12 @@ Targets and measurements
        up when every cluster sends a load each cycle. At the top level the run reports 1261 bank conflicts and an
        unbalance of 45.6%, and a load holds its LQ entry for about 15 cycles from rename to commit, so 64 entries
        allow at most about 4 loads per cycle. Which of these limits the rate has not been measured.
+   * - CI time
+     - The requirement aims at ten minutes for lint, test and elab. On a clean clone, ``.ci/run`` took 36 min 56 s
+       for ``make -j4 elab lint test JOBS=2`` while other jobs kept the 8-core machine at a load of 15 to 30. Most of
+       it is C++ compilation of the Verilator builds: six top-level configurations, two of the LSU testbench and 25
+       unit builds. Under that load the default top-level build alone took 19 minutes, and in a full run every
+       top-level test waits for all six top-level builds. ``make elab`` needs about 6.5 minutes of one core in Yosys.
    * - Area split and full-design timing
      - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
        design at 384 MHz, are not recorded yet. ``make synth`` at default sizes with the hierarchy kept did not
