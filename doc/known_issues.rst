@@ -81,6 +81,7 @@ Targets and measurements
        it is C++ compilation of the Verilator builds: six top-level configurations, two of the LSU testbench and 25
        unit builds. Under that load the default top-level build alone took 19 minutes, and in a full run every
        top-level test waits for all six top-level builds. ``make elab`` needs about 6.5 minutes of one core in Yosys.
+       ``make mutants`` then took 8 min 30 s in the same run.
    * - Area split and full-design timing
      - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
        design at 384 MHz, are not recorded yet. ``make synth`` at default sizes with the hierarchy kept did not
