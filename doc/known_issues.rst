@@ -71,10 +71,19 @@ Targets and measurements
        read one register, and each run has only three legal clusters, so a window of 128 cannot spread them evenly.
    * - Load rate at the top level
      - ``make top-load-rate`` measures 2.56 committed loads per cycle on independent all-hit loads, against the
-       plan's 4. The unit testbench reaches 4.00 (``lsu_load_stream`` in ``make test-lsu``), so the LSU pipes keep
-       up when every cluster sends a load each cycle. At the top level the run reports 1261 bank conflicts and an
-       unbalance of 45.6%, and a load holds its LQ entry for about 15 cycles from rename to commit, so 64 entries
-       allow at most about 4 loads per cycle. Which of these limits the rate has not been measured.
+       plan's 4. The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename
+       to reuse, a load needs at least 15 cycles (one in rename, two from dispatch to issue, four to the cache, five
+       to completion, two to the commit record and one until rename sees the entry free), so the LQ allows at most
+       4.27 loads per cycle even when nothing waits. In this run a load holds its entry for 22.5 cycles on average,
+       and rename waits for LQ space in 64% of cycles while it never waits for ROB space, scheduler room or free
+       registers. About 10% of the loads (1261 of 12800) are rejected for a bank conflict. The LSU sends a rejected
+       load again only on a lane that no memory pipe uses, so it waits until the pipes run dry, and every younger
+       load waits behind it to commit. Rename also allocates LQ entries for a whole group at once, so about six
+       entries stand free on average while it waits. Steering single sources by load rank spreads these loads
+       evenly over the clusters (unbalance 0%), and ``make top-load-rate`` still measures 2.56 with it, so the
+       memory issue ports and the split over clusters are not the limit. Note that the figure counts cycles from
+       the program's first commit, pipeline fill included, so a back end with no stall at all would still report
+       slightly less than 4.00.
    * - Area split and full-design timing
      - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
        design at 384 MHz, are not recorded yet. ``make synth`` at default sizes with the hierarchy kept did not
