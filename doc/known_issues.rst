@@ -12,10 +12,6 @@ Rules not met
 
    * - Item
      - Reason
-   * - Access fault tval of a split load
-     - A split load whose second part alone gets a cache error must report the first byte of that part. The LSU
-       reports the load's own address, so ``top-fault-split`` fails on a load that enters the erroring page, and
-       ``lsu_error_split_tval`` fails on its first load.
    * - Access fault of a committed store
      - A cache error on a store arrives after the store has committed, so no precise exception can be raised. The
        LSU frees the entry and drops the error, as the interface specification states.
@@ -40,13 +36,6 @@ Tests expected to fail or not written
        commit cycle, one cycle before the flush, where the specification puts the flush first. ``make
        top-sfence-remap`` still passes, because the cache model writes its memory when it takes a store, so the
        walk after the flush already sees the new PTE.
-   * - ``lsu_drain_width`` (``make test-lsu-known``)
-     - Fails, because the drain offers one store per cycle where the rule asks for every free lane (see above).
-   * - ``lsu_error_split_tval`` (``make test-lsu-known``)
-     - Fails on the tval of a split load whose second part alone gets a cache error (see above).
-   * - ``top-fault-split`` (``make test-known``)
-     - Fails on its first load that enters the erroring page, because of the tval (see above). Its other loads
-       pass.
    * - Two mispredicts on different clusters in one cycle
      - ``make top-br-nested`` provokes them, but which cycle they resolve in cannot be seen at the ports, so the
        top level does not prove that the case occurred. ``make test-recover`` drives it directly.

@@ -62,18 +62,4 @@ top-fault-split: $(call fault_needs,split_access)
 	export ERROR_PAGE; echo "top-fault-split: page $$ERROR_PAGE answers with errors"; \
 	$(call tb_execute,top-fault-split,$(FAULT_SPLIT_JOBS),split_stress)
 
-TOP_TESTS += top-fault-fetch top-fault-data
-
-# Expected failures, each with its reason, reported by test-known
-FAULT_KNOWN_FAIL := top-fault-split
-FAULT_REASON_top-fault-split := a load that enters the error page reports its own address as tval, not the \
-	first byte of the part that failed
-
-.PHONY: test-fault-known
-test-fault-known:
-	@mkdir -p $(BUILD)/tb_known
-	@$(foreach t,$(FAULT_KNOWN_FAIL),if $(MAKE) --no-print-directory $(t) \
-	  > $(BUILD)/tb_known/$(t).log 2>&1; then echo "test-known: $(t) passes now"; \
-	else echo "test-known: $(t) fails as expected, because $(FAULT_REASON_$(t))"; fi;)
-	@echo "test-known: access-fault tests expected to fail: $(words $(FAULT_KNOWN_FAIL)), logs in $(BUILD)/tb_known"
-test-known: test-fault-known
+TOP_TESTS += top-fault-fetch top-fault-data top-fault-split

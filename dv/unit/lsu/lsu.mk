@@ -28,9 +28,8 @@ LSU_RUNS := $(foreach t,$(LSU_DIRECTED),default/$(t)/1) \
 
 # Runs that fail, each listed with its reason in the known issues, and
 # reported by test-lsu-known without failing
-LSU_KNOWN_FAIL := default/lsu_drain_width/1 default/lsu_error_split_tval/1 small/lsu_error_split_tval/1
-LSU_KNOWN_REASON := the SQ drains one committed store per cycle (lsu_drain_width), and a split load whose second \
-	part alone gets a cache error reports the load's address as tval (lsu_error_split_tval)
+LSU_KNOWN_FAIL :=
+LSU_KNOWN_REASON := no run is expected to fail
 LSU_ACTIVE := $(filter-out $(LSU_KNOWN_FAIL),$(LSU_RUNS))
 
 lsu_bin = $(BUILD)/lsu_$(1)/Vlsu_$(1)
