@@ -282,7 +282,7 @@ module fl_rob
 
   // Hold a serializing redirect one cycle longer, so that the DTLB flush that the CSR unit sends
   // a cycle after SFENCE.VMA or a translation CSR write commits never comes after it
-  assign serialize_nxt = redirect_nxt.valid && (redirect_nxt.kind == REDIRECT_SERIALIZE);
+  assign serialize_nxt = redirect_r.valid && (redirect_r.kind == REDIRECT_SERIALIZE);
 
   // Check the privilege of a system instruction at the head, where the state is current
   assign system_illegal = (head_mret && i_mret_illegal) || (head_sret && i_sret_illegal) ||
@@ -540,8 +540,8 @@ module fl_rob
       trap_cause_r    <= trap_cause_nxt;
       trap_pc_r       <= trap_pc_nxt;
       trap_tval_r     <= trap_tval_nxt;
-      redirect_r      <= serialize_nxt ? '0 : redirect_nxt;
-      serialize_r     <= serialize_nxt ? redirect_nxt : '0;
+      redirect_r      <= redirect_nxt;
+      serialize_r     <= (serialize_nxt && !i_flush) ? redirect_r : '0;
       commit_csr_r    <= leave[0] && head_csr;
       commit_mret_r   <= leave[0] && head_mret;
       commit_sret_r   <= leave[0] && head_sret;
@@ -560,7 +560,7 @@ module fl_rob
   assign o_trap_cause      = trap_cause_r;
   assign o_trap_pc         = trap_pc_r;
   assign o_trap_tval       = trap_tval_r;
-  assign o_commit_redirect = serialize_r.valid ? serialize_r : redirect_r;
+  assign o_commit_redirect = serialize_r.valid ? serialize_r : (serialize_nxt ? '0 : redirect_r);
   assign o_commit_csr      = commit_csr_r;
   assign o_commit_mret     = commit_mret_r;
   assign o_commit_sret     = commit_sret_r;

@@ -208,6 +208,8 @@ module tb_rob;
   int exp_commits;
   bit exp_irq;
   commit_redirect_t exp_redirect;
+  commit_redirect_t exp_redirect_port;
+  commit_redirect_t serialize_delayed;
   bit exp_csr;
   bit exp_mret;
   bit exp_sret;
@@ -774,6 +776,9 @@ module tb_rob;
     exp_mret = 1'b0;
     exp_sret = 1'b0;
     exp_sfence = 1'b0;
+
+    // A serializing redirect leaves a cycle after its decision, unless a flush comes first
+    exp_redirect_port = (ev.reset || ev.flush) ? '0 : serialize_delayed;
     if (ev.reset || ev.flush || redirect_pending) return;
     kill_position = ev.kill ? find_entry(ev.kill_rob) : ROB_DEPTH;
     records = 0;
@@ -905,6 +910,7 @@ module tb_rob;
       end
       if (is_serializing(entry.uop) || ev.irq_valid) break;
     end
+    if (exp_redirect.kind == REDIRECT_REPLAY) exp_redirect_port = exp_redirect;
   endtask
 
   // Compare the commit outputs (C2) with the prediction
@@ -940,8 +946,8 @@ module tb_rob;
     end
     if (trap_valid && (trap_irq !== exp_irq))
       fail($sformatf("o_trap_irq %0b, expected %0b", trap_irq, exp_irq));
-    if (commit_redirect !== exp_redirect) begin
-      fail($sformatf("o_commit_redirect %p, expected %p", commit_redirect, exp_redirect));
+    if (commit_redirect !== exp_redirect_port) begin
+      fail($sformatf("o_commit_redirect %p, expected %p", commit_redirect, exp_redirect_port));
     end
     if ({commit_csr, commit_mret, commit_sret, commit_sfence} !==
         {exp_csr, exp_mret, exp_sret, exp_sfence}) begin
@@ -980,6 +986,7 @@ module tb_rob;
     model_head = 0;
     model_tail = 0;
     redirect_pending = 1'b0;
+    serialize_delayed = '0;
     flush_countdown = 0;
   endtask
 
@@ -1026,6 +1033,7 @@ module tb_rob;
       flush_countdown  = $urandom_range(5, 0);
       xret_count++;
     end
+    serialize_delayed = (exp_redirect.valid && exp_redirect.kind == REDIRECT_SERIALIZE) ? exp_redirect : '0;
     if (exp_redirect.valid) begin
       redirect_pending = 1'b1;
       flush_countdown  = $urandom_range(5, 0);
