@@ -99,7 +99,7 @@ A second review of the plan raised the cases below, also by hand.
      - critical
      - SFENCE.VMA waits for every older store to be written, flushes the DTLB, discards everything younger and
        redirects to the next instruction.
-     - ``lsu_sfence_drain`` in ``make top-sfence-drain``, which fails at present (see the known issues), and
+     - ``lsu_sfence_drain`` in ``make top-sfence-drain``, and
        ``make top-sfence-remap``, where the DTLB model walks the page table that the program writes.
    * - Two loads of one address return values out of order when the younger runs first and another hart writes in
        between.

@@ -28,14 +28,6 @@ Tests expected to fail or not written
 
    * - Test
      - Reason
-   * - ``make top-sfence-drain`` (``lsu_sfence_drain``, ``lsu_sfence_drain_banks``, ``lsu_sfence_drain_hit``)
-     - Fails. When a lone store commits just before SFENCE.VMA, the SFENCE.VMA commits in the cycle the cache takes
-       that store, so the DTLB flush comes before the store is answered (store committed at cycle 1187, taken and
-       SFENCE.VMA committed at 1188, flush at 1189 in ``lsu_sfence_drain_hit``). The interface specification wants
-       every older store written before the flush. In every SFENCE.VMA the serializing redirect also leaves in the
-       commit cycle, one cycle before the flush, where the specification puts the flush first. ``make
-       top-sfence-remap`` still passes, because the cache model writes its memory when it takes a store, so the
-       walk after the flush already sees the new PTE.
    * - Two mispredicts on different clusters in one cycle
      - ``make top-br-nested`` provokes them, but which cycle they resolve in cannot be seen at the ports, so the
        top level does not prove that the case occurred. ``make test-recover`` drives it directly.

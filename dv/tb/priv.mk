@@ -215,10 +215,8 @@ top-sfence-drain: $(call priv_needs,default,sfence_drain)
 
 # Targets in make test
 TOP_TESTS += top-br-rand top-br-nested top-br-jalr top-br-ckpt top-corner-pick top-priv top-priv-rand \
-	top-irq top-corner-irq top-priv-mem top-corner-sc top-corner-irq-atomic top-sfence-remap
+	top-irq top-corner-irq top-priv-mem top-corner-sc top-corner-irq-atomic top-sfence-remap top-sfence-drain
 
 # Expected failures, reported by test-known through tb.mk
 PRIV_CASE_KNOWN_FAIL :=
-PRIV_KNOWN_FAIL := top-sfence-drain
-TB_REASON_top-sfence-drain := SFENCE.VMA commits in the cycle the cache takes a store that committed one cycle \
-	earlier, so the DTLB flush comes before that store is answered, and the redirect leaves one cycle before the flush
+PRIV_KNOWN_FAIL :=
