@@ -283,7 +283,8 @@ QEMU and the block keep the reservation differently. Even seeds let the assemble
      - 40% misses up to 60 cycles, 30% stalls, 20% DTLB misses
    * - ``top-sweep-mem-s40d8``
      - ``mem_ldst``, ``mem_forward``, ``rand_mix_1``, ``rand_mix_4``
-     - as ``top-rand-mem``, with a 16-entry load queue and a 12-entry store queue
+     - as ``top-rand-mem``, with a 16-entry load queue and a 12-entry store queue, seed 9, and ``mem_forward`` again
+       with seed 2
    * - ``top-page-fault``
      - ``mem_ldst``, ``rand_mix_3``
      - the DTLB faults one data page, and the run ends at the load page fault

@@ -318,15 +318,32 @@ module fl_lq
   end
 
   // Pick a replay mark to send on its own
+  // Send the oldest waiting mark first. A store's completion can take another port in the
+  // cycle its mark waits here, and only a mark at or before its victim stops that load from
+  // committing with the early value.
   index_t replay_index;
   always_comb begin
+    logic [DEPTH-1:0] waiting;
     logic found;
+    for (int e = 0; e < DEPTH; e++) begin
+      waiting[e] = live[e] && sent_done_r[e] && replay_r[e] && !replay_sent_r[e];
+    end
+
+    // Take the first mark at or after the head, else the first from index 0
     found = 1'b0;
     replay_index = '0;
     for (int e = DEPTH - 1; e >= 0; e--) begin
-      if (live[e] && sent_done_r[e] && replay_r[e] && !replay_sent_r[e]) begin
+      if (waiting[e] && (index_t'(e) >= head.index)) begin
         found = 1'b1;
         replay_index = index_t'(e);
+      end
+    end
+    if (!found) begin
+      for (int e = DEPTH - 1; e >= 0; e--) begin
+        if (waiting[e]) begin
+          found = 1'b1;
+          replay_index = index_t'(e);
+        end
       end
     end
     o_replay = '0;

@@ -206,11 +206,15 @@ top-rand-mem-wrong-path: $(call tb_needs,default,$(TB_RAND_MEM_WRONG_PROGS))
 
 # The smallest load and store queues (16 and 12 entries) under the same traffic
 TB_SWEEP_MEM_PROGS := mem_ldst mem_forward rand_mix_1 rand_mix_4
+# Seed 2 of mem_forward marks several loads at once, and the oldest mark must
+# reach the ROB before the store that caused it completes.
 TB_SWEEP_MEM_JOBS = $(foreach p,$(TB_SWEEP_MEM_PROGS),$(call tb_job,top-sweep-mem-s40d8,s40d8, \
-	$(p),$(p),$(TB_RAND_MEM_STRESS) +seed=9 +stop_after=2000))
+	$(p),$(p),$(TB_RAND_MEM_STRESS) +seed=9 +stop_after=2000)) \
+	$(call tb_job,top-sweep-mem-s40d8,s40d8,mem_forward_seed_2,mem_forward, \
+	  $(TB_RAND_MEM_STRESS) +seed=2 +stop_after=2000)
 .PHONY: top-sweep-mem-s40d8
 top-sweep-mem-s40d8: $(call tb_needs,s40d8,$(TB_SWEEP_MEM_PROGS))
-	@$(call tb_execute,top-sweep-mem-s40d8,$(TB_SWEEP_MEM_JOBS),$(TB_SWEEP_MEM_PROGS))
+	@$(call tb_execute,top-sweep-mem-s40d8,$(TB_SWEEP_MEM_JOBS),$(TB_SWEEP_MEM_PROGS) mem_forward_seed_2)
 
 # Committed loads per cycle on independent loads with an all-hit cache. The
 # plan's figure of four is reported, and a miss stands on the known-issues list.
