@@ -128,6 +128,13 @@ balance the diagonals (clusters 0 and 3 against 1 and 2), and left over 98% of t
 ``lui`` kernel unbalanced in the steering unit test. A non-commutative pair,
 and a commutative pair whose sources sit in one subset, have exactly one legal cluster.
 
+A micro-op with one source produced outside the group continues the load order after the last micro-op with no
+source. Its source's subset comes from the vectors, so this choice stays off the chains. When its rank names the one
+cluster that can read the source on neither lane, it takes the less loaded of the two legal neighbors, and when the
+rank names the source's own cluster, the drawn form picks the lane. A single source produced inside the group keeps
+its drawn form and free value. With drawn values alone, ``make top-load-rate`` sent 30% of its independent loads to
+one cluster, where they queued behind its one memory port.
+
 Steering exchanges the source fields when it swaps, so from then on src1 is the source read on the first-operand
 lanes and src2 the one read on the second-operand lanes, and ``swap`` tells execute to exchange the values back.
 

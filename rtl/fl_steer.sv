@@ -58,7 +58,16 @@ module fl_steer
   logic       [RENAME_WIDTH-1:0]                   lane2_valid;
   areg_t      [RENAME_WIDTH-1:0]                   lane2_areg;
   dist_t      [RENAME_WIDTH-1:0]                   lane2_dist;
+  logic       [RENAME_WIDTH-1:0]                   single_outside;
   logic       [RENAME_WIDTH-1:0][      SLOT_W-1:0] noadic_before;
+  logic       [RENAME_WIDTH-1:0][      SLOT_W-1:0] single_before;
+  logic       [RENAME_WIDTH-1:0][      SLOT_W-1:0] rank_position;
+  count_t                                          noadic_count;
+  cluster_t   [RENAME_WIDTH-1:0]                   rank_target;
+  cluster_t   [RENAME_WIDTH-1:0]                   single_subset;
+  cluster_t   [NUM_CLUSTERS-1:0]                   load_place;
+  cluster_t   [RENAME_WIDTH-1:0]                   single_target;
+  logic       [RENAME_WIDTH-1:0]                   single_swap;
   cluster_t   [RENAME_WIDTH-1:0]                   free_target;
   logic       [RENAME_WIDTH-1:0]                   chosen1;
   logic       [RENAME_WIDTH-1:0]                   chosen0;
@@ -102,11 +111,91 @@ module fl_steer
       .o_rank           (load_rank)
   );
 
+  // Find single sources produced outside the group
+  always_comb begin
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      areg_t source;
+      dist_t distance;
+      source = i_head_uop[slot].src1_valid ? i_head_uop[slot].src1 : i_head_uop[slot].src2;
+      distance = i_head_uop[slot].src1_valid ? i_head_uop[slot].src1_dist : i_head_uop[slot].src2_dist;
+      single_outside[slot] = (i_head_uop[slot].form == FORM_ONE) &&
+          ((distance == '0) || (int'(distance) > slot));
+      single_subset[slot] = {bit1_read[source], bit0_read[source]};
+    end
+  end
+
+  // Rank the free choices. Micro-ops with no source take the clusters in
+  // load order, two per rank, and those with one source from outside the
+  // group follow on after the last of them.
+  always_comb begin
+    noadic_count = '0;
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      if (i_head_valid[slot] && i_head_uop[slot].form == FORM_NONE) begin
+        noadic_count = noadic_count + 1'b1;
+      end
+    end
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      noadic_before[slot] = '0;
+      single_before[slot] = '0;
+      for (int older = 0; older < slot; older++) begin
+        if (i_head_valid[older] && i_head_uop[older].form == FORM_NONE) begin
+          noadic_before[slot] = noadic_before[slot] + 1'b1;
+        end
+        if (i_head_valid[older] && single_outside[older]) begin
+          single_before[slot] = single_before[slot] + 1'b1;
+        end
+      end
+      if (i_head_uop[slot].form == FORM_NONE) begin
+        rank_position[slot] = noadic_before[slot];
+      end else begin
+        rank_position[slot] = SLOT_W'(noadic_count + count_t'(single_before[slot]));
+      end
+      rank_target[slot] = load_rank[rank_position[slot][SLOT_W-1:1]];
+    end
+  end
+
+  // Find each cluster's place in the load order
+  always_comb begin
+    load_place = '0;
+    for (int place = 0; place < NUM_CLUSTERS; place++) begin
+      load_place[load_rank[place]] = cluster_t'(place);
+    end
+  end
+
+  // Fit the ranked cluster to a single source. The one cluster that reads
+  // neither lane from the source's subset is replaced by the least loaded of
+  // the three legal ones.
+  always_comb begin
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      cluster_t home;
+      cluster_t pick;
+      home = single_subset[slot];
+      pick = rank_target[slot];
+      if (pick == (home ^ 2'b11)) begin
+        pick = home;
+        if (load_place[home^2'b01] < load_place[pick]) begin
+          pick = home ^ 2'b01;
+        end
+        if (load_place[home^2'b10] < load_place[pick]) begin
+          pick = home ^ 2'b10;
+        end
+      end
+      single_target[slot] = pick;
+
+      // Put the source on the lane whose subset bit the cluster shares
+      if (pick == home) begin
+        single_swap[slot] = draw_swap[slot];
+      end else begin
+        single_swap[slot] = (pick == (home ^ 2'b01)) != i_head_uop[slot].src1_valid;
+      end
+    end
+  end
+
   // Place sources on lanes
   always_comb begin
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
       movable[slot] = (i_head_uop[slot].form == FORM_ONE) || (i_head_uop[slot].form == FORM_COMMUTE);
-      pick_swap[slot] = draw_swap[slot] && movable[slot];
+      pick_swap[slot] = single_outside[slot] ? single_swap[slot] : (draw_swap[slot] && movable[slot]);
       if (pick_swap[slot]) begin
         lane1_valid[slot] = i_head_uop[slot].src2_valid;
         lane1_areg[slot]  = i_head_uop[slot].src2;
@@ -125,18 +214,11 @@ module fl_steer
     end
   end
 
-  // Pick free targets. Noadic micro-ops go to the least loaded clusters,
-  // two per rank in slot order, so a run of them spreads over the group.
+  // Pick free targets
   always_comb begin
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      noadic_before[slot] = '0;
-      for (int older = 0; older < slot; older++) begin
-        if (i_head_valid[older] && i_head_uop[older].form == FORM_NONE) begin
-          noadic_before[slot] = noadic_before[slot] + 1'b1;
-        end
-      end
       if (i_head_uop[slot].form == FORM_NONE) begin
-        free_target[slot] = load_rank[noadic_before[slot][SLOT_W-1:1]];
+        free_target[slot] = rank_target[slot];
       end else begin
         free_target[slot] = draw_target[slot];
       end
@@ -169,8 +251,17 @@ module fl_steer
       end
     end
 
-    assign chosen1[slot] = lane1_valid[slot] ? lane1_bit1 : free_target[slot][1];
-    assign chosen0[slot] = lane2_valid[slot] ? lane2_bit0 : free_target[slot][0];
+    // A single source from outside the group has its cluster already, which
+    // keeps its own subset read off the chain.
+    always_comb begin
+      if (single_outside[slot]) begin
+        {chosen1[slot], chosen0[slot]} = single_target[slot];
+      end else begin
+        chosen1[slot] = lane1_valid[slot] ? lane1_bit1 : free_target[slot][1];
+        chosen0[slot] = lane2_valid[slot] ? lane2_bit0 : free_target[slot][0];
+      end
+    end
+
     assign lane1_subset[slot] = {lane1_bit1, lane1_bit0};
     assign lane2_subset[slot] = {lane2_bit1, lane2_bit0};
     assign slot_cluster[slot] = {chosen1[slot], chosen0[slot]};
@@ -380,6 +471,11 @@ module fl_steer
         (slot_cluster[slot][0] == (lane2_in_group
           ? slot_cluster[SLOT_W'(slot-int'(lane2_dist[slot]))][0]
           : bit0_read[lane2_areg[slot]])));
+
+    a_single_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (keep[slot] && single_outside[slot]) |->
+        (slot_cluster[slot] != (single_subset[slot] ^ 2'b11)));
 
     a_swap_form :
     assert property (@(posedge clk) disable iff (!rst_n)
