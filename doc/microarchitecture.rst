@@ -130,8 +130,8 @@ and a commutative pair whose sources sit in one subset, have exactly one legal c
 
 A micro-op with one source produced outside the group continues the load order after the last micro-op with no
 source. Its source's subset comes from the vectors, so this choice stays off the chains. When its rank names the one
-cluster that can read the source on neither lane, it takes the less loaded of the two legal neighbors, and when the
-rank names the source's own cluster, the drawn form picks the lane. A single source produced inside the group keeps
+cluster that can read the source on neither lane, it takes the least loaded of the three clusters that can, and when
+the rank names the source's own cluster, the drawn form picks the lane. A single source produced inside the group keeps
 its drawn form and free value. With drawn values alone, ``make top-load-rate`` sent 30% of its independent loads to
 one cluster, where they queued behind its one memory port.
 
