@@ -46,15 +46,17 @@ Targets and measurements
        top-mispredict`` measures 4. Rename state is restored 2 cycles after the branch executes, but the first
        correct-path instruction still spends one cycle each in the redirect, decode and steering before rename.
    * - Unbalance above 85%
-     - ``make test`` reports 89.1% for the IPC kernel (``make top-ipc``, ``make top-reset``), 87.5% to 100% for
-       ``dyadic_same`` (default and every sweep size), and 100% for ``chain_cross``, ``swap_forms``,
-       ``corner_pick`` (``make top-corner-pick``), ``mem_ldst``, ``mem_amo`` and ``mem_forward`` (in their own
-       targets, ``make top-lsu-stress``, ``make top-reset-miss`` and ``make top-sweep-mem-s40d8``), ``c_mix`` under
-       ``make top-mispredict``, and 90.9% for ``lsu_store_then_spin`` under ``make top-store-drain``. The chains and
-       ``corner_pick`` are dependent sequences or fill one subset on purpose, so their sources fix the cluster and
-       the bias cannot move them. The memory programs and ``c_mix`` are short directed programs of two to four
-       groups of 128, mostly address chains from one base register. The IPC kernel issues runs of 25 operations that
-       read one register, and each run has only three legal clusters, so a window of 128 cannot spread them evenly.
+     - ``make test`` reports 100% for ``chain_cross`` (``make top-chain_cross``, ``make top-reset``), ``swap_forms``,
+       ``corner_pick`` and the three runs of ``make top-corner-pick``, ``corner_irq_atomic``, ``corner_sc_wrong_path``,
+       ``priv_csr`` (its own target and ``make top-priv``), ``priv_exc`` (``make top-priv``), and ``mem_ldst``,
+       ``mem_amo`` and ``mem_forward`` (their own targets, ``make top-lsu-stress``, ``make top-reset-miss`` and ``make
+       top-sweep-mem-s40d8``). It reports 87.5% and 100% for ``dyadic_same`` (its own target and ``make
+       top-sweep-s44``), 92.3% for ``corner_irq_fault`` under ``make top-corner-irq``, and 90.6% for ``jalr_1`` under
+       ``make top-br-jalr``. The chains, ``swap_forms``, ``dyadic_same`` and ``corner_pick`` are dependent sequences
+       or fill one subset on purpose, so their sources fix the cluster and the bias cannot move them. The memory,
+       privileged and corner programs are short directed programs of three to thirteen groups of 128, mostly address
+       chains from one base register or multiply chains ahead of a serializing instruction. ``br_jalr`` loops over a
+       short body of jumps through a table whose address and index registers each allow only their read pair.
    * - Load rate at the top level
      - ``make top-load-rate`` measures 2.56 committed loads per cycle on independent all-hit loads, against the
        plan's 4. The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename
@@ -71,12 +73,11 @@ Targets and measurements
        the program's first commit, pipeline fill included, so a back end with no stall at all would still report
        slightly less than 4.00.
    * - CI time
-     - The requirement aims at ten minutes for lint, test and elab. On a clean clone, ``.ci/run`` took 36 min 56 s
-       for ``make -j4 elab lint test JOBS=2`` while other jobs kept the 8-core machine at a load of 15 to 30. Most of
+     - The requirement aims at ten minutes for lint, test and elab. On a clean clone with an empty HOME on an 8-core
+       machine with little else running, ``.ci/run`` took 17 min 10 s for ``make -j4 elab lint test JOBS=2``. Most of
        it is C++ compilation of the Verilator builds: six top-level configurations, two of the LSU testbench and 25
-       unit builds. Under that load the default top-level build alone took 19 minutes, and in a full run every
-       top-level test waits for all six top-level builds. ``make elab`` needs about 6.5 minutes of one core in Yosys.
-       ``make mutants`` then took 8 min 30 s in the same run.
+       unit builds, and every top-level test waits for all six top-level builds. ``make elab`` needs about 6.5 minutes
+       of one core in Yosys.
    * - Area split and full-design timing
      - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
        design at 384 MHz, are not recorded yet because ``make synth`` has not finished. Before synthesis it merges
@@ -85,7 +86,7 @@ Targets and measurements
        a loaded 8-core machine the run then takes about 55 minutes and 5 GB to reach technology mapping. There the load
        queue (``fl_lq``) enters ABC as 588,882 generic gates and was still being mapped after 68 minutes, more than two
        hours into the run, with the SQ, rename, the ROB and the four schedulers (about 12 minutes each) still
-       to come. The unit runs in the README give each unit's own slack.
+       to come. That run then stopped without writing a netlist. The unit runs in the README give each unit's own slack.
    * - Load-store unit timing
      - The LQ has no cell count or slack yet, because it does not finish technology mapping in a unit run either.
        ``make synth-unit UNIT=fl_lsu`` was stopped after 66 minutes, the last 36 of them mapping the LQ. Its order
