@@ -128,6 +128,10 @@ Weaknesses found by review
 
    * - Item
      - Reason
+   * - Retry of a load waiting for store data
+     - Clearing the retry that a store event sets for a load waiting on store data (the first ``retry_r[e] <= 1'b1``
+       in ``fl_lq.sv``) is not caught by ``make test-lsu``. It was seen when a moved table row was applied to that
+       line by mistake, and it is not a row of the fault table. Why the load still completes has not been found.
    * - Planted fault 31
      - Waived. It selects a bit beyond the declared width of the steering bias's rank counter. Simulation reads that
        bit as 0, so no test can see the fault, and eqy cannot prove it equivalent because the bit is undefined for
