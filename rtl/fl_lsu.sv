@@ -75,16 +75,13 @@ module fl_lsu
   // Count committed loads and stores
   count_t commit_loads;
   count_t commit_stores;
-  logic   store_committing;
 
   always_comb begin
-    commit_loads = '0;
+    commit_loads  = '0;
     commit_stores = '0;
-    store_committing = 1'b0;
     for (int k = 0; k < COMMIT_WIDTH; k++) begin
       commit_loads  = commit_loads + count_t'(i_commit[k].valid && i_commit[k].load);
       commit_stores = commit_stores + count_t'(i_commit[k].valid && i_commit[k].store);
-      store_committing |= i_commit[k].valid && i_commit[k].store;
     end
   end
 
@@ -173,7 +170,6 @@ module fl_lsu
   complete_t lq_replay;
   logic [2:0] side_taken;
   logic store_event;
-  logic sq_drained;
   logic store_event_r;
   logic [NUM_CLUSTERS-1:0] pick_block;
   pick_t [NUM_CLUSTERS-1:0] pick;
@@ -186,11 +182,6 @@ module fl_lsu
   always_ff @(posedge clk) begin
     store_event_r <= store_event && rst_n;
   end
-
-  // Report a store in its commit record as not drained
-  // The SQ counts a store as committed only a cycle after its commit record, and a FENCE,
-  // SFENCE.VMA or atomic behind it at the ROB head must not see the queue as drained then.
-  assign o_store_drained = sq_drained && !store_committing;
 
   fl_lq #(
       .DEPTH(LQ_DEPTH)
@@ -257,7 +248,7 @@ module fl_lsu
       .o_done               (sq_done),
       .i_done_taken         (side_taken[2]),
       .i_commit_count       (commit_stores),
-      .o_store_drained      (sq_drained),
+      .o_store_drained      (o_store_drained),
       .o_event              (store_event),
       .i_branch             (i_branch),
       .i_flush              (i_flush)

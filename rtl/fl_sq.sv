@@ -292,7 +292,9 @@ module fl_sq
 
   assign o_tail = tail;
   assign o_free = free_count;
-  assign o_store_drained = (head == commit_r);
+  // Count a store in its commit record as not drained, because commit_r takes it only a cycle
+  // later and a FENCE, SFENCE.VMA or atomic behind it at the ROB head must wait for it
+  assign o_store_drained = (head == commit_r) && (i_commit_count == '0);
   assign o_event = (|i_drain_accept) || i_atomic_accept;
 
   // Hold back store completions for a cycle
