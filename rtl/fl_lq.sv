@@ -61,6 +61,29 @@ module fl_lq
 
   typedef logic [IDX_W-1:0] index_t;
 
+  // Find the first request at or after start, else the first from index 0
+  function automatic logic first_from(input logic [DEPTH-1:0] request, input index_t start,
+                                      output index_t first);
+    logic found;
+    found = 1'b0;
+    first = '0;
+    for (int e = DEPTH - 1; e >= 0; e--) begin
+      if (request[e] && (index_t'(e) >= start)) begin
+        found = 1'b1;
+        first = index_t'(e);
+      end
+    end
+    if (!found) begin
+      for (int e = DEPTH - 1; e >= 0; e--) begin
+        if (request[e]) begin
+          found = 1'b1;
+          first = index_t'(e);
+        end
+      end
+    end
+    return found;
+  endfunction
+
   // Entry fields
   rob_id_t    [DEPTH-1:0]             rob_id_r;
   logic       [DEPTH-1:0]             rd_valid_r;
@@ -190,23 +213,8 @@ module fl_lq
         end
       end
 
-      // Take the first candidate at or after the bound, else the first from index 0
-      found  = 1'b0;
-      oldest = '0;
-      for (int e = DEPTH - 1; e >= 0; e--) begin
-        if (candidate[e] && (index_t'(e) >= check[k].bound.index)) begin
-          found  = 1'b1;
-          oldest = index_t'(e);
-        end
-      end
-      if (!found) begin
-        for (int e = DEPTH - 1; e >= 0; e--) begin
-          if (candidate[e]) begin
-            found  = 1'b1;
-            oldest = index_t'(e);
-          end
-        end
-      end
+      // Take the first candidate at or after the bound
+      found = first_from(candidate, check[k].bound.index, oldest);
       mark_one[k] = '0;
       if (found) begin
         mark_one[k][oldest] = 1'b1;
@@ -329,23 +337,8 @@ module fl_lq
       waiting[e] = live[e] && sent_done_r[e] && replay_r[e] && !replay_sent_r[e];
     end
 
-    // Take the first mark at or after the head, else the first from index 0
-    found = 1'b0;
-    replay_index = '0;
-    for (int e = DEPTH - 1; e >= 0; e--) begin
-      if (waiting[e] && (index_t'(e) >= head.index)) begin
-        found = 1'b1;
-        replay_index = index_t'(e);
-      end
-    end
-    if (!found) begin
-      for (int e = DEPTH - 1; e >= 0; e--) begin
-        if (waiting[e]) begin
-          found = 1'b1;
-          replay_index = index_t'(e);
-        end
-      end
-    end
+    // Take the first mark at or after the head
+    found = first_from(waiting, head.index, replay_index);
     o_replay = '0;
     o_replay.valid = found;
     o_replay.rob_id = rob_id_r[replay_index];
