@@ -4,7 +4,11 @@ BUILD ?= build
 VERILATOR ?= verilator
 JOBS ?= 4
 
+# The shipped build and the simulation models of its RAM macros. Synthesis reads the
+# macros from their Liberty files instead, so the models stay out of rtl/fl_backend.f.
 RTL_FILES := $(shell sed -e 's/\#.*//' rtl/fl_backend.f)
+MACRO_MODEL_FILES := $(shell sed -e 's/\#.*//' rtl/macro/fl_macro_models.f)
+RTL_FILES += $(MACRO_MODEL_FILES)
 
 # Compiler cache in the build folder, so that a run needs no HOME. Precompiled
 # headers are cached only when their defines and time stamps are not hashed.

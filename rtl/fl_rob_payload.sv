@@ -142,8 +142,9 @@ module fl_rob_payload
     end
 
     fl_ram_1r1w #(
-        .DEPTH(ROB_ROWS),
-        .WIDTH(PAYLOAD_W)
+        .DEPTH     (ROB_ROWS),
+        .WIDTH     (PAYLOAD_W),
+        .ARRAY_BITS(ROB_BANKS * ROB_ROWS * PAYLOAD_W)
     ) u_ram (
         .clk            (clk),
         .i_write_enable (write_enable),

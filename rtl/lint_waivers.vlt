@@ -41,3 +41,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu.sv" -match "*'atomic_resp'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'vaddr'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'a'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'b'*"
+
+// The last column of RAM macros is wider than the data it holds, and its spare bits are never read
+lint_off -rule UNUSEDSIGNAL -file "*/fl_ram_1r1w.sv" -match "*'macro_read_data'*"

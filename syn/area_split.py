@@ -14,6 +14,10 @@ TOP_AREA_RE = re.compile(r"^\s*Chip area for top module '\\?(.+)': ([0-9.eE+-]+)
 CELLS_RE = re.compile(r"^\s*(\d+)\s+[0-9.eE+-]+\s+cells$")
 SUBMODULES_RE = re.compile(r"^\s*\d+\s+(?:-\s+)?submodules$")
 SUBMODULE_RE = re.compile(r"^\s*(\d+)\s+(?:-\s+)?(\S+)$")
+CELL_TYPE_RE = re.compile(r"^\s*(\d+)\s+\d[0-9.eE+-]*\s+(\S+)$")
+STD_CELL_RE = re.compile(r"_ASAP7_75t_[A-Z]+$")
+LIB_CELL_RE = re.compile(r"^\s*cell\s*\(\s*\"?([^\s\")]+)\"?\s*\)")
+LIB_AREA_RE = re.compile(r"^\s*area\s*:\s*([0-9.eE+-]+)\s*;")
 
 
 def fail(message):
@@ -29,7 +33,26 @@ def base_name(module):
     return name.split("$")[0]
 
 
-def read_report(path):
+def read_macro_areas(paths):
+    # Take the area of each macro from its Liberty file
+    areas = {}
+    for path in paths:
+        cell = None
+        with open(path, encoding="utf-8") as library:
+            for line in library:
+                name = LIB_CELL_RE.match(line)
+                if name:
+                    cell = name.group(1)
+                    continue
+                area = LIB_AREA_RE.match(line)
+                if area and cell is not None and cell not in areas:
+                    areas[cell] = float(area.group(1))
+        if cell is None:
+            fail(f"no cell in the macro library {path}")
+    return areas
+
+
+def read_report(path, macro_areas):
     modules = {}
     top_name = None
     top_area = None
@@ -43,7 +66,7 @@ def read_report(path):
                 current = header.group(1)
                 in_submodules = False
                 if current != "design hierarchy":
-                    modules[current] = {"area": None, "cells": 0, "children": {}}
+                    modules[current] = {"area": None, "cells": 0, "children": {}, "macros": {}}
                 continue
             top = TOP_AREA_RE.match(line)
             if top:
@@ -63,6 +86,14 @@ def read_report(path):
             if SUBMODULES_RE.match(line):
                 in_submodules = True
                 continue
+            cell_type = CELL_TYPE_RE.match(line)
+            if not in_submodules and cell_type:
+                cell = cell_type.group(2)
+                if cell in macro_areas:
+                    modules[current]["macros"][cell] = int(cell_type.group(1))
+                elif not STD_CELL_RE.search(cell):
+                    fail(f"cell {cell} in {current} is neither a standard cell nor a listed macro")
+                continue
             child = SUBMODULE_RE.match(line)
             if in_submodules and child:
                 modules[current]["children"][child.group(2)] = int(child.group(1))
@@ -77,10 +108,15 @@ def main():
     parser.add_argument("--top", default="fl_backend")
     parser.add_argument("--no-limit", action="store_true",
                         help="list the modules of a unit without the subsystem's area limit")
+    parser.add_argument("--macro-lib", action="append", default=[],
+                        help="Liberty file of a RAM macro, whose cells are counted apart")
+    parser.add_argument("--require", action="append", default=[],
+                        help="module that must be in the report")
     args = parser.parse_args()
 
+    macro_areas = read_macro_areas(args.macro_lib)
     print(f"area split: reading {args.report}")
-    modules, top_name, top_area = read_report(args.report)
+    modules, top_name, top_area = read_report(args.report, macro_areas)
 
     # Check the report is complete
     if args.top not in modules:
@@ -91,6 +127,10 @@ def main():
         for child in module["children"]:
             if child not in modules:
                 fail(f"submodule {child} of {name} is not in the report")
+    present = {base_name(name) for name in modules}
+    for name in args.require:
+        if name not in present:
+            fail(f"module {name} is not in the report")
 
     # Order the modules so that every parent comes before its submodules
     order = []
@@ -128,6 +168,16 @@ def main():
         inclusive_cells[name] = module["cells"] + sum(
             count * inclusive_cells[child] for child, count in module["children"].items())
 
+    # Count the macros under one instance of every module
+    inclusive_macros = {}
+    for name in reversed(order):
+        module = modules[name]
+        macros = dict(module["macros"])
+        for child, count in module["children"].items():
+            for macro, macro_count in inclusive_macros[child].items():
+                macros[macro] = macros.get(macro, 0) + count * macro_count
+        inclusive_macros[name] = macros
+
     total = inclusive[args.top]
     if top_name == args.top and top_area is not None and abs(total - top_area) > 1e-3 * top_area:
         fail(f"summed area {total:.1f} disagrees with the reported total {top_area:.1f}")
@@ -138,18 +188,30 @@ def main():
     groups = {}
     for name in order:
         group = groups.setdefault(base_name(name),
-                                  {"instances": 0, "local": 0.0, "inclusive": 0.0, "cells": 0})
+                                  {"instances": 0, "local": 0.0, "inclusive": 0.0, "cells": 0,
+                                   "macros": 0})
         group["instances"] += instances[name]
         group["cells"] = max(group["cells"], inclusive_cells[name])
+        group["macros"] = max(group["macros"], sum(inclusive_macros[name].values()))
         group["local"] += instances[name] * modules[name]["area"]
         group["inclusive"] += instances[name] * inclusive[name]
 
-    print(f"area split: cell area by module, total {total:.1f} um^2")
-    print(f"{'module':<22} {'instances':>9} {'cells_each':>10} {'local_um2':>12} "
-          f"{'with_sub_um2':>13} {'share':>7}")
+    # Report the macros apart from the standard cells
+    top_macros = inclusive_macros[args.top]
+    macro_total = sum(count * macro_areas[macro] for macro, count in top_macros.items())
+    macro_count = sum(top_macros.values())
+    print(f"area split: cell area by module, total {total:.1f} um^2, macros included")
+    print(f"area split: {macro_count} RAM macros of {macro_total:.1f} um^2 "
+          f"({macro_total / total:.1%}), standard cells {total - macro_total:.1f} um^2, "
+          f"{inclusive_cells[args.top] - macro_count} standard cells")
+    for macro, count in sorted(top_macros.items()):
+        print(f"area split: {count} x {macro} of {macro_areas[macro]:.3f} um^2 each")
+    print(f"{'module':<22} {'instances':>9} {'cells_each':>10} {'macros_each':>11} "
+          f"{'local_um2':>12} {'with_sub_um2':>13} {'share':>7}")
     for name, group in sorted(groups.items(), key=lambda item: -item[1]["inclusive"]):
-        print(f"{name:<22} {group['instances']:>9} {group['cells']:>10} {group['local']:>12.1f} "
-              f"{group['inclusive']:>13.1f} {group['inclusive'] / total:>7.1%}")
+        print(f"{name:<22} {group['instances']:>9} {group['cells']:>10} {group['macros']:>11} "
+              f"{group['local']:>12.1f} {group['inclusive']:>13.1f} "
+              f"{group['inclusive'] / total:>7.1%}")
 
     # Split the top into its units and its own glue logic
     units = {}

@@ -10,6 +10,11 @@ SYNTH_AREA = $(SYNTH_WORK)/$(SYNTH_TOP)-area.txt
 # Cap the threads of each Yosys run
 SYNTH_THREADS ?= 4
 
+# RAM macros that fl_ram_1r1w can place, timed and counted from their Liberty files
+SYNTH_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+SYNTH_MACRO_LIBS = $(foreach macro,$(SYNTH_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+SYNTH_AREA_ARGS = $(addprefix --macro-lib ,$(SYNTH_MACRO_LIBS))
+
 .PHONY: synth synth-netlist synth-timing synth-area synth-unit synth-steer
 
 # Report the area split and the timing even when one of them fails
@@ -33,7 +38,7 @@ synth-netlist:
 # Time the netlist at the slow corner
 synth-timing: synth-netlist
 	@echo "synth: OpenSTA of $(SYNTH_TOP) at the slow corner, report in $(SYNTH_TIMING)"
-	@FL_TOP=$(SYNTH_TOP) FL_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v FL_SDC=$(CURDIR)/syn/constraint.sdc \
+	@FL_TOP=$(SYNTH_TOP) FL_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" FL_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v FL_SDC=$(CURDIR)/syn/constraint.sdc \
 		sta -no_splash -exit syn/timing.tcl > $(SYNTH_TIMING) 2>&1 \
 		|| { tail -20 $(SYNTH_TIMING); echo "synth: FAIL: timing run of $(SYNTH_TOP)"; exit 1; }
 	@sed -n "/timing: setup summary/,/timing: worst paths/p" $(SYNTH_TIMING) | grep -v "^timing: worst paths"
@@ -43,14 +48,15 @@ synth-timing: synth-netlist
 
 # Split the cell area by module
 synth-area: synth-netlist
-	@python3 syn/area_split.py --top $(SYNTH_TOP) $(SYNTH_REPORTS)/synth_stat.txt > $(SYNTH_AREA); \
+	@python3 syn/area_split.py --top $(SYNTH_TOP) $(SYNTH_AREA_ARGS) --require fl_ram_1r1w \
+		$(SYNTH_REPORTS)/synth_stat.txt > $(SYNTH_AREA); \
 		status=$$?; cat $(SYNTH_AREA); exit $$status
 
 # Synthesize and time one unit, for example make synth-unit UNIT=fl_sched
 synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: FAIL: name the unit, for example UNIT=fl_sched"; exit 1; }
 	@$(MAKE) --no-print-directory synth-netlist SYNTH_TOP=$(UNIT)
-	@python3 syn/area_split.py --top $(UNIT) --no-limit $(SYNTH_WORK)/orfs/reports/asap7/$(UNIT)/base/synth_stat.txt \
+	@python3 syn/area_split.py --top $(UNIT) --no-limit $(SYNTH_AREA_ARGS) $(SYNTH_WORK)/orfs/reports/asap7/$(UNIT)/base/synth_stat.txt \
 		> $(SYNTH_WORK)/$(UNIT)-area.txt || { cat $(SYNTH_WORK)/$(UNIT)-area.txt; exit 1; }
 	@cat $(SYNTH_WORK)/$(UNIT)-area.txt
 	@$(MAKE) --no-print-directory synth-timing SYNTH_TOP=$(UNIT)

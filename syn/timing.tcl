@@ -14,6 +14,11 @@ foreach lib [list \
   read_liberty $lib_dir/$lib
 }
 
+# Read the RAM macros
+foreach lib $::env(FL_MACRO_LIBS) {
+  read_liberty $lib
+}
+
 # Link the netlist and apply the shipped constraints
 puts "timing: linking $top"
 read_verilog $::env(FL_NETLIST)

@@ -1,6 +1,6 @@
 # Reorder buffer unit test
 
-ROB_SOURCES := rtl/fl_pkg.sv dv/unit/fl_unit_pkg.sv rtl/fl_ram_1r1w.sv rtl/fl_rob_status.sv rtl/fl_rob_payload.sv \
+ROB_SOURCES := rtl/fl_pkg.sv dv/unit/fl_unit_pkg.sv rtl/fl_ram_1r1w.sv $(MACRO_MODEL_FILES) rtl/fl_rob_status.sv rtl/fl_rob_payload.sv \
 	rtl/fl_rob.sv dv/unit/rob/tb_rob.sv
 ROB_SEEDS := 1 2 3
 
