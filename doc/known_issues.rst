@@ -103,14 +103,20 @@ Targets and measurements
        cells, ``make synth-unit UNIT=fl_decode``) has its queue in three slices of 31,434 cells and eight decoders of
        958, but its crack, compaction and distance logic (20,513 cells) is still in ``fl_decode`` beside those
        instances rather than in a module of its own. These units are above the limit (cell counts from ``make
-       synth-unit``): the SQ (263,512 with the one-store drain), the ROB (247,757) and each of the four schedulers
-       (94,597). In the ROB, the eight payload banks of ``fl_ram_1r1w`` are 175,328 cells (71%). Each bank holds 28
-       rows of 143 bits, and the wrapper is still a flip-flop model that maps to no PDK macro, so each bank is 4,147
-       flip-flops with its write enables and read multiplexer. In each scheduler, 84,460 cells lie outside the wakeup
-       arrays and select, with 7,900 flip-flops for the 28 entries and the multiplexers that read them at issue. The
-       SQ keeps its 48 entries in 15,333 flip-flops, and most of the rest is expected in its per-byte search for the
-       youngest older store. These units need macros for their storage, a split or reduced sizes before layout. The
-       LQ is not counted yet.
+       synth-unit``): the SQ (263,512 with the one-store drain), the ROB (77,387) and each of the four schedulers
+       (94,597). The ROB keeps its payload in 32 RAM macros, and ``make synth-unit UNIT=fl_rob`` gives 20,979 cells
+       for ``fl_rob_payload`` (the macros included), 21,978 for ``fl_rob_status`` and 34,430 in ``fl_rob`` itself
+       beside those instances. In each scheduler, 84,460 cells lie outside the wakeup arrays and select, with 7,900
+       flip-flops for the 28 entries and the multiplexers that read them at issue. The SQ keeps its 48 entries in
+       15,333 flip-flops, and most of the rest is expected in its per-byte search for the youngest older store. These
+       units need a split or reduced sizes before layout. The scheduler and SQ entries are written and read at several
+       indices per cycle, so they do not fit the one-read one-write RAM macros. The LQ is not counted yet.
+   * - RAM macro timing and behaviour
+     - The ASAP7 register-file macros have one Liberty file for every corner, so the fast-corner timing of their
+       pins is the same as the slow one. Their Liberty files give no function, so the hold of the read data while
+       ``ren_in`` is low and the active-high write mask are the simulation models' rules, not the macros'. The ROB
+       ties the read enable of its payload macros to ``rst_n``, and ``make synth-unit`` leaves those 32 ``ren_in``
+       pins unconstrained because paths from reset are timed only after placement.
    * - Coverage
      - No coverage target exists yet. It joins CI once every unit runs at the top level.
    * - Formal proofs

@@ -766,3 +766,100 @@ whatever MIE, SIE and mideleg say.
 mcycle counts every cycle and minstret adds the ROB's retired count, up to eight per cycle, unless mcountinhibit
 stops them. A CSR write to a counter replaces that cycle's step. A read of minstret by a CSR access counts every
 older instruction, because the access reaches RR at least two cycles after the older instructions commit.
+
+RAM wrapper and macros
+----------------------
+
+Every RAM of the back end sits behind ``fl_ram_1r1w``, which has one write port and one read port on one clock. The
+read is synchronous. The row addressed at an edge with ``i_read_enable`` asserted is on ``o_read_data`` in the next
+cycle and stays there until the next read. A read of the row written at the same edge returns the new data. A row
+that has never been written reads as unknown data.
+
+.. list-table:: ``fl_ram_1r1w`` ports and parameters
+   :header-rows: 1
+
+   * - Port or parameter
+     - Dir
+     - Meaning
+   * - ``DEPTH``, ``WIDTH``
+     - parameter
+     - rows and bits per row
+   * - ``ARRAY_BITS``
+     - parameter
+     - bits of the whole array that this instance belongs to, ``DEPTH * WIDTH`` unless set
+   * - ``i_write_enable``, ``i_write_address``, ``i_write_data``
+     - in
+     - write of one row at the edge
+   * - ``i_read_enable``, ``i_read_address``
+     - in
+     - read of one row at the edge
+   * - ``o_read_data``
+     - out
+     - the row read at the last edge with ``i_read_enable``
+
+An array of at most 4,096 bits is built from flip-flops. A larger one is tiled from the 1R1W register-file macros
+that the ASAP7 platform ships. When a unit banks one array over several wrapper instances for their ports, it sets
+``ARRAY_BITS`` to the size of the whole array, because the choice is made for the array rather than for each bank.
+The wrapper takes the macro shape whose tiling has the least area, splits the depth on the upper address bits, and
+splits the width into columns. The last column is padded with zeros, and the write mask is tied to all ones.
+
+.. list-table:: ASAP7 1R1W macros
+   :header-rows: 1
+
+   * - Macro
+     - Rows x bits
+     - Area (Liberty)
+     - Read
+   * - ``fakeregfile_32x46``
+     - 32 x 46
+     - 82.4 µm²
+     - address and ``ren_in`` sampled at ``rclk``, data 218 ps later
+   * - ``fakeregfile_64x64``
+     - 64 x 64
+     - 229.3 µm²
+     - as above
+   * - ``fakeregfile_128x64``
+     - 128 x 64
+     - 275.2 µm²
+     - as above
+
+The macros read in one cycle, like the flip-flop array, so the wrapper adds no stage and its 218 ps clock-to-output
+leaves most of the cycle to the unit's logic. Their Liberty files leave two things open, and the wrapper and the
+models settle them as follows:
+
+- A read of the row being written at the same edge is undefined in the macro. The wrapper keeps the written data in
+  ``WIDTH`` flip-flops of its own and returns it for that read, so the units see write-first behaviour.
+- The macro output holds while ``ren_in`` is low. The simulation models behave so, and the wrapper relies on it for
+  the hold between reads.
+
+.. list-table:: Arrays and their storage
+   :header-rows: 1
+
+   * - Array
+     - Module
+     - Shape
+     - Storage
+   * - ROB payload, eight banks
+     - ``fl_rob_payload``
+     - 28 x 143 per bank, 32,032 bits
+     - four ``fakeregfile_32x46`` per bank side by side (184 bits, 41 unused), 32 macros
+   * - Decode queue, three slices
+     - ``fl_decode_queue``
+     - 16 banks of 2 x 83 per slice, 7,904 bits in all
+     - flip-flops, because a bank holds two rows and a macro 32, so the 32 macros of a slice (2,637 µm²) would take
+       more area than its 2,656 flip-flops, and rename reads the head in the cycle that it moves
+   * - Branch checkpoints
+     - ``fl_ckpt``
+     - 16 x 325, 5,200 bits
+     - flip-flops, because a restore reads the checkpoint in the cycle in which the mispredicted branch is picked,
+       and a synchronous read would add a cycle to recovery
+   * - Scheduler entries, LQ, SQ, free lists, map table, ROB status
+     - several
+     - several
+     - flip-flops, because each is written or read at more than one index per cycle, or searched
+
+The models of the macros are in ``rtl/macro``, listed in ``rtl/macro/fl_macro_models.f``. ``make lint``, the tests
+and ``make elab`` read them beside ``rtl/fl_backend.f``, and ``make elab`` checks them as ordinary logic. Synthesis
+reads only ``rtl/fl_backend.f`` and takes the macros from their Liberty files as blackboxes, so the models are never
+synthesized. ``syn/config.mk`` lists the macros' LEF and Liberty files and times them at both corners. The macro
+Liberty files have one corner only, so the slow and fast corners see the same macro timing.

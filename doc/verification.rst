@@ -69,6 +69,11 @@ Unit tests
      - commit order and width, trace records, LQ and SQ release bits, traps, interrupts in place of the oldest entry
        and after a sent atomic or a WFI, replay and serializing redirects, FENCE held for the store drain, must-be-oldest
        entries, cracked instructions, kill and flush
+   * - ``test-ram``
+     - ``fl_ram_1r1w`` and the macro models
+     - every read against a model of the array, including reads of the row written at the same edge and the hold
+       between reads, on five shapes (28 x 143 in flip-flops, and 28 x 143, 90 x 46, 60 x 100 and 200 x 64 on macros,
+       which between them use all three macro shapes and tile in width and in depth)
    * - ``test-csr``
      - ``fl_csr``
      - every CSR read and its legality against a model of the privileged rules, writes with read-modify-write,

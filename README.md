@@ -42,6 +42,7 @@ Built, tested at unit level and running together at the top level against QEMU a
 - Branch recovery: up to 16 checkpoints, a branch mask on every micro-op, oldest-first mispredict pick across the
   four clusters, kill in every queue and pipe, one-cycle restore of the map, free lists and steering vectors.
 - Reorder buffer of 224 entries with 8-wide allocation and commit, replay and serializing redirects, and trace.
+  Its payload is kept in 32 ASAP7 register-file macros behind the RAM wrapper.
 - Four cluster schedulers of 28 entries with six-tag wakeup per operand.
 - Register file of four subsets, each two latch-array copies with 4 reads and 3 writes.
 - Execute with two ALUs, a branch unit and bypass per cluster, and a shared 3-stage multiplier and iterative divider
@@ -110,7 +111,8 @@ All figures are at the default sizes with random initial state.
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
 | Same, scheduler with its wakeup arrays (94,597 cells) | +233 ps | no negative slack | `make synth-unit UNIT=fl_sched` |
 | Same, cluster execute and bypass (23,392 cells) | +317 ps | no negative slack | `make synth-unit UNIT=fl_cluster` |
-| Same, reorder buffer (247,757 cells) | +699 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
+| Same, reorder buffer (77,387 cells, 32 of them RAM macros of 2,637 µm² in all) | +672 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
+| Same, ROB payload banks alone (20,081 cells, 32 of them RAM macros) | +1144 ps | no negative slack | `make synth-unit UNIT=fl_rob_payload` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (13,839 cells) | +783 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
 | Cells of rename's layout units: map table `fl_map_table` | 24,167 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
