@@ -23,17 +23,17 @@ module fl_ram_1r1w #(
   localparam int FLOP_LIMIT_BITS = 4096;
   localparam bit USE_MACRO = ARRAY_BITS > FLOP_LIMIT_BITS;
 
-  // Macro shapes, smallest first
+  // Macro shapes, smallest first, with their Liberty areas in thousandths of a square micron
   localparam int SHAPES = 3;
   localparam int SHAPE_W = $clog2(SHAPES);
   localparam int SHAPE_DEPTH[SHAPES] = '{32, 64, 128};
   localparam int SHAPE_WIDTH[SHAPES] = '{46, 64, 64};
-  localparam int SHAPE_AREA_NM2[SHAPES] = '{82413, 229324, 275188};
+  localparam int SHAPE_AREA[SHAPES] = '{82413, 229324, 275188};
 
   // Pick the shape whose tiling of this array has the least area
   function automatic int tiling_area(logic [SHAPE_W-1:0] shape);
     return ((DEPTH + SHAPE_DEPTH[shape] - 1) / SHAPE_DEPTH[shape]) *
-        ((WIDTH + SHAPE_WIDTH[shape] - 1) / SHAPE_WIDTH[shape]) * SHAPE_AREA_NM2[shape];
+        ((WIDTH + SHAPE_WIDTH[shape] - 1) / SHAPE_WIDTH[shape]) * SHAPE_AREA[shape];
   endfunction
 
   function automatic int best_shape();
