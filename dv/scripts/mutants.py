@@ -210,7 +210,9 @@ def run_one(row, build):
 def prove_equivalent(row, work, path):
     """Prove with eqy that the faulty module behaves exactly as the original."""
     module = os.path.splitext(os.path.basename(row["file"]))[0]
-    sources = [line.split("#")[0].strip() for line in open("rtl/fl_backend.f")]
+    sources = [line.split("#")[0].strip()
+               for file_list in ("rtl/fl_backend.f", "rtl/macro/fl_macro_models.f")
+               for line in open(file_list)]
     sources = [source for source in sources if source]
     gold = " ".join(os.path.abspath(source) for source in sources)
     gate = " ".join(os.path.abspath(source) if source != row["file"] else path for source in sources)
