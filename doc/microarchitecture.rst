@@ -35,8 +35,11 @@ Units
      - ``fl_rob``, ``fl_rob_status``, ``fl_rob_payload``
      - 224 entries, 8-wide allocation and commit, trace
    * - Scheduler
-     - ``fl_sched`` (four), ``fl_wakeup``
+     - ``fl_sched`` (four), ``fl_wakeup``, ``fl_sched_select``
      - 28 entries, wakeup, select of two ALU and one memory micro-op, read lanes
+   * - PC table
+     - ``fl_pc_table``
+     - PC and predicted next PC of every branch, jump and AUIPC, by checkpoint
    * - Register file
      - ``fl_regfile_subset`` (four), ``fl_regfile_copy``
      - two copies of 88 by 64 bits per subset, four reads and three writes each
@@ -72,7 +75,7 @@ Pipeline
    * - IS
      - wakeup and select, read-lane allocation, tag broadcast
    * - RR
-     - register-file and scheduler payload read
+     - register-file, scheduler payload and PC table read
    * - EX
      - bypass, ALU, branch resolution, address generation
    * - WB
@@ -138,7 +141,7 @@ one cluster, where they queued behind its one memory port.
 Steering exchanges the source fields when it swaps, so from then on src1 is the source read on the first-operand
 lanes and src2 the one read on the second-operand lanes, and ``swap`` tells execute to exchange the values back.
 
-A group ends after the first micro-op that needs a checkpoint (every branch and jump) and before a micro-op that
+A group ends after the first micro-op that needs a checkpoint (every branch, jump and AUIPC) and before a micro-op that
 would be the fifth in the group for one cluster, so a scheduler takes at most four writes per cycle.
 
 Rename and free lists
@@ -290,8 +293,8 @@ with those of c and c xor 2. The neighbor's tags pass through a register before 
 neighbor's dependent issues one cycle later than an own-cluster dependent. A micro-op written in DS is also compared
 with the cluster's own tags of the previous cycle, which rename did not see.
 
-Select picks up to two ALU micro-ops and one memory micro-op, oldest first. Branches, jumps and CSR accesses go only
-to ALU 0, multiplies and divides only to ALU 1. Select first takes the oldest ready micro-op that either ALU can take,
+Select picks up to two ALU micro-ops and one memory micro-op, oldest first. Branches, jumps, AUIPC and CSR accesses go
+only to ALU 0, multiplies and divides only to ALU 1. Select first takes the oldest ready micro-op that either ALU can take,
 then the oldest that fits the other ALU, and of two plain ALU micro-ops the older goes to ALU 0. A micro-op that must be the oldest issues only at the ROB head. The
 cluster has four read lanes, two per operand, given to the selected micro-ops in age order, and a micro-op that finds
 no lane for a source is withdrawn in that cycle before its tag is broadcast. A single-cycle result broadcasts its tag
@@ -312,6 +315,59 @@ broadcasts the divide's tag, and the quotient arrives two cycles later. A multip
 keeps ALU 1 free three cycles later, and a divide result may take that slot. A multiply or divide whose destination is
 x0 has no effect, so decode turns it into a no-op and every divide result has a real tag.
 
+Entry format
+~~~~~~~~~~~~
+
+An entry keeps only what select, the wakeup and execute need. The PC and the predicted next PC are not in the entry.
+ALU 0 reads them from the PC table in RR, by the entry's checkpoint. The immediate is kept as decode formed it, in 32
+bits, and is sign-extended in EX. Every immediate of the ISA fits: the I, S and B forms (12 and 13 bits), the J form
+(21 bits), the U form of LUI and AUIPC (the upper 20 bits over 12 zeros), shift amounts (6 bits), and a CSR access
+(the 12-bit address with the 5-bit ``uimm`` above it). The address and data parts of an AMO or SC carry no
+immediate.
+
+.. list-table:: Scheduler entry
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Use
+   * - ``cls``, ``op``
+     - 11
+     - micro-op class and operation
+   * - ``mem_size``, ``mem_unsigned``
+     - 3
+     - access size and load extension
+   * - ``swap``, ``use_imm``
+     - 2
+     - operand order and immediate select
+   * - ``imm``
+     - 32
+     - immediate, sign-extended in EX
+   * - ``src1_valid``, ``psrc1``, ``src2_valid``, ``psrc2``
+     - 20
+     - sources, also the wakeup comparator inputs
+   * - ``rd_valid``, ``prd``
+     - 10
+     - destination, also the broadcast tag
+   * - ``rob_id``
+     - 9
+     - ROB position and age
+   * - ``bmask``
+     - 16
+     - branch mask, cleared as branches resolve
+   * - ``ckpt``
+     - 4
+     - own checkpoint of a branch, jump or AUIPC, and the PC table index
+   * - ``lq_id``, ``sq_id``
+     - 14
+     - load and store queue positions
+   * - total
+     - 121
+     -
+
+Beside the payload, each entry has a valid bit, two ready bits, the must-be-oldest bit and five port-class bits, and
+the scheduler keeps one age bit per pair of entries.
+
 Register file and bypass
 ------------------------
 
@@ -329,18 +385,35 @@ value in the cycle it is written.
 Branch resolution and recovery
 ------------------------------
 
-Every branch and jump takes a checkpoint in R. Steering ends a group after its first branch, so a group holds at
+Every branch, jump and AUIPC takes a checkpoint in R. Steering ends a group after its first branch, so a group holds at
 most one. Rename gives the branch the lowest-numbered free checkpoint, and every micro-op renamed after it carries
 that checkpoint's bit in its branch mask until the branch resolves. A group whose branch finds every checkpoint live
 waits in R. In the cycle after R, the checkpoint store (``fl_ckpt``, inside ``fl_recover``) saves the map table and
 the four free-list heads as the group left them, the LQ and SQ tails after the group, and the branch's own mask.
 
 The branch unit on ALU 0 computes the actual next PC of every branch and jump (the JAL and JALR targets included)
-and compares it with the predicted one. Its result leaves the cluster's output register at the end of EX, so the
-recovery unit sees every resolution in the cycle after the branch executes and acts on it in that cycle.
+and compares it with the predicted one. An AUIPC also resolves there, always as correctly predicted, which frees its
+checkpoint. The resolution leaves the cluster's output register at the end of EX, so the recovery unit sees every resolution in the cycle after the branch executes and acts on it in that cycle.
 
 A branch that resolved correctly puts its checkpoint in ``clear``. Every queue removes the bit from its masks and
 rename frees the checkpoint. Up to four branches clear in one cycle.
+
+PC table
+~~~~~~~~
+
+The PC table (``fl_pc_table``) holds one entry per checkpoint with the PC, the predicted next PC and the compressed
+bit of the checkpoint's owner. The group in DS writes the entry of its checkpoint, and ALU 0 of each cluster reads
+one entry in RR, addressed by the ``ckpt`` field of its issued micro-op. The table therefore has one write port and
+four read ports, and its read is a 16-to-1 mux after the scheduler's payload read, beside the register-file read.
+The value goes straight into the EX register, where the branch unit and the AUIPC adder of ALU 0 take it.
+
+A checkpoint is given out again only after its owner has resolved or been killed, so an entry is never rewritten
+while a live micro-op names it. A group that is killed in DS still writes its entry, which is harmless because its
+checkpoint was allocated after the killing branch. The entries are not reset, because only the owner of a live
+checkpoint reads its entry.
+
+AUIPC takes a checkpoint only to own a PC table entry. Like a branch, it ends its rename group and waits in R while
+every checkpoint is live, and only ALU 0 can run it.
 
 When one or more branches mispredict in the same cycle, the recovery unit takes the oldest by ROB age, reads its
 checkpoint and, in that cycle, raises the kill and the redirect. Correct branches younger than it are not cleared,

@@ -21,12 +21,14 @@ rtl/fl_rob.sv
 rtl/fl_csr.sv
 rtl/fl_wakeup.sv
 rtl/fl_sched_select.sv
+rtl/fl_sched_payload.sv
 rtl/fl_sched.sv
 rtl/fl_regfile_copy.sv
 rtl/fl_regfile_subset.sv
 rtl/fl_alu.sv
 rtl/fl_bru.sv
 rtl/fl_bypass.sv
+rtl/fl_pc_table.sv
 rtl/fl_cluster.sv
 rtl/fl_mul.sv
 rtl/fl_div.sv

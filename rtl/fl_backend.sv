@@ -101,6 +101,8 @@ module fl_backend
   wakeup_t [NUM_CLUSTERS-1:0][RESULTS_PER_CLUSTER-1:0] wakeup;
   wakeup_t [NUM_CLUSTERS-1:0] load_wakeup;
   issue_t [NUM_CLUSTERS-1:0][RESULTS_PER_CLUSTER-1:0] issue;
+  ckpt_id_t [NUM_CLUSTERS-1:0] pc_index;
+  pc_entry_t [NUM_CLUSTERS-1:0] pc_entry;
   logic [NUM_CLUSTERS-1:0][READ_LANES-1:0][PREG_IDX_W-1:0] read_index;
   xlen_t [NUM_CLUSTERS-1:0][READ_LANES-1:0] read_a_data;
   xlen_t [NUM_CLUSTERS-1:0][READ_LANES-1:0] read_b_data;
@@ -336,6 +338,19 @@ module fl_backend
       .i_flush         (flush)
   );
 
+  // PC of every branch, jump and AUIPC, by checkpoint
+  fl_pc_table #(
+      .NUM_CHECKPOINTS(NUM_CHECKPOINTS)
+  ) u_pc_table (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .i_dispatch_valid     (dispatch_valid),
+      .i_dispatch_slot_valid(dispatch_slot_valid),
+      .i_dispatch_uop       (dispatch_uop),
+      .i_read_index         (pc_index),
+      .o_read_entry         (pc_entry)
+  );
+
   // Clusters
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
     localparam cluster_t CLUSTER_ID = cluster_t'(c);
@@ -399,6 +414,8 @@ module fl_backend
         .o_read_index   (read_index[c]),
         .i_read_own     (read_own[c]),
         .i_read_neighbor(read_neighbor[c]),
+        .o_pc_index     (pc_index[c]),
+        .i_pc_entry     (pc_entry[c]),
         .o_write        (write[c]),
         .o_forward      (forward[c]),
         .i_forward_lane1(forward[LANE1_NEIGHBOR]),

@@ -65,8 +65,12 @@ module fl_bru
     endcase
   end
 
+  // Pass AUIPC as correctly predicted, like every other instruction that is not a branch or jump
   always_comb begin
-    if (i_op == OP_JALR) begin
+    if (i_op == OP_AUIPC) begin
+      o_next_pc    = fall_pc;
+      o_mispredict = 1'b0;
+    end else if (i_op == OP_JALR) begin
       o_next_pc    = jump_pc;
       o_mispredict = !jump_match;
     end else if (taken) begin
@@ -82,9 +86,10 @@ module fl_bru
 
   // Check operations and the fast compare
   assert property (@(posedge clk) disable iff (!rst_n) i_valid |-> i_op inside {OP_BEQ, OP_BNE,
-      OP_BLT, OP_BGE, OP_BLTU, OP_BGEU, OP_JAL, OP_JALR})
+      OP_BLT, OP_BGE, OP_BLTU, OP_BGEU, OP_JAL, OP_JALR, OP_AUIPC})
   else $error("branch unit given operation %s", i_op.name());
-  assert property (@(posedge clk) disable iff (!rst_n) i_valid |-> o_mispredict == (o_next_pc != i_pred_npc))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_valid && i_op != OP_AUIPC |-> o_mispredict == (o_next_pc != i_pred_npc))
   else $error("branch unit mispredict flag disagrees with its target");
 
 endmodule

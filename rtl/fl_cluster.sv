@@ -11,6 +11,8 @@ module fl_cluster
     output logic           [         READ_LANES-1:0][PREG_IDX_W-1:0] o_read_index,
     input  xlen_t          [         READ_LANES-1:0]                 i_read_own,
     input  xlen_t          [         READ_LANES-1:0]                 i_read_neighbor,
+    output ckpt_id_t                                                 o_pc_index,
+    input  pc_entry_t                                                i_pc_entry,
     output result_t        [RESULTS_PER_CLUSTER-1:0]                 o_write,
     output result_t        [RESULTS_PER_CLUSTER-1:0]                 o_forward,
     input  result_t        [RESULTS_PER_CLUSTER-1:0]                 i_forward_lane1,
@@ -99,6 +101,9 @@ module fl_cluster
     end
   end
 
+  // Read the PC of ALU 0's branch, jump or AUIPC by its checkpoint
+  assign o_pc_index = i_issue[PORT_ALU0].ckpt;
+
   // Send the CSR address of ALU 0
   always_comb begin
     o_csr_req = '0;
@@ -121,9 +126,11 @@ module fl_cluster
   xlen_t [READ_LANES-1:0] ex_lane_value_r;
   logic [READ_LANES-1:0][PREG_IDX_W-1:0] ex_lane_index_r;
   logic [READ_LANES-1:0] ex_lane_own_r;
+  pc_entry_t ex_pc_r;
 
   always_ff @(posedge clk) begin
     ex_issue_r <= ex_issue_nxt;
+    ex_pc_r <= i_pc_entry;
     ex_lane_value_r <= lane_read;
     ex_lane_index_r <= o_read_index;
     ex_lane_own_r <= lane_own;
@@ -190,11 +197,14 @@ module fl_cluster
   xlen_t branch_link;
   logic  alu0_is_alu;
   logic  alu0_is_branch;
-
+  logic  alu0_is_auipc;
+  logic  alu0_resolves;
   logic  alu0_is_csr;
 
   assign alu0_is_alu = (ex_issue_r[PORT_ALU0].cls == UC_ALU);
   assign alu0_is_branch = ex_issue_r[PORT_ALU0].cls inside {UC_BRANCH, UC_JUMP};
+  assign alu0_is_auipc = alu0_is_alu && (ex_issue_r[PORT_ALU0].op == OP_AUIPC);
+  assign alu0_resolves = alu0_is_branch || alu0_is_auipc;
   assign alu0_is_csr = (ex_issue_r[PORT_ALU0].cls == UC_CSR);
 
   fl_alu u_alu0 (
@@ -202,7 +212,7 @@ module fl_cluster
       .rst_n    (rst_n),
       .i_valid  (ex_issue_r[PORT_ALU0].valid && alu0_is_alu),
       .i_op     (ex_issue_r[PORT_ALU0].op),
-      .i_pc     (ex_issue_r[PORT_ALU0].pc),
+      .i_pc     (ex_pc_r.pc),
       .i_rs1    (rs1_value[PORT_ALU0]),
       .i_rs2    (rs2_value[PORT_ALU0]),
       .i_use_imm(ex_issue_r[PORT_ALU0].use_imm),
@@ -213,11 +223,11 @@ module fl_cluster
   fl_bru u_bru (
       .clk         (clk),
       .rst_n       (rst_n),
-      .i_valid     (ex_issue_r[PORT_ALU0].valid && alu0_is_branch),
+      .i_valid     (ex_issue_r[PORT_ALU0].valid && alu0_resolves),
       .i_op        (ex_issue_r[PORT_ALU0].op),
-      .i_pc        (ex_issue_r[PORT_ALU0].pc),
-      .i_pred_npc  (ex_issue_r[PORT_ALU0].pred_npc),
-      .i_compressed(ex_issue_r[PORT_ALU0].compressed),
+      .i_pc        (ex_pc_r.pc),
+      .i_pred_npc  (ex_pc_r.pred_npc),
+      .i_compressed(ex_pc_r.compressed),
       .i_imm       (ex_issue_r[PORT_ALU0].imm),
       .i_rs1       (rs1_value[PORT_ALU0]),
       .i_rs2       (rs2_value[PORT_ALU0]),
@@ -227,6 +237,7 @@ module fl_cluster
   );
 
   // Run ALU 1
+  // AUIPC goes only to ALU 0, so ALU 1 has no PC.
   xlen_t alu1_result;
   logic  alu1_is_alu;
   logic  alu1_is_muldiv;
@@ -239,7 +250,7 @@ module fl_cluster
       .rst_n    (rst_n),
       .i_valid  (ex_issue_r[PORT_ALU1].valid && alu1_is_alu),
       .i_op     (ex_issue_r[PORT_ALU1].op),
-      .i_pc     (ex_issue_r[PORT_ALU1].pc),
+      .i_pc     ('0),
       .i_rs1    (rs1_value[PORT_ALU1]),
       .i_rs2    (rs2_value[PORT_ALU1]),
       .i_use_imm(ex_issue_r[PORT_ALU1].use_imm),
@@ -342,7 +353,7 @@ module fl_cluster
     complete_nxt[PORT_ALU0].exc_valid = alu0_is_csr && i_csr_resp.illegal;
     complete_nxt[PORT_ALU0].exc_cause = CAUSE_ILLEGAL_INSN;
 
-    resolve_nxt.valid = live[PORT_ALU0] && alu0_is_branch;
+    resolve_nxt.valid = live[PORT_ALU0] && alu0_resolves;
     resolve_nxt.rob_id = ex_issue_r[PORT_ALU0].rob_id;
     resolve_nxt.ckpt = ex_issue_r[PORT_ALU0].ckpt;
     resolve_nxt.mispredict = branch_mispredict;
@@ -461,6 +472,9 @@ module fl_cluster
   assert property (@(posedge clk) disable iff (!rst_n)
       i_issue[PORT_ALU1].valid |-> i_issue[PORT_ALU1].cls inside {UC_ALU, UC_MUL, UC_DIV})
   else $error("cluster %0d ALU 1 issued class %s", CLUSTER_ID, i_issue[PORT_ALU1].cls.name());
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_issue[PORT_ALU1].valid |-> i_issue[PORT_ALU1].op != OP_AUIPC)
+  else $error("cluster %0d ALU 1 issued AUIPC", CLUSTER_ID);
   assert property (@(posedge clk) disable iff (!rst_n) i_issue[PORT_LOAD].valid |-> is_memory(
       i_issue[PORT_LOAD].cls
   ))

@@ -544,7 +544,9 @@ module fl_decoder
       o_uop.rd_valid = rd_valid;
       o_uop.rd = rd_valid ? rd_field : '0;
       o_uop.must_be_oldest = serialize;
-      o_uop.needs_ckpt = cls == UC_BRANCH || cls == UC_JUMP;
+      // Give AUIPC a checkpoint as well, because its PC is kept only in the checkpoint's PC
+      // table entry and ALU 0 frees the checkpoint as it resolves the AUIPC's fall-through.
+      o_uop.needs_ckpt = cls == UC_BRANCH || cls == UC_JUMP || op == OP_AUIPC;
 
       if (src1_valid && src2_valid) begin
         o_uop.form = commutative ? FORM_COMMUTE : FORM_FIXED;

@@ -436,9 +436,6 @@ package fl_pkg;
     logic swap;
     logic use_imm;
     logic [31:0] imm;
-    xlen_t pc;
-    xlen_t pred_npc;
-    logic compressed;
     logic src1_valid;
     preg_t psrc1;
     logic src1_lane;
@@ -453,6 +450,36 @@ package fl_pkg;
     lq_id_t lq_id;
     sq_id_t sq_id;
   } issue_t;
+
+  // Scheduler entry payload. The PC and predicted next PC are read by checkpoint in RR,
+  // and the read lanes come from select.
+  typedef struct packed {
+    uop_class_e cls;
+    op_e op;
+    mem_size_e mem_size;
+    logic mem_unsigned;
+    logic swap;
+    logic use_imm;
+    logic [31:0] imm;
+    logic src1_valid;
+    preg_t psrc1;
+    logic src2_valid;
+    preg_t psrc2;
+    logic rd_valid;
+    preg_t prd;
+    rob_id_t rob_id;
+    bmask_t bmask;
+    ckpt_id_t ckpt;
+    lq_id_t lq_id;
+    sq_id_t sq_id;
+  } sched_payload_t;
+
+  // PC of a branch, jump or AUIPC, kept by checkpoint and read by ALU 0 in RR
+  typedef struct packed {
+    xlen_t pc;
+    xlen_t pred_npc;
+    logic  compressed;
+  } pc_entry_t;
 
   // Operands handed to the shared multiplier and divider in EX
   typedef struct packed {

@@ -54,10 +54,12 @@ module fl_sched
 
   typedef logic [SCHED_DEPTH-1:0] entry_vector_t;
 
-  function automatic port_class_t class_of(input uop_class_e cls);
+  // AUIPC reads its PC on ALU 0 only
+  function automatic port_class_t class_of(input uop_class_e cls, input op_e op);
     port_class_t port_class;
-    port_class.alu = (cls == UC_ALU);
-    port_class.alu0_only = (cls == UC_BRANCH) || (cls == UC_JUMP) || (cls == UC_CSR);
+    port_class.alu = (cls == UC_ALU) && (op != OP_AUIPC);
+    port_class.alu0_only = (cls == UC_BRANCH) || (cls == UC_JUMP) || (cls == UC_CSR) ||
+        ((cls == UC_ALU) && (op == OP_AUIPC));
     port_class.mul = (cls == UC_MUL);
     port_class.div = (cls == UC_DIV);
     port_class.mem = (cls == UC_LOAD) || (cls == UC_STORE) || (cls == UC_AMO) || (cls == UC_LR) ||
@@ -67,10 +69,8 @@ module fl_sched
 
   // Keep the fields that execute needs
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic issue_t payload_of(input uop_t uop);
-    issue_t payload;
-    payload = '0;
-    payload.valid = 1'b1;
+  function automatic sched_payload_t payload_of(input uop_t uop);
+    sched_payload_t payload;
     payload.cls = uop.cls;
     payload.op = uop.op;
     payload.mem_size = uop.mem_size;
@@ -78,9 +78,6 @@ module fl_sched
     payload.swap = uop.swap;
     payload.use_imm = uop.use_imm;
     payload.imm = uop.imm;
-    payload.pc = uop.pc;
-    payload.pred_npc = uop.pred_npc;
-    payload.compressed = uop.compressed;
     payload.src1_valid = uop.src1_valid;
     payload.psrc1 = uop.psrc1;
     payload.src2_valid = uop.src2_valid;
@@ -107,8 +104,7 @@ module fl_sched
   entry_vector_t oldest_only_nxt;
   port_class_t [SCHED_DEPTH-1:0] class_r;
   port_class_t [SCHED_DEPTH-1:0] class_nxt;
-  issue_t [SCHED_DEPTH-1:0] payload_r;
-  issue_t [SCHED_DEPTH-1:0] payload_nxt;
+  sched_payload_t [SCHED_DEPTH-1:0] payload_r;
   logic [PAIRS-1:0] older_r;
   logic [PAIRS-1:0] older_nxt;
   entry_vector_t [SCHED_DEPTH-1:0] older;
@@ -130,6 +126,7 @@ module fl_sched
   logic [WRITE_PORTS-1:0] port_valid;
   logic [WRITE_PORTS-1:0] port_write;
   uop_t [WRITE_PORTS-1:0] port_uop;
+  sched_payload_t [WRITE_PORTS-1:0] port_payload;
   preg_t [WRITE_PORTS-1:0] port_src1;
   preg_t [WRITE_PORTS-1:0] port_src2;
   logic [WRITE_PORTS-1:0] port_match1;
@@ -170,7 +167,7 @@ module fl_sched
   logic [ALU_PORTS-1:0] pick_wake;
   bmask_t pick_mul_bmask;
   logic mul_live;
-  issue_t [PORTS-1:0] issue_payload;
+  sched_payload_t [PORTS-1:0] issue_payload;
 
   // Occupancy count
   logic [PORTS-1:0] pick_live;
@@ -206,8 +203,9 @@ module fl_sched
     drop_all = i_flush || !rst_n;
     for (int k = 0; k < WRITE_PORTS; k++) begin
       port_write[k] = port_valid[k] && !bmask_killed(port_uop[k].bmask, i_branch, drop_all);
-      port_src1[k]  = port_uop[k].psrc1;
-      port_src2[k]  = port_uop[k].psrc2;
+      port_payload[k] = payload_of(port_uop[k]);
+      port_src1[k] = port_uop[k].psrc1;
+      port_src2[k] = port_uop[k].psrc2;
     end
   end
 
@@ -418,16 +416,13 @@ module fl_sched
             !port_uop[entry_port[i]].src2_valid || port_match2[entry_port[i]] ||
             port_late_match2[entry_port[i]];
         oldest_only_nxt[i] = port_uop[entry_port[i]].must_be_oldest;
-        class_nxt[i] = class_of(port_uop[entry_port[i]].cls);
-        payload_nxt[i] = payload_of(port_uop[entry_port[i]]);
+        class_nxt[i] = class_of(port_uop[entry_port[i]].cls, port_uop[entry_port[i]].op);
       end else begin
         src1_ready_nxt[i] = src1_ready_r[i] || entry_match1[i];
         src2_ready_nxt[i] = src2_ready_r[i] || entry_match2[i];
         oldest_only_nxt[i] = oldest_only_r[i];
         class_nxt[i] = class_r[i];
-        payload_nxt[i] = payload_r[i];
       end
-      payload_nxt[i].bmask = bmask_cleared(payload_nxt[i].bmask, i_branch);
     end
   end
 
@@ -469,20 +464,48 @@ module fl_sched
     end
   end
 
-  // Read the payload in RR
+  // Hold the payload
+  fl_sched_payload #(
+      .SCHED_DEPTH(SCHED_DEPTH),
+      .WRITE_PORTS(WRITE_PORTS),
+      .READ_PORTS (PORTS)
+  ) u_payload (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_write       (entry_write),
+      .i_write_port  (entry_port),
+      .i_port_payload(port_payload),
+      .i_clear       (i_branch.clear),
+      .o_entry       (payload_r),
+      .i_read_grant  (issue_grant_r),
+      .o_read        (issue_payload)
+  );
+
+  // Hand the payload to the cluster in RR
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      issue_payload[p] = '0;
-      for (int i = 0; i < SCHED_DEPTH; i++) begin
-        issue_payload[p] = issue_payload[p] |
-            (payload_r[i] & {$bits(issue_t) {issue_grant_r[p][i]}});
-      end
-      o_issue[p] = issue_payload[p];
       o_issue[p].valid = (|issue_grant_r[p]) &&
           !bmask_killed(issue_payload[p].bmask, i_branch, drop_all);
-      o_issue[p].bmask = bmask_cleared(issue_payload[p].bmask, i_branch);
+      o_issue[p].cls = issue_payload[p].cls;
+      o_issue[p].op = issue_payload[p].op;
+      o_issue[p].mem_size = issue_payload[p].mem_size;
+      o_issue[p].mem_unsigned = issue_payload[p].mem_unsigned;
+      o_issue[p].swap = issue_payload[p].swap;
+      o_issue[p].use_imm = issue_payload[p].use_imm;
+      o_issue[p].imm = issue_payload[p].imm;
+      o_issue[p].src1_valid = issue_payload[p].src1_valid;
+      o_issue[p].psrc1 = issue_payload[p].psrc1;
       o_issue[p].src1_lane = issue_src1_lane_r[p];
+      o_issue[p].src2_valid = issue_payload[p].src2_valid;
+      o_issue[p].psrc2 = issue_payload[p].psrc2;
       o_issue[p].src2_lane = issue_src2_lane_r[p];
+      o_issue[p].rd_valid = issue_payload[p].rd_valid;
+      o_issue[p].prd = issue_payload[p].prd;
+      o_issue[p].rob_id = issue_payload[p].rob_id;
+      o_issue[p].bmask = bmask_cleared(issue_payload[p].bmask, i_branch);
+      o_issue[p].ckpt = issue_payload[p].ckpt;
+      o_issue[p].lq_id = issue_payload[p].lq_id;
+      o_issue[p].sq_id = issue_payload[p].sq_id;
     end
     o_occupancy = occupancy_r;
   end
@@ -523,7 +546,6 @@ module fl_sched
     src2_ready_r <= src2_ready_nxt;
     oldest_only_r <= oldest_only_nxt;
     class_r <= class_nxt;
-    payload_r <= payload_nxt;
   end
 
   // Dispatch contract

@@ -168,7 +168,7 @@ module fv_sched
       group_track[s] = open && i_choice.track && !tracked_busy &&
           (i_choice.track_slot == SLOT_W'(s)) && (i_choice.cluster[s] == CLUSTER_ID) &&
           (group_uop[s].cls != UC_SYSTEM);
-      group_uop[s].pc = xlen_t'(group_track[s]);
+      group_uop[s].imm = 32'(group_track[s]);
       if (open) begin
         taken[i_choice.cluster[s]] = taken[i_choice.cluster[s]] + 1'b1;
         if ((i_choice.cluster[s] == CLUSTER_ID) && (group_uop[s].cls != UC_SYSTEM)) begin
@@ -387,7 +387,7 @@ module fv_sched
 
   always_comb begin
     for (int p = 0; p < RESULTS_PER_CLUSTER; p++) begin
-      issue_marked[p] = issue[p].valid && issue[p].pc[0];
+      issue_marked[p] = issue[p].valid && issue[p].imm[0];
     end
     tracked_issue = |issue_marked;
     tracked_drop = flush || (branch.kill && tracked_bmask_r[i_choice.branch_id]);
@@ -488,8 +488,8 @@ module fv_sched
     entry_match = 1'b1;
     fields_ok   = 1'b1;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
-      marked_entries[i] = u_dut.payload_r[i].pc[0];
-      if (u_dut.entry_valid_r[i] && u_dut.payload_r[i].pc[0]) begin
+      marked_entries[i] = u_dut.payload_r[i].imm[0];
+      if (u_dut.entry_valid_r[i] && u_dut.payload_r[i].imm[0]) begin
         held_copies = held_copies + 1'b1;
         entry_match = entry_match && (u_dut.src1_ready_r[i] == tracked_ready1_r) &&
             (u_dut.src2_ready_r[i] == tracked_ready2_r) &&
@@ -505,7 +505,7 @@ module fv_sched
         end
       end
       for (int p = 0; p < RESULTS_PER_CLUSTER; p++) begin
-        if (u_dut.issue_grant_r[p][i] && u_dut.payload_r[i].pc[0]) begin
+        if (u_dut.issue_grant_r[p][i] && u_dut.payload_r[i].imm[0]) begin
           held_copies = held_copies + 1'b1;
         end
       end
@@ -529,7 +529,7 @@ module fv_sched
         if ((pending_uop_r[s].cluster == CLUSTER_ID) && (pending_uop_r[s].cls != UC_SYSTEM)) begin
           pending_own = pending_own + 1'b1;
         end
-        pending_ok = pending_ok && (pending_uop_r[s].pc[0] == pending_track_r[s]) &&
+        pending_ok = pending_ok && (pending_uop_r[s].imm[0] == pending_track_r[s]) &&
             (pending_uop_r[s].cls <= UC_SYSTEM) &&
             (pending_uop_r[s].prd.subset == pending_uop_r[s].cluster) &&
             (pending_uop_r[s].psrc1.subset[1] == pending_uop_r[s].cluster[1]) &&

@@ -53,25 +53,26 @@ module tb_cluster;
 
   // One micro-op in flight in the model
   typedef struct {
-    int     cluster;
-    int     port;
-    int     rr;
-    kind_e  kind;
-    issue_t issue;
-    bmask_t bmask;
-    int     killed_at;
-    logic   writes;
-    xlen_t  value;
-    int     write_cycle;
-    logic   completes;
-    int     complete_cycle;
-    xlen_t  rs1;
-    xlen_t  rs2;
-    logic   mispredict;
-    xlen_t  target;
-    xlen_t  vaddr;
-    int     result_cycle;
-    int     last_cycle;
+    int        cluster;
+    int        port;
+    int        rr;
+    kind_e     kind;
+    issue_t    issue;
+    pc_entry_t pc;
+    bmask_t    bmask;
+    int        killed_at;
+    logic      writes;
+    xlen_t     value;
+    int        write_cycle;
+    logic      completes;
+    int        complete_cycle;
+    xlen_t     rs1;
+    xlen_t     rs2;
+    logic      mispredict;
+    xlen_t     target;
+    xlen_t     vaddr;
+    int        result_cycle;
+    int        last_cycle;
   } op_t;
 
   // One physical register in the model
@@ -111,6 +112,8 @@ module tb_cluster;
   agu_t           [NUM_CLUSTERS-1:0]                                 agu;
   complete_t      [NUM_CLUSTERS-1:0][ ALU_PORTS-1:0]                 complete;
   resolve_t       [NUM_CLUSTERS-1:0]                                 resolve;
+  ckpt_id_t       [NUM_CLUSTERS-1:0]                                 pc_index;
+  pc_entry_t      [NUM_CLUSTERS-1:0]                                 pc_entry;
   branch_event_t                                                     branch;
   logic                                                              flush;
 
@@ -118,6 +121,9 @@ module tb_cluster;
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
     localparam int LANE1_NEIGHBOR = c ^ 1;
     localparam int LANE2_NEIGHBOR = c ^ 2;
+
+    // Answer PC reads from the checkpoint table
+    assign pc_entry[c] = pc_table[c][pc_index[c]];
 
     assign read_own[c] = {read_b_data[c][PAIR-1:0], read_a_data[c][PAIR-1:0]};
     assign read_neighbor[c] = {
@@ -150,6 +156,8 @@ module tb_cluster;
         .o_read_index   (read_index[c]),
         .i_read_own     (read_own[c]),
         .i_read_neighbor(read_neighbor[c]),
+        .o_pc_index     (pc_index[c]),
+        .i_pc_entry     (pc_entry[c]),
         .o_write        (write[c]),
         .o_forward      (forward[c]),
         .i_forward_lane1(forward[LANE1_NEIGHBOR]),
@@ -167,12 +175,13 @@ module tb_cluster;
 
   // Model state
   op_t         ops                    [int];
-  preg_state_t pregs                  [NUM_CLUSTERS] [SUBSET_SIZE];
+  preg_state_t pregs                  [NUM_CLUSTERS] [    SUBSET_SIZE];
   int          next_alloc             [NUM_CLUSTERS];
   int          last_alloc             [NUM_CLUSTERS];
   int          alu1_reserved          [NUM_CLUSTERS] [int];
-  int          pending_loads          [NUM_CLUSTERS] [          $];
-  int          pending_muldiv         [NUM_CLUSTERS] [          $];
+  int          pending_loads          [NUM_CLUSTERS] [              $];
+  int          pending_muldiv         [NUM_CLUSTERS] [              $];
+  pc_entry_t   pc_table               [NUM_CLUSTERS] [MAX_CHECKPOINTS];
   int          next_id;
   int          now;
   int          reset_left;
@@ -413,6 +422,7 @@ module tb_cluster;
                           inout int second_lanes, input logic first_flip, input logic second_flip,
                           input logic force_op, output logic built, output issue_t slot,
                           output op_t op);
+    pc_entry_t pcs;
     kind_e kind;
     logic need_rs1;
     logic need_rs2;
@@ -456,8 +466,9 @@ module tb_cluster;
     slot.use_imm = 1'b0;
     slot.src1_valid = 1'b0;
     slot.src2_valid = 1'b0;
-    slot.pc = {$urandom(), $urandom()} & ~64'h1;
-    slot.compressed = 1'($urandom() % 2);
+    pcs = pc_entry_t'(random_bits());
+    pcs.pc = {$urandom(), $urandom()} & ~64'h1;
+    pcs.compressed = 1'($urandom() % 2);
     slot.rob_id = rob_id_t'($urandom());
     slot.rd_valid = 1'b0;
     need_rs1 = 1'b0;
@@ -478,7 +489,7 @@ module tb_cluster;
           slot.use_imm = 1'b1;
           need_rs1 = 1'b1;
         end else begin
-          slot.op = ($urandom() % 2 == 0) ? OP_AUIPC : OP_ADD;
+          slot.op = (port == PORT_ALU0 && $urandom() % 2 == 0) ? OP_AUIPC : OP_ADD;
           slot.use_imm = 1'b1;
         end
       end
@@ -560,6 +571,7 @@ module tb_cluster;
         rr: now,
         kind: kind,
         issue: slot,
+        pc: pcs,
         bmask: '0,
         killed_at: NEVER,
         writes: 1'b0,
@@ -587,8 +599,12 @@ module tb_cluster;
     // Expected results
     case (kind)
       KIND_ALU: begin
-        op.value = model_alu(slot.op, op.rs1, slot.use_imm ? sext32(slot.imm) : op.rs2, slot.pc);
+        op.value = model_alu(slot.op, op.rs1, slot.use_imm ? sext32(slot.imm) : op.rs2, pcs.pc);
         op.completes = 1'b1;
+        if (slot.op == OP_AUIPC) begin
+          op.target = pcs.pc + (pcs.compressed ? 2 : 4);
+          op.mispredict = 1'b0;
+        end
         op.complete_cycle = now + 2;
         first_write = now + 2;
       end
@@ -597,19 +613,19 @@ module tb_cluster;
         if (slot.op == OP_JALR) begin
           op.target = (op.rs1 + sext32(slot.imm)) & ~64'h1;
         end else if (taken) begin
-          op.target = slot.pc + sext32(slot.imm);
+          op.target = pcs.pc + sext32(slot.imm);
         end else begin
-          op.target = slot.pc + (slot.compressed ? 2 : 4);
+          op.target = pcs.pc + (pcs.compressed ? 2 : 4);
         end
         case ($urandom() % 4)
-          0: slot.pred_npc = slot.pc + (slot.compressed ? 2 : 4);
-          1: slot.pred_npc = slot.pc + sext32(slot.imm);
-          2: slot.pred_npc = op.target ^ (64'h1 << ($urandom() % 64));
-          default: slot.pred_npc = op.target;
+          0: pcs.pred_npc = pcs.pc + (pcs.compressed ? 2 : 4);
+          1: pcs.pred_npc = pcs.pc + sext32(slot.imm);
+          2: pcs.pred_npc = op.target ^ (64'h1 << ($urandom() % 64));
+          default: pcs.pred_npc = op.target;
         endcase
-        op.mispredict = (slot.pred_npc != op.target);
+        op.mispredict = (pcs.pred_npc != op.target);
         stat_mispredicts += int'(op.mispredict);
-        op.value = slot.pc + (slot.compressed ? 2 : 4);
+        op.value = pcs.pc + (pcs.compressed ? 2 : 4);
         op.completes = 1'b1;
         op.complete_cycle = now + 2;
         first_write = now + 2;
@@ -664,6 +680,7 @@ module tb_cluster;
       op.write_cycle = (kind inside {KIND_MUL, KIND_DIV}) ? op.result_cycle + 1 : now + 2;
     end
     op.issue = slot;
+    op.pc = pcs;
     op.bmask = slot.bmask;
     built = 1'b1;
   endtask
@@ -732,7 +749,8 @@ module tb_cluster;
       end
       if (ops[id].writes && ops[id].write_cycle + 1 == now) exp_forward[c][k] = id;
       if (ops[id].completes && ops[id].complete_cycle == now) exp_complete[c][k] = id;
-      if (ops[id].kind inside {KIND_BRANCH, KIND_JUMP} && ops[id].rr + 2 == now)
+      if ((ops[id].kind inside {KIND_BRANCH, KIND_JUMP} ||
+           (ops[id].kind == KIND_ALU && ops[id].issue.op == OP_AUIPC)) && ops[id].rr + 2 == now)
         exp_resolve[c] = id;
       if (ops[id].kind == KIND_MEM && ops[id].rr + 2 == now) exp_agu[c] = id;
       if (ops[id].kind inside {KIND_MUL, KIND_DIV} && ops[id].rr + 1 == now &&
@@ -1021,6 +1039,7 @@ module tb_cluster;
         build_op(c, p, first_lanes, second_lanes, first_flip, second_flip, force_op, built, slot,
                  op);
         issue[c][p] = slot;
+        if (built && p == PORT_ALU0) pc_table[c][slot.ckpt] = op.pc;
         if (built) begin
           ops[next_id] = op;
           new_ids.push_back(next_id);

@@ -332,12 +332,12 @@ module tb_sched
   endfunction
 
   // Port classes as the contract gives them
-  function automatic bit is_alu(uop_class_e cls);
-    return cls == UC_ALU;
+  function automatic bit is_alu(uop_class_e cls, op_e op);
+    return cls == UC_ALU && op != OP_AUIPC;
   endfunction
 
-  function automatic bit is_alu0_only(uop_class_e cls);
-    return cls == UC_BRANCH || cls == UC_JUMP || cls == UC_CSR;
+  function automatic bit is_alu0_only(uop_class_e cls, op_e op);
+    return cls == UC_BRANCH || cls == UC_JUMP || cls == UC_CSR || (cls == UC_ALU && op == OP_AUIPC);
   endfunction
 
   function automatic bit is_mem(uop_class_e cls);
@@ -387,9 +387,6 @@ module tb_sched
     e.swap = u.swap;
     e.use_imm = u.use_imm;
     e.imm = u.imm;
-    e.pc = u.pc;
-    e.pred_npc = u.pred_npc;
-    e.compressed = u.compressed;
     e.src1_valid = u.src1_valid;
     e.psrc1 = u.psrc1;
     e.src1_lane = lane1;
@@ -821,8 +818,9 @@ module tb_sched
       if (exp_kill && entries[i].uop.bmask[branch.id]) exp_killed_entries++;
       eligible = !exp_drop && entry_ready(entries[i], now) &&
           (!entries[i].uop.must_be_oldest || entries[i].uop.rob_id == rob_head);
-      can0.push_back(eligible && (is_alu(cls) || is_alu0_only(cls)));
-      can1.push_back(eligible && !exp_reserved && (is_alu(cls
+      can0.push_back(eligible && (is_alu(cls, entries[i].uop.op) || is_alu0_only(
+                     cls, entries[i].uop.op)));
+      can1.push_back(eligible && !exp_reserved && (is_alu(cls, entries[i].uop.op
                      ) || (cls == UC_MUL && mul_slot) || (cls == UC_DIV && mul_slot && !div_busy)));
       if (can0[i] || can1[i]) begin
         if (first < 0) begin
@@ -946,9 +944,10 @@ module tb_sched
       seen_issue[e.seq] = 1'b1;
       case (p)
         PORT_ALU0:
-        check(is_alu(cls) || is_alu0_only(cls), $sformatf("class %s on ALU 0", cls.name()));
+        check(is_alu(cls, e.uop.op) || is_alu0_only(cls, e.uop.op), $sformatf(
+              "class %s on ALU 0", cls.name()));
         PORT_ALU1:
-        check(!prev_reserved && (is_alu(cls
+        check(!prev_reserved && (is_alu(cls, e.uop.op
               ) || (cls == UC_MUL && prev_mul_slot) ||
                   (cls == UC_DIV && prev_mul_slot && !prev_div_busy)),
               $sformatf("class %s on ALU 1 (reserved %0d)", cls.name(), prev_reserved));
