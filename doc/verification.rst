@@ -75,17 +75,17 @@ Unit tests
        traps with delegation and vectored interrupts, MRET and SRET, the interrupt choice, privilege outputs,
        translation context and DTLB flush, counters with mcountinhibit, flushed accesses
    * - ``test-sched``
-     - ``fl_sched``, ``fl_wakeup``
+     - ``fl_sched``, ``fl_wakeup``, ``fl_sched_select``, ``fl_sched_payload``
      - cycle-exact select against a model, readiness timing for own and neighbor tags, lanes, multiplier and divider
-       slots, must-be-oldest entries, kill, flush, depths 8, 28 and 32
+       slots, AUIPC on ALU 0 only, must-be-oldest entries, kill, flush, depths 8, 28 and 32
    * - ``test-alu``
      - ``fl_alu``, ``fl_bru``
      - every operation in all swap and immediate forms against a reference computation, branch targets and
        mispredicts
    * - ``test-cluster``
      - ``fl_cluster``, ``fl_regfile_subset``
-     - cycle-exact bypass timing within and across clusters, subset ownership of writes and reads, register-file
-       write and read timing at sizes 40, 41 and 128
+     - cycle-exact bypass timing within and across clusters, subset ownership of writes and reads, PC reads by
+       checkpoint, AUIPC resolution, register-file write and read timing at sizes 40, 41 and 128
    * - ``test-muldiv``
      - ``fl_muldiv``
      - every multiply and divide against 128-bit arithmetic, slot alternation, divider busy and writeback slot,

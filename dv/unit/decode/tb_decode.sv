@@ -380,7 +380,7 @@ module tb_decode;
       u.use_imm = r.fmt inside {FMT_I, FMT_SHIFT, FMT_SHIFT_W, FMT_LOAD, FMT_U, FMT_J};
       u.imm = model_imm(r.fmt, w);
       u.form = model_form(u.src1_valid, u.src2_valid, r.commute);
-      u.needs_ckpt = r.cls inside {UC_BRANCH, UC_JUMP};
+      u.needs_ckpt = r.cls inside {UC_BRANCH, UC_JUMP} || r.op == OP_AUIPC;
       u.must_be_oldest = r.cls inside {UC_CSR, UC_AMO, UC_LR, UC_SC} ||
         r.op inside {OP_FENCE, OP_FENCE_I, OP_MRET, OP_SRET, OP_WFI, OP_SFENCE_VMA};
 
