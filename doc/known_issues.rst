@@ -99,18 +99,25 @@ Targets and measurements
        mapping of ``fl_sq``), so the drain's timing is not known.
    * - ``make pnr`` and the gate-level run
      - Not run. One layout run takes at most 40,000 cells. Rename is built from layout units of at most 24,167 cells
-       (``make synth-unit UNIT=fl_rename`` lists them), and ``fl_rename`` itself holds no logic. Decode (122,479
-       cells, ``make synth-unit UNIT=fl_decode``) has its queue in three slices of 31,434 cells and eight decoders of
-       958, but its crack, compaction and distance logic (20,513 cells) is still in ``fl_decode`` beside those
-       instances rather than in a module of its own. These units are above the limit (cell counts from ``make
-       synth-unit``): the SQ (263,512 with the one-store drain), the ROB (247,757) and each of the four schedulers
-       (94,597). In the ROB, the eight payload banks of ``fl_ram_1r1w`` are 175,328 cells (71%). Each bank holds 28
-       rows of 143 bits, and the wrapper is still a flip-flop model that maps to no PDK macro, so each bank is 4,147
-       flip-flops with its write enables and read multiplexer. In each scheduler, 84,460 cells lie outside the wakeup
-       arrays and select, with 7,900 flip-flops for the 28 entries and the multiplexers that read them at issue. The
-       SQ keeps its 48 entries in 15,333 flip-flops, and most of the rest is expected in its per-byte search for the
-       youngest older store. These units need macros for their storage, a split or reduced sizes before layout. The
-       LQ is not counted yet.
+       (``make synth-unit UNIT=fl_rename`` lists them), and ``fl_rename`` itself holds no logic. Each scheduler
+       (60,275 cells) is built from layout units of at most 38,556 cells, its payload (``make synth-unit
+       UNIT=fl_sched``). Decode (122,479 cells, ``make synth-unit UNIT=fl_decode``) has its queue in three slices of
+       31,434 cells and eight decoders of 958, but its crack, compaction and distance logic (20,513 cells) is still in
+       ``fl_decode`` beside those instances rather than in a module of its own. These units are above the limit (cell
+       counts from ``make synth-unit``): the SQ (263,512 with the one-store drain) and the ROB (247,757). In the ROB,
+       the eight payload banks of ``fl_ram_1r1w`` are 175,328 cells (71%). Each bank holds 28 rows of 143 bits, and
+       the wrapper is still a flip-flop model that maps to no PDK macro, so each bank is 4,147 flip-flops with its
+       write enables and read multiplexer. The SQ keeps its 48 entries in 15,333 flip-flops, and most of the rest is
+       expected in its per-byte search for the youngest older store. These units need macros for their storage, a
+       split or reduced sizes before layout. The LQ is not counted yet.
+   * - PC table read in RR
+     - The path from the scheduler's payload read through the PC table (``fl_pc_table``) into the EX register of a
+       cluster crosses three units, so no unit run times it whole. Each end meets timing in its own unit run, and the
+       table adds a 16-to-1 multiplexer between them, but only ``make synth`` would time the path, and it has not
+       finished.
+   * - AUIPC checkpoints
+     - AUIPC takes a checkpoint to own a PC table entry, so it ends its rename group, waits in R while every checkpoint
+       is live and runs only on ALU 0. No kernel of ``make test`` loops on AUIPC, and its cost in IPC is not measured.
    * - Coverage
      - No coverage target exists yet. It joins CI once every unit runs at the top level.
    * - Formal proofs

@@ -42,7 +42,8 @@ Built, tested at unit level and running together at the top level against QEMU a
 - Branch recovery: up to 16 checkpoints, a branch mask on every micro-op, oldest-first mispredict pick across the
   four clusters, kill in every queue and pipe, one-cycle restore of the map, free lists and steering vectors.
 - Reorder buffer of 224 entries with 8-wide allocation and commit, replay and serializing redirects, and trace.
-- Four cluster schedulers of 28 entries with six-tag wakeup per operand.
+- Four cluster schedulers of 28 entries with six-tag wakeup per operand and a 121-bit entry payload, with the PC of
+  every branch, jump and AUIPC kept once per checkpoint and read in RR.
 - Register file of four subsets, each two latch-array copies with 4 reads and 3 writes.
 - Execute with two ALUs, a branch unit and bypass per cluster, and a shared 3-stage multiplier and iterative divider
   per cluster pair.
@@ -108,8 +109,9 @@ All figures are at the default sizes with random initial state.
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (78,732 cells) | +435 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,817 cells) | +766 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
-| Same, scheduler with its wakeup arrays (94,597 cells) | +233 ps | no negative slack | `make synth-unit UNIT=fl_sched` |
-| Same, cluster execute and bypass (23,392 cells) | +317 ps | no negative slack | `make synth-unit UNIT=fl_cluster` |
+| Same, scheduler with its wakeup arrays (60,275 cells) | +222 ps | no negative slack | `make synth-unit UNIT=fl_sched` |
+| Same, cluster execute and bypass (23,761 cells) | +308 ps | no negative slack | `make synth-unit UNIT=fl_cluster` |
+| Same, PC table of the 16 checkpoints with four read ports (17,272 cells) | +1154 ps | no negative slack | `make synth-unit UNIT=fl_pc_table` |
 | Same, reorder buffer (247,757 cells) | +699 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (13,839 cells) | +783 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
@@ -118,6 +120,11 @@ All figures are at the default sizes with random initial state.
 | Same, group control and dispatch register `fl_rename_group` | 13,348 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, one of four free lists `fl_freelist` | 5,638 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Worst setup slack at 384 MHz, slow corner, before placement: decode with its queue (122,479 cells) | +206 ps | no negative slack | `make synth-unit UNIT=fl_decode` |
+| Cells of the scheduler's layout units: payload `fl_sched_payload` (28 entries of 121 bits) | 38,556 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
+| Same, dispatch, entry state and age matrix in `fl_sched` itself | 11,219 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
+| Same, select `fl_sched_select` | 5,346 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
+| Same, wakeup array of the entries `fl_wakeup` | 4,040 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
+| Same, each of the two wakeup arrays of the dispatched micro-ops `fl_wakeup` | 557 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Cells of decode's layout units: one of three queue slices `fl_decode_queue` | 31,434 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
 | Same, crack, compaction and producer distances in `fl_decode` itself | 20,513 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
 | Same, one of eight word decoders `fl_decoder` | 958 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
