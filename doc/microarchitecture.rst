@@ -141,8 +141,8 @@ one cluster, where they queued behind its one memory port.
 Steering exchanges the source fields when it swaps, so from then on src1 is the source read on the first-operand
 lanes and src2 the one read on the second-operand lanes, and ``swap`` tells execute to exchange the values back.
 
-A group ends after the first micro-op that needs a checkpoint (every branch, jump and AUIPC) and before a micro-op that
-would be the fifth in the group for one cluster, so a scheduler takes at most four writes per cycle.
+A group ends after the first micro-op that needs a checkpoint (every branch, jump and AUIPC) and before a micro-op
+that would be the fifth in the group for one cluster, so a scheduler takes at most four writes per cycle.
 
 Rename and free lists
 ---------------------
@@ -293,9 +293,9 @@ with those of c and c xor 2. The neighbor's tags pass through a register before 
 neighbor's dependent issues one cycle later than an own-cluster dependent. A micro-op written in DS is also compared
 with the cluster's own tags of the previous cycle, which rename did not see.
 
-Select picks up to two ALU micro-ops and one memory micro-op, oldest first. Branches, jumps, AUIPC and CSR accesses go
-only to ALU 0, multiplies and divides only to ALU 1. Select first takes the oldest ready micro-op that either ALU can take,
-then the oldest that fits the other ALU, and of two plain ALU micro-ops the older goes to ALU 0. A micro-op that must be the oldest issues only at the ROB head. The
+Select picks up to two ALU micro-ops and one memory micro-op, oldest first. Branches, jumps, AUIPC and CSR accesses
+go only to ALU 0, multiplies and divides only to ALU 1. Select first takes the oldest ready micro-op that either ALU
+can take, then the oldest that fits the other ALU, and of two plain ALU micro-ops the older goes to ALU 0. A micro-op that must be the oldest issues only at the ROB head. The
 cluster has four read lanes, two per operand, given to the selected micro-ops in age order, and a micro-op that finds
 no lane for a source is withdrawn in that cycle before its tag is broadcast. A single-cycle result broadcasts its tag
 at select, so a dependent in the same cluster issues in the next cycle. An entry is freed at issue, and the payload
@@ -385,35 +385,19 @@ value in the cycle it is written.
 Branch resolution and recovery
 ------------------------------
 
-Every branch, jump and AUIPC takes a checkpoint in R. Steering ends a group after its first branch, so a group holds at
-most one. Rename gives the branch the lowest-numbered free checkpoint, and every micro-op renamed after it carries
+Every branch, jump and AUIPC takes a checkpoint in R. Steering ends a group after its first branch, so a group holds
+at most one. Rename gives the branch the lowest-numbered free checkpoint, and every micro-op renamed after it carries
 that checkpoint's bit in its branch mask until the branch resolves. A group whose branch finds every checkpoint live
 waits in R. In the cycle after R, the checkpoint store (``fl_ckpt``, inside ``fl_recover``) saves the map table and
 the four free-list heads as the group left them, the LQ and SQ tails after the group, and the branch's own mask.
 
 The branch unit on ALU 0 computes the actual next PC of every branch and jump (the JAL and JALR targets included)
 and compares it with the predicted one. An AUIPC also resolves there, always as correctly predicted, which frees its
-checkpoint. The resolution leaves the cluster's output register at the end of EX, so the recovery unit sees every resolution in the cycle after the branch executes and acts on it in that cycle.
+checkpoint. The resolution leaves the cluster's output register at the end of EX, so the recovery unit sees every
+resolution in the cycle after the branch executes and acts on it in that cycle.
 
 A branch that resolved correctly puts its checkpoint in ``clear``. Every queue removes the bit from its masks and
 rename frees the checkpoint. Up to four branches clear in one cycle.
-
-PC table
-~~~~~~~~
-
-The PC table (``fl_pc_table``) holds one entry per checkpoint with the PC, the predicted next PC and the compressed
-bit of the checkpoint's owner. The group in DS writes the entry of its checkpoint, and ALU 0 of each cluster reads
-one entry in RR, addressed by the ``ckpt`` field of its issued micro-op. The table therefore has one write port and
-four read ports, and its read is a 16-to-1 mux after the scheduler's payload read, beside the register-file read.
-The value goes straight into the EX register, where the branch unit and the AUIPC adder of ALU 0 take it.
-
-A checkpoint is given out again only after its owner has resolved or been killed, so an entry is never rewritten
-while a live micro-op names it. A group that is killed in DS still writes its entry, which is harmless because its
-checkpoint was allocated after the killing branch. The entries are not reset, because only the owner of a live
-checkpoint reads its entry.
-
-AUIPC takes a checkpoint only to own a PC table entry. Like a branch, it ends its rename group and waits in R while
-every checkpoint is live, and only ALU 0 can run it.
 
 When one or more branches mispredict in the same cycle, the recovery unit takes the oldest by ROB age, reads its
 checkpoint and, in that cycle, raises the kill and the redirect. Correct branches younger than it are not cleared,
@@ -460,6 +444,23 @@ in EX during the kill is dropped by its cluster and never reaches the recovery u
      - the mispredicted branch, so the ROB tail moves to the entry after it
    * - ``lq_tail``, ``sq_tail``
      - the load and store queue tails just after the mispredicted branch
+
+PC table
+~~~~~~~~
+
+The PC table (``fl_pc_table``) holds one entry per checkpoint with the PC, the predicted next PC and the compressed
+bit of the checkpoint's owner. The group in DS writes the entry of its checkpoint, and ALU 0 of each cluster reads
+one entry in RR, addressed by the ``ckpt`` field of its issued micro-op. The table therefore has one write port and
+four read ports, and its read is a 16-to-1 mux after the scheduler's payload read, beside the register-file read.
+The value goes straight into the EX register, where the branch unit and the AUIPC adder of ALU 0 take it.
+
+A checkpoint is given out again only after its owner has resolved or been killed, so an entry is never rewritten
+while a live micro-op names it. A group that is killed in DS still writes its entry, which is harmless because its
+checkpoint was allocated after the killing branch. The entries are not reset, because only the owner of a live
+checkpoint reads its entry.
+
+AUIPC takes a checkpoint only to own a PC table entry. Like a branch, it ends its rename group and waits in R while
+every checkpoint is live, and only ALU 0 can run it.
 
 Redirects decided at commit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
