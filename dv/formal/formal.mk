@@ -10,18 +10,24 @@ FORMAL_RENAME_SOURCES := rtl/fl_pkg.sv rtl/fl_freelist.sv rtl/fl_map_table.sv rt
 	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_rename.sv
 FORMAL_SCHED_SOURCES := rtl/fl_pkg.sv rtl/fl_wakeup.sv rtl/fl_sched_select.sv rtl/fl_sched.sv \
 	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_sched.sv
+FORMAL_TAGS_SOURCES := rtl/fl_pkg.sv rtl/fl_lsu_pkg.sv rtl/fl_lsu_tags.sv \
+	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_lsu_tags.sv
 
 # Proof tasks of each .sby file
 FORMAL_RENAME_TASKS := $(foreach size,40 41,$(foreach subset,0 1 2 3,conserve$(size)_$(subset)) map$(size))
 FORMAL_SCHED_TASKS := progress
+FORMAL_TAGS_TASKS := pool
 
-.PHONY: formal-rename formal-sched formal-sim-rename formal-sim-sched
+.PHONY: formal-rename formal-sched formal-lsu-tags formal-sim-rename formal-sim-sched formal-sim-lsu-tags
 
 formal-rename: $(addprefix formal-rename-,$(FORMAL_RENAME_TASKS))
 	@echo "formal: rename proofs passed"
 
 formal-sched: $(addprefix formal-sched-,$(FORMAL_SCHED_TASKS))
 	@echo "formal: scheduler proofs passed"
+
+formal-lsu-tags: $(addprefix formal-lsu_tags-,$(FORMAL_TAGS_TASKS))
+	@echo "formal: cache tag pool proofs passed"
 
 # Run one proof task. SymbiYosys returns non-zero on a failed or unfinished proof.
 define formal_task
@@ -35,6 +41,7 @@ formal-$(1)-$(2):
 endef
 $(foreach task,$(FORMAL_RENAME_TASKS),$(eval $(call formal_task,rename,$(task))))
 $(foreach task,$(FORMAL_SCHED_TASKS),$(eval $(call formal_task,sched,$(task))))
+$(foreach task,$(FORMAL_TAGS_TASKS),$(eval $(call formal_task,lsu_tags,$(task))))
 
 # Random simulation of the wrappers, with the unit assertions and the concurrent forms of the
 # checks enabled
@@ -60,4 +67,12 @@ formal-sim-sched:
 		$(BUILD)/formal_sched/Vformal_sched $(SIM_RUN_FLAGS) +verilator+seed+$$seed; \
 	done
 
-FORMAL_TESTS += formal-sim-rename formal-sim-sched formal-rename formal-sched
+formal-sim-lsu-tags:
+	@echo "formal-sim: building the cache tag pool wrapper"
+	$(call verilate,formal_lsu_tags,fv_lsu_tags_sim,$(FORMAL_TAGS_SOURCES) $(FORMAL_DIR)/fv_lsu_tags_sim.sv,)
+	@set -e; for seed in $(FORMAL_SEEDS); do \
+		echo "formal-sim: cache tag pool seed $$seed"; \
+		$(BUILD)/formal_lsu_tags/Vformal_lsu_tags $(SIM_RUN_FLAGS) +verilator+seed+$$seed; \
+	done
+
+FORMAL_TESTS += formal-sim-rename formal-sim-sched formal-sim-lsu-tags formal-rename formal-sched formal-lsu-tags

@@ -86,6 +86,29 @@ package fv_pkg;
   localparam int SCHED_FIELDS = 5;
   localparam int SCHED_CHECKS = 6;
 
+  // Cache tag pool environment, one cycle of free choices
+  typedef struct packed {
+    logic [DC_LANES-1:0] take;
+    logic [DC_LANES-1:0] owner_store;
+    logic [DC_LANES-1:0] owner_atomic;
+    logic [DC_LANES-1:0] owner_half;
+    lsq_id_t [DC_LANES-1:0] owner_id;
+    logic [DC_LANES-1:0] resp_valid;
+    dc_tag_t [DC_LANES-1:0] resp_tag;
+    logic [DC_LANES-1:0] resp_error;
+    logic [DC_LANES-1:0][7:0] resp_data;
+    logic kill;
+    lsq_id_t kill_tail;
+    logic flush;
+  } tags_choice_t;
+
+  // Cache tag pool checks, one bit each
+  localparam int TAGS_OFFER = 0;
+  localparam int TAGS_COUNT = 1;
+  localparam int TAGS_RESPONSE = 2;
+  localparam int TAGS_STATE = 3;
+  localparam int TAGS_CHECKS = 4;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage
