@@ -51,6 +51,9 @@ $(PROG_DIR)/%.elf: $(CASE_DIR)/%.S
 $(PROG_DIR)/%.elf: $(PROG_DIR)/%.S
 	$(RISCV_CC) $(PROG_CFLAGS) $< -o $@
 
+# Checks, handlers and page tables that the machine-mode programs share
+$(patsubst $(CASE_DIR)/%.S,$(PROG_DIR)/%.elf,$(wildcard $(CASE_DIR)/*.S $(CASE_DIR)/fault/*.S)): $(CASE_DIR)/trap.inc
+
 $(PROG_DIR)/%.hex: $(PROG_DIR)/%.elf $(SCRIPT_DIR)/elf2hex.py
 	$(PYTHON) $(SCRIPT_DIR)/elf2hex.py $< $@
 

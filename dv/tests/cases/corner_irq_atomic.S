@@ -6,13 +6,9 @@
 # with the number of the failed check.
   .option norvc
 
-  .equ ROUNDS, 48
+#include "trap.inc"
 
-  .macro expect reg, value
-  addi  s11, s11, 1
-  li    t6, \value
-  bne   \reg, t6, fail
-  .endm
+  .equ ROUNDS, 48
 
   .macro round delay
   slti  x0, x0, 0x14 | (\delay << 5)

@@ -7,13 +7,9 @@
 # with the number of the failed check.
   .option norvc
 
-  .equ ROUNDS, 64
+#include "trap.inc"
 
-  .macro expect reg, value
-  addi  s11, s11, 1
-  li    t6, \value
-  bne   \reg, t6, fail
-  .endm
+  .equ ROUNDS, 64
 
   # One round: doorbell with the given delay, a slow chain, then the fault
   .macro round delay

@@ -6,13 +6,9 @@
 # The program exits with a0 = 0, or with the number of the failed check.
   .option norvc
 
-  .equ ROUNDS, 64
+#include "trap.inc"
 
-  .macro expect reg, value
-  addi  s11, s11, 1
-  li    t6, \value
-  bne   \reg, t6, fail
-  .endm
+  .equ ROUNDS, 64
 
   .macro round delay
   slti  x0, x0, 0x14 | (\delay << 5)

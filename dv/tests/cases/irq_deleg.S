@@ -5,20 +5,10 @@
 # status in s2, s3 and s6.
   .option norvc
 
+#include "trap.inc"
+
   .equ LINE_MTI, 4
   .equ LINE_SEI, 1
-
-  .macro expect reg, value
-  addi  s11, s11, 1
-  li    t6, \value
-  bne   \reg, t6, fail
-  .endm
-
-  .macro expect_label reg, label
-  addi  s11, s11, 1
-  la    t6, \label
-  bne   \reg, t6, fail
-  .endm
 
   .macro wait_for reg, count
   li    t2, 4000
@@ -153,14 +143,7 @@ t_ssi_m:
   expect s2, 0x8000000000000001
   expect_label s3, t_ssi_m
 
-  li    a0, 0
-  li    a7, 93
-  ecall
-
-fail:
-  mv    a0, s11
-  li    a7, 93
-  ecall
+  exit_and_fail
 
   # Machine handler: interrupts are counted and cleared, and an ECALL
   # resumes at s9 in M mode

@@ -6,13 +6,9 @@
 # check.
   .option norvc
 
-  .equ ROUNDS, 8
+#include "trap.inc"
 
-  .macro expect reg, value
-  addi  s11, s11, 1
-  li    t6, \value
-  bne   \reg, t6, fail
-  .endm
+  .equ ROUNDS, 8
 
   .text
   .globl _start

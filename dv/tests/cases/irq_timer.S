@@ -7,24 +7,14 @@
 # the line it took, counts interrupts in s5 and shifts each cause into s7.
   .option norvc
 
+#include "trap.inc"
+
   .equ LINE_MEI, 8
   .equ LINE_MTI, 4
   .equ LINE_MSI, 2
 
   .macro raise lines, delay=0
   slti  x0, x0, \lines | 0x10 | (\delay << 5)
-  .endm
-
-  .macro expect reg, value
-  addi  s11, s11, 1
-  li    t6, \value
-  bne   \reg, t6, fail
-  .endm
-
-  .macro expect_label reg, label
-  addi  s11, s11, 1
-  la    t6, \label
-  bne   \reg, t6, fail
   .endm
 
   # Spin until s5 reaches a count, failing after a bound

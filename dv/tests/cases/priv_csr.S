@@ -5,11 +5,7 @@
 # in M mode when s9 is set.
   .option norvc
 
-  .macro expect reg, value
-  addi  s11, s11, 1
-  li    t6, \value
-  bne   \reg, t6, fail
-  .endm
+#include "trap.inc"
 
   # The instruction at the label must raise illegal instruction
   .macro expect_illegal label
@@ -249,14 +245,7 @@ c_satp_tvm:
   li    t0, 0x100000
   csrc  mstatus, t0
 
-  li    a0, 0
-  li    a7, 93
-  ecall
-
-fail:
-  mv    a0, s11
-  li    a7, 93
-  ecall
+  exit_and_fail
 
   .balign 4
 mhandler:

@@ -5,17 +5,7 @@
 # set, otherwise after the trapping instruction.
   .option norvc
 
-  .macro expect reg, value
-  addi  s11, s11, 1
-  li    t6, \value
-  bne   \reg, t6, fail
-  .endm
-
-  .macro expect_label reg, label
-  addi  s11, s11, 1
-  la    t6, \label
-  bne   \reg, t6, fail
-  .endm
+#include "trap.inc"
 
   # Enter S or U mode at the next instruction
   .macro enter_mode mpp
@@ -188,14 +178,7 @@ t_deleg_s_ecall:
   expect s5, 1
 
   # Exit from S, where the delegated ECALL ends the run
-  li    a0, 0
-  li    a7, 93
-  ecall
-
-fail:
-  mv    a0, s11
-  li    a7, 93
-  ecall
+  exit_and_fail
 
   # Machine handler
   .balign 4

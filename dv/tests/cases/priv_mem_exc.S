@@ -5,11 +5,7 @@
 # instruction.
   .option norvc
 
-  .macro expect reg, value
-  addi  s11, s11, 1
-  li    t6, \value
-  bne   \reg, t6, fail
-  .endm
+#include "trap.inc"
 
   # The access at the label must trap with the cause and the address in a1
   .macro expect_trap label, cause, level
@@ -101,34 +97,11 @@ u_amoor_w:
   amoor.w t2, t1, (a1)
   expect_trap u_amoor_w, 6, 1
 
-  li    a0, 0
-  li    a7, 93
-  ecall
+  exit_and_fail
 
-fail:
-  mv    a0, s11
-  li    a7, 93
-  ecall
+  skip_handler 0, skip=4, mark=1
 
-  .balign 4
-mhandler:
-  csrr  s2, mcause
-  csrr  s3, mepc
-  csrr  s4, mtval
-  li    s5, 0
-  addi  t0, s3, 4
-  csrw  mepc, t0
-  mret
-
-  .balign 4
-shandler:
-  csrr  s2, scause
-  csrr  s3, sepc
-  csrr  s4, stval
-  li    s5, 1
-  addi  t0, s3, 4
-  csrw  sepc, t0
-  sret
+  skip_handler 1, skip=4, mark=1
 
   .data
   .balign 16

@@ -4,19 +4,9 @@
 # failed check.
   .option norvc
 
+#include "trap.inc"
+
   # Count the check, then leave through fail on a mismatch
-  .macro expect reg, value
-  addi  s11, s11, 1
-  li    t6, \value
-  bne   \reg, t6, fail
-  .endm
-
-  .macro expect_label reg, label
-  addi  s11, s11, 1
-  la    t6, \label
-  bne   \reg, t6, fail
-  .endm
-
   .text
   .globl _start
 _start:
@@ -133,14 +123,7 @@ t_after_ssi:
   ecall
 done:
   expect s2, 9
-  li    a0, 0
-  li    a7, 93
-  ecall
-
-fail:
-  mv    a0, s11
-  li    a7, 93
-  ecall
+  exit_and_fail
 
   # Machine handler: record the trap, then resume at s9 in M mode or after
   # the trapping instruction

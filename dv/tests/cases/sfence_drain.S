@@ -4,22 +4,12 @@
 # and only then touches page k of the younger pages.
   .option norvc
 
-  .equ ROOT, 0x80000
-  .equ LEVEL1, 0x81000
-  .equ LEVEL0, 0x82000
+#include "trap.inc"
+
   .equ WINDOW, 0x100000
   .equ WINDOW_PTE, LEVEL0 + (WINDOW >> 12) * 8
   .equ ROUNDS, 8
   .equ BURST, 16
-
-  # PTE bits
-  .equ PTE_V, 0x01
-  .equ PTE_R, 0x02
-  .equ PTE_W, 0x04
-  .equ PTE_X, 0x08
-  .equ PTE_A, 0x40
-  .equ PTE_D, 0x80
-  .equ PTE_RW, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D
 
   .macro expect_equal reg, other
   addi  s11, s11, 1
@@ -33,25 +23,8 @@ _start:
   la    t0, mhandler
   csrw  mtvec, t0
 
-  # Map the first 2 MiB to itself
-  li    t0, LEVEL0
-  li    t1, 0
-  li    t2, 512
-1:
-  slli  t3, t1, 10
-  ori   t3, t3, PTE_RW | PTE_X
-  sd    t3, 0(t0)
-  addi  t0, t0, 8
-  addi  t1, t1, 1
-  bne   t1, t2, 1b
-
-  # Link the levels
-  li    t0, ROOT
-  li    t1, ((LEVEL1 >> 12) << 10) | PTE_V
-  sd    t1, 0(t0)
-  li    t0, LEVEL1
-  li    t1, ((LEVEL0 >> 12) << 10) | PTE_V
-  sd    t1, 0(t0)
+  # Map the first 2 MiB to itself and link the levels
+  identity_map
 
   # Build the PTEs of the two pages that the window alternates between
   la    s4, page_a
@@ -66,15 +39,7 @@ _start:
   sd    s5, 0(s7)
 
   # Turn on Sv39 and drop to S mode
-  li    t0, (8 << 60) | (ROOT >> 12)
-  csrw  satp, t0
-  li    t0, 0x1800
-  csrc  mstatus, t0
-  li    t0, 0x800
-  csrs  mstatus, t0
-  la    t0, in_s
-  csrw  mepc, t0
-  mret
+  enter_sv39_s in_s
 
 in_s:
   li    s6, WINDOW
@@ -128,14 +93,7 @@ round:
   li    t0, ROUNDS
   blt   s8, t0, round
 
-  li    a0, 0
-  li    a7, 93
-  ecall
-
-fail:
-  mv    a0, s11
-  li    a7, 93
-  ecall
+  exit_and_fail
 
   # Fail on any trap
   .balign 4

@@ -4,28 +4,11 @@
 # and resumes after the trapping instruction.
   .option norvc
 
-  .equ ROOT, 0x80000
-  .equ LEVEL1, 0x81000
-  .equ LEVEL0, 0x82000
+#include "trap.inc"
+
   .equ WINDOW, 0x100000
   .equ WINDOW_PTE, LEVEL0 + (WINDOW >> 12) * 8
   .equ ALIAS, 0x200000
-
-  # PTE bits
-  .equ PTE_V, 0x01
-  .equ PTE_R, 0x02
-  .equ PTE_W, 0x04
-  .equ PTE_X, 0x08
-  .equ PTE_U, 0x10
-  .equ PTE_A, 0x40
-  .equ PTE_D, 0x80
-  .equ PTE_RW, PTE_V | PTE_R | PTE_W | PTE_A | PTE_D
-
-  .macro expect reg, value
-  addi  s11, s11, 1
-  li    t6, \value
-  bne   \reg, t6, fail
-  .endm
 
   # The access at the label must trap with the cause and the address in a1
   .macro expect_trap label, cause
@@ -56,25 +39,10 @@ _start:
   la    t0, mhandler
   csrw  mtvec, t0
 
-  # Map the first 2 MiB to itself
-  li    t0, LEVEL0
-  li    t1, 0
-  li    t2, 512
-1:
-  slli  t3, t1, 10
-  ori   t3, t3, PTE_RW | PTE_X
-  sd    t3, 0(t0)
-  addi  t0, t0, 8
-  addi  t1, t1, 1
-  bne   t1, t2, 1b
+  # Map the first 2 MiB to itself and link the levels
+  identity_map
 
-  # Link the levels, and alias the first 2 MiB read-only at 2 MiB
-  li    t0, ROOT
-  li    t1, ((LEVEL1 >> 12) << 10) | PTE_V
-  sd    t1, 0(t0)
-  li    t0, LEVEL1
-  li    t1, ((LEVEL0 >> 12) << 10) | PTE_V
-  sd    t1, 0(t0)
+  # Alias the first 2 MiB read-only at 2 MiB
   li    t1, PTE_V | PTE_R | PTE_A
   sd    t1, 8(t0)
 
@@ -87,15 +55,7 @@ _start:
   sd    t0, 0(s7)
 
   # Turn on Sv39 and drop to S mode
-  li    t0, (8 << 60) | (ROOT >> 12)
-  csrw  satp, t0
-  li    t0, 0x1800
-  csrc  mstatus, t0
-  li    t0, 0x800
-  csrs  mstatus, t0
-  la    t0, in_s
-  csrw  mepc, t0
-  mret
+  enter_sv39_s in_s
 
 in_s:
   li    s6, WINDOW
@@ -182,23 +142,9 @@ r_noncanonical:
   ld    t1, 0(a1)
   expect_trap r_noncanonical, 13
 
-  li    a0, 0
-  li    a7, 93
-  ecall
+  exit_and_fail
 
-fail:
-  mv    a0, s11
-  li    a7, 93
-  ecall
-
-  .balign 4
-mhandler:
-  csrr  s2, mcause
-  csrr  s3, mepc
-  csrr  s4, mtval
-  addi  t0, s3, 4
-  csrw  mepc, t0
-  mret
+  skip_handler 0
 
   .data
   .balign 4096

@@ -9,11 +9,7 @@
 # the instruction after a trap site must never execute.
   .option norvc
 
-  .macro expect reg, value
-  addi  s11, s11, 1
-  li    t6, \value
-  bne   \reg, t6, fail
-  .endm
+#include "../trap.inc"
 
   # An access that must trap, followed by one that must not execute
   .macro trap_site label, insn:vararg
@@ -162,36 +158,11 @@ in_u:
   expect s6, 14
   expect s9, 0
 
-  li    a0, 0
-  li    a7, 93
-  ecall
+  exit_and_fail
 
-fail:
-  mv    a0, s11
-  li    a7, 93
-  ecall
+  skip_handler 0, skip=8, mark=1, count=1
 
-  .balign 4
-mhandler:
-  csrr  s2, mcause
-  csrr  s3, mepc
-  csrr  s4, mtval
-  li    s5, 0
-  addi  s6, s6, 1
-  addi  t0, s3, 8
-  csrw  mepc, t0
-  mret
-
-  .balign 4
-shandler:
-  csrr  s2, scause
-  csrr  s3, sepc
-  csrr  s4, stval
-  li    s5, 1
-  addi  s6, s6, 1
-  addi  t0, s3, 8
-  csrw  sepc, t0
-  sret
+  skip_handler 1, skip=8, mark=1, count=1
 
   # The page before the error page is good memory
   .data

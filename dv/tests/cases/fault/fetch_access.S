@@ -7,13 +7,9 @@
 # site must never execute.
   .option norvc
 
-  .equ ROUNDS, 12
+#include "../trap.inc"
 
-  .macro expect reg, value
-  addi  s11, s11, 1
-  li    t6, \value
-  bne   \reg, t6, fail
-  .endm
+  .equ ROUNDS, 12
 
   # The last trap was a fetch access fault at the site, taken at the level
   .macro expect_fetch_trap level
@@ -70,14 +66,7 @@ in_u:
   expect s8, 2 * ROUNDS
   expect s9, 0
 
-  li    a0, 0
-  li    a7, 93
-  ecall
-
-fail:
-  mv    a0, s11
-  li    a7, 93
-  ecall
+  exit_and_fail
 
   # The word at the site is never executed, and neither is the one after it
   .balign 4
@@ -88,24 +77,6 @@ fetch_fault_site:
   addi  s9, s9, 1
   ret
 
-  .balign 4
-mhandler:
-  csrr  s2, mcause
-  csrr  s3, mepc
-  csrr  s4, mtval
-  li    s5, 0
-  addi  s6, s6, 1
-  addi  t0, s3, 8
-  csrw  mepc, t0
-  mret
+  skip_handler 0, skip=8, mark=1, count=1
 
-  .balign 4
-shandler:
-  csrr  s2, scause
-  csrr  s3, sepc
-  csrr  s4, stval
-  li    s5, 1
-  addi  s6, s6, 1
-  addi  t0, s3, 8
-  csrw  sepc, t0
-  sret
+  skip_handler 1, skip=8, mark=1, count=1

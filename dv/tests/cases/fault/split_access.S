@@ -9,11 +9,7 @@
 # trap, so the instruction after a trap site must never execute.
   .option norvc
 
-  .macro expect reg, value
-  addi  s11, s11, 1
-  li    t6, \value
-  bne   \reg, t6, fail
-  .endm
+#include "../trap.inc"
 
   # An access that must trap, followed by one that must not execute
   .macro trap_site label, insn:vararg
@@ -76,24 +72,9 @@ _start:
   expect s6, 6
   expect s9, 0
 
-  li    a0, 0
-  li    a7, 93
-  ecall
+  exit_and_fail
 
-fail:
-  mv    a0, s11
-  li    a7, 93
-  ecall
-
-  .balign 4
-mhandler:
-  csrr  s2, mcause
-  csrr  s3, mepc
-  csrr  s4, mtval
-  addi  s6, s6, 1
-  addi  t0, s3, 8
-  csrw  mepc, t0
-  mret
+  skip_handler 0, skip=8, count=1
 
   # The pages around the error page are good memory
   .data
