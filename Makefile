@@ -55,10 +55,11 @@ formal: $(FORMAL_TESTS)
 	@test -n "$(FORMAL_TESTS)" || { echo "formal: no proof is defined yet"; exit 1; }
 	@echo "formal: all $(words $(FORMAL_TESTS)) proofs passed"
 
-# Planted faults, each applied to a copy of the tree and run against its test
+# Planted faults, each applied to a copy of the tree and run against its test. MUTANT_ROWS
+# picks some rows of the table by id.
 MUTANT_JOBS ?= 4
 mutants:
-	python3 dv/scripts/mutants.py run --build $(BUILD) --jobs $(MUTANT_JOBS)
+	python3 dv/scripts/mutants.py run --build $(BUILD) --jobs $(MUTANT_JOBS) $(if $(MUTANT_ROWS),--rows "$(MUTANT_ROWS)")
 
 # Verilator and slang on the shipped build
 lint:

@@ -226,12 +226,13 @@ def prove_equivalent(row, work, path):
     return "survived", "eqy did not prove it equivalent"
 
 
-def run(build, only, jobs):
+def run(build, only, jobs, ids=()):
     rows = read_table()
     if not rows:
         print("mutants: the table is empty")
         return 1
     rows = [row for row in rows if not only or row["test"] in only]
+    rows = [row for row in rows if not ids or row["id"] in ids]
     known = [row for row in rows if row.get("known")]
     for row in known:
         print(f"mutant {row['id']}: {row['file']}:{row['line']} survives, a known issue, not run ({row['known']})")
@@ -261,12 +262,13 @@ def main():
     parser.add_argument("--build", default="build")
     parser.add_argument("--tests", default="", help="space-separated unit test targets to run")
     parser.add_argument("--units", default="", help="space-separated file name prefixes to draw from")
+    parser.add_argument("--rows", default="", help="space-separated row ids to run")
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.control, args.data, args.units.split())
         return 0
-    return run(args.build, args.tests.split(), args.jobs)
+    return run(args.build, args.tests.split(), args.jobs, args.rows.split())
 
 
 if __name__ == "__main__":

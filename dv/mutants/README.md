@@ -10,3 +10,5 @@ equivalent. At most two rows may carry a written waiver.
 
 A row with text in its `known` column survives and is a listed known issue: `make mutants` reports it and does not
 run it, so it does not fail CI, until a test catches it or a proof closes.
+
+`make mutants MUTANT_ROWS="2 15"` runs only the rows with those ids, for example after a new test for them.
