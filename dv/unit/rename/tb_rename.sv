@@ -1456,6 +1456,38 @@ module tb_rename
     drain();
   endtask
 
+  // Directed: empty one list from reset with no commits, so that the window runs past the
+  // slots that reset filled and shows the ones beyond them, which must still name registers
+  // of the subset
+  task automatic test_reset_tail(int k);
+    group_spec_t spec;
+    int spent;
+    $display("rename: list of subset %0d emptied from reset", k);
+    quiet_knobs();
+    request_reset = 1'b1;
+    cycle();
+
+    while (free_q[k].size() > 0) begin
+      spec = empty_spec();
+      for (int s = 0; s < CLUSTER_GROUP_LIMIT && s < free_q[k].size(); s++) begin
+        add_uop(spec, k, 1 + int'($urandom % 31), 0, 0);
+      end
+      forced_q.push_back(spec);
+      spent = 0;
+      while ((forced_q.size() > 0 || s_valid) && spent < 50) begin
+        cycle();
+        spent++;
+        for (int w = 0; w < WINDOW; w++) begin
+          check(int'(dut_window[k][w]) < SUBSET_SIZE, $sformatf(
+                "subset %0d window entry %0d is %0d, beyond the subset", k, w, dut_window[k][w]));
+        end
+      end
+      check(forced_q.size() == 0 && !s_valid, "group of the emptied list renamed in time");
+    end
+    commit_pct = 100;
+    drain();
+  endtask
+
   // Random traffic under one set of knobs
   task automatic random_phase(string name, int cycles);
     $display("rename: random phase %s, %0d cycles", name, cycles);
@@ -1503,6 +1535,7 @@ module tb_rename
     test_checkpoint_limit();
     for (int k = 0; k < NUM_CLUSTERS; k++) test_kill_in_pick(k);
     for (int k = 0; k < NUM_CLUSTERS; k++) test_sched_room(k);
+    for (int k = 0; k < NUM_CLUSTERS; k++) test_reset_tail(k);
 
     default_knobs();
     random_phase("balanced", RANDOM_CYCLES / 6);
