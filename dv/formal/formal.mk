@@ -12,13 +12,17 @@ FORMAL_SCHED_SOURCES := rtl/fl_pkg.sv rtl/fl_wakeup.sv rtl/fl_sched_select.sv rt
 	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_sched.sv
 FORMAL_TAGS_SOURCES := rtl/fl_pkg.sv rtl/fl_lsu_pkg.sv rtl/fl_lsu_tags.sv \
 	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_lsu_tags.sv
+FORMAL_ROB_SOURCES := rtl/fl_pkg.sv rtl/fl_ram_1r1w.sv rtl/fl_rob_status.sv rtl/fl_rob_payload.sv rtl/fl_rob.sv \
+	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_rob.sv
 
 # Proof tasks of each .sby file
-FORMAL_RENAME_TASKS := $(foreach size,40 41,$(foreach subset,0 1 2 3,conserve$(size)_$(subset)) map$(size))
+FORMAL_RENAME_TASKS := conserve40 conserve41 count40 count41 map40 map41
 FORMAL_SCHED_TASKS := progress
 FORMAL_TAGS_TASKS := pool
+FORMAL_ROB_TASKS := commit
 
-.PHONY: formal-rename formal-sched formal-lsu-tags formal-sim-rename formal-sim-sched formal-sim-lsu-tags
+.PHONY: formal-rename formal-sched formal-lsu-tags formal-rob formal-sim-rename formal-sim-sched \
+	formal-sim-lsu-tags formal-sim-rob
 
 formal-rename: $(addprefix formal-rename-,$(FORMAL_RENAME_TASKS))
 	@echo "formal: rename proofs passed"
@@ -28,6 +32,9 @@ formal-sched: $(addprefix formal-sched-,$(FORMAL_SCHED_TASKS))
 
 formal-lsu-tags: $(addprefix formal-lsu_tags-,$(FORMAL_TAGS_TASKS))
 	@echo "formal: cache tag pool proofs passed"
+
+formal-rob: $(addprefix formal-rob-,$(FORMAL_ROB_TASKS))
+	@echo "formal: reorder buffer proofs passed"
 
 # Run one proof task. SymbiYosys returns non-zero on a failed or unfinished proof.
 define formal_task
@@ -42,6 +49,7 @@ endef
 $(foreach task,$(FORMAL_RENAME_TASKS),$(eval $(call formal_task,rename,$(task))))
 $(foreach task,$(FORMAL_SCHED_TASKS),$(eval $(call formal_task,sched,$(task))))
 $(foreach task,$(FORMAL_TAGS_TASKS),$(eval $(call formal_task,lsu_tags,$(task))))
+$(foreach task,$(FORMAL_ROB_TASKS),$(eval $(call formal_task,rob,$(task))))
 
 # Random simulation of the wrappers, with the unit assertions and the concurrent forms of the
 # checks enabled
@@ -75,4 +83,15 @@ formal-sim-lsu-tags:
 		$(BUILD)/formal_lsu_tags/Vformal_lsu_tags $(SIM_RUN_FLAGS) +verilator+seed+$$seed; \
 	done
 
-FORMAL_TESTS += formal-sim-rename formal-sim-sched formal-sim-lsu-tags formal-rename formal-sched formal-lsu-tags
+formal-sim-rob:
+	@echo "formal-sim: building the reorder buffer wrapper"
+	$(call verilate,formal_rob,fv_rob_sim,$(FORMAL_ROB_SOURCES) $(FORMAL_DIR)/fv_rob_sim.sv,)
+	@set -e; for seed in $(FORMAL_SEEDS); do \
+		echo "formal-sim: reorder buffer seed $$seed"; \
+		$(BUILD)/formal_rob/Vformal_rob $(SIM_RUN_FLAGS) +verilator+seed+$$seed; \
+	done
+
+# The wrappers under random stimulus run in make test, so that every check also runs as a
+# concurrent assertion in CI
+UNIT_TESTS += formal-sim-rename formal-sim-sched formal-sim-lsu-tags formal-sim-rob
+FORMAL_TESTS += formal-rename formal-sched formal-lsu-tags formal-rob

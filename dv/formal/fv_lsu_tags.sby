@@ -4,6 +4,7 @@ pool
 [options]
 mode prove
 depth 3
+timeout 300
 
 [engines]
 smtbmc bitwuzla

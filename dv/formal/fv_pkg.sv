@@ -109,6 +109,27 @@ package fv_pkg;
   localparam int TAGS_STATE = 3;
   localparam int TAGS_CHECKS = 4;
 
+  // Reorder buffer environment, one cycle of free choices
+  typedef struct packed {
+    logic alloc;
+    logic [SLOT_W-1:0] alloc_last;
+    logic [RENAME_WIDTH-1:0] must_be_oldest;
+    logic track;
+    logic [SLOT_W-1:0] track_slot;
+    logic [NUM_CLUSTERS*(ALU_PORTS+1)-1:0] complete;
+    logic [NUM_CLUSTERS*(ALU_PORTS+1)-1:0][ROB_IDX_W-1:0] complete_offset;
+    logic kill;
+    logic [ROB_IDX_W-1:0] kill_offset;
+    logic flush;
+  } rob_choice_t;
+
+  // Reorder buffer checks, one bit each
+  localparam int ROB_ORDER = 0;
+  localparam int ROB_TAIL = 1;
+  localparam int ROB_RETIRED = 2;
+  localparam int ROB_PROGRESS = 3;
+  localparam int ROB_CHECKS = 4;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

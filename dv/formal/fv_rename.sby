@@ -1,32 +1,30 @@
 [tasks]
-conserve40_0
-conserve40_1
-conserve40_2
-conserve40_3
+conserve40
+conserve41
+count40
+count41
 map40
-conserve41_0
-conserve41_1
-conserve41_2
-conserve41_3
 map41
 
 [options]
 mode bmc
-depth 4
+conserve40: depth 4
+conserve41: depth 4
+count40: depth 5
+count41: depth 5
+map40: depth 4
+map41: depth 4
+timeout 600
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-conserve40_0: read_slang --ignore-assertions -G SUBSET_SIZE=40 -G FOCUS_FIXED=1 -G FOCUS_SUBSET=0 -G CHECKS=799 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
-conserve40_1: read_slang --ignore-assertions -G SUBSET_SIZE=40 -G FOCUS_FIXED=1 -G FOCUS_SUBSET=1 -G CHECKS=799 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
-conserve40_2: read_slang --ignore-assertions -G SUBSET_SIZE=40 -G FOCUS_FIXED=1 -G FOCUS_SUBSET=2 -G CHECKS=799 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
-conserve40_3: read_slang --ignore-assertions -G SUBSET_SIZE=40 -G FOCUS_FIXED=1 -G FOCUS_SUBSET=3 -G CHECKS=799 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
+conserve40: read_slang --ignore-assertions -G SUBSET_SIZE=40 -G CHECKS=799 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
+conserve41: read_slang --ignore-assertions -G SUBSET_SIZE=41 -G CHECKS=799 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
+count40: read_slang --ignore-assertions -G SUBSET_SIZE=40 -G ROB_ENTRIES=24 -G CHECKS=4 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
+count41: read_slang --ignore-assertions -G SUBSET_SIZE=41 -G ROB_ENTRIES=24 -G CHECKS=4 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
 map40: read_slang --ignore-assertions -G SUBSET_SIZE=40 -G CHECKS=992 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
-conserve41_0: read_slang --ignore-assertions -G SUBSET_SIZE=41 -G FOCUS_FIXED=1 -G FOCUS_SUBSET=0 -G CHECKS=799 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
-conserve41_1: read_slang --ignore-assertions -G SUBSET_SIZE=41 -G FOCUS_FIXED=1 -G FOCUS_SUBSET=1 -G CHECKS=799 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
-conserve41_2: read_slang --ignore-assertions -G SUBSET_SIZE=41 -G FOCUS_FIXED=1 -G FOCUS_SUBSET=2 -G CHECKS=799 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
-conserve41_3: read_slang --ignore-assertions -G SUBSET_SIZE=41 -G FOCUS_FIXED=1 -G FOCUS_SUBSET=3 -G CHECKS=799 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
 map41: read_slang --ignore-assertions -G SUBSET_SIZE=41 -G CHECKS=992 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
 read_slang --top fv_rename_proof fl_pkg.sv fv_pkg.sv fv_rename_proof.sv
 prep -top fv_rename_proof

@@ -4,6 +4,7 @@ progress
 [options]
 mode prove
 depth 4
+timeout 900
 
 [engines]
 smtbmc bitwuzla

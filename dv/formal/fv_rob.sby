@@ -1,0 +1,25 @@
+[tasks]
+commit
+
+[options]
+mode bmc
+depth 7
+timeout 1800
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --ignore-assertions --top fv_rob fl_pkg.sv fl_ram_1r1w.sv fl_rob_status.sv fl_rob_payload.sv fl_rob.sv fv_pkg.sv fv_rob.sv
+read_slang --top fv_rob_proof fl_pkg.sv fv_pkg.sv fv_rob_proof.sv
+prep -top fv_rob_proof
+
+[files]
+rtl/fl_pkg.sv
+rtl/fl_ram_1r1w.sv
+rtl/fl_rob_status.sv
+rtl/fl_rob_payload.sv
+rtl/fl_rob.sv
+dv/formal/fv_pkg.sv
+dv/formal/fv_rob.sv
+dv/formal/fv_rob_proof.sv
