@@ -1,12 +1,13 @@
 Formal proofs
 =============
 
-Two properties of the back end are proved with SymbiYosys at small sizes: conservation of physical registers in
-rename and its free lists, and progress of the cluster scheduler. Each proof drives the unit from a formal wrapper in
-``dv/formal``. The wrapper builds every port value that the unit sees from free inputs, in the way the neighboring
-units may legally drive it, keeps the shadow state that the checks need, and computes one result bit per check. A
-small proof top asserts those bits out of reset. The same wrapper also carries each check as a concurrent assertion,
-and ``make formal`` runs it under Verilator with random inputs, so every property is checked in both forms.
+Four properties of the back end are proved with SymbiYosys, at small sizes where the unit has a size parameter:
+conservation of physical registers in rename and its free lists, progress of the cluster scheduler, exclusive
+ownership of the cache tags in the LSU, and commit order in the reorder buffer. Each proof drives the unit from a
+formal wrapper in ``dv/formal``. The wrapper builds every port value that the unit sees from free inputs, in the way
+the neighboring units may legally drive it, keeps the shadow state that the checks need, and computes one result bit
+per check. A small proof top asserts those bits out of reset. The same wrapper also carries each check as a concurrent
+assertion, and ``make test`` runs it under Verilator with random inputs, so every property is checked in both forms.
 
 The unit RTL is read with its own assertions ignored, because the Yosys front end accepts only immediate assertions
 and single-expression ``assert property`` statements. The unit assertions still run in the Verilator runs of the
@@ -21,15 +22,28 @@ Running the proofs
    * - Target
      - What it runs
    * - ``make formal``
-     - every target below
+     - every proof below except ``make formal-rename-deep``
    * - ``make formal-rename``
-     - the rename proofs, one SymbiYosys task per subset size and focus subset (``dv/formal/fv_rename.sby``)
+     - the rename proofs, one SymbiYosys task per subset size and check set (``dv/formal/fv_rename.sby``)
+   * - ``make formal-rename-deep``
+     - the rename count check at depth 5, outside ``make formal`` because it does not finish in time
    * - ``make formal-sched``
      - the scheduler proof (``dv/formal/fv_sched.sby``)
+   * - ``make formal-lsu-tags``
+     - the cache tag pool proof (``dv/formal/fv_lsu_tags.sby``)
+   * - ``make formal-rob``
+     - the reorder buffer proof (``dv/formal/fv_rob.sby``)
    * - ``make formal-sim-rename``
-     - the rename wrapper under Verilator at SUBSET_SIZE 40 and 41, 5,000 random cycles on two seeds
+     - the rename wrapper under Verilator at SUBSET_SIZE 40 and 41, 5,000 random cycles on two seeds, in ``make test``
    * - ``make formal-sim-sched``
-     - the scheduler wrapper under Verilator, 5,000 random cycles on two seeds
+     - the scheduler wrapper under Verilator, 5,000 random cycles on two seeds, in ``make test``
+   * - ``make formal-sim-lsu-tags``
+     - the cache tag pool wrapper under Verilator, 5,000 random cycles on two seeds, in ``make test``
+   * - ``make formal-sim-rob``
+     - the reorder buffer wrapper under Verilator, 5,000 random cycles on two seeds, in ``make test``
+
+Every task has a time limit in its ``.sby`` file. A task that runs out of time, or ends without a pass, fails
+``make formal``.
 
 Each proof writes its SymbiYosys directory and log under ``build/formal``. A failed proof prints the end of its log,
 which names the failing check and the trace file.
@@ -101,17 +115,25 @@ constants in the proof, so a pass covers every register. In simulation they chan
    * - ``RENAME_OLD_PRD``
      - every ``old_prd`` in DS for the focus architectural register is its previous mapping
 
-The first seven checks form the conservation proof, run once per size and per focus subset. The last three, with
-``RENAME_DISPATCH`` and ``RENAME_CHECKPOINT``, form the mapping proof, run once per size with any focus register.
+The first seven checks form the conservation proof, run once per size with any focus register, so one task covers
+all four subsets. The last three, with ``RENAME_DISPATCH`` and ``RENAME_CHECKPOINT``, form the mapping proof, also run
+once per size with any focus register.
 
-The rename proofs are bounded. Every task checks all traces of depth 4 from reset, that is reset and the three cycles
-after it, in which a group can be renamed, reach DS and enter the shadow ROB, commit, flush and save or restore a
-checkpoint. Depth 5 takes more than four minutes per task on a loaded machine, so it stays out of ``make formal``. The
-checks are written as an inductive set, but k-induction of depth 1 over the conservation checks gave no answer after
-30 minutes with Bitwuzla, Yices and Boolector, and ABC PDR did not converge in 10 minutes. The step from
-one cycle to the next relates the pointers and contents of a 40- or 48-slot ring to a 40-entry shadow ROB, eight
-releases and a window shift, which the solvers do not settle in that time. Long runs of the same checks come from
-``make formal-sim-rename``, which drains every free list to zero and refills it, with flushes, restores and a reset in
+The rename proofs are bounded. The conservation and mapping tasks check all traces of depth 4 from reset, that is
+reset and the three cycles after it, in which a group can be renamed, reach DS and enter the shadow ROB, commit,
+flush and save or restore a checkpoint. A fault in the release count first shows one cycle later, when the free list
+takes back the registers that a commit releases, so ``make formal`` does not reach it. ``make formal-rename-deep``
+runs ``RENAME_COUNT`` alone on all traces of depth 5 (tasks ``count40`` and ``count41``), with a shadow ROB of 24
+entries, since at most two groups enter it within that depth. It finds the release-count fault at step 4, but on
+the correct RTL it gave no answer within 9 minutes per task on the loaded machine, and neither did all seven checks
+at depth 5 within 12 minutes, Yices in place of Bitwuzla, or the count of one subset alone. It is therefore not part
+of ``make formal``.
+
+The checks are written as an inductive set, but k-induction of depth 1 over the conservation checks gave no answer
+after 30 minutes with Bitwuzla, Yices and Boolector, and ABC PDR did not converge in 10 minutes. The step from one
+cycle to the next relates the pointers and contents of a 40- or 48-slot ring to a 40-entry shadow ROB, eight releases
+and a window shift, which the solvers do not settle in that time. Long runs of the same checks come from ``make
+formal-sim-rename``, which drains every free list to zero and refills it, with flushes, restores and a reset in
 mid-traffic.
 
 Scheduler progress
@@ -173,10 +195,92 @@ a multiply killed in its select cycle keeps its result slot without showing at t
 divider free. With the toggling multiply slot, an ALU, branch or memory micro-op is therefore selected within 8
 cycles of becoming ready and leaves on its issue port one cycle later.
 
+Cache tag pool
+--------------
+
+The wrapper ``fv_lsu_tags`` instantiates ``fl_lsu_tags`` at its only size, 16 tags and 4 cache lanes. It depends on
+these ports of the unit: ``o_lane_free``, ``o_lane_tag``, ``i_take``, ``i_owner``, ``i_resp_valid``, ``i_resp``,
+``o_resp``, ``i_branch`` (``kill`` and ``lq_tail``) and ``i_flush``, and on the registers ``busy_r``, ``drop_r`` and
+``owner_r`` for the induction.
+
+Environment
+~~~~~~~~~~~
+
+* Any lane that offers a tag may take it, with any owner (load, store, AMO or SC, either half, any queue position).
+* The cache answers only tags that it holds, each on one lane at most, in any order and after any delay.
+* A branch kill with any LQ bound and a flush may come in any cycle, also in the cycle of a take.
+
+Checks
+~~~~~~
+
+The wrapper follows every request from its take to its response. A load is killed by a flush or by a kill whose bound
+is at or before it, an AMO or SC only by a flush, and a committed store never.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Check
+     - Statement
+   * - ``TAGS_OFFER``
+     - a tag offered on a lane is held by no request, and no tag is offered on two lanes
+   * - ``TAGS_COUNT``
+     - the lanes that offer a tag are the lowest ones, as many as there are idle tags up to 4, so no tag is lost
+   * - ``TAGS_RESPONSE``
+     - a response is delivered exactly when its request was not killed before it arrived, with the owner's queue
+       index, half, store and atomic bits, and the cache's data and error
+   * - ``TAGS_STATE``
+     - the busy, drop and owner registers of every tag match the request that holds it
+
+The proof is unbounded: k-induction of depth 3 closes for all four checks.
+
+Reorder buffer
+--------------
+
+The wrapper ``fv_rob`` instantiates ``fl_rob`` with its status and payload at the default size of 224 entries, since
+the unit has no size parameter. It depends on these ports: ``i_alloc_valid``, ``i_alloc_count``, ``o_tail``,
+``o_free``, ``i_dispatch_valid``, ``i_dispatch_slot_valid``, ``i_dispatch_uop`` (``cls``, ``op``, ``first``,
+``last``, ``must_be_oldest``, ``rob_id`` and ``pc``), ``i_complete_alu``, ``i_complete_mem``, ``o_trace``,
+``o_commit``, ``o_retired``, ``i_branch`` (``kill`` and ``rob_id``) and ``i_flush``. The trap, interrupt, store-drain
+and privilege inputs are tied off.
+
+Environment
+~~~~~~~~~~~
+
+* A group of one to eight ALU micro-ops is allocated when ``o_free`` has room and dispatched in the next cycle. Any
+  of them may be marked must-be-oldest.
+* The twelve completion ports complete any written entries that have not retired, in any order and more than once.
+* A branch kill after any written entry that has not committed, and a flush, may come in any cycle.
+
+Checks
+~~~~~~
+
+The environment may track one micro-op as its group is allocated, through bit 0 of its PC, with a generation number
+in the bits above it so that an earlier tracked micro-op cannot be taken for it. Any micro-op may be the tracked one,
+so a pass covers every entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Check
+     - Statement
+   * - ``ROB_ORDER``
+     - the commit slots in use form a prefix, and the tracked micro-op commits once, completed, in the slot that
+       equals the number of live entries older than it. Once killed or flushed it never commits.
+   * - ``ROB_TAIL``
+     - ``o_tail`` is the position after the youngest live entry
+   * - ``ROB_RETIRED``
+     - ``o_retired`` counts the instructions committed in the cycle
+   * - ``ROB_PROGRESS``
+     - a completed tracked micro-op at the head commits within 2 cycles, unless a kill or flush comes first
+
 Results
 -------
 
-Run times are for one task on the shared 8-core machine under the load of other builds.
+Each task was run with ``make formal`` or its own target on the shared 8-core machine, under a load average of
+about 20 from other builds. The wall-clock time is what the time limit in the ``.sby`` file is checked against, and the
+process time is the CPU time of SymbiYosys and its solvers.
 
 .. list-table::
    :header-rows: 1
@@ -185,22 +289,51 @@ Run times are for one task on the shared 8-core machine under the load of other 
      - Tasks
      - Mode
      - Result
-     - Time per task
+     - Wall clock per task
+     - Process time per task
    * - rename conservation
-     - SUBSET_SIZE 40 and 41, focus subsets 0 to 3
+     - SUBSET_SIZE 40 and 41, any focus register
      - bounded, depth 4
      - pass
-     - 47 to 64 s
+     - 5 min 17 s to 5 min 24 s
+     - 84 s
    * - rename mapping
-     - SUBSET_SIZE 40 and 41
+     - SUBSET_SIZE 40 and 41, any focus register
      - bounded, depth 4
      - pass
-     - 67 to 73 s
+     - 3 min 57 s to 4 min 5 s
+     - 72 to 77 s
+   * - rename count (``make formal-rename-deep``)
+     - SUBSET_SIZE 40 and 41, ``RENAME_COUNT`` alone
+     - bounded, depth 5
+     - no answer, stopped by hand
+     - more than 8 min
+     - not measured
    * - scheduler progress
      - SCHED_DEPTH 8, cluster 1
      - k-induction, depth 4
      - pass (unbounded)
-     - 2 to 5 min
+     - 14 min 27 s
+     - 3 min 59 s
+   * - cache tag pool
+     - 16 tags, 4 lanes
+     - k-induction, depth 3
+     - pass (unbounded)
+     - 16 s
+     - 8 s
+   * - reorder buffer commit order
+     - 224 entries
+     - bounded, depth 7
+     - pass
+     - 4 min 27 s
+     - 74 s
+
+The time limits are 900 s for each rename task and for the reorder buffer, 1,500 s for the scheduler and 300 s for
+the tag pool. ``make -j 2 formal`` runs the seven tasks two at a time. They were run in three make invocations, whose
+wall-clock times per task add up to about 38 minutes, so about 19 minutes for ``make -j 2 formal`` under that load,
+against the 5 minutes planned. The process times add up to about 10.6 minutes, or 5.3 minutes on two otherwise idle
+cores. The reorder buffer proof was also run once at depth 9, where an entry allocated after a kill can commit. It
+passed in 16 min 33 s (6 min 24 s of process time) and stays out of ``make formal`` for its time.
 
 Fault checks
 ------------
@@ -234,7 +367,7 @@ are not part of the design or of CI.
      - ``RENAME_OLD_PRD`` at step 2
    * - ``fl_freelist``
      - the free count ignores the releases of a commit
-     - conservation, depth 6
+     - count check alone, depth 5
      - ``RENAME_COUNT`` at step 4 (not reached at depth 4)
    * - ``fl_sched``
      - a new entry is made older than the entries it joins
@@ -244,17 +377,33 @@ are not part of the design or of CI.
      - an issued entry stays valid
      - scheduler, depth 20
      - ``SCHED_HELD`` at step 4
+   * - ``fl_lsu_tags``
+     - a kill does not mark an outstanding load's response for dropping
+     - cache tag pool, depth 8
+     - ``TAGS_RESPONSE`` at step 3
+   * - ``fl_lsu_tags``
+     - a load killed in the cycle of its take keeps its response
+     - cache tag pool, depth 8
+     - ``TAGS_RESPONSE`` at step 2
+   * - ``fl_lsu_tags``
+     - tag 3 is never offered once idle
+     - cache tag pool, depth 8
+     - ``TAGS_COUNT`` at step 4
+   * - ``fl_rob``
+     - the committing run does not stop at the branch in a kill cycle
+     - reorder buffer, depth 9 (step 5 is within depth 7)
+     - a check at step 5, and ``ROB_ORDER`` in the Verilator run of the wrapper
 
-The scheduler faults were run as bounded proofs with only the named check enabled, so that each failure comes with a
-trace from reset. The full k-induction does not pass on either copy. The release-count fault and the issued-entry
+The scheduler and cache tag pool faults were run as bounded proofs with only the named check enabled, so that each
+failure comes with a trace from reset. The full k-induction does not pass on either copy. The release-count fault and the issued-entry
 fault also stop the Verilator runs of the wrappers, through the concurrent forms of ``RENAME_COUNT`` and
-``SCHED_FIELDS``.
+``SCHED_FIELDS``, and so does the second tag pool fault, through ``TAGS_STATE``.
 
 What is not proved
 ------------------
 
-* Rename conservation and mapping beyond depth 4 from reset. The random runs of the wrapper cover long traces but are
-  not a proof.
+* Rename conservation and mapping beyond depth 4 from reset, and the count check beyond depth 5. The random runs of
+  the wrapper cover long traces but are not a proof.
 * More than 40 writers in flight. The shadow ROB of the rename wrapper holds 40 writers, enough to empty any one free
   list, but not every state with many registers of all four subsets in flight.
 * Checkpoint restores other than to the one checkpoint the wrapper holds. Restoring an older checkpoint while a
@@ -266,3 +415,12 @@ What is not proved
   slot and the divider are offered depends on the multiplier and divider pair.
 * Wakeup of any micro-op other than the tracked one, the read-lane assignment, and the scheduler's freed and occupancy
   outputs beyond the occupancy count used by the environment.
+* Cache tag pool sizes other than 16 tags and 4 lanes, and the requests that the LSU makes. The wrapper takes any
+  request that a lane offers, so the LQ and SQ side of a tag (which entry asks, and when) is left to ``make
+  test-lsu``. A reset with requests outstanding is not part of the proof, because the neighbors abandon them.
+* Reorder buffer commit order beyond depth 7 from reset in ``make formal``, and any ROB size other than 224 entries.
+  Within that depth a group can be allocated, dispatched, completed and committed, or killed or flushed first, but
+  an entry allocated after a kill cannot yet commit, and the buffer never fills. The random runs of the wrapper fill
+  it and run 5,000 cycles.
+* Reorder buffer traps, interrupts, replays, serializing and system micro-ops, stores waiting for the drain, and
+  cracked instructions. The wrapper dispatches ALU micro-ops only, and ``make test-rob`` covers the rest.

@@ -114,10 +114,14 @@ Targets and measurements
    * - Coverage
      - No coverage target exists yet. It joins CI once every unit runs at the top level.
    * - Formal proofs
-     - ``make formal`` proves scheduler progress without bound, but register conservation in rename only to depth 4,
-       because induction did not close. A fault in the release count shows only at depth 6. The proofs read the RTL
-       with its own assertions ignored, because ``read_slang`` does not take the ``|->`` and ``|=>`` forms that
-       several units use. ``make formal`` is not part of CI yet.
+     - ``make formal`` proves scheduler progress and the cache tag pool without bound, but register conservation in
+       rename only to depth 4, because induction did not close. A fault in the release count shows only at depth 5,
+       and ``make formal-rename-deep``, which runs the count check to depth 5, gave no answer within 8 minutes per
+       task, so ``make formal`` does not reach that fault. The reorder buffer proof is bounded at depth 7 and runs at
+       the full 224 entries, because ``fl_rob`` has no size parameter. Under the load of the shared machine
+       ``make -j 2 formal`` takes about 19 minutes, against the 5 minutes planned (about 5.3 minutes of process time
+       on two cores). The proofs read the RTL with its own assertions ignored, because ``read_slang`` does not take
+       the ``|->`` and ``|=>`` forms that several units use.
 
 Weaknesses found by review
 --------------------------
@@ -136,12 +140,10 @@ Weaknesses found by review
      - Waived. It selects a bit beyond the declared width of the steering bias's rank counter. Simulation reads that
        bit as 0, so no test can see the fault, and eqy cannot prove it equivalent because the bit is undefined for
        synthesis.
-   * - Planted faults 2, 15, 19, 33 and 46
+   * - Planted faults 15, 19 and 46
      - They survive their tests and are listed in the fault table's ``known`` column, which ``make mutants`` reports
        without running. Faults 15 and 19 look equivalent on reading (a register only an assertion reads, and an
-       array declaration widened past the entries used), but eqy did not prove them. Fault 46 sets the LQ's
+       array declaration widened past the entries used), but eqy did not close the proof on ``fl_cluster``, and
+       on ``fl_rob`` its partition step alone ran for more than 18 minutes without ending. Fault 46 sets the LQ's
        replay-sent flag at allocation, but the flag is read only after the load's completion, which rewrites it, so
        it also looks equivalent on reading and has not been given to eqy.
-       Fault 33 lets one lane of the decode compaction network read past its end, which simulation reads as empty.
-       Fault 2 fills one more free-list ring slot at reset, just past the tail, where nothing reads it before a
-       release overwrites it.

@@ -28,7 +28,8 @@ Make targets
    * - ``make mutants``
      - the planted faults of ``dv/mutants/mutants.tsv``, each on a copy of the tree against its test
    * - ``make formal``
-     - the SymbiYosys proofs of the formal chapter and their wrappers under random stimulus, outside CI
+     - the SymbiYosys proofs of the formal chapter, outside CI. The same wrappers run under random stimulus in
+       ``make test``.
    * - ``make model``
      - the Murphi models of the load-store chapter, outside CI
    * - ``make synth``
@@ -58,7 +59,8 @@ Unit tests
      - ``fl_rename``, ``fl_rename_group``, ``fl_freelist``, ``fl_map_table``, ``fl_busy_table``, ``fl_ckpt``
      - every renamed field against a model, no register handed out twice, conservation per subset every cycle, sizes
        40, 41, 44, 88, 100 and 128, a group that waits for registers, LQ, SQ or a checkpoint, branch masks and
-       clears, 2 to 16 checkpoints, flush, and a kill while an exact-count pick waits in R
+       clears, 2 to 16 checkpoints, flush, a kill while an exact-count pick waits in R, and each list emptied from
+       reset with every window entry inside the subset
    * - ``test-recover``
      - ``fl_recover``, ``fl_ckpt``
      - oldest-first pick among up to four mispredicts against a model, clears of correct branches older than the
@@ -107,6 +109,10 @@ Unit tests
    * - ``refmodel-priv``
      - reference model
      - the recovery and corner-case programs that run in user mode, against the QEMU log
+   * - ``formal-sim-rename``, ``formal-sim-sched``, ``formal-sim-lsu-tags``, ``formal-sim-rob``
+     - the formal wrappers of ``fl_rename``, ``fl_sched``, ``fl_lsu_tags`` and ``fl_rob``
+     - every check of the formal chapter as a concurrent assertion, with the unit's own assertions, over 5,000 random
+       cycles on two seeds with a reset in mid-traffic
 
 Top-level tests
 ---------------
@@ -552,3 +558,53 @@ and resets. To repeat one run, start ``build/lsu_default/Vlsu_default +test=NAME
    * - ``lsu_sfence_drain``
      - run at the top level in ``make top-sfence-drain``, because SFENCE.VMA and the DTLB flush belong to the CSR
        unit, outside ``fl_lsu``
+
+Design review coverage
+----------------------
+
+The table below pairs each row of the design review with the tests that exercise its failing case. A test is named
+only where its stimulus builds the case and its checker would see the failure. Two rows have no test, and two more
+are covered only by a measurement that reports a figure and fails on nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Review case
+     - Covered by
+   * - Older store and younger load to one address in the search stage on two clusters in one cycle
+     - ``lsu_same_cycle_store_load_hit`` and ``lsu_same_cycle_store_load_miss`` in ``make test-lsu``
+   * - Interrupt after a head SC or AMO was sent, and a woken WFI
+     - ``make top-corner-irq-atomic`` for the AMO and SC, and ``corner_irq_wfi`` in ``make top-corner-irq`` for the
+       WFI
+   * - Reset with a miss outstanding, and a new load that reuses its tag
+     - ``lsu_reset_outstanding`` in ``make test-lsu`` and ``make top-reset-miss``
+   * - Eight releases at the ring's end reaching one bank twice with 44 or 100 registers per subset
+     - ``make test-rename`` at SUBSET_SIZE 44 and 100, where the free list's bank assertion is on
+   * - Killed wrong-path load holding its LQ entry until a late response
+     - ``lsu_kill_late_response`` in ``make test-lsu``, ``make top-rand-mem-wrong-path``, and ``make
+       formal-lsu-tags``, which proves that the response of a killed request is dropped and never reaches the
+       entry's next owner
+   * - Mispredict figure counted from a rename stage that is always flushed
+     - ``make top-mispredict`` measures the restart, and the kill-in-pick cases of ``make test-rename`` check the
+       restore in the kill cycle. The figure of 2 cycles is not met and stands on the known-issues list.
+   * - Steering chain of about 4.6 ns
+     - only ``make synth-steer``, outside CI. No test in ``make test`` checks timing.
+   * - Committed store that never drains while the program spins on loads
+     - ``lsu_store_then_spin`` in ``make test-lsu`` and ``make top-store-drain``
+   * - Register file, wakeup comparators and bypass muxes at about 42% of cell area
+     - none. The area split of ``make synth`` has not been measured.
+   * - Register-file subset, ROB and LSU too large for one layout run
+     - none. ``make pnr`` has not been run.
+   * - Kernel that starves cluster 3 under an occupancy-only bias
+     - only ``make top-unbalance``, which reports the unbalance degree of the kernel and fails on nothing
+   * - Load after an acquiring AMO reading data the lock protects
+     - ``lsu_acquire_forward`` in ``make test-lsu``
+   * - SFENCE.VMA neither waiting for the page-table store nor discarding younger translations
+     - ``make top-sfence-drain`` and ``make top-sfence-remap``
+   * - Two loads of one address returning values out of order around a remote write
+     - ``lsu_load_load_retry`` and ``lsu_load_load_forward`` in ``make test-lsu``
+   * - Owner of the LR/SC reservation, and remote writes to it
+     - ``lsu_lr_remote_write`` in ``make test-lsu``
+   * - Load after FENCE taking its bytes from the store queue early
+     - ``lsu_fence_forward`` in ``make test-lsu``

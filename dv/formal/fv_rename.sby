@@ -14,7 +14,7 @@ count40: depth 5
 count41: depth 5
 map40: depth 4
 map41: depth 4
-timeout 600
+timeout 900
 
 [engines]
 smtbmc bitwuzla

@@ -4,7 +4,7 @@ commit
 [options]
 mode bmc
 depth 7
-timeout 1800
+timeout 900
 
 [engines]
 smtbmc bitwuzla

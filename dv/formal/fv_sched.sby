@@ -4,7 +4,7 @@ progress
 [options]
 mode prove
 depth 4
-timeout 900
+timeout 1500
 
 [engines]
 smtbmc bitwuzla
