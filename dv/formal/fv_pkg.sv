@@ -86,6 +86,50 @@ package fv_pkg;
   localparam int SCHED_FIELDS = 5;
   localparam int SCHED_CHECKS = 6;
 
+  // Cache tag pool environment, one cycle of free choices
+  typedef struct packed {
+    logic [DC_LANES-1:0] take;
+    logic [DC_LANES-1:0] owner_store;
+    logic [DC_LANES-1:0] owner_atomic;
+    logic [DC_LANES-1:0] owner_half;
+    lsq_id_t [DC_LANES-1:0] owner_id;
+    logic [DC_LANES-1:0] resp_valid;
+    dc_tag_t [DC_LANES-1:0] resp_tag;
+    logic [DC_LANES-1:0] resp_error;
+    logic [DC_LANES-1:0][7:0] resp_data;
+    logic kill;
+    lsq_id_t kill_tail;
+    logic flush;
+  } tags_choice_t;
+
+  // Cache tag pool checks, one bit each
+  localparam int TAGS_OFFER = 0;
+  localparam int TAGS_COUNT = 1;
+  localparam int TAGS_RESPONSE = 2;
+  localparam int TAGS_STATE = 3;
+  localparam int TAGS_CHECKS = 4;
+
+  // Reorder buffer environment, one cycle of free choices
+  typedef struct packed {
+    logic alloc;
+    logic [SLOT_W-1:0] alloc_last;
+    logic [RENAME_WIDTH-1:0] must_be_oldest;
+    logic track;
+    logic [SLOT_W-1:0] track_slot;
+    logic [NUM_CLUSTERS*(ALU_PORTS+1)-1:0] complete;
+    logic [NUM_CLUSTERS*(ALU_PORTS+1)-1:0][ROB_IDX_W-1:0] complete_offset;
+    logic kill;
+    logic [ROB_IDX_W-1:0] kill_offset;
+    logic flush;
+  } rob_choice_t;
+
+  // Reorder buffer checks, one bit each
+  localparam int ROB_ORDER = 0;
+  localparam int ROB_TAIL = 1;
+  localparam int ROB_RETIRED = 2;
+  localparam int ROB_PROGRESS = 3;
+  localparam int ROB_CHECKS = 4;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage
