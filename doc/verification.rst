@@ -360,6 +360,34 @@ divide so that stores resolve after younger loads. Region A takes every access a
 on region B's page always has cause 13. LR and SC pairs never have a write to their doubleword between them, because
 QEMU and the block keep the reservation differently. Even seeds let the assembler compress.
 
+The forwarding programs below are written against the store-to-load forwarding rules of the load-store chapter.
+Store data comes from multiply and divide chains, so most stores have their address long before their data, and
+some addresses come from a divide, so a load or store can find its address after younger accesses have executed.
+No branch depends on a loaded value, because a load that is replayed could otherwise redirect fetch on a value
+that never commits.
+
+.. list-table:: Forwarding programs
+   :header-rows: 1
+
+   * - Program
+     - Cases
+   * - ``mem_fwd_merge.S``
+     - loads whose bytes come from two to eight older stores together (bytes and a halfword, the two words of a
+       doubleword, eight bytes stored from the top down), with and without an older store to the whole doubleword
+   * - ``mem_fwd_partial.S``
+     - the youngest older store covers part of the load and an older store or the cache the rest, a load with a late
+       address followed by younger stores over all or part of its bytes, which must not forward, and an older store
+       with a late address over part of an early load
+   * - ``mem_split.S``
+     - split loads and stores across a doubleword and across a page edge, each half of a split load filled by a
+       different store, and split stores nested inside each other
+   * - ``mem_sizes.S``
+     - every store size at every offset that stays inside the doubleword, each followed by every load size and sign
+       at all eight offsets, 56 loads per store, so that a full load queue waits on one store's data
+   * - ``mem_order.S``
+     - two loads of the same bytes around a store with late data or a late address, loads of the result of an AMO
+       (also at a late address and beside an older store), of a successful SC.D and SC.W, and after a failed SC
+
 .. list-table:: Memory targets
    :header-rows: 1
 
@@ -369,6 +397,13 @@ QEMU and the block keep the reservation differently. Even seeds let the assemble
    * - ``top-mem_ldst``, ``top-mem_amo``, ``top-mem_forward``, ``top-mem_load_rate``, ``top-lsu_store_then_spin``
      - the memory cases
      - the common stressed front end and cache
+   * - ``top-mem_fwd_merge``, ``top-mem_fwd_partial``, ``top-mem_split``, ``top-mem_sizes``, ``top-mem_order``
+     - the forwarding programs
+     - the common stressed front end and cache
+   * - ``top-lsu-forward``
+     - the forwarding programs
+     - an all-hit cache answering in one cycle, then the ``top-rand-mem`` stimulus with 8 banks (seed 11) and with one
+       bank (seed 12)
    * - ``top-rand-mem``
      - ``rand_mix_1`` to ``rand_mix_8``
      - cache stalls, misses up to 80 cycles, 8, 4, 2 or 1 banks, out-of-order answers, DTLB misses
@@ -382,6 +417,9 @@ QEMU and the block keep the reservation differently. Even seeds let the assemble
      - ``mem_ldst``, ``mem_forward``, ``rand_mix_1``, ``rand_mix_4``
      - as ``top-rand-mem``, with a 16-entry load queue and a 12-entry store queue, seed 9, and ``mem_forward`` again
        with seed 2
+   * - ``top-sweep-forward-s40d8``
+     - the forwarding programs
+     - as ``top-rand-mem``, with a 16-entry load queue and a 12-entry store queue, seed 13, each run to its end
    * - ``top-page-fault``
      - ``mem_ldst``, ``rand_mix_3``
      - the DTLB faults one data page, and the run ends at the load page fault
@@ -401,9 +439,10 @@ The default build has a 64-entry load queue and a 48-entry store queue, so ``top
 ranges.
 
 The size sweeps (``top-sweep-*``) run every program of their list against its golden trace, but only for its first
-800 instructions (2,000 in ``top-sweep-mem-s40d8``). Their builds are compiled without C++ optimization, and
-Verilator keeps every loop of more than four passes as a loop, which halves their C++. Every size of the sweep list
-is kept. The default build is optimized and fully unrolled, because it runs the long programs.
+800 instructions (2,000 in ``top-sweep-mem-s40d8``, and to the end in ``top-sweep-forward-s40d8``). Their builds are
+compiled without C++ optimization, and Verilator keeps every loop of more than four passes as a loop, which halves
+their C++. Every size of the sweep list is kept. The default build is optimized and fully unrolled, because it runs
+the long programs.
 
 .. list-table:: Cache, DTLB and reset settings
    :header-rows: 1

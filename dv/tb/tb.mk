@@ -237,9 +237,29 @@ TB_STORE_DRAIN_JOBS = $(call tb_job,top-store-drain,default,lsu_store_then_spin,
 top-store-drain: $(call tb_needs,default,lsu_store_then_spin)
 	@$(call tb_execute,top-store-drain,$(TB_STORE_DRAIN_JOBS),lsu_store_then_spin)
 
+# Forwarding programs with an all-hit cache answering in one cycle, and on a
+# busy cache with eight banks and with one
+TB_FORWARD_PROGS := mem_fwd_merge mem_fwd_partial mem_split mem_sizes mem_order
+TB_FORWARD_RUNS := $(foreach p,$(TB_FORWARD_PROGS),$(p)_hit $(p)_banks_8 $(p)_banks_1)
+TB_FORWARD_JOBS = $(foreach p,$(TB_FORWARD_PROGS), \
+	$(call tb_job,top-lsu-forward,default,$(p)_hit,$(p),$(TB_CLEAN) +dc_hit_latency=1) \
+	$(call tb_job,top-lsu-forward,default,$(p)_banks_8,$(p),$(TB_RAND_MEM_STRESS) +dc_banks=8 +seed=11) \
+	$(call tb_job,top-lsu-forward,default,$(p)_banks_1,$(p),$(TB_RAND_MEM_STRESS) +dc_banks=1 +seed=12))
+.PHONY: top-lsu-forward
+top-lsu-forward: $(call tb_needs,default,$(TB_FORWARD_PROGS))
+	@$(call tb_execute,top-lsu-forward,$(TB_FORWARD_JOBS),$(TB_FORWARD_RUNS))
+
+# The same programs with the smallest load and store queues, run to the end
+TB_SWEEP_FORWARD_JOBS = $(foreach p,$(TB_FORWARD_PROGS),$(call tb_job,top-sweep-forward-s40d8,s40d8, \
+	$(p),$(p),$(TB_RAND_MEM_STRESS) +seed=13))
+.PHONY: top-sweep-forward-s40d8
+top-sweep-forward-s40d8: $(call tb_needs,s40d8,$(TB_FORWARD_PROGS))
+	@$(call tb_execute,top-sweep-forward-s40d8,$(TB_SWEEP_FORWARD_JOBS),$(TB_FORWARD_PROGS))
+
 # Memory targets in make test
 TOP_TESTS += top-lsu-stress top-page-fault top-reset-miss top-rand-mem top-rand-mem-wrong-path \
-	top-sweep-mem-s40d8 top-load-rate top-store-drain
+	top-sweep-mem-s40d8 top-load-rate top-store-drain \
+	top-lsu-forward top-sweep-forward-s40d8
 
 # Expected failures, each with its reason, reported by test-known
 KNOWN_FAIL_TESTS := $(PRIV_KNOWN_FAIL)
