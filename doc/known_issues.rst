@@ -50,11 +50,14 @@ Targets and measurements
        ``corner_pick`` and the three runs of ``make top-corner-pick``, ``corner_irq_atomic``, ``corner_sc_wrong_path``,
        ``priv_csr`` (its own target and ``make top-priv``), ``priv_exc`` (``make top-priv``), and ``mem_ldst``,
        ``mem_amo`` and ``mem_forward`` (their own targets, ``make top-lsu-stress``, ``make top-reset-miss`` and ``make
-       top-sweep-mem-s40d8``). It reports 87.5% and 100% for ``dyadic_same`` (its own target and ``make
+       top-sweep-mem-s40d8``). The forwarding programs ``mem_fwd_merge``, ``mem_fwd_partial``, ``mem_split``,
+       ``mem_sizes`` and ``mem_order`` report 100% in their own targets, ``make top-lsu-forward`` and ``make
+       top-sweep-forward-s40d8``, except three runs at 66.7% (``mem_split`` with the all-hit cache and in the sweep,
+       ``mem_order`` with eight banks). It reports 87.5% and 100% for ``dyadic_same`` (its own target and ``make
        top-sweep-s44``), 92.3% for ``corner_irq_fault`` under ``make top-corner-irq``, and 90.6% for ``jalr_1`` under
        ``make top-br-jalr``. The chains, ``swap_forms``, ``dyadic_same`` and ``corner_pick`` are dependent sequences
        or fill one subset on purpose, so their sources fix the cluster and the bias cannot move them. The memory,
-       privileged and corner programs are short directed programs of three to thirteen groups of 128, mostly address
+       privileged and corner programs are short directed programs of three to nineteen groups of 128, mostly address
        chains from one base register or multiply chains ahead of a serializing instruction. ``br_jalr`` loops over a
        short body of jumps through a table whose address and index registers each allow only their read pair.
    * - Load rate at the top level
@@ -72,6 +75,13 @@ Targets and measurements
        memory issue ports and the split over clusters are not the limit. Note that the figure counts cycles from
        the program's first commit, pipeline fill included, so a back end with no stall at all would still report
        slightly less than 4.00.
+   * - Replays behind stores with late data
+     - ``make top-lsu-forward`` measures 1,218 replay redirects for the 2,476 instructions of ``mem_sizes`` with an
+       all-hit cache, and 0.05 instructions per cycle. A store sends its address together with its data, and loads do
+       not wait for older store addresses, so a younger load of the same bytes that ran before the store's data was
+       ready is marked when the store executes. How the replays divide between this check and the load order check
+       at acceptance has not been measured. The results are correct, but a program that stores a multiply result and
+       reads it back soon after runs at the replay rate.
    * - CI time
      - The requirement aims at ten minutes for lint, test and elab. On a clean clone with an empty HOME on an 8-core
        machine with little else running, ``.ci/run`` took 17 min 10 s for ``make -j4 elab lint test JOBS=2``. Most of

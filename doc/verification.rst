@@ -403,7 +403,8 @@ that never commits.
    * - ``top-lsu-forward``
      - the forwarding programs
      - an all-hit cache answering in one cycle, then the ``top-rand-mem`` stimulus with 8 banks (seed 11) and with one
-       bank (seed 12)
+       bank (seed 12), and every program except ``mem_sizes`` with that stimulus and 50% of branches mispredicted
+       (seed 14), so that wrong-path stores are killed
    * - ``top-rand-mem``
      - ``rand_mix_1`` to ``rand_mix_8``
      - cache stalls, misses up to 80 cycles, 8, 4, 2 or 1 banks, out-of-order answers, DTLB misses
@@ -420,6 +421,7 @@ that never commits.
    * - ``top-sweep-forward-s40d8``
      - the forwarding programs
      - as ``top-rand-mem``, with a 16-entry load queue and a 12-entry store queue, seed 13, each run to its end
+       except ``mem_sizes``, which stops after its first pass of 1,250 instructions
    * - ``top-page-fault``
      - ``mem_ldst``, ``rand_mix_3``
      - the DTLB faults one data page, and the run ends at the load page fault
@@ -439,10 +441,10 @@ The default build has a 64-entry load queue and a 48-entry store queue, so ``top
 ranges.
 
 The size sweeps (``top-sweep-*``) run every program of their list against its golden trace, but only for its first
-800 instructions (2,000 in ``top-sweep-mem-s40d8``, and to the end in ``top-sweep-forward-s40d8``). Their builds are
-compiled without C++ optimization, and Verilator keeps every loop of more than four passes as a loop, which halves
-their C++. Every size of the sweep list is kept. The default build is optimized and fully unrolled, because it runs
-the long programs.
+800 instructions (2,000 in ``top-sweep-mem-s40d8``). ``top-sweep-forward-s40d8`` runs its short programs to the end.
+Their builds are compiled without C++ optimization, and Verilator keeps every loop of more than four passes as a
+loop, which halves their C++. Every size of the sweep list is kept. The default build is optimized and fully
+unrolled, because it runs the long programs.
 
 .. list-table:: Cache, DTLB and reset settings
    :header-rows: 1

@@ -238,20 +238,27 @@ top-store-drain: $(call tb_needs,default,lsu_store_then_spin)
 	@$(call tb_execute,top-store-drain,$(TB_STORE_DRAIN_JOBS),lsu_store_then_spin)
 
 # Forwarding programs with an all-hit cache answering in one cycle, and on a
-# busy cache with eight banks and with one
+# busy cache with eight banks and with one. The short ones run again with
+# half of the branches mispredicted, so that wrong-path stores are killed.
 TB_FORWARD_PROGS := mem_fwd_merge mem_fwd_partial mem_split mem_sizes mem_order
-TB_FORWARD_RUNS := $(foreach p,$(TB_FORWARD_PROGS),$(p)_hit $(p)_banks_8 $(p)_banks_1)
+TB_FORWARD_WRONG_PROGS := $(filter-out mem_sizes,$(TB_FORWARD_PROGS))
+TB_FORWARD_RUNS := $(foreach p,$(TB_FORWARD_PROGS),$(p)_hit $(p)_banks_8 $(p)_banks_1) \
+	$(addsuffix _wrong_path,$(TB_FORWARD_WRONG_PROGS))
 TB_FORWARD_JOBS = $(foreach p,$(TB_FORWARD_PROGS), \
 	$(call tb_job,top-lsu-forward,default,$(p)_hit,$(p),$(TB_CLEAN) +dc_hit_latency=1) \
 	$(call tb_job,top-lsu-forward,default,$(p)_banks_8,$(p),$(TB_RAND_MEM_STRESS) +dc_banks=8 +seed=11) \
-	$(call tb_job,top-lsu-forward,default,$(p)_banks_1,$(p),$(TB_RAND_MEM_STRESS) +dc_banks=1 +seed=12))
+	$(call tb_job,top-lsu-forward,default,$(p)_banks_1,$(p),$(TB_RAND_MEM_STRESS) +dc_banks=1 +seed=12)) \
+	$(foreach p,$(TB_FORWARD_WRONG_PROGS),$(call tb_job,top-lsu-forward,default,$(p)_wrong_path,$(p), \
+	  $(TB_RAND_MEM_STRESS) +mispredict=50 +seed=14))
 .PHONY: top-lsu-forward
 top-lsu-forward: $(call tb_needs,default,$(TB_FORWARD_PROGS))
 	@$(call tb_execute,top-lsu-forward,$(TB_FORWARD_JOBS),$(TB_FORWARD_RUNS))
 
-# The same programs with the smallest load and store queues, run to the end
+# The same programs with the smallest load and store queues. Each runs to its
+# end except mem_sizes, which stops after its first pass over every store size
+# because the unoptimized build takes four minutes for both.
 TB_SWEEP_FORWARD_JOBS = $(foreach p,$(TB_FORWARD_PROGS),$(call tb_job,top-sweep-forward-s40d8,s40d8, \
-	$(p),$(p),$(TB_RAND_MEM_STRESS) +seed=13))
+	$(p),$(p),$(TB_RAND_MEM_STRESS) +seed=13 $(if $(filter mem_sizes,$(p)),+stop_after=1250)))
 .PHONY: top-sweep-forward-s40d8
 top-sweep-forward-s40d8: $(call tb_needs,s40d8,$(TB_FORWARD_PROGS))
 	@$(call tb_execute,top-sweep-forward-s40d8,$(TB_SWEEP_FORWARD_JOBS),$(TB_FORWARD_PROGS))
