@@ -5,6 +5,7 @@ rtl/fl_ram_1r1w.sv
 rtl/fl_clock_gate.sv
 rtl/fl_decoder.sv
 rtl/fl_decode_queue.sv
+rtl/fl_decode_crack.sv
 rtl/fl_decode.sv
 rtl/fl_steer_bias.sv
 rtl/fl_steer.sv

@@ -1,6 +1,6 @@
 # Decode unit test
 
-DECODE_SOURCES := rtl/fl_pkg.sv rtl/fl_decoder.sv rtl/fl_decode_queue.sv rtl/fl_decode.sv \
+DECODE_SOURCES := rtl/fl_pkg.sv rtl/fl_decoder.sv rtl/fl_decode_queue.sv rtl/fl_decode_crack.sv rtl/fl_decode.sv \
 	dv/unit/decode/tb_decode.sv
 DECODE_SEEDS := 1 2 3
 
