@@ -18,6 +18,9 @@ rtl/fl_ckpt.sv
 rtl/fl_recover.sv
 rtl/fl_rob_status.sv
 rtl/fl_rob_payload.sv
+rtl/fl_rob_dispatch.sv
+rtl/fl_rob_exception.sv
+rtl/fl_rob_commit.sv
 rtl/fl_rob.sv
 rtl/fl_csr.sv
 rtl/fl_wakeup.sv

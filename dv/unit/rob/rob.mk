@@ -1,7 +1,7 @@
 # Reorder buffer unit test
 
-ROB_SOURCES := rtl/fl_pkg.sv dv/unit/fl_unit_pkg.sv rtl/fl_ram_1r1w.sv rtl/fl_rob_status.sv rtl/fl_rob_payload.sv \
-	rtl/fl_rob.sv dv/unit/rob/tb_rob.sv
+ROB_SOURCES := rtl/fl_pkg.sv dv/unit/fl_unit_pkg.sv rtl/fl_ram_1r1w.sv rtl/fl_rob_status.sv rtl/fl_rob_payload.sv rtl/fl_rob_dispatch.sv rtl/fl_rob_exception.sv \
+	rtl/fl_rob_commit.sv rtl/fl_rob.sv dv/unit/rob/tb_rob.sv
 ROB_SEEDS := 1 2 3
 
 .PHONY: test-rob
