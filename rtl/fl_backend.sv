@@ -54,6 +54,7 @@ module fl_backend
   uop_t [RENAME_WIDTH-1:0] group_uop;
   count_t [NUM_CLUSTERS-1:0] group_writers;
   logic group_ready;
+  count_t group_placed;
   logic restore_valid;
   areg_mask_t restore_bit1;
   areg_mask_t restore_bit0;
@@ -181,6 +182,7 @@ module fl_backend
       .o_group_uop       (group_uop),
       .o_group_writers   (group_writers),
       .i_group_ready     (group_ready),
+      .i_group_placed    (group_placed),
       .i_sched_occupancy (sched_occupancy),
       .i_flush           (front_flush),
       .i_restore_valid   (restore_valid),
@@ -203,6 +205,7 @@ module fl_backend
       .i_group_uop          (group_uop),
       .i_group_writers      (group_writers),
       .o_group_ready        (group_ready),
+      .o_group_placed       (group_placed),
       .i_rob_free           (rob_free),
       .i_rob_tail           (rob_tail),
       .o_rob_alloc_valid    (rob_alloc_valid),

@@ -17,6 +17,7 @@ module fl_rename
     input  uop_t        [RENAME_WIDTH-1:0]                          i_group_uop,
     input  count_t      [NUM_CLUSTERS-1:0]                          i_group_writers,
     output logic                                                    o_group_ready,
+    output count_t                                                  o_group_placed,
     input  logic        [ ROB_COUNT_W-1:0]                          i_rob_free,
     input  rob_id_t                                                 i_rob_tail,
     output logic                                                    o_rob_alloc_valid,
@@ -60,6 +61,7 @@ module fl_rename
   logic [NUM_CLUSTERS-1:0][FREE_COUNT_W-1:0] free_count;
   window_t [NUM_CLUSTERS-1:0] window;
   logic pick;
+  count_t [NUM_CLUSTERS-1:0] pick_count;
   logic [RENAME_WIDTH-1:0] map_write_valid;
   preg_t [RENAME_WIDTH-1:0] new_prd;
   preg_t [SOURCE_READS-1:0] source_preg;
@@ -80,6 +82,7 @@ module fl_rename
       .i_group_uop          (i_group_uop),
       .i_group_writers      (i_group_writers),
       .o_group_ready        (o_group_ready),
+      .o_group_placed       (o_group_placed),
       .i_rob_free           (i_rob_free),
       .i_rob_tail           (i_rob_tail),
       .o_rob_alloc_valid    (o_rob_alloc_valid),
@@ -94,6 +97,7 @@ module fl_rename
       .i_free_count         (free_count),
       .i_window             (window),
       .o_pick               (pick),
+      .o_pick_count         (pick_count),
       .o_write_valid        (map_write_valid),
       .o_new_prd            (new_prd),
       .i_source_preg        (source_preg),
@@ -129,7 +133,7 @@ module fl_rename
         .o_window        (window[c]),
         .o_count         (free_count[c]),
         .i_pick          (pick),
-        .i_pick_count    (i_group_writers[c]),
+        .i_pick_count    (pick_count[c]),
         .i_commit        (i_commit),
         .i_flush         (i_flush),
         .i_restore_valid (list_restore),

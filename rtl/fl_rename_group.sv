@@ -18,6 +18,7 @@ module fl_rename_group
     input  uop_t          [RENAME_WIDTH-1:0]                         i_group_uop,
     input  count_t        [NUM_CLUSTERS-1:0]                         i_group_writers,
     output logic                                                     o_group_ready,
+    output count_t                                                   o_group_placed,
     input  logic          [ ROB_COUNT_W-1:0]                         i_rob_free,
     input  rob_id_t                                                  i_rob_tail,
     output logic                                                     o_rob_alloc_valid,
@@ -32,6 +33,7 @@ module fl_rename_group
     input  logic          [NUM_CLUSTERS-1:0][      FREE_COUNT_W-1:0] i_free_count,
     input  logic          [NUM_CLUSTERS-1:0][WINDOW-1:0][PREG_IDX_W-1:0] i_window,
     output logic                                                     o_pick,
+    output count_t        [NUM_CLUSTERS-1:0]                         o_pick_count,
     output logic          [RENAME_WIDTH-1:0]                         o_write_valid,
     output preg_t         [RENAME_WIDTH-1:0]                         o_new_prd,
     input  preg_t         [SOURCE_READS-1:0]                         i_source_preg,
@@ -123,7 +125,15 @@ module fl_rename_group
 
   assign live_mask = bmask_cleared(branch_mask_r, i_branch);
 
-  // Decide whether the whole group goes
+  // Decide whether the group goes
+  logic [RENAME_WIDTH-1:0] placed;
+  count_t placed_size;
+  count_t placed_lq_count;
+  count_t placed_sq_count;
+  count_t [NUM_CLUSTERS-1:0] placed_writers;
+  count_t [NUM_CLUSTERS-1:0] placed_sched_need;
+  logic placed_checkpoint;
+  logic whole;
   count_t [NUM_CLUSTERS-1:0] dispatch_need_r;
   sched_used_t [NUM_CLUSTERS-1:0] sched_used;
   logic rob_ok;
@@ -168,17 +178,48 @@ module fl_rename_group
     end
     queue_ok = lq_enough[lq_count] && sq_enough[sq_count];
     ckpt_ok = !group_checkpoint || ckpt_available;
-    fire = rst_n && i_group_valid && !i_flush && !i_branch.kill && rob_ok && credit_ok && list_ok &&
-        queue_ok && ckpt_ok;
   end
 
-  assign o_group_ready = fire;
+  // Place the leading micro-ops whose queue entries are free. Ranks only grow along the group,
+  // so the placed slots always form a prefix, and the rest waits in steering for the next cycle.
+  // Every other resource is checked for the whole group, which is never less than the prefix.
+  always_comb begin
+    placed_size = '0;
+    placed_lq_count = '0;
+    placed_sq_count = '0;
+    placed_writers = '0;
+    placed_sched_need = '0;
+    placed_checkpoint = 1'b0;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      placed[s] = i_group_slot_valid[s] && lq_enough[lq_rank[s]+count_t'(lq_holder[s])] &&
+          sq_enough[sq_rank[s]+count_t'(sq_holder[s])];
+      placed_size = placed_size + count_t'(placed[s]);
+      placed_lq_count = placed_lq_count + count_t'(placed[s] && lq_holder[s]);
+      placed_sq_count = placed_sq_count + count_t'(placed[s] && sq_holder[s]);
+      if (placed[s] && writer[s]) begin
+        placed_writers[i_group_uop[s].cluster] = placed_writers[i_group_uop[s].cluster] + 1'b1;
+      end
+      if (placed[s] && (i_group_uop[s].cls != UC_SYSTEM)) begin
+        placed_sched_need[i_group_uop[s].cluster] =
+            placed_sched_need[i_group_uop[s].cluster] + 1'b1;
+      end
+      placed_checkpoint = placed_checkpoint || (placed[s] && i_group_uop[s].needs_ckpt);
+    end
+  end
+
+  assign whole = (placed_size == group_size);
+  assign fire = rst_n && i_group_valid && !i_flush && !i_branch.kill && rob_ok && credit_ok &&
+      list_ok && placed[0] && ckpt_ok;
+
+  assign o_group_ready = fire && whole;
+  assign o_group_placed = fire ? placed_size : '0;
   assign o_rob_alloc_valid = fire;
-  assign o_rob_alloc_count = group_size;
-  assign o_lq_alloc_count = lq_count;
-  assign o_sq_alloc_count = sq_count;
+  assign o_rob_alloc_count = placed_size;
+  assign o_lq_alloc_count = placed_lq_count;
+  assign o_sq_alloc_count = placed_sq_count;
   assign o_pick = fire;
-  assign o_write_valid = fire ? writer : '0;
+  assign o_pick_count = placed_writers;
+  assign o_write_valid = fire ? (writer & placed) : '0;
   assign o_list_restore = i_branch.kill && !i_flush;
   assign o_restore_valid = i_flush || i_branch.kill;
 
@@ -275,7 +316,7 @@ module fl_rename_group
     if (!rst_n) begin
       dispatch_need_r <= '0;
     end else begin
-      dispatch_need_r <= fire ? sched_need : '0;
+      dispatch_need_r <= fire ? placed_sched_need : '0;
     end
   end
 
@@ -291,7 +332,7 @@ module fl_rename_group
       dispatch_slot_valid_r <= '0;
     end else begin
       dispatch_valid_r <= fire;
-      dispatch_slot_valid_r <= fire ? i_group_slot_valid : '0;
+      dispatch_slot_valid_r <= fire ? placed : '0;
     end
   end
 
@@ -327,7 +368,7 @@ module fl_rename_group
       branch_mask_nxt = '0;
     end else if (i_branch.kill) begin
       branch_mask_nxt = bmask_cleared(i_ckpt_restore_mask, i_branch);
-    end else if (fire && group_checkpoint) begin
+    end else if (fire && placed_checkpoint) begin
       branch_mask_nxt[ckpt_id] = 1'b1;
     end
   end
@@ -351,12 +392,12 @@ module fl_rename_group
     if (!rst_n) begin
       ckpt_save_r <= 1'b0;
     end else begin
-      ckpt_save_r <= fire && group_checkpoint;
+      ckpt_save_r <= fire && placed_checkpoint;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fire && group_checkpoint) begin
+    if (fire && placed_checkpoint) begin
       ckpt_save_id_r <= ckpt_id;
       ckpt_mask_r <= live_mask;
       ckpt_lq_tail_r <= lsq_advance(i_lq_tail, lq_count, LQ_DEPTH);
@@ -395,7 +436,7 @@ module fl_rename_group
     else $error("fl_rename_group: writer count of subset %0d does not match the group", c);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        !fire || (free_count_t'(i_group_writers[c]) <= i_free_count[c]))
+        !fire || (free_count_t'(placed_writers[c]) <= i_free_count[c]))
     else $error("fl_rename_group: pick beyond the count of subset %0d", c);
 
     assert property (@(posedge clk) disable iff (!rst_n) sched_used[c] <= sched_used_t'(SCHED_DEPTH))
@@ -403,8 +444,22 @@ module fl_rename_group
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      !fire || ((LSQ_COUNT_W'(lq_count) <= i_lq_free) && (LSQ_COUNT_W'(sq_count) <= i_sq_free)))
+      !fire || ((LSQ_COUNT_W'(placed_lq_count) <= i_lq_free) &&
+      (LSQ_COUNT_W'(placed_sq_count) <= i_sq_free)))
   else $error("fl_rename_group: group takes more queue entries than are free");
+
+  // The placed slots are a prefix of the group, and a branch goes only with the whole group
+  assert property (@(posedge clk) disable iff (!rst_n) !i_group_valid ||
+      (((placed & (placed + 1'b1)) == '0) && ((placed & ~i_group_slot_valid) == '0)))
+  else $error("fl_rename_group: placed slots %b are not a prefix of the group", placed);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(fire && placed_checkpoint) || (placed == i_group_slot_valid))
+  else $error("fl_rename_group: branch placed without the whole group");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !i_group_valid || (whole == queue_ok))
+  else $error("fl_rename_group: group with queue room placed only in part");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       (i_lq_free <= LSQ_COUNT_W'(LQ_DEPTH)) && (i_sq_free <= LSQ_COUNT_W'(SQ_DEPTH)))

@@ -13,6 +13,7 @@ module fl_steer
     output uop_t       [RENAME_WIDTH-1:0]                    o_group_uop,
     output count_t     [NUM_CLUSTERS-1:0]                    o_group_writers,
     input  logic                                             i_group_ready,
+    input  count_t                                           i_group_placed,
     input  logic       [NUM_CLUSTERS-1:0][SCHED_COUNT_W-1:0] i_sched_occupancy,
     input  logic                                             i_flush,
     input  logic                                             i_restore_valid,
@@ -96,6 +97,12 @@ module fl_steer
   uop_t       [RENAME_WIDTH-1:0]                   group_uop_r;
   count_t     [NUM_CLUSTERS-1:0]                   group_writers_r;
   count_t     [NUM_CLUSTERS-1:0]                   group_writers_nxt;
+
+  // Rest of a group that rename placed in part
+  logic                                            partial;
+  logic       [RENAME_WIDTH-1:0]                   rest_slot_valid;
+  uop_t       [RENAME_WIDTH-1:0]                   rest_uop;
+  count_t     [NUM_CLUSTERS-1:0]                   rest_writers;
 
   assign bit1_read = {bit1_r, 1'b0};
   assign bit0_read = {bit0_r, 1'b0};
@@ -351,6 +358,31 @@ module fl_steer
   assign load_group = take && i_head_valid[0];
   assign o_pop_count = take ? keep_count : '0;
 
+  // Move the rest of a partly placed group to the front. The vectors already hold its
+  // clusters, and its producer distances stay right, because the placed micro-ops were older.
+  assign partial = group_valid_r && !i_group_ready && (i_group_placed != '0);
+
+  always_comb begin
+    rest_slot_valid = group_slot_valid_r >> i_group_placed;
+    rest_uop = group_uop_r;
+    for (int placed = 1; placed < RENAME_WIDTH; placed++) begin
+      if (i_group_placed == count_t'(placed)) begin
+        for (int slot = 0; slot + placed < RENAME_WIDTH; slot++) begin
+          rest_uop[slot] = group_uop_r[slot+placed];
+        end
+      end
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      rest_writers[c] = '0;
+      for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+        if (group_slot_valid_r[slot] && (count_t'(slot) >= i_group_placed) &&
+            group_uop_r[slot].rd_valid && (group_uop_r[slot].cluster == cluster_t'(c))) begin
+          rest_writers[c] = rest_writers[c] + 1'b1;
+        end
+      end
+    end
+  end
+
   // Update vectors, youngest writer last
   always_comb begin
     bit1_nxt = bit1_r;
@@ -383,6 +415,9 @@ module fl_steer
       group_valid_nxt = load_group;
       group_slot_valid_nxt = load_group ? keep : '0;
       group_writers_nxt = load_group ? writers : '0;
+    end else if (partial) begin
+      group_slot_valid_nxt = rest_slot_valid;
+      group_writers_nxt = rest_writers;
     end
   end
 
@@ -407,6 +442,8 @@ module fl_steer
   always_ff @(posedge clk) begin
     if (load_group) begin
       group_uop_r <= steered_uop;
+    end else if (partial) begin
+      group_uop_r <= rest_uop;
     end
   end
 
@@ -421,7 +458,7 @@ module fl_steer
   logic [$bits(o_group_slot_valid)+$bits(o_group_uop)+$bits(o_group_writers)-1:0] group_state;
   assign head_count  = count_t'($countones(i_head_valid));
   assign group_state = {o_group_slot_valid, o_group_uop, o_group_writers};
-  assign group_held  = o_group_valid && !i_group_ready && !i_flush;
+  assign group_held  = o_group_valid && !i_group_ready && (i_group_placed == '0) && !i_flush;
 
   a_head_prefix :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -448,6 +485,17 @@ module fl_steer
 
   a_group_stable :
   assert property (@(posedge clk) disable iff (!rst_n) group_held |=> $stable(group_state));
+
+  a_partial_rest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (o_group_valid && !i_group_ready && !i_flush) |->
+      (count_t'($countones(
+      o_group_slot_valid
+  )) > i_group_placed));
+
+  a_partial_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!o_group_valid || i_flush) |-> (i_group_placed == '0));
 
   a_flush_empty :
   assert property (@(posedge clk) disable iff (!rst_n) i_flush |=> !o_group_valid);

@@ -100,6 +100,7 @@ module fv_rename
   count_t [NUM_CLUSTERS-1:0] group_writers;
   count_t [NUM_CLUSTERS-1:0] group_need;
   logic group_ready;
+  count_t group_placed;
   logic [ROB_COUNT_W-1:0] rob_free;
   logic [NUM_CLUSTERS-1:0][SCHED_COUNT_W-1:0] sched_freed;
   logic [NUM_CLUSTERS-1:0][SCHED_COUNT_W-1:0] fired_need_r;
@@ -145,6 +146,7 @@ module fv_rename
       .i_group_uop          (group_uop),
       .i_group_writers      (group_writers),
       .o_group_ready        (group_ready),
+      .o_group_placed       (group_placed),
       .i_rob_free           (rob_free),
       .i_rob_tail           ('0),
       .o_rob_alloc_valid    (rob_alloc_valid),

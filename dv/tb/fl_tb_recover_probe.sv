@@ -17,7 +17,7 @@ module fl_tb_recover_probe
     input preg_t         [   ARCH_REGS-1:1]                i_map,
     input logic          [NUM_CLUSTERS-1:0][PREG_IDX_W:0] i_head,
     input logic                                            i_group_valid,
-    input logic                                            i_group_ready,
+    input count_t                                          i_group_placed,
     input uop_t          [RENAME_WIDTH-1:0]                i_group_uop
 );
 
@@ -90,17 +90,18 @@ module fl_tb_recover_probe
         end
       end
 
-      // First micro-op of the correct path in rename. A restart that waited in R for room, such as ROB
-      // entries still held by older micro-ops, is counted apart, because the wait is not the restart's.
+      // First micro-op of the correct path in rename, which may go with only the front of its group.
+      // A restart that waited in R for room, such as ROB entries still held by older micro-ops, is
+      // counted apart, because the wait is not the restart's.
       if (waiting_rename && i_group_valid && i_group_uop[0].pc == target_pc) begin
-        if (i_group_ready && !held) begin
+        if (i_group_placed != '0 && !held) begin
           note(restart_samples, restart_min, restart_max, elapsed);
           restart_sum += longint'(elapsed);
-        end else if (i_group_ready) begin
+        end else if (i_group_placed != '0) begin
           note(held_samples, held_min, held_max, elapsed);
         end
-        held <= !i_group_ready;
-        waiting_rename <= !i_group_ready;
+        held <= i_group_placed == '0;
+        waiting_rename <= i_group_placed == '0;
       end
 
       // A new redirect starts a new measurement and abandons the open one
@@ -153,6 +154,6 @@ bind fl_backend fl_tb_recover_probe recover_probe (
     .i_map           (ckpt_map),
     .i_head          (ckpt_head),
     .i_group_valid   (group_valid),
-    .i_group_ready   (group_ready),
+    .i_group_placed  (group_placed),
     .i_group_uop     (group_uop)
 );

@@ -27,6 +27,7 @@ module tb_rename
   uop_t [RENAME_WIDTH-1:0] group_uop;
   count_t [NUM_CLUSTERS-1:0] group_writers;
   logic group_ready;
+  count_t group_placed;
   logic [ROB_COUNT_W-1:0] rob_free;
   rob_id_t rob_tail;
   logic rob_alloc_valid;
@@ -75,6 +76,7 @@ module tb_rename
       .i_group_uop          (group_uop),
       .i_group_writers      (group_writers),
       .o_group_ready        (group_ready),
+      .o_group_placed       (group_placed),
       .i_rob_free           (rob_free),
       .i_rob_tail           (rob_tail),
       .o_rob_alloc_valid    (rob_alloc_valid),
@@ -244,6 +246,7 @@ module tb_rename
   int list_waits;
   int sched_waits;
   int queue_waits;
+  int partial_groups;
   int flushes;
   int restores;
   int clears;
@@ -817,8 +820,8 @@ module tb_rename
     end
   endtask
 
-  // Rename the group in the model, one micro-op after another
-  function automatic void model_rename();
+  // Rename the placed slots in the model, one micro-op after another
+  function automatic void model_rename(logic [RENAME_WIDTH-1:0] placed);
     bit fresh[NUM_CLUSTERS][SUBSET_LIMIT];
     lq_id_t lq_next;
     sq_id_t sq_next;
@@ -827,11 +830,11 @@ module tb_rename
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       for (int x = 0; x < SUBSET_LIMIT; x++) fresh[c][x] = 1'b0;
     end
-    exp_dispatch_slot_valid = s_slot_valid;
+    exp_dispatch_slot_valid = placed;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       uop_t u;
       u = s_uop[s];
-      if (s_slot_valid[s]) begin
+      if (placed[s]) begin
         u.psrc1 = '0;
         u.src1_ready = 1'b1;
         if (u.src1_valid && u.src1 != '0) begin
@@ -892,14 +895,36 @@ module tb_rename
     end
   endfunction
 
+  // Move the unplaced rest of the group to the front of the steering register
+  function automatic void keep_rest(int placed_size);
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (s + placed_size < RENAME_WIDTH) begin
+        s_uop[s] = s_uop[s+placed_size];
+        s_slot_valid[s] = s_slot_valid[s+placed_size];
+      end else begin
+        s_slot_valid[s] = 1'b0;
+      end
+    end
+    s_writers = '0;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (s_slot_valid[s] && s_uop[s].rd_valid) begin
+        s_writers[s_uop[s].cluster] = s_writers[s_uop[s].cluster] + 1'b1;
+      end
+    end
+  endfunction
+
   // Model the effect of this cycle
   task automatic update_model();
     bit expected_fire;
     int size;
     bit group_checkpoint;
     int need[NUM_CLUSTERS];
-    int lq_need;
-    int sq_need;
+    logic [RENAME_WIDTH-1:0] placed;
+    int placed_size;
+    int placed_lq;
+    int placed_sq;
+    bit placed_checkpoint;
+    int placed_need[NUM_CLUSTERS];
 
     if (!rst_n) begin
       check(!group_ready, "group taken during reset");
@@ -910,18 +935,36 @@ module tb_rename
     // Fire decision
     size = 0;
     group_checkpoint = 1'b0;
-    lq_need = 0;
-    sq_need = 0;
     for (int c = 0; c < NUM_CLUSTERS; c++) need[c] = 0;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       if (s_slot_valid[s]) begin
         size++;
-        lq_need += int'(holds_lq(s_uop[s].cls));
-        sq_need += int'(holds_sq(s_uop[s].cls));
         if (s_uop[s].cls != UC_SYSTEM) need[s_uop[s].cluster]++;
         if (s_uop[s].needs_ckpt) group_checkpoint = 1'b1;
       end
     end
+
+    // Leading slots whose load and store queue entries are free
+    placed = '0;
+    placed_size = 0;
+    placed_lq = 0;
+    placed_sq = 0;
+    placed_checkpoint = 1'b0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) placed_need[c] = 0;
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (!s_slot_valid[s]) break;
+      if (placed_lq + int'(holds_lq(s_uop[s].cls)) > int'(lq_free) ||
+          placed_sq + int'(holds_sq(s_uop[s].cls)) > int'(sq_free)) begin
+        break;
+      end
+      placed[s] = 1'b1;
+      placed_size++;
+      placed_lq += int'(holds_lq(s_uop[s].cls));
+      placed_sq += int'(holds_sq(s_uop[s].cls));
+      if (s_uop[s].cls != UC_SYSTEM) placed_need[s_uop[s].cluster]++;
+      if (s_uop[s].needs_ckpt) placed_checkpoint = 1'b1;
+    end
+
     expected_fire = s_valid && !flush && !restore_now && (int'(rob_free) >= size);
     if (expected_fire) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -931,7 +974,7 @@ module tb_rename
         end
       end
     end
-    if (expected_fire && (int'(lq_free) < lq_need || int'(sq_free) < sq_need)) begin
+    if (expected_fire && placed_size == 0) begin
       expected_fire = 1'b0;
       queue_waits++;
     end
@@ -947,23 +990,25 @@ module tb_rename
       expected_fire = 1'b0;
       ckpt_waits++;
     end
-    `CHECK(group_ready == expected_fire, $sformatf("group ready %0b, expected %0b", group_ready,
-                                                   expected_fire))
+    `CHECK(group_ready == (expected_fire && placed_size == size), $sformatf(
+           "group ready %0b, expected %0b", group_ready, expected_fire && placed_size == size))
+    `CHECK(int'(group_placed) == (expected_fire ? placed_size : 0), $sformatf(
+           "group placed %0d, expected %0d", group_placed, expected_fire ? placed_size : 0))
     check(rob_alloc_valid == expected_fire, "ROB allocate valid");
     if (s_valid) begin
-      check(int'(rob_alloc_count) == size, "ROB allocate count");
-      `CHECK(int'(lq_alloc_count) == lq_need && int'(sq_alloc_count) == sq_need, $sformatf(
+      check(int'(rob_alloc_count) == placed_size, "ROB allocate count");
+      `CHECK(int'(lq_alloc_count) == placed_lq && int'(sq_alloc_count) == placed_sq, $sformatf(
              "queue allocate counts %0d and %0d, expected %0d and %0d", lq_alloc_count,
-             sq_alloc_count, lq_need, sq_need))
+             sq_alloc_count, placed_lq, placed_sq))
     end
 
     // Rename
     exp_dispatch_valid = expected_fire;
-    exp_ckpt_save = expected_fire && group_checkpoint;
+    exp_ckpt_save = expected_fire && placed_checkpoint;
     if (expected_fire) begin
-      model_rename();
+      model_rename(placed);
       for (int s = 0; s < RENAME_WIDTH; s++) begin
-        if (s_slot_valid[s]) begin
+        if (placed[s]) begin
           rob_entry_t e;
           e.rd_valid = exp_dispatch_uop[s].rd_valid;
           e.rd = exp_dispatch_uop[s].rd;
@@ -991,10 +1036,15 @@ module tb_rename
           end
         end
       end
-      tail_m = rob_next(tail_m, size);
-      if (group_checkpoint) mask_m[free_ckpt()] = 1'b1;
-      fired_groups++;
-      s_valid = 1'b0;
+      tail_m = rob_next(tail_m, placed_size);
+      if (placed_checkpoint) mask_m[free_ckpt()] = 1'b1;
+      if (placed_size == size) begin
+        fired_groups++;
+        s_valid = 1'b0;
+      end else begin
+        partial_groups++;
+        keep_rest(placed_size);
+      end
     end else begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         for (int x = 0; x < SUBSET_LIMIT; x++) begin
@@ -1036,7 +1086,7 @@ module tb_rename
       sched_occupancy[c] += sched_arriving[c] - sched_leaving[c];
       `CHECK(sched_occupancy[c] <= SCHED_DEPTH, $sformatf(
              "scheduler %0d holds %0d entries", c, sched_occupancy[c]))
-      sched_arriving[c] = expected_fire ? need[c] : 0;
+      sched_arriving[c] = expected_fire ? placed_need[c] : 0;
     end
 
     // Flush back to the retired state
@@ -1483,6 +1533,7 @@ module tb_rename
     request_sched_empty = -1;
     sched_waits = 0;
     queue_waits = 0;
+    partial_groups = 0;
     ckpt_waits = 0;
     clears = 0;
     rst_n = 1'b0;
@@ -1538,11 +1589,13 @@ module tb_rename
     drain();
 
     $display("rename: %0d waits for scheduler room", sched_waits);
-    $display("rename: %0d waits for load or store queue room", queue_waits);
+    $display("rename: %0d waits for load or store queue room, %0d groups placed in part",
+             queue_waits, partial_groups);
     $display("rename: %0d waits for a checkpoint, %0d checkpoints cleared", ckpt_waits, clears);
     check(ckpt_waits > 0, "no group waited for a checkpoint");
     check(sched_waits > 0, "no group waited for scheduler room");
     check(queue_waits > 0, "no group waited for load or store queue room");
+    check(partial_groups > 0, "no group was placed in part");
     if (errors != 0) begin
       $fatal(1, "rename: %0d passed, %0d failed", checks - errors, errors);
     end

@@ -29,6 +29,7 @@ module tb_steer;
   uop_t       [RENAME_WIDTH-1:0]                    group_uop;
   count_t     [NUM_CLUSTERS-1:0]                    group_writers;
   logic                                             group_ready;
+  count_t                                           group_placed;
   logic       [NUM_CLUSTERS-1:0][SCHED_COUNT_W-1:0] sched_occupancy;
   logic                                             flush;
   logic                                             restore_valid;
@@ -46,6 +47,7 @@ module tb_steer;
       .o_group_uop       (group_uop),
       .o_group_writers   (group_writers),
       .i_group_ready     (group_ready),
+      .i_group_placed    (group_placed),
       .i_sched_occupancy (sched_occupancy),
       .i_flush           (flush),
       .i_restore_valid   (restore_valid),
@@ -86,6 +88,7 @@ module tb_steer;
   bit prev_reset;
   bit prev_valid;
   bit prev_ready;
+  int prev_placed;
   bit prev_flush;
   logic [RENAME_WIDTH-1:0] prev_slot_valid;
   uop_t [RENAME_WIDTH-1:0] prev_uop;
@@ -123,6 +126,7 @@ module tb_steer;
   int cover_in_group;
   int cover_same_subset;
   int cover_hold;
+  int cover_partial;
   int cover_flush_drop;
   int cover_restore;
   int cover_reset;
@@ -422,6 +426,26 @@ module tb_steer;
     end
   endfunction
 
+  // Check the rest of a group that rename placed in part
+  function automatic void check_rest();
+    logic [RENAME_WIDTH-1:0] rest_valid;
+    count_t [NUM_CLUSTERS-1:0] rest_writers;
+    bit uop_ok;
+    rest_valid = prev_slot_valid >> prev_placed;
+    rest_writers = '0;
+    uop_ok = 1;
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      if (rest_valid[slot]) begin
+        if (group_uop[slot] != prev_uop[slot+prev_placed]) uop_ok = 0;
+        if (prev_uop[slot+prev_placed].rd_valid) begin
+          rest_writers[prev_uop[slot+prev_placed].cluster]++;
+        end
+      end
+    end
+    check(group_valid && group_slot_valid == rest_valid && uop_ok && group_writers == rest_writers,
+          "rest of a partly placed group moved to the front");
+  endfunction
+
   // Check outputs registered at the last edge
   function automatic void check_outputs();
     cycle_count++;
@@ -431,6 +455,10 @@ module tb_steer;
     end
     if (prev_reset) begin
       check(!group_valid && group_slot_valid == '0, "group valid after reset");
+    end else if (prev_valid && !prev_ready && !prev_flush && prev_placed != 0) begin
+      check_rest();
+      check(!pending, "popped while the group register was full");
+      cover_partial++;
     end else if (prev_valid && !prev_ready && !prev_flush) begin
       check(
           group_valid && group_slot_valid == prev_slot_valid && group_uop == prev_uop
@@ -510,6 +538,13 @@ module tb_steer;
         sched_occupancy[c] = SCHED_COUNT_W'(rand_below(SCHED_LIMIT + 1));
       end
     end
+
+    // Let rename place only the front of a held group now and then
+    group_placed = '0;
+    if (!occupancy_model && rst_n && group_valid && !group_ready && !flush && !restore_valid &&
+        $countones(group_slot_valid) > 1 && chance(30)) begin
+      group_placed = count_t'(1 + rand_below($countones(group_slot_valid) - 1));
+    end
   endfunction
 
   // Sample the pop and model the clock edge
@@ -556,6 +591,7 @@ module tb_steer;
     prev_reset = !rst_n;
     prev_valid = group_valid;
     prev_ready = group_ready;
+    prev_placed = int'(group_placed);
     prev_flush = flush;
     prev_slot_valid = group_slot_valid;
     prev_uop = group_uop;
@@ -659,12 +695,14 @@ module tb_steer;
     restore_bit1 = '0;
     restore_bit0 = '0;
     group_ready = 1'b0;
+    group_placed = '0;
     head_valid = '0;
     head_uop = '0;
     sched_occupancy = '0;
     prev_reset = 1;
     prev_valid = 0;
     prev_ready = 0;
+    prev_placed = 0;
     prev_flush = 0;
     pending = 0;
     reset_model();
@@ -773,9 +811,10 @@ module tb_steer;
           "in-group producers and shared subsets seen");
     check(cover_hold > 0 && cover_flush_drop > 0 && cover_restore > 0 && cover_reset > 0,
           "hold, flush, restore and reset seen");
+    check(cover_partial > 0, "partly placed group seen");
     check(cover_first_after_reset > 1, "pop in the first cycle after every reset seen");
-    $display("steer: %0d groups held, %0d flushed, %0d restores, %0d resets", cover_hold,
-             cover_flush_drop, cover_restore, cover_reset);
+    $display("steer: %0d groups held, %0d placed in part, %0d flushed, %0d restores, %0d resets",
+             cover_hold, cover_partial, cover_flush_drop, cover_restore, cover_reset);
     $display("steer: cuts %0d at checkpoints, %0d at a fifth micro-op, %0d in-group sources",
              cover_cut_ckpt, cover_cut_fifth, cover_in_group);
     $display("steer: %0d passed, %0d failed", passed, failed);
