@@ -58,20 +58,22 @@ Targets and measurements
        chains from one base register or multiply chains ahead of a serializing instruction. ``br_jalr`` loops over a
        short body of jumps through a table whose address and index registers each allow only their read pair.
    * - Load rate at the top level
-     - ``make top-load-rate`` measures 2.56 committed loads per cycle on independent all-hit loads, against the
+     - ``make top-load-rate`` measures 2.50 committed loads per cycle on independent all-hit loads, against the
        plan's 4. The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename
        to reuse, a load needs at least 15 cycles (one in rename, two from dispatch to issue, four to the cache, five
        to completion, two to the commit record and one until rename sees the entry free), so the LQ allows at most
-       4.27 loads per cycle even when nothing waits. In this run a load holds its entry for 22.5 cycles on average,
-       and rename waits for LQ space in 64% of cycles while it never waits for ROB space, scheduler room or free
-       registers. About 10% of the loads (1261 of 12800) are rejected for a bank conflict. The LSU sends a rejected
+       4.27 loads per cycle even when nothing waits. When rename still took a group's LQ entries all at once, the
+       run measured 2.56, a load held its entry for 22.5 cycles on average, and rename waited for LQ space in 64% of
+       cycles with about six entries standing free, while it never waited for ROB space, scheduler room or free
+       registers. About 10% of the loads (1261 of 12800) were rejected for a bank conflict. The LSU sends a rejected
        load again only on a lane that no memory pipe uses, so it waits until the pipes run dry, and every younger
-       load waits behind it to commit. Rename also allocates LQ entries for a whole group at once, so about six
-       entries stand free on average while it waits. Steering single sources by load rank spreads these loads
-       evenly over the clusters (unbalance 0%), and ``make top-load-rate`` still measures 2.56 with it, so the
-       memory issue ports and the split over clusters are not the limit. Note that the figure counts cycles from
-       the program's first commit, pipeline fill included, so a back end with no stall at all would still report
-       slightly less than 4.00.
+       load waits behind it to commit. Rename now places the leading part of a group when the LQ or SQ lacks room
+       for all of it, so no entry stands free while a load waits in rename, and the same run measures 2.50. The drop
+       has not been traced. The rejected load that waits for an idle lane is not
+       changed by partial placement. Steering single sources by load rank spreads these loads evenly over the
+       clusters (unbalance 0%), so the memory issue ports and the split over clusters are not the limit. Note that
+       the figure counts cycles from the program's first commit, pipeline fill included, so a back end with no stall
+       at all would still report slightly less than 4.00.
    * - CI time
      - The requirement aims at ten minutes for lint, test and elab. On a clean clone with an empty HOME on an 8-core
        machine with little else running, ``.ci/run`` took 17 min 10 s for ``make -j4 elab lint test JOBS=2``. Most of
@@ -99,14 +101,18 @@ Targets and measurements
        mapping of ``fl_sq``), so the drain's timing is not known.
    * - ``make pnr`` and the gate-level run
      - Not run. One layout run takes at most 40,000 cells. Rename is built from layout units of at most 24,167 cells
-       (``make synth-unit UNIT=fl_rename`` lists them), and ``fl_rename`` itself holds no logic. Decode (122,479
-       cells, ``make synth-unit UNIT=fl_decode``) has its queue in three slices of 31,434 cells and eight decoders of
-       958, but its crack, compaction and distance logic (20,513 cells) is still in ``fl_decode`` beside those
-       instances rather than in a module of its own. These units are above the limit (cell counts from ``make
-       synth-unit``): the SQ (263,512 with the one-store drain), the ROB (247,757) and each of the four schedulers
-       (94,597). In the ROB, the eight payload banks of ``fl_ram_1r1w`` are 175,328 cells (71%). Each bank holds 28
-       rows of 143 bits, and the wrapper is still a flip-flop model that maps to no PDK macro, so each bank is 4,147
-       flip-flops with its write enables and read multiplexer. In each scheduler, 84,460 cells lie outside the wakeup
+       (``make synth-unit UNIT=fl_rename`` lists them), and ``fl_rename`` itself holds no logic. Decode (126,592
+       cells, ``make synth-unit UNIT=fl_decode``) is built from three queue slices of at most 30,274 cells, the
+       crack, compaction and distance logic in ``fl_decode_crack`` (27,746) and eight decoders of 956. That logic
+       grew from 20,513 cells when it left ``fl_decode``, because the hierarchy is kept in synthesis and the fields
+       that the queue does not store now leave the module. Outside its payload, the ROB (238,228 cells, ``make
+       synth-unit UNIT=fl_rob``) is built from ``fl_rob_status`` (22,352), ``fl_rob_dispatch`` (10,643),
+       ``fl_rob_commit`` (10,246) and ``fl_rob_exception`` (3,824), and ``fl_rob`` itself keeps 610 cells of
+       pointers. These units are above the limit (cell counts from ``make synth-unit``): the SQ (263,512 with the
+       one-store drain), the ROB's payload (190,553) and each of the four schedulers (94,597). In the ROB payload,
+       the eight banks of ``fl_ram_1r1w`` are 175,328 cells. Each bank holds 28 rows of 143 bits, and the wrapper is
+       still a flip-flop model that maps to no PDK macro, so each bank is 4,147 flip-flops with its write enables
+       and read multiplexer. In each scheduler, 84,460 cells lie outside the wakeup
        arrays and select, with 7,900 flip-flops for the 28 entries and the multiplexers that read them at issue. The
        SQ keeps its 48 entries in 15,333 flip-flops, and most of the rest is expected in its per-byte search for the
        youngest older store. These units need macros for their storage, a split or reduced sizes before layout. The

@@ -22,7 +22,7 @@ Units
      - Module
      - Job
    * - Decode and crack
-     - ``fl_decode``, ``fl_decoder`` (eight), ``fl_decode_queue`` (three slices)
+     - ``fl_decode``, ``fl_decoder`` (eight), ``fl_decode_crack``, ``fl_decode_queue`` (three slices)
      - eight decoders, AMO and SC cracking, the decode queue with producer distances
    * - Steering
      - ``fl_steer``
@@ -32,7 +32,8 @@ Units
      - exact-count pick, expand and merge, map table, busy table, retirement map, branch masks, LQ and SQ
        allocation
    * - Reorder buffer
-     - ``fl_rob``, ``fl_rob_status``, ``fl_rob_payload``
+     - ``fl_rob``, ``fl_rob_dispatch``, ``fl_rob_status``, ``fl_rob_payload``, ``fl_rob_exception``,
+       ``fl_rob_commit``
      - 224 entries, 8-wide allocation and commit, trace
    * - Scheduler
      - ``fl_sched`` (four), ``fl_wakeup``
@@ -110,6 +111,10 @@ as three bit slices (``fl_decode_queue``), each with its own copy of the pointer
 run. Every slice sees the same writes and pops, and an assertion checks that their room and head valid bits
 agree.
 
+``fl_decode`` holds only the word decoders, the queue slices and the bundle handshake. The cracking of AMO and SC,
+the compaction network and the producer-distance search, with its history of the last seven destinations, sit in
+``fl_decode_crack``, so that every layout unit of decode is a module of its own.
+
 Steering
 --------
 
@@ -153,9 +158,9 @@ out alone.
    * - Module
      - Contents
    * - ``fl_rename_group``
-     - per-cluster writer and scheduler counts, LQ and SQ ranks, the decision to take the group, checkpoint
-       allocation and the live-checkpoint mask, expand and merge, in-group forwarding, and the register that holds
-       the group for DS
+     - per-cluster writer and scheduler counts, LQ and SQ ranks, the decision to take the group or its leading
+       part, checkpoint allocation and the live-checkpoint mask, expand and merge, in-group forwarding, and the
+       register that holds the group for DS
    * - ``fl_map_table``
      - the speculative map and the retirement map, 16 source reads and 8 destination reads
    * - ``fl_freelist`` (four)
@@ -180,8 +185,25 @@ rename's input, because they leave select late in the cycle and still have to cr
 the tags of the previous cycle, with a bypass of those tags around the busy table, and the scheduler catches the tags
 of the cycle in which the group was in R. A group goes only when every scheduler has room for it: the scheduler's
 registered occupancy, plus the entries of the group in DS, plus the group's own entries for that cluster, must not
-exceed the scheduler depth. It also waits until the LSU's registered free counts cover its loads and stores, and
-until a checkpoint is free when it ends in a branch.
+exceed the scheduler depth. It also waits until a checkpoint is free when it ends in a branch.
+
+The LQ and SQ can take a group in part. Rename compares the rank of every load and store in the group with the LSU's
+registered free counts and places the leading micro-ops whose entries are free, from the first slot up to the first
+load or store that does not fit. The rest of the group stays in the steering register, moved down to slot 0, and is
+offered again in the next cycle, in order and ahead of any younger micro-op. The ROB space, the scheduler room, the
+free-list counts and the checkpoint are still checked for the whole group, so the placed part never lacks them. A
+partly placed group behaves in every other unit like a whole group of its own size:
+
+* The ROB allocates exactly the placed micro-ops, and DS writes the same prefix a cycle later.
+* Each free list takes exactly the registers of the placed writers of its subset, at their ranks in the window, and
+  steering recounts the writers of the rest for the next cycle's exact-count pick.
+* The map table and busy table are written for the placed writers only. A source of the rest whose producer was
+  placed no longer points inside the group, so it reads the updated map table in the next cycle.
+* A checkpoint is taken only with the last part, because a branch ends its group.
+* The steering vectors are not touched again, because they were updated for the whole group when it was steered.
+
+Rename reports the number of placed micro-ops to steering (``o_group_placed``), and ``o_group_ready`` is raised only
+when the whole group, or its last part, goes.
 
 The register for DS keeps the group's branch mask once rather than once per slot, because every micro-op of a group
 carries the same live checkpoints.
@@ -202,6 +224,27 @@ Reorder buffer
 The ROB has 224 entries in eight banks, entry i in bank i mod 8. Status bits (valid, complete, exception, ordering
 flags) sit in flops, and the payload (PC, word, destinations and cause) sits in RAM behind the RAM wrapper, written
 once at allocation. Rename moves the tail in R, and the entries are written in DS.
+
+``fl_rob`` keeps the head, tail and counts and connects the units below, so that each one can be synthesized and laid
+out alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``fl_rob_dispatch``
+     - routing of the eight DS slots to their banks, trap marks for decode exceptions, ECALL and EBREAK, and only the
+       micro-op fields that the status and payload banks store
+   * - ``fl_rob_status``
+     - per-entry valid, complete, exception, ordering and replay flags, completion decode and the head window read
+   * - ``fl_rob_payload``
+     - payload banks and the head window read
+   * - ``fl_rob_exception``
+     - the oldest exception reported by a completion, kept by age against every completion port
+   * - ``fl_rob_commit``
+     - the committing run, interrupt and trap selection, release per bank, and the registered commit, trace, trap and
+       redirect outputs
 
 Commit takes the longest run of completed entries from the head, up to eight per cycle. An entry that must be the
 oldest to execute (CSR access, AMO, LR, SC, FENCE, xRET, WFI, SFENCE.VMA) commits only as the first of its group.

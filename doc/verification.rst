@@ -47,25 +47,27 @@ Unit tests
      - Unit
      - Main checks
    * - ``test-decode``
-     - ``fl_decode``
+     - ``fl_decode``, ``fl_decode_crack``, ``fl_decoder``, ``fl_decode_queue``
      - every encoding against a table-driven decoder, illegal words, cracking, producer distances, queue handshake,
        flush and reset in mid-traffic
    * - ``test-steer``
      - ``fl_steer``
      - cluster legality against a register-comparing model, swap forms, group cut, writer counts, vectors and restore,
-       all registers in one subset, two sources in one subset, the unbalance degree of two streams
+       the rest of a partly placed group with its recounted writers, all registers in one subset, two sources in one
+       subset, the unbalance degree of two streams
    * - ``test-rename``
      - ``fl_rename``, ``fl_rename_group``, ``fl_freelist``, ``fl_map_table``, ``fl_busy_table``, ``fl_ckpt``
      - every renamed field against a model, no register handed out twice, conservation per subset every cycle, sizes
-       40, 41, 44, 88, 100 and 128, a group that waits for registers, LQ, SQ or a checkpoint, branch masks and
-       clears, 2 to 16 checkpoints, flush, and a kill while an exact-count pick waits in R
+       40, 41, 44, 88, 100 and 128, a group that waits for registers, LQ, SQ or a checkpoint, a group placed in
+       part for lack of LQ or SQ room, branch masks and clears, 2 to 16 checkpoints, flush, and a kill while an
+       exact-count pick waits in R
    * - ``test-recover``
      - ``fl_recover``, ``fl_ckpt``
      - oldest-first pick among up to four mispredicts against a model, clears of correct branches older than the
        kill, an older mispredict after a younger one, commit redirects against mispredicts, checkpoint contents and
        tails, 2, 5 and 16 checkpoints
    * - ``test-rob``
-     - ``fl_rob``
+     - ``fl_rob`` with all its units
      - commit order and width, trace records, LQ and SQ release bits, traps, interrupts in place of the oldest entry
        and after a sent atomic or a WFI, replay and serializing redirects, FENCE held for the store drain, must-be-oldest
        entries, cracked instructions, kill and flush

@@ -97,7 +97,7 @@ All figures are at the default sizes with random initial state.
 | Committed IPC, unrolled kernel of independent one-source and no-source ALU operations, all-hit cache | 7.73 | at least 5.0 | `make top-ipc` |
 | Mispredict resolution to rename able to take a group with the restored map and free lists | 2 cycles | at most 2 | `make top-mispredict` |
 | Mispredict resolution to the first correct-path micro-op in rename, front end answering next cycle | 4 cycles | at most 2, missed | `make top-mispredict` |
-| Committed loads per cycle, independent all-hit loads, whole back end | 2.56 | 4, missed | `make top-load-rate` |
+| Committed loads per cycle, independent all-hit loads, whole back end | 2.50 | 4, missed | `make top-load-rate` |
 | Loads per cycle, independent all-hit loads, load-store unit alone | 4.00 | 4 | `make test-lsu` (`lsu_load_stream`) |
 | Unbalance degree, 3/4 `addi` from one register and 1/4 `lui` | 0.0% | report, above 85% listed | `make top-unbalance` |
 | Unbalance degree, IPC kernel | 17.8% | report, above 85% listed | `make top-ipc` |
@@ -110,17 +110,24 @@ All figures are at the default sizes with random initial state.
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
 | Same, scheduler with its wakeup arrays (94,597 cells) | +233 ps | no negative slack | `make synth-unit UNIT=fl_sched` |
 | Same, cluster execute and bypass (23,392 cells) | +317 ps | no negative slack | `make synth-unit UNIT=fl_cluster` |
-| Same, reorder buffer (247,757 cells) | +699 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
+| Same, reorder buffer (238,228 cells) | +631 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (13,839 cells) | +783 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
 | Cells of rename's layout units: map table `fl_map_table` | 24,167 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, busy table `fl_busy_table` | 18,699 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, group control and dispatch register `fl_rename_group` | 13,348 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, one of four free lists `fl_freelist` | 5,638 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
-| Worst setup slack at 384 MHz, slow corner, before placement: decode with its queue (122,479 cells) | +206 ps | no negative slack | `make synth-unit UNIT=fl_decode` |
-| Cells of decode's layout units: one of three queue slices `fl_decode_queue` | 31,434 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
-| Same, crack, compaction and producer distances in `fl_decode` itself | 20,513 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
-| Same, one of eight word decoders `fl_decoder` | 958 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
+| Cells of the ROB's layout units: status flags `fl_rob_status` | 22,352 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
+| Same, dispatch routing `fl_rob_dispatch` | 10,643 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
+| Same, commit selection and outputs `fl_rob_commit` | 10,246 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
+| Same, exception record `fl_rob_exception` | 3,824 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
+| Same, pointers in `fl_rob` itself | 610 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
+| Same, payload banks `fl_rob_payload` with eight `fl_ram_1r1w` | 190,553 | at most 40,000 per layout run, missed | `make synth-unit UNIT=fl_rob` |
+| Worst setup slack at 384 MHz, slow corner, before placement: decode with its queue (126,592 cells) | +338 ps | no negative slack | `make synth-unit UNIT=fl_decode` |
+| Cells of decode's layout units: the largest of three queue slices `fl_decode_queue` | 30,274 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
+| Same, crack, compaction and producer distances `fl_decode_crack` | 27,746 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
+| Same, one of eight word decoders `fl_decoder` | 956 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
+| Same, bundle handshake in `fl_decode` itself | 682 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
 
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
 85%. The area split of `make synth`, the timing of the whole back end, the load queue and `make pnr` have not been
