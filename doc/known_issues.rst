@@ -100,7 +100,7 @@ Targets and measurements
        four-wide drain the same run did not finish within 50 minutes on the loaded machine (most of it in technology
        mapping of ``fl_sq``), so the drain's timing is not known.
    * - ``make pnr`` and the gate-level run
-     - Not run. One layout run takes at most 40,000 cells. Rename is built from layout units of at most 24,167 cells
+     - Not run. One layout run takes at most 40,000 cells. Rename is built from layout units of at most 23,237 cells
        (``make synth-unit UNIT=fl_rename`` lists them), and ``fl_rename`` itself holds no logic. Decode (126,592
        cells, ``make synth-unit UNIT=fl_decode``) is built from three queue slices of at most 30,274 cells, the
        crack, compaction and distance logic in ``fl_decode_crack`` (27,746) and eight decoders of 956. That logic

@@ -105,7 +105,7 @@ All figures are at the default sizes with random initial state.
 | Unbalance degree, dependent chains across clusters | 100% | report, above 85% listed | `make top-chain_cross` |
 | Unbalance degree, independent loads | 0.0% | report, above 85% listed | `make top-load-rate` |
 | Time of `make -j4 elab lint test JOBS=2` on a clean clone, 8-core machine | 17 min 10 s | 10 min, missed | `.ci/run` |
-| Worst setup slack at 384 MHz, slow corner, before placement: rename (78,732 cells) | +435 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
+| Worst setup slack at 384 MHz, slow corner, before placement: rename (77,962 cells) | +505 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,817 cells) | +766 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
 | Same, scheduler with its wakeup arrays (94,597 cells) | +233 ps | no negative slack | `make synth-unit UNIT=fl_sched` |
@@ -113,10 +113,10 @@ All figures are at the default sizes with random initial state.
 | Same, reorder buffer (238,228 cells) | +631 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (13,839 cells) | +783 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
-| Cells of rename's layout units: map table `fl_map_table` | 24,167 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
-| Same, busy table `fl_busy_table` | 18,699 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
-| Same, group control and dispatch register `fl_rename_group` | 13,348 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
-| Same, one of four free lists `fl_freelist` | 5,638 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
+| Cells of rename's layout units: map table `fl_map_table` | 23,237 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
+| Same, busy table `fl_busy_table` | 17,991 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
+| Same, group control and dispatch register `fl_rename_group` | 14,398 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
+| Same, one of four free lists `fl_freelist` | 5,677 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Cells of the ROB's layout units: status flags `fl_rob_status` | 22,352 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, dispatch routing `fl_rob_dispatch` | 10,643 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, commit selection and outputs `fl_rob_commit` | 10,246 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
