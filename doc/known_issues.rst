@@ -95,6 +95,11 @@ Targets and measurements
        checks compare eight footprints with all 64 entries in one cycle and each also reads the entry at four dynamic
        indices, which is where most of its gates are expected. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``)
        meets timing.
+   * - Steering timing
+     - ``make synth-steer`` (27,732 cells) reports -596 ps at 384 MHz on the slow corner before placement. The
+       failing paths run from the decode queue's head through the cluster choice and the group cut to the bias
+       unit's window counters and to ``o_pop_count``. The same run gave -590 ps before partial group placement, and
+       no path from the new ``i_group_placed`` input is among the failing ones.
    * - Store queue timing
      - With the one-store drain, ``make synth-unit UNIT=fl_sq`` gave 263,512 cells and +967 ps. With the current
        four-wide drain the same run did not finish within 50 minutes on the loaded machine (most of it in technology
