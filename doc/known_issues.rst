@@ -61,20 +61,22 @@ Targets and measurements
        chains from one base register or multiply chains ahead of a serializing instruction. ``br_jalr`` loops over a
        short body of jumps through a table whose address and index registers each allow only their read pair.
    * - Load rate at the top level
-     - ``make top-load-rate`` measures 2.56 committed loads per cycle on independent all-hit loads, against the
+     - ``make top-load-rate`` measures 2.50 committed loads per cycle on independent all-hit loads, against the
        plan's 4. The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename
        to reuse, a load needs at least 15 cycles (one in rename, two from dispatch to issue, four to the cache, five
        to completion, two to the commit record and one until rename sees the entry free), so the LQ allows at most
-       4.27 loads per cycle even when nothing waits. In this run a load holds its entry for 22.5 cycles on average,
-       and rename waits for LQ space in 64% of cycles while it never waits for ROB space, scheduler room or free
-       registers. About 10% of the loads (1261 of 12800) are rejected for a bank conflict. The LSU sends a rejected
+       4.27 loads per cycle even when nothing waits. When rename still took a group's LQ entries all at once, the
+       run measured 2.56, a load held its entry for 22.5 cycles on average, and rename waited for LQ space in 64% of
+       cycles with about six entries standing free, while it never waited for ROB space, scheduler room or free
+       registers. About 10% of the loads (1261 of 12800) were rejected for a bank conflict. The LSU sends a rejected
        load again only on a lane that no memory pipe uses, so it waits until the pipes run dry, and every younger
-       load waits behind it to commit. Rename also allocates LQ entries for a whole group at once, so about six
-       entries stand free on average while it waits. Steering single sources by load rank spreads these loads
-       evenly over the clusters (unbalance 0%), and ``make top-load-rate`` still measures 2.56 with it, so the
-       memory issue ports and the split over clusters are not the limit. Note that the figure counts cycles from
-       the program's first commit, pipeline fill included, so a back end with no stall at all would still report
-       slightly less than 4.00.
+       load waits behind it to commit. Rename now places the leading part of a group when the LQ or SQ lacks room
+       for all of it, so no entry stands free while a load waits in rename, and the same run measures 2.50. The drop
+       has not been traced. The rejected load that waits for an idle lane is not
+       changed by partial placement. Steering single sources by load rank spreads these loads evenly over the
+       clusters (unbalance 0%), so the memory issue ports and the split over clusters are not the limit. Note that
+       the figure counts cycles from the program's first commit, pipeline fill included, so a back end with no stall
+       at all would still report slightly less than 4.00.
    * - Replays behind stores with late data
      - ``make top-lsu-forward`` measures 1,218 replay redirects for the 2,476 instructions of ``mem_sizes`` with an
        all-hit cache, and 0.05 instructions per cycle. A store sends its address together with its data, and loads do
@@ -103,22 +105,30 @@ Targets and measurements
        checks compare eight footprints with all 64 entries in one cycle and each also reads the entry at four dynamic
        indices, which is where most of its gates are expected. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``)
        meets timing.
+   * - Steering timing
+     - ``make synth-steer`` (27,732 cells) reports -596 ps at 384 MHz on the slow corner before placement. The
+       failing paths run from the decode queue's head through the cluster choice and the group cut to the bias
+       unit's window counters and to ``o_pop_count``. The same run gave -590 ps before partial group placement, and
+       no path from the new ``i_group_placed`` input is among the failing ones.
    * - Store queue timing
      - With the one-store drain, ``make synth-unit UNIT=fl_sq`` gave 263,512 cells and +967 ps. With the current
        four-wide drain the same run did not finish within 50 minutes on the loaded machine (most of it in technology
        mapping of ``fl_sq``), so the drain's timing is not known.
    * - ``make pnr`` and the gate-level run
-     - Not run. One layout run takes at most 40,000 cells. Rename is built from layout units of at most 24,167 cells
-       (``make synth-unit UNIT=fl_rename`` lists them), and ``fl_rename`` itself holds no logic. Each scheduler
-       (60,275 cells) is built from layout units of at most 38,556 cells, its payload (``make synth-unit
-       UNIT=fl_sched``). Decode (122,479 cells, ``make synth-unit UNIT=fl_decode``) has its queue in three slices of
-       31,434 cells and eight decoders of 958, but its crack, compaction and distance logic (20,513 cells) is still in
-       ``fl_decode`` beside those instances rather than in a module of its own. These units are above the limit (cell
-       counts from ``make synth-unit``): the SQ (263,512 with the one-store drain) and the ROB (77,387). The ROB keeps
-       its payload in 32 RAM macros, and ``make synth-unit UNIT=fl_rob`` gives 20,979 cells for ``fl_rob_payload``
-       (the macros included), 21,978 for ``fl_rob_status`` and 34,430 in ``fl_rob`` itself beside those instances. The SQ keeps its 48 entries in 15,333 flip-flops, and most of the rest is
-       expected in its per-byte search for the youngest older store. These units need macros for their storage, a
-       split or reduced sizes before layout. The LQ is not counted yet.
+     - Not run. One layout run takes at most 40,000 cells. Rename is built from layout units of at most 23,237 cells
+       (``make synth-unit UNIT=fl_rename`` lists them), and ``fl_rename`` itself holds no logic. Decode (126,592
+       cells, ``make synth-unit UNIT=fl_decode``) is built from three queue slices of at most 30,274 cells, the
+       crack, compaction and distance logic in ``fl_decode_crack`` (27,746) and eight decoders of 956. That logic
+       grew from 20,513 cells when it left ``fl_decode``, because the hierarchy is kept in synthesis and the fields
+       that the queue does not store now leave the module. Outside its payload, the ROB (238,228 cells, ``make
+       synth-unit UNIT=fl_rob``) is built from ``fl_rob_status`` (22,352), ``fl_rob_dispatch`` (10,643),
+       ``fl_rob_commit`` (10,246) and ``fl_rob_exception`` (3,824), and ``fl_rob`` itself keeps 610 cells of
+       pointers. The ROB payload keeps its banks in 32 RAM macros (``make synth-unit UNIT=fl_rob_payload``,
+       20,081 cells). Each scheduler (60,275 cells) is built from layout units of at most 38,556 cells, its payload
+       (``make synth-unit UNIT=fl_sched``). The SQ is above the limit (263,512 cells with the one-store drain). It
+       keeps its 48 entries in 15,333 flip-flops, and most of the rest is expected in its per-byte search for the
+       youngest older store. These units need macros for their storage, a split or reduced sizes before layout. The
+       LQ is not counted yet.
    * - PC table read in RR
      - The path from the scheduler's payload read through the PC table (``fl_pc_table``) into the EX register of a
        cluster crosses three units, so no unit run times it whole. Each end meets timing in its own unit run, and the

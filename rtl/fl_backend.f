@@ -5,6 +5,7 @@ rtl/fl_ram_1r1w.sv
 rtl/fl_clock_gate.sv
 rtl/fl_decoder.sv
 rtl/fl_decode_queue.sv
+rtl/fl_decode_crack.sv
 rtl/fl_decode.sv
 rtl/fl_steer_bias.sv
 rtl/fl_steer.sv
@@ -17,6 +18,9 @@ rtl/fl_ckpt.sv
 rtl/fl_recover.sv
 rtl/fl_rob_status.sv
 rtl/fl_rob_payload.sv
+rtl/fl_rob_dispatch.sv
+rtl/fl_rob_exception.sv
+rtl/fl_rob_commit.sv
 rtl/fl_rob.sv
 rtl/fl_csr.sv
 rtl/fl_wakeup.sv
