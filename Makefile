@@ -45,6 +45,7 @@ include $(wildcard dv/tb/*.mk)
 include $(wildcard dv/murphi/*.mk)
 include $(wildcard dv/formal/*.mk)
 include syn/synth.mk
+include $(wildcard dv/gate/*.mk)
 
 # Start the longest builds first, so that a parallel run does not end waiting for them
 TEST_FIRST := $(if $(TB_FULL_RUN),tb-build) $(filter test-lsu test-rename,$(UNIT_TESTS))

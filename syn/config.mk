@@ -27,3 +27,28 @@ export ADDER_MAP_FILE =
 
 # Time at the slow corner
 export CORNER = WC
+
+# Time the slow and the fast corner in the layout runs
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Size the core and spread the cells
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# Repair every violating endpoint, with a margin for the corner that is not optimized
+export TNS_END_PERCENT = 100
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 20
+
+# Leave the reset untimed until the tree is built
+# The reset reaches every register on one net that placement buffers, so its paths are
+# false until clock tree synthesis and timed from there on.
+export PRE_FLOORPLAN_TCL = $(FL_ROOT)/syn/reset_untimed.tcl
+export PRE_CTS_TCL = $(FL_ROOT)/syn/reset_timed.tcl
+
+# Write the figures of each corner after the final report
+export POST_FINAL_REPORT_TCL = $(FL_ROOT)/syn/pnr_figures.tcl

@@ -57,3 +57,4 @@ synth-unit:
 
 synth-steer:
 	@$(MAKE) --no-print-directory synth-unit UNIT=fl_steer
+include syn/pnr.mk

@@ -1,0 +1,41 @@
+# Layout runs with the OpenROAD flow
+
+# Units laid out one per run, smallest first
+PNR_UNITS ?= fl_decoder fl_busy_table fl_mul fl_wakeup fl_div fl_map_table fl_regfile_copy fl_freelist \
+	fl_steer fl_csr fl_lsu_pipe fl_rename_group fl_cluster fl_recover
+PNR_WORK = $(abspath $(BUILD))/pnr
+PNR_CORES ?= 2
+
+.PHONY: pnr pnr-unit pnr-report
+
+# Lay out every unit, then report them all even when one run fails
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FAIL: FLOW_HOME is not set"; exit 1; }
+	@status=0; \
+		for unit in $(PNR_UNITS); do \
+			$(MAKE) --no-print-directory pnr-unit UNIT=$$unit PNR_REPORT=0 || status=1; \
+		done; \
+		python3 syn/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS) || status=1; \
+		if [ $$status -eq 0 ]; then echo "pnr: PASS: $(words $(PNR_UNITS)) units routed and timed at both corners"; \
+		else echo "pnr: FAIL: see the runs above"; exit 1; fi
+
+# Lay out one unit, for example make pnr-unit UNIT=fl_csr
+PNR_REPORT ?= 1
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr-unit: FAIL: name the unit, for example UNIT=fl_csr"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "pnr-unit: FAIL: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_WORK)/$(UNIT)
+	@echo "pnr: layout of $(UNIT) started at $$(date -u +%H:%M:%S), log in $(PNR_WORK)/$(UNIT)/flow.txt"
+	@start=$$(date +%s); \
+		TMPDIR=/tmp YOSYS_MAX_THREADS=$(PNR_CORES) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+			FL_ROOT=$(CURDIR) FL_TOP=$(UNIT) WORK_HOME=$(PNR_WORK)/$(UNIT) NUM_CORES=$(PNR_CORES) \
+			> $(PNR_WORK)/$(UNIT)/flow.txt 2>&1; \
+		status=$$?; \
+		echo $$(( $$(date +%s) - start )) > $(PNR_WORK)/$(UNIT)/wall_seconds.txt; \
+		if [ $$status -ne 0 ]; then tail -30 $(PNR_WORK)/$(UNIT)/flow.txt; echo "pnr: FAIL: flow run of $(UNIT)"; exit 1; fi
+	@echo "pnr: layout of $(UNIT) finished in $$(cat $(PNR_WORK)/$(UNIT)/wall_seconds.txt) s"
+	@if [ "$(PNR_REPORT)" = 1 ]; then python3 syn/pnr_report.py --work $(PNR_WORK) $(UNIT); fi
+
+# Report the finished runs again
+pnr-report:
+	@python3 syn/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS)
