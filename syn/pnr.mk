@@ -1,8 +1,8 @@
 # Layout runs with the OpenROAD flow
 
 # Units laid out one per run, smallest first
-PNR_UNITS ?= fl_decoder fl_busy_table fl_mul fl_wakeup fl_div fl_map_table fl_regfile_copy fl_freelist \
-	fl_steer fl_csr fl_lsu_pipe fl_rename_group fl_cluster fl_recover
+PNR_UNITS ?= fl_decoder fl_wakeup fl_freelist fl_csr fl_div fl_rename_group fl_lsu_pipe fl_steer \
+	fl_busy_table fl_mul fl_cluster fl_map_table fl_recover fl_regfile_copy
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 2
 

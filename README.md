@@ -88,6 +88,38 @@ QEMU's RISC-V user-mode emulator (`qemu-riscv64` from Debian's `qemu-user`), run
 with its CPU-state log. It executes the same programs and gives every retired PC and register value, which is what
 the comparison needs. Machine-mode programs are compared with the project's reference model.
 
+## Layout
+
+`make pnr` lays out each unit of `PNR_UNITS` in its own run of the stock OpenROAD flow on ASAP7 and then prints one
+line of figures per unit. `make pnr-unit UNIT=fl_csr` lays out one unit, and `make pnr-report` prints the table of the
+finished runs again. Every run reads the same `syn/config.mk` and `syn/constraint.sdc`, needs `FLOW_HOME` and uses
+`PNR_CORES` threads (default 2). None of these targets is part of CI, and a release must pass them.
+
+The whole back end is far past the 40,000 cells that one layout run takes, so it is laid out unit by unit at the
+default sizes. The list holds these units, each under that limit: the word decoder, steering, rename's map table, busy
+table, group control and free list, the wakeup array, the cluster's execute and bypass, one register-file copy, the
+multiplier, the divider, the memory pipe, recovery and the CSR unit. A unit that is instantiated several times (the
+eight decoders, four free lists, eight register-file copies and four memory pipes) is laid out once. The ROB, the
+schedulers, the load and store queues and decode's queue slices are larger and are not laid out. Neither are the
+units that sit only inside those, such as the scheduler's select logic. The LSU's cache tags and write-back
+(`fl_lsu_tags`, `fl_lsu_writeback`) and the arbitration of `fl_muldiv` around the multiplier and divider are not in
+the list yet.
+
+A run passes when every net is routed, the router reports no DRC violation, and setup and hold slack are not
+negative at the slow (WC) and fast (BC) corners at 2600 ps. Every input has a maximum delay of 520 ps and a minimum
+of 130 ps, and every output a maximum of 520 ps and a minimum of 0. The reset is the one timing exception. Its paths
+are false until clock tree synthesis and timed from there on, because until placement buffers it the reset reaches
+every register on one net. `syn/pnr_report.py` fails a unit whose figures or router log are missing or cannot be
+read.
+
+`make gate` runs the netlist of the whole back end from `make synth`. `make gate-sim` runs the top-level testbench
+with `mem_ldst` against its golden log under Verilator, and `make gate-reset` starts the netlist from X in Icarus,
+holds the reset for 4 cycles and requires every control output (ready, valid and kind bits) to be known in each of
+the 64 idle cycles after it. Verilator reads the ASAP7 cell models for the combinational cells and
+`dv/gate/asap7_seq_models.v` for the flops, latches and clock gates, whose library models it cannot read. Icarus reads
+the library's own models. `make gate-csr` and `make gate-reset-csr` run the CSR unit's test and the same reset check
+on the netlist of `fl_csr` alone. `GATE_MACRO_MODELS` names the simulation models of any RAM macros in a netlist.
+
 ## Measured results
 
 All figures are at the default sizes with random initial state.
