@@ -7,6 +7,9 @@ GATE_COMB_MODELS = $(addprefix $(GATE_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v 
 GATE_SEQ_MODELS = $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v
 GATE_PACKAGES := $(filter %_pkg.sv,$(RTL_FILES))
 
+# Icarus cannot read the LSU package, and the reset testbenches need only the main one
+GATE_RESET_PACKAGES := rtl/fl_pkg.sv
+
 # Simulation models of the RAM macros that a netlist instantiates
 GATE_MACRO_MODELS ?=
 
@@ -46,7 +49,7 @@ gate-sim: $(PROG_DIR)/$(GATE_PROGRAM).hex $(PROG_DIR)/$(GATE_PROGRAM).trace
 define gate_reset_run
 	@mkdir -p $(GATE_WORK)
 	@echo "$(1): compiling the $(2) netlist with the ASAP7 cell models"
-	@iverilog -g2012 -o $(GATE_WORK)/$(1).vvp $(GATE_PACKAGES) $(call gate_netlist,$(2)) $(GATE_COMB_MODELS) \
+	@iverilog -g2012 -o $(GATE_WORK)/$(1).vvp $(GATE_RESET_PACKAGES) $(call gate_netlist,$(2)) $(GATE_COMB_MODELS) \
 		$(GATE_SEQ_MODELS) $(GATE_MACRO_MODELS) $(3) > $(GATE_WORK)/$(1)-build.txt 2>&1 \
 		|| { grep -v '^.*: sorry: ifnone' $(GATE_WORK)/$(1)-build.txt | tail -20; \
 		echo "$(1): FAIL: Icarus build"; exit 1; }
