@@ -97,8 +97,21 @@ Targets and measurements
      - With the one-store drain, ``make synth-unit UNIT=fl_sq`` gave 263,512 cells and +967 ps. With the current
        four-wide drain the same run did not finish within 50 minutes on the loaded machine (most of it in technology
        mapping of ``fl_sq``), so the drain's timing is not known.
-   * - ``make pnr`` and the gate-level run
-     - Not run. One layout run takes at most 40,000 cells. Rename is built from layout units of at most 24,167 cells
+   * - Layouts not finished
+     - ``make pnr`` has laid out two of its 14 units, the word decoder and the wakeup array, and both pass (figures
+       in the README). The CSR unit and the free list (``make pnr-unit UNIT=fl_csr`` and ``UNIT=fl_freelist``) had
+       not finished their runs, and the other ten units had not been started. A run of the 4,040-cell wakeup array
+       took 39 minutes on the loaded machine with two threads, and at most two runs go at once. The CSR unit's
+       detailed route still had 2,388 violations near the end of its first pass, where the wakeup array had 494,
+       and its outcome is not known.
+   * - Gate-level run of the whole back end
+     - ``make gate``, ``make gate-sim`` and ``make gate-reset`` have not been run, because ``make synth`` has not yet
+       written the netlist of ``fl_backend``. The same flow has been run on the CSR unit's netlist only (``make
+       gate-csr`` and ``make gate-reset-csr``, both passing), so the Verilator build of the top-level testbench on
+       a netlist of the whole back end, its run time and its memory are not known. The mispredict probe that the
+       testbench binds into ``fl_backend`` reads internal signals and is left out of the gate-level build.
+   * - Units above the layout limit
+     - One layout run takes at most 40,000 cells. Rename is built from layout units of at most 24,167 cells
        (``make synth-unit UNIT=fl_rename`` lists them), and ``fl_rename`` itself holds no logic. Decode (122,479
        cells, ``make synth-unit UNIT=fl_decode``) has its queue in three slices of 31,434 cells and eight decoders of
        958, but its crack, compaction and distance logic (20,513 cells) is still in ``fl_decode`` beside those

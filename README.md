@@ -154,6 +154,18 @@ All figures are at the default sizes with random initial state.
 | Same, crack, compaction and producer distances in `fl_decode` itself | 20,513 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
 | Same, one of eight word decoders `fl_decoder` | 958 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
 
+These layout runs have finished, each on the loaded 8-core machine with two threads, and every net is routed in
+each. Cells and area count every placed cell except tap, filler and decap cells. Slacks are the worst over all paths
+at each corner, and the run time is the wall time of the whole flow.
+
+| Unit | Cells | Area (µm²) | Utilization | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | Router DRC | Run time | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|
+| Word decoder | 887 | 79.2 | 37.0% | +545 ps | +130 ps | +1111 ps | +130 ps | 0 | 17 min | `make pnr-unit UNIT=fl_decoder` |
+| Wakeup array | 4,035 | 532.1 | 38.6% | +1026 ps | +218 ps | +1322 ps | +173 ps | 0 | 39 min | `make pnr-unit UNIT=fl_wakeup` |
+
+The gate-level runs on the CSR unit's netlist pass: `make gate-csr` runs the CSR unit test on three seeds, and
+`make gate-reset-csr` finds all 16 control bits unknown before reset and every one known in the 16 cycles after it.
+
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
-85%. The area split of `make synth`, the timing of the whole back end, the load queue and `make pnr` have not been
-measured yet (see `doc/known_issues.rst`).
+85%. The area split of `make synth`, the timing of the whole back end, the load queue, the layout of the other units
+and the gate-level runs of the whole back end have not been measured yet (see `doc/known_issues.rst`).
