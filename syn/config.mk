@@ -39,7 +39,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
 
-# Repair every violating endpoint, with a margin for the corner that is not optimized
+# Repair every violating endpoint with a margin
 export TNS_END_PERCENT = 100
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 20

@@ -25,7 +25,7 @@ synth-netlist:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FAIL: FLOW_HOME is not set"; exit 1; }
 	@echo "synth: OpenROAD flow synthesis of $(SYNTH_TOP), log in $(SYNTH_WORK)/orfs/logs"
 	@mkdir -p $(SYNTH_WORK)
-	@YOSYS_MAX_THREADS=$(SYNTH_THREADS) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk FL_ROOT=$(CURDIR) \
+	@TMPDIR=/tmp YOSYS_MAX_THREADS=$(SYNTH_THREADS) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk FL_ROOT=$(CURDIR) \
 		FL_TOP=$(SYNTH_TOP) WORK_HOME=$(SYNTH_WORK)/orfs synth > $(SYNTH_WORK)/$(SYNTH_TOP)-flow.txt 2>&1 \
 		|| { tail -30 $(SYNTH_WORK)/$(SYNTH_TOP)-flow.txt; echo "synth: FAIL: flow synthesis of $(SYNTH_TOP)"; exit 1; }
 	@echo "synth: netlist of $(SYNTH_TOP) written"
