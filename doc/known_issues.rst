@@ -99,11 +99,11 @@ Targets and measurements
        mapping of ``fl_sq``), so the drain's timing is not known.
    * - Layouts not finished
      - ``make pnr`` has laid out two of its 14 units, the word decoder and the wakeup array, and both pass (figures
-       in the README). The CSR unit and the free list (``make pnr-unit UNIT=fl_csr`` and ``UNIT=fl_freelist``) had
-       not finished their runs, and the other ten units had not been started. A run of the 4,040-cell wakeup array
-       took 39 minutes on the loaded machine with two threads, and at most two runs go at once. The CSR unit's
-       detailed route still had 2,388 violations near the end of its first pass, where the wakeup array had 494,
-       and its outcome is not known.
+       in the README). The runs of the CSR unit and the free list (``make pnr-unit UNIT=fl_csr`` and
+       ``UNIT=fl_freelist``) have no result yet, and the other ten units have not been run. A run of the
+       4,040-cell wakeup array took 39 minutes on the loaded machine with two threads, and at most two runs go at
+       once. The CSR unit's detailed route had 3,512 violations after its first pass, where the wakeup array had
+       494.
    * - Gate-level run of the whole back end
      - ``make gate``, ``make gate-sim`` and ``make gate-reset`` have not been run, because ``make synth`` has not yet
        written the netlist of ``fl_backend``. The same flow has been run on the CSR unit's netlist only (``make
