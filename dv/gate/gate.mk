@@ -16,7 +16,7 @@ GATE_MACRO_MODELS ?=
 # Netlist of a top from make synth or make synth-unit
 gate_netlist = $(SYNTH_WORK)/orfs/results/asap7/$(1)/base/1_2_yosys.v
 
-# Map a top to its netlist, then check that the netlist is there
+# Synthesize a top, then check that its netlist is there
 define gate_need_netlist
 	@test -n "$(FLOW_HOME)" || { echo "$(1): FAIL: FLOW_HOME is not set"; exit 1; }
 	@$(MAKE) --no-print-directory synth-netlist SYNTH_TOP=$(2)
