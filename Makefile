@@ -14,21 +14,37 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
-# Simulation flags shared by every testbench
+# Simulation flags shared by every testbench. Every build counts line,
+# branch and cover-property hits, so that make test writes the coverage data
+# and make coverage only merges it.
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -j $(JOBS) -Irtl
-SIM_RUN_FLAGS := +verilator+rand+reset+2
+	--x-assign unique --x-initial unique -j $(JOBS) -Irtl --coverage-line --coverage-user
 
-# Unit testbenches run short programs, so their C++ is lightly optimized and
-# loops of more than four passes stay loops, which builds them in half the time.
-# One object per C++ file lets the compiler cache skip every file that a small
-# RTL change leaves alone. A build's own flags come later and override these.
-UNIT_BUILD_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --unroll-count 4 --output-groups 0
+# Each run writes its own coverage file under a random name, because runs of
+# one binary go side by side
+COVERAGE_DATA = $(BUILD)/coverage/data
+SIM_RUN_FLAGS = +verilator+rand+reset+2 \
+	+verilator+coverage+file+$$(mktemp -u $(COVERAGE_DATA)/run-XXXXXXXXXX.dat)
 
-# Build a Verilator testbench: $(call verilate,NAME,TOP,SOURCES,EXTRA_FLAGS)
+# C++ optimization and loop unrolling of each kind of build. Unit testbenches
+# run short programs, so their C++ is lightly optimized and loops of more than
+# four passes stay loops, which builds them in half the time. One object per
+# C++ file lets the compiler cache skip every file that a small RTL change
+# leaves alone. The long runs of the top level and the load-store unit unroll
+# loops fully, because loops run them twice as slowly. The size sweeps run
+# only short programs, so they are not optimized at all.
+BUILD_LIGHT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+BUILD_FLAGS_unit := $(BUILD_LIGHT) --unroll-count 4 --output-groups 0
+BUILD_FLAGS_unrolled := $(BUILD_LIGHT) --unroll-count 64 --output-groups 0
+BUILD_FLAGS_top := $(BUILD_LIGHT) --unroll-count 64 --output-groups $(JOBS)
+BUILD_FLAGS_sweep := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --unroll-count 4 \
+	--output-groups $(JOBS)
+
+# Build a Verilator testbench: $(call verilate,NAME,TOP,SOURCES,PARAMETERS[,KIND])
 define verilate
 	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(SIM_FLAGS) $(UNIT_BUILD_FLAGS) $(4) --top-module $(2) --Mdir $(BUILD)/$(1) -o V$(1) $(3) > $(BUILD)/$(1)/build.log 2>&1 \
+	$(VERILATOR) $(SIM_FLAGS) $(BUILD_FLAGS_$(or $(5),unit)) $(4) --top-module $(2) --Mdir $(BUILD)/$(1) \
+		-o V$(1) $(3) > $(BUILD)/$(1)/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/$(1)/build.log; echo "verilate: build failed"; exit 1)
 endef
 
@@ -36,9 +52,10 @@ UNIT_TESTS :=
 TOP_TESTS :=
 FORMAL_TESTS :=
 
-.PHONY: all lint test elab synth pnr model formal mutants clean
+.PHONY: all lint test elab coverage synth pnr model formal mutants clean
 all: lint test elab
 
+include dv/coverage/coverage.mk
 include $(wildcard dv/unit/*/*.mk)
 include $(wildcard dv/tests/*.mk)
 include $(wildcard dv/tb/*.mk)
@@ -46,9 +63,10 @@ include $(wildcard dv/murphi/*.mk)
 include $(wildcard dv/formal/*.mk)
 include syn/synth.mk
 
-# Start the longest builds first, so that a parallel run does not end waiting for them
-TEST_FIRST := $(if $(TB_FULL_RUN),tb-build) $(filter test-lsu test-rename,$(UNIT_TESTS))
-test: $(TEST_FIRST) $(UNIT_TESTS) $(TOP_TESTS)
+# Start the longest builds first, and the top-level tests ahead of the unit
+# tests, so that a parallel run does not end waiting for them
+TEST_FIRST := $(call tb_bin,default) $(filter test-lsu test-rename,$(UNIT_TESTS))
+test: $(TEST_FIRST) $(TOP_TESTS) $(UNIT_TESTS)
 	@echo "test: all $(words $(UNIT_TESTS) $(TOP_TESTS)) test targets passed"
 
 formal: $(FORMAL_TESTS)

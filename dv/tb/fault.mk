@@ -4,9 +4,8 @@
 # and programs directly. Recipes use the run helpers of tb.mk. The programs
 # sit in their own folder because they pass only with the faults injected,
 # which the per-case targets of tb.mk do not do.
-FAULT_FULL_RUN := $(filter all test,$(MAKECMDGOALS))$(if $(MAKECMDGOALS),,all)
 FAULT_BIN = $(BUILD)/tb_default/Vtb_default
-fault_needs = $(if $(FAULT_FULL_RUN),tb-build,$(FAULT_BIN)) \
+fault_needs = $(FAULT_BIN) \
 	$(foreach p,$(1),$(PROG_DIR)/fault/$(p).hex) $(foreach p,$(2),$(PROG_DIR)/fault/$(p).mp)
 FAULT_NM = $(patsubst %gcc,%nm,$(RISCV_CC))
 

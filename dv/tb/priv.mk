@@ -2,9 +2,8 @@
 
 # This file is read before tb.mk, so prerequisites name the testbench builds
 # and programs directly. Recipes use the run helpers of tb.mk.
-PRIV_FULL_RUN := $(filter all test,$(MAKECMDGOALS))$(if $(MAKECMDGOALS),,all)
 priv_bin = $(BUILD)/tb_$(1)/Vtb_$(1)
-priv_needs = $(if $(PRIV_FULL_RUN),tb-build,$(foreach config,$(1),$(call priv_bin,$(config)))) \
+priv_needs = $(foreach config,$(1),$(call priv_bin,$(config))) \
 	$(foreach p,$(2),$(PROG_DIR)/$(p).hex $(if $(filter $(p),$(MACHINE_PROGS)),,$(PROG_DIR)/$(p).trace)) \
 	$(foreach p,$(3),$(PROG_DIR)/$(p).mp)
 

@@ -3,8 +3,7 @@
 # This file is read before tb.mk, so the prerequisites name the default build and the programs
 # directly, and the recipe uses the run helpers of tb.mk.
 RECOVER_PROGS := chain_local c_mix
-RECOVER_FULL_RUN := $(filter all test,$(MAKECMDGOALS))$(if $(MAKECMDGOALS),,all)
-RECOVER_NEEDS := $(if $(RECOVER_FULL_RUN),tb-build,$(BUILD)/tb_default/Vtb_default) \
+RECOVER_NEEDS := $(BUILD)/tb_default/Vtb_default \
 	$(foreach p,$(RECOVER_PROGS),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)
 
 # Clean stimulus and frequent mispredicts, so that every figure is the pipeline's own

@@ -4,16 +4,9 @@ TB_SOURCES := $(RTL_FILES) dv/model/fl_ref_model.sv dv/tb/fl_tb_pkg.sv dv/tb/fl_
 	dv/tb/fl_tb_dcache.sv dv/tb/fl_tb_dtlb.sv dv/tb/fl_tb_irq.sv dv/tb/fl_tb_checker.sv \
 	dv/tb/fl_tb_recover_probe.sv dv/tb/fl_tb_sfence_check.sv dv/tb/tb_top.sv
 
-# Lighter C++ optimization builds three times faster and simulates as fast.
-# The default build unrolls loops fully, because loops run it twice as slowly.
-# The sweep builds run only short programs, so they are not optimized at all,
-# and loops of more than four passes stay loops, which halves their C++.
-TB_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --unroll-count 64 \
-	--output-groups $(JOBS)
-TB_SWEEP_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --unroll-count 4 \
-	--output-groups $(JOBS)
-tb_verilator_flags = $(if $(filter default,$(1)),$(TB_VERILATOR_FLAGS),$(TB_SWEEP_VERILATOR_FLAGS))
-TB_BUILD_PARALLEL ?= 3
+# The default build runs the long programs, so it unrolls every loop. The
+# sweep builds run short programs and are not optimized.
+tb_build_kind = $(if $(filter default,$(1)),top,sweep)
 
 # Builds: the default sizes and the ends of each range, the smallest
 # subset with the smallest scheduler, queues and checkpoint count
@@ -29,21 +22,18 @@ tb_bin = $(BUILD)/tb_$(1)/Vtb_$(1)
 TB_BINS := $(foreach config,$(TB_CONFIGS),$(call tb_bin,$(config)))
 
 define tb_config
-$(call tb_bin,$(1)): $(TB_SOURCES)
+$(call tb_bin,$(1)): $(TB_SOURCES) $(COVER_TOP_SOURCES)
 	@echo "tb: building $(1) $(or $(TB_FLAGS_$(1)),with the default sizes)"
-	$$(call verilate,tb_$(1),tb_top,$(TB_SOURCES),$(TB_FLAGS_$(1)) $(call tb_verilator_flags,$(1)))
+	$$(call verilate,tb_$(1),tb_top,$(TB_SOURCES) $(COVER_TOP_SOURCES),$(TB_FLAGS_$(1)),$(call tb_build_kind,$(1)))
 endef
 $(foreach config,$(TB_CONFIGS),$(eval $(call tb_config,$(config))))
 
-# Build every configuration, several at a time even under a serial make
+# Every configuration, built side by side under make -j
 .PHONY: tb-build
-tb-build:
-	@$(MAKE) --no-print-directory -j $(TB_BUILD_PARALLEL) $(TB_BINS)
+tb-build: $(TB_BINS)
 
-# A full test run builds everything up front. A single test builds only
-# its own configuration, so the two never build one target at once.
-TB_FULL_RUN := $(filter all test,$(MAKECMDGOALS))$(if $(MAKECMDGOALS),,all)
-tb_needs = $(if $(TB_FULL_RUN),tb-build,$(foreach config,$(1),$(call tb_bin,$(config)))) \
+# Each test waits only for the builds it runs on
+tb_needs = $(foreach config,$(1),$(call tb_bin,$(config))) \
 	$(foreach p,$(2),$(PROG_DIR)/$(p).hex $(if $(filter $(p),$(MACHINE_PROGS)),,$(PROG_DIR)/$(p).trace))
 
 # Programs: every case, and random ALU programs on fixed seeds

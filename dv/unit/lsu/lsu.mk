@@ -2,10 +2,6 @@
 
 LSU_SOURCES := $(RTL_FILES) dv/unit/lsu/fl_lsu_ref.sv dv/unit/lsu/tb_lsu.sv
 
-# Lighter C++ optimization builds the class-heavy testbench much faster.
-# Loops are unrolled fully, because the random runs are long.
-LSU_VERILATOR_FLAGS := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --unroll-count 64
-
 # Builds: the default queues and the smallest of each range
 LSU_CONFIGS := default small
 LSU_FLAGS_default :=
@@ -35,25 +31,32 @@ LSU_ACTIVE := $(filter-out $(LSU_KNOWN_FAIL),$(LSU_RUNS))
 lsu_bin = $(BUILD)/lsu_$(1)/Vlsu_$(1)
 lsu_configs_of = $(sort $(foreach run,$(1),$(firstword $(subst /, ,$(run)))))
 
+# The class-heavy testbench runs long random programs, so its loops are unrolled
 define lsu_config
-$(call lsu_bin,$(1)): $(LSU_SOURCES)
+$(call lsu_bin,$(1)): $(LSU_SOURCES) $(COVER_LSU_SOURCES)
 	@echo "lsu: building $(1) $(or $(LSU_FLAGS_$(1)),with the default queues)"
-	$$(call verilate,lsu_$(1),tb_lsu,$(LSU_SOURCES),$(LSU_FLAGS_$(1)) $(LSU_VERILATOR_FLAGS))
+	$$(call verilate,lsu_$(1),tb_lsu,$(LSU_SOURCES) $(COVER_LSU_SOURCES),$(LSU_FLAGS_$(1)),unrolled)
 endef
 $(foreach config,$(LSU_CONFIGS),$(eval $(call lsu_config,$(config))))
 
-# Run a list of CONFIG/TEST/SEED and count: $(call lsu_execute,TARGET,RUNS)
-lsu_execute = mkdir -p $(BUILD)/lsu_logs; passed=0; failed=0; \
+# Run a list of CONFIG/TEST/SEED side by side, then print each result in
+# order and the count: $(call lsu_execute,TARGET,RUNS)
+lsu_job = run={}; config=$${run%%/*}; rest=$${run\#*/}; test=$${rest%%/*}; seed=$${rest\#*/}; \
+	log=$(BUILD)/lsu_logs/$$config-$$test-$$seed; rm -f $$log.rc; echo "$(1): $$run started"; \
+	if [ -x $(BUILD)/lsu_$$config/Vlsu_$$config ]; then \
+	  $(BUILD)/lsu_$$config/Vlsu_$$config $(SIM_RUN_FLAGS) +verilator+seed+$$seed \
+	    +test=$$test +seed=$$seed > $$log.log 2>&1; echo $$? > $$log.rc; \
+	else echo "no build" > $$log.log; echo 1 > $$log.rc; fi
+lsu_execute = mkdir -p $(BUILD)/lsu_logs; echo "$(1): $(words $(2)) runs, $(JOBS) at a time"; \
+	printf '%s\n' $(2) | xargs -P $(JOBS) -I{} sh -c '$(call lsu_job,$(1))'; \
+	passed=0; failed=0; \
 	for run in $(2); do \
 	  config=$${run%%/*}; rest=$${run\#*/}; test=$${rest%%/*}; seed=$${rest\#*/}; \
-	  log=$(BUILD)/lsu_logs/$$config-$$test-$$seed.log; \
-	  echo "$(1): $$run started"; \
-	  if [ -x $(BUILD)/lsu_$$config/Vlsu_$$config ] && \
-	    $(BUILD)/lsu_$$config/Vlsu_$$config $(SIM_RUN_FLAGS) +verilator+seed+$$seed \
-	    +test=$$test +seed=$$seed > $$log 2>&1; then \
-	    passed=$$((passed + 1)); grep '^lsu ' $$log; echo "$(1): $$run passed"; \
+	  log=$(BUILD)/lsu_logs/$$config-$$test-$$seed; \
+	  if [ "$$(cat $$log.rc 2>/dev/null)" = 0 ]; then \
+	    passed=$$((passed + 1)); grep '^lsu ' $$log.log; echo "$(1): $$run passed"; \
 	  else \
-	    failed=$$((failed + 1)); grep -m 4 'error\|Error' $$log; echo "$(1): $$run failed"; \
+	    failed=$$((failed + 1)); grep -m 4 'error\|Error' $$log.log; echo "$(1): $$run failed"; \
 	  fi; \
 	done; \
 	echo "$(1): $$passed passed, $$failed failed"; test $$failed -eq 0

@@ -20,7 +20,7 @@ define rename_config
 test-rename-$(1):
 	@echo "rename: building SUBSET_SIZE $(1), SCHED_DEPTH $(2), LQ_DEPTH $(3), SQ_DEPTH $(4)," \
 		"NUM_CHECKPOINTS $(5)"
-	$$(call verilate,rename_$(1),tb_rename,$$(RENAME_SOURCES),-GSUBSET_SIZE=$(1) -GSCHED_DEPTH=$(2) \
+	$$(call verilate,rename_$(1),tb_rename,$$(RENAME_SOURCES) $$(COVER_RENAME_SOURCES),-GSUBSET_SIZE=$(1) -GSCHED_DEPTH=$(2) \
 		-GLQ_DEPTH=$(3) -GSQ_DEPTH=$(4) -GNUM_CHECKPOINTS=$(5))
 	@set -e; for seed in $$(RENAME_SEEDS); do \
 		echo "rename: SUBSET_SIZE $(1) seed $$$$seed"; \

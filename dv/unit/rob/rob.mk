@@ -6,7 +6,7 @@ ROB_SEEDS := 1 2 3
 
 .PHONY: test-rob
 test-rob:
-	$(call verilate,rob,tb_rob,$(ROB_SOURCES),)
+	$(call verilate,rob,tb_rob,$(ROB_SOURCES) $(COVER_ROB_SOURCES),)
 	@for seed in $(ROB_SEEDS); do \
 		echo "rob: seed $$seed"; \
 		$(BUILD)/rob/Vrob $(SIM_RUN_FLAGS) +verilator+seed+$$seed || exit 1; \
