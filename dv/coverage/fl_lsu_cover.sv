@@ -105,9 +105,12 @@ module fl_lsu_cover
     end
   end
 
-  // Follow a reservation, and a killed store to its doubleword before the SC
-  logic reserved;
-  logic [DWORD_W-1:0] reserved_dword;
+  // Follow the latest LR from its address generation, and a younger store to
+  // its doubleword that a mispredict kills. The store can run before the LR
+  // reaches the cache, so the cache request would be too late to start from.
+  logic lr_valid;
+  rob_id_t lr_rob;
+  logic [DWORD_W-1:0] lr_dword;
   logic store_pending;
   bmask_t store_bmask;
   logic store_killed;
@@ -115,8 +118,9 @@ module fl_lsu_cover
 
   always_ff @(posedge clk) begin
     if (!rst_n || i_flush) begin
-      reserved <= 1'b0;
-      reserved_dword <= '0;
+      lr_valid <= 1'b0;
+      lr_rob <= '0;
+      lr_dword <= '0;
       store_pending <= 1'b0;
       store_bmask <= '0;
       store_killed <= 1'b0;
@@ -129,16 +133,17 @@ module fl_lsu_cover
         end
       end
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        if (reserved && i_agu[c].valid && i_agu[c].cls == UC_STORE &&
-            i_agu[c].vaddr[PADDR_W-1:3] == reserved_dword) begin
+        if (lr_valid && i_agu[c].valid && i_agu[c].cls == UC_STORE &&
+            i_agu[c].vaddr[PADDR_W-1:3] == lr_dword && older(lr_rob, i_agu[c].rob_id)) begin
           store_pending <= 1'b1;
           store_bmask <= i_agu[c].bmask;
         end
       end
-      for (int l = 0; l < DC_LANES; l++) begin
-        if (o_dc_req_valid[l] && i_dc_req_ready[l] && o_dc_req[l].op == DC_LR) begin
-          reserved <= 1'b1;
-          reserved_dword <= o_dc_req[l].paddr[PADDR_W-1:3];
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (i_agu[c].valid && i_agu[c].cls == UC_LR) begin
+          lr_valid <= 1'b1;
+          lr_rob <= i_agu[c].rob_id;
+          lr_dword <= i_agu[c].vaddr[PADDR_W-1:3];
           store_pending <= 1'b0;
           store_killed <= 1'b0;
         end
@@ -150,7 +155,7 @@ module fl_lsu_cover
     sc_after_killed_store = 1'b0;
     for (int l = 0; l < DC_LANES; l++) begin
       if (o_dc_req_valid[l] && i_dc_req_ready[l] && o_dc_req[l].op == DC_SC && store_killed &&
-          o_dc_req[l].paddr[PADDR_W-1:3] == reserved_dword) begin
+          o_dc_req[l].paddr[PADDR_W-1:3] == lr_dword) begin
         sc_after_killed_store = 1'b1;
       end
     end

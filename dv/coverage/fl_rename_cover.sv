@@ -80,6 +80,32 @@ module fl_rename_cover
     end
   end
 
+  // Track the subset of every register committed since reset
+  cluster_t [ARCH_REGS-1:1] committed_subset;
+  logic [ARCH_REGS-1:1] committed;
+  logic all_one_subset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      committed <= '0;
+      committed_subset <= '0;
+    end else begin
+      for (int slot = 0; slot < COMMIT_WIDTH; slot++) begin
+        if (i_commit[slot].valid && i_commit[slot].rd_valid && i_commit[slot].rd != '0) begin
+          committed[i_commit[slot].rd] <= 1'b1;
+          committed_subset[i_commit[slot].rd] <= i_commit[slot].prd.subset;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    all_one_subset = &committed;
+    for (int r = 2; r < ARCH_REGS; r++) begin
+      if (committed_subset[r] != committed_subset[1]) all_one_subset = 1'b0;
+    end
+  end
+
   // Keep the pick and the restore of the previous cycles
   logic pick_r;
   logic [1:0] restore_age;
@@ -94,6 +120,9 @@ module fl_rename_cover
       else if (restore_age != '0) restore_age <= restore_age + 2'd1;
     end
   end
+
+  corner_all_registers_one_subset :
+  cover property (@(posedge clk) disable iff (!rst_n) all_one_subset);
 
   corner_kill_during_exact_pick :
   cover property (@(posedge clk) disable iff (!rst_n) i_branch.kill && (pick || pick_r));
