@@ -73,11 +73,11 @@ Targets and measurements
        the program's first commit, pipeline fill included, so a back end with no stall at all would still report
        slightly less than 4.00.
    * - CI time
-     - The requirement aims at ten minutes for lint, test and elab. On a clean clone with an empty HOME on an 8-core
-       machine with little else running, ``.ci/run`` took 17 min 10 s for ``make -j4 elab lint test JOBS=2``. Most of
-       it is C++ compilation of the Verilator builds: six top-level configurations, two of the LSU testbench and 25
-       unit builds, and every top-level test waits for all six top-level builds. ``make elab`` needs about 6.5 minutes
-       of one core in Yosys.
+     - The requirement aims at half an hour for the six CI targets. On a clean clone with an empty HOME and
+       little else running, ``.ci/run`` took 17 min 10 s for ``make -j4 elab lint test JOBS=2`` before coverage. The
+       last run of ``make -j4 coverage JOBS=2`` took 84 min 56 s to the end of ``make test`` on a machine shared with
+       other layout, synthesis, proof and simulation jobs (load average 20 to 32), so the time on an idle machine
+       is not known. Most of it is C++ compilation of the Verilator builds.
    * - Area split and full-design timing
      - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
        design at 384 MHz, are not recorded yet because ``make synth`` has not finished. Before synthesis it merges
@@ -112,7 +112,10 @@ Targets and measurements
        youngest older store. These units need macros for their storage, a split or reduced sizes before layout. The
        LQ is not counted yet.
    * - Coverage
-     - No coverage target exists yet. It joins CI once every unit runs at the top level.
+     - ``make coverage`` fails. It measures 98.5% of RTL lines and 98.3% of branches, above the 90% targets, but
+       ``corner_all_registers_one_subset``, ``corner_sc_after_wrong_path_store`` and
+       ``review_sfence_waits_for_drain`` were not hit (see the coverage section of the verification plan). Three
+       rows of the design review have no cover point, because no simulation event shows them.
    * - Formal proofs
      - ``make formal`` proves scheduler progress without bound, but register conservation in rename only to depth 4,
        because induction did not close. A fault in the release count shows only at depth 6. The proofs read the RTL

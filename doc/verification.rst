@@ -25,6 +25,9 @@ Make targets
    * - ``make elab``
      - Yosys reads the whole design and checks for latches outside the register file, loops, and undriven or
        multiply driven nets
+   * - ``make coverage``
+     - ``make test`` from empty coverage data, then the merged line, branch and cover-point figures against their
+       targets
    * - ``make mutants``
      - the planted faults of ``dv/mutants/mutants.tsv``, each on a copy of the tree against its test
    * - ``make formal``
@@ -552,3 +555,261 @@ and resets. To repeat one run, start ``build/lsu_default/Vlsu_default +test=NAME
    * - ``lsu_sfence_drain``
      - run at the top level in ``make top-sfence-drain``, because SFENCE.VMA and the DTLB flush belong to the CSR
        unit, outside ``fl_lsu``
+
+Coverage
+--------
+
+Every Verilator build of ``make test`` is compiled with ``--coverage-line`` and ``--coverage-user``, so each run
+counts the lines, branches and cover points that it reaches and writes its own data file into
+``build/coverage/data``. ``make coverage`` empties that folder, runs ``make test``, merges the files with
+``verilator_coverage`` and judges the result with ``dv/coverage/coverage_report.py``. No separate coverage build or
+rerun is needed, and the tests run exactly as in ``make test``. The formal wrappers' random runs keep their data in
+``build/coverage/formal``, outside the figures.
+
+A line counts as reached when any instance in any run executes it, so the unit tests and the top-level tests add up.
+A branch is each arm of an ``if``, a ``case`` and a ``?:`` as Verilator counts them, so the arms inside a loop
+that a build unrolls count once per pass. Only the files of ``rtl/`` are
+counted. The report prints the figures per unit and writes the figures per file and the hits of every cover point
+to ``build/coverage/report.txt``. Annotated sources, where ``%000000`` marks a line that no run reached, are written
+to ``build/coverage/annotated``.
+
+.. list-table:: Coverage targets
+   :header-rows: 1
+
+   * - Figure
+     - Target
+   * - RTL lines reached, all units together
+     - at least 90%
+   * - RTL branches taken, all units together
+     - at least 90%
+   * - Cover points of ``dv/coverage`` hit
+     - every one
+
+``make coverage`` fails when a figure is below its target, when a cover point has no hit or is missing from the
+data, and when the data, the merged file or a line of it cannot be read.
+
+Exclusions
+~~~~~~~~~~
+
+Each exclusion is a row of ``dv/coverage/exclusions.tsv``, which names the files, a pattern of the source line and
+the reason. The report counts the lines and branches that each row removes.
+
+No line or branch is excluded. Verilator places no coverage point in the concurrent assertions at the end of each
+module, and the RTL has no simulation models of macros, so nothing had to be argued away.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are cover properties in modules that ``dv/coverage`` binds into the RTL, so no RTL file changes.
+They watch ports, apart from the free counts (``free_count``) and the pick strobe (``pick``) of ``fl_rename``. Each
+cover file is compiled into the top-level builds and into the unit build of the module that it binds to
+(``test-lsu``, ``test-rename`` and ``test-rob``). The report lists the hits of every point.
+
+.. list-table:: Corner cases
+   :header-rows: 1
+
+   * - Cover point
+     - Bound in
+     - Event
+   * - ``corner_all_registers_one_subset``
+     - ``fl_rename``
+     - x1 to x31 have all been committed since reset, and their committed registers lie in one subset
+   * - ``corner_fixed_pair_one_subset``
+     - ``fl_rename``
+     - a non-commutative micro-op with both sources in one subset is dispatched
+   * - ``corner_kill_during_exact_pick``
+     - ``fl_rename``
+     - a mispredict kill in the cycle of a free-list pick or the cycle after it
+   * - ``corner_interrupt_on_faulting_head``
+     - ``fl_rob``
+     - an interrupt is taken while the oldest entry holds a fault
+   * - ``corner_sc_after_wrong_path_store``
+     - ``fl_lsu``
+     - the cache takes an SC to the doubleword of the latest LR, after a store younger than the LR generated its
+       address to that doubleword and was killed by a mispredict
+
+.. list-table:: WSRS cases
+   :header-rows: 1
+
+   * - Cover point
+     - Bound in
+     - Event
+   * - ``wsrs_group_on_all_clusters``
+     - ``fl_rename``
+     - one dispatched group has micro-ops on all four clusters
+   * - ``wsrs_swap_taken``
+     - ``fl_rename``
+     - a micro-op is dispatched with its sources swapped
+   * - ``wsrs_swap_refused``
+     - ``fl_rename``
+     - a non-commutative pair is dispatched to a cluster other than the one that a swap would give
+   * - ``wsrs_commutative_pair_one_subset``
+     - ``fl_rename``
+     - a commutative micro-op with both sources in one subset, where a swap cannot help, is dispatched
+   * - ``corner_kill_during_exact_pick``
+     - ``fl_rename``
+     - as above, the exact-count pick in flight
+   * - ``wsrs_subset_exhaustion_stall``
+     - ``fl_rename``
+     - a group waits in R because it needs more registers of a subset than its free list holds
+
+.. list-table:: Load-store cases
+   :header-rows: 1
+
+   * - Cover point
+     - Bound in
+     - Event
+   * - ``lsu_forward_full``, ``lsu_forward_partial``
+     - ``fl_lsu_pipe``
+     - the store-queue search of an unsplit load forwards every byte it reads, or some of them
+   * - ``lsu_split_load``, ``lsu_split_store``
+     - ``fl_lsu``
+     - an address generation whose access crosses an aligned doubleword
+   * - ``lsu_replay``
+     - ``fl_lsu``
+     - a completion asks the ROB for a replay
+   * - ``lsu_sc_success``, ``lsu_sc_failure``
+     - ``fl_lsu``
+     - the cache answers an SC with 0 or with another value
+   * - ``lsu_amo_swap`` to ``lsu_amo_maxu``
+     - ``fl_lsu``
+     - the cache takes an AMO of each of the nine operations
+
+.. list-table:: Design-review cases
+   :header-rows: 1
+
+   * - Failing case of the design review
+     - Cover point
+     - Event
+   * - Older store and younger load in the search stage in one cycle
+     - ``review_same_cycle_store_load``
+     - a store and a younger load to one doubleword generate their addresses in one cycle on two clusters
+   * - Interrupt after a head SC or AMO was sent, and a woken WFI
+     - ``review_interrupt_after_atomic_sent``, ``review_interrupt_at_woken_wfi``
+     - the CSR unit reports an interrupt while the head atomic is sent, or while a WFI wakes
+   * - Reset with a cache miss outstanding
+     - ``review_reset_with_request_outstanding``
+     - a reset after the first one begins while a cache tag is outstanding
+   * - Eight releases at the ring's end
+     - ``review_eight_releases_odd_ring``
+     - eight registers of one subset are released in one cycle, at a subset size that is not a multiple of 8
+   * - Wrong-path load that misses and is killed
+     - ``review_kill_with_load_outstanding``
+     - a mispredict kill while a load is outstanding at the cache
+   * - Mispredict figure counted from a flushed stage
+     - ``review_group_renamed_after_restore``
+     - rename takes a group one or two cycles after a restore
+   * - Cluster choice coupled through the slot order
+     - ``review_full_group_steered``
+     - a group of eight micro-ops is steered and dispatched in one cycle
+   * - Store that never drains behind a spinning load
+     - ``review_store_among_loads``
+     - the cache takes a store while loads are offered on the other three lanes
+   * - Load after ``amoswap.w.aq``
+     - ``review_load_behind_acquire``
+     - a load younger than an AMO, LR or SC with aq generates its address before that atomic leaves the ROB
+   * - SFENCE.VMA that does not wait for the drain
+     - ``review_sfence_waits_for_drain``
+     - an SFENCE.VMA commits after stores were still undrained while it was at the head
+   * - Two loads of one address out of order
+     - ``review_loads_out_of_order``
+     - a load generates its address after a younger load to the same doubleword
+   * - LR/SC reservation held in the LSU
+     - ``lsu_sc_failure``
+     - as above
+   * - Load after FENCE forwarding early
+     - ``review_load_behind_fence``
+     - a load younger than a FENCE generates its address before the FENCE leaves the ROB
+
+Three rows of the design review have no cover point, because no simulation event shows them. The latch-array
+register file and the layout units are checked by ``make synth`` and ``make pnr``, and the cluster balance of the
+3/4 ``addi`` kernel is the unbalance degree that ``make test`` reports.
+
+Results
+~~~~~~~
+
+The figures below come from one run of ``make -j4 coverage JOBS=2`` on a clean build folder, which passed all 83
+test targets and merged 265 data files. ``make coverage`` failed on that run, because three cover points were not
+hit. Before the run ended, the one-subset point was moved from ``fl_backend`` to ``fl_rename`` and the SC point was
+changed to follow the LR from its address generation. Neither change has had a full run yet. A rerun of
+``lsu_sc_wrong_path_store`` alone still did not hit the SC point.
+
+.. list-table:: Line and branch coverage (``make coverage``)
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - decode
+     - 448 of 449 (99.8%)
+     - 1141 of 1146 (99.6%)
+   * - steer
+     - 251 of 258 (97.3%)
+     - 662 of 682 (97.1%)
+   * - rename
+     - 353 of 353 (100%)
+     - 10391 of 10478 (99.2%)
+   * - recover
+     - 48 of 48 (100%)
+     - 356 of 356 (100%)
+   * - rob
+     - 386 of 395 (97.7%)
+     - 911 of 934 (97.5%)
+   * - csr
+     - 253 of 282 (89.7%)
+     - 576 of 634 (90.9%)
+   * - sched
+     - 325 of 325 (100%)
+     - 4914 of 4914 (100%)
+   * - regfile
+     - 23 of 23 (100%)
+     - 377 of 384 (98.2%)
+   * - execute
+     - 395 of 399 (99.0%)
+     - 2659 of 2691 (98.8%)
+   * - muldiv
+     - 156 of 156 (100%)
+     - 432 of 433 (99.8%)
+   * - lsu
+     - 945 of 949 (99.6%)
+     - 6515 of 6795 (95.9%)
+   * - all
+     - 3583 of 3637 (98.5%)
+     - 28934 of 29447 (98.3%)
+
+In that run 36 of the 39 cover points were hit. The three that were not are listed below.
+
+.. list-table:: Cover points not hit (``make coverage``)
+   :header-rows: 1
+
+   * - Cover point
+     - Reason
+   * - ``corner_all_registers_one_subset``
+     - ``one_subset.S`` writes every register, but steering is free to spread its writers over the subsets, and the
+       directed one-subset cases of ``test-steer`` and ``test-rename`` were not watched by the top-level point
+   * - ``corner_sc_after_wrong_path_store``
+     - not found yet. ``top-corner-sc`` and ``lsu_sc_wrong_path_store`` pass their own checks, so the point's
+       definition or the tests' wrong-path store does not match.
+   * - ``review_sfence_waits_for_drain``
+     - not found yet. ``top-sfence-drain`` requires that every SFENCE.VMA find stores unwritten, so the point's
+       definition of the wait does not match the ROB's ports.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the packages, then runs ``make -j4 elab lint test coverage JOBS=2`` on an 8-core machine and
+``make mutants`` after it. Make runs four targets at a time and each Verilator build compiles on two threads, so
+every core is busy. Because ``make test`` writes the coverage data as it runs, ``make coverage`` adds only the merge
+and the report. The builds are made cheaper as follows. Every build takes its flags from one place, the
+``verilate`` function of the ``Makefile``, which selects one of four kinds (unit, unrolled, top and sweep). Each
+top-level test waits only for the build it runs on, so the default build's long tests start while the five sweep
+builds still compile. The default top-level build, the LSU tests and the rename tests start first, and the
+top-level tests come ahead of the unit tests. The LSU runs go two at a time, as the top-level runs do.
+
+The last measured run of ``make -j4 coverage JOBS=2`` (``make test`` and the merge) took 84 min 56 s to the end of
+``make test``, from a clean build folder with an empty compiler cache. Other jobs shared the 8-core machine the whole
+time (layout, synthesis and proof runs and the simulations of other work trees), with a load average between 20 and
+32, so the figure does not show what an idle machine takes. That run had the single set of flags and the per-build
+waits but not yet the order of the top-level tests or the LSU runs side by side, and its top-level tests started
+only after about 65 minutes, once the unit tests and every sweep build had taken the four job slots. ``make elab``,
+``make lint``, ``make formal`` and ``make mutants`` were not part of it.
