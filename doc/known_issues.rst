@@ -114,7 +114,8 @@ Targets and measurements
    * - Coverage
      - ``make coverage`` fails. It measures 98.5% of RTL lines and 98.3% of branches, above the 90% targets, but
        ``corner_all_registers_one_subset``, ``corner_sc_after_wrong_path_store`` and
-       ``review_sfence_waits_for_drain`` were not hit (see the coverage section of the verification plan). Three
+       ``review_sfence_waits_for_drain`` were not hit in the last full run (see the coverage section of the
+       verification plan). The one-subset point has since moved to rename, where ``make test-rename-40`` hits it. Three
        rows of the design review have no cover point, because no simulation event shows them.
    * - Formal proofs
      - ``make formal`` proves scheduler progress without bound, but register conservation in rename only to depth 4,

@@ -732,6 +732,7 @@ The figures below come from one run of ``make -j4 coverage JOBS=2`` on a clean b
 test targets and merged 265 data files. ``make coverage`` failed on that run, because three cover points were not
 hit. Before the run ended, the one-subset point was moved from ``fl_backend`` to ``fl_rename`` and the SC point was
 changed to follow the LR from its address generation. Neither change has had a full run yet. A rerun of
+``make test-rename-40`` alone hit the moved one-subset point on both seeds, and a rerun of
 ``lsu_sc_wrong_path_store`` alone still did not hit the SC point.
 
 .. list-table:: Line and branch coverage (``make coverage``)
