@@ -85,11 +85,11 @@ Targets and measurements
        at acceptance has not been measured. The results are correct, but a program that stores a multiply result and
        reads it back soon after runs at the replay rate.
    * - CI time
-     - The requirement aims at ten minutes for lint, test and elab. On a clean clone with an empty HOME on an 8-core
-       machine with little else running, ``.ci/run`` took 17 min 10 s for ``make -j4 elab lint test JOBS=2``. Most of
-       it is C++ compilation of the Verilator builds: six top-level configurations, two of the LSU testbench and 25
-       unit builds, and every top-level test waits for all six top-level builds. ``make elab`` needs about 6.5 minutes
-       of one core in Yosys.
+     - The requirement aims at half an hour for the six CI targets. On a clean clone with an empty HOME and
+       little else running, ``.ci/run`` took 17 min 10 s for ``make -j4 elab lint test JOBS=2`` before coverage. The
+       last run of ``make -j4 coverage JOBS=2`` took 84 min 56 s to the end of ``make test`` on a machine shared with
+       other layout, synthesis, proof and simulation jobs (load average 20 to 32), so the time on an idle machine
+       is not known. Most of it is C++ compilation of the Verilator builds.
    * - Area split and full-design timing
      - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
        design at 384 MHz, are not recorded yet because ``make synth`` has not finished. Before synthesis it merges
@@ -157,7 +157,11 @@ Targets and measurements
        ties the read enable of its payload macros to ``rst_n``, and ``make synth-unit`` leaves those 32 ``ren_in``
        pins unconstrained because paths from reset are timed only after placement.
    * - Coverage
-     - No coverage target exists yet. It joins CI once every unit runs at the top level.
+     - ``make coverage`` fails. It measures 98.5% of RTL lines and 98.3% of branches, above the 90% targets, but
+       ``corner_all_registers_one_subset``, ``corner_sc_after_wrong_path_store`` and
+       ``review_sfence_waits_for_drain`` were not hit in the last full run (see the coverage section of the
+       verification plan). The one-subset point has since moved to rename, where ``make test-rename-40`` hits it. Three
+       rows of the design review have no cover point, because no simulation event shows them.
    * - Formal proofs
      - ``make formal`` proves scheduler progress and the cache tag pool without bound, but register conservation in
        rename only to depth 4, because induction did not close. A fault in the release count shows only at depth 5,
