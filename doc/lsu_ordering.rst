@@ -93,6 +93,24 @@ is marked, because the flush discards every younger entry anyway.
 When a marked load reaches commit, the back end is flushed and the front end is
 redirected to that load.
 
+Each check compares one key with every LQ entry. A key is the first doubleword
+of the access and the byte lanes of both halves, and the second doubleword of a
+split access is taken to be the next one in the same page. Two keys overlap
+when they name the same doubleword and share a byte in either half, or when one
+starts one doubleword after the other and its first half shares a byte with
+the other's second half. The half of an access that lies in the next page is
+compared by its page offset alone, so it can be marked by an access to the same
+offset of any page. Such a mark replays the load needlessly but never misses an
+overlap. The candidates of a check are the live loads at or after its position
+in the LQ, and the oldest of them is found by searching from the LQ head.
+
+A single hart needs the second check because the cache port lets another agent
+write memory. The specification allows a store from another agent to clear the
+LR reservation, and the testbench's cache model writes bytes remotely between
+any two cycles. Without such writes two loads of one byte could read different
+values only through a store of this hart, which the first check already
+orders, and the second check could be removed.
+
 Stores
 ------
 

@@ -57,7 +57,6 @@ module fl_lq
 );
 
   localparam int IDX_W = LSQ_IDX_W;
-  localparam int CHECKS = PIPES + DC_LANES;
 
   typedef logic [IDX_W-1:0] index_t;
 
@@ -151,10 +150,19 @@ module fl_lq
 
   // Order checks
   // Each check marks only the oldest younger load that overlaps it, because the replay flush
-  // discards every younger entry anyway. Store checks also see the loads in the search stage
-  // of every pipe in the same cycle, which did not yet see the store's address.
-  probe_t [CHECKS-1:0] check;
-  logic [CHECKS-1:0][DEPTH-1:0] mark_one;
+  // discards every younger entry anyway. Store checks also see the loads in the search
+  // stage of every pipe in the same cycle, which did not yet see the store's address.
+  order_check_t [PIPES-1:0] store_check;
+  order_check_t [DC_LANES-1:0] load_check;
+  order_key_t [DEPTH-1:0] entry_key;
+  logic [PIPES-1:0] update_valid;
+  logic [PIPES-1:0][IDX_W-1:0] update_index;
+  order_key_t [PIPES-1:0] update_key;
+  logic [DEPTH-1:0] open;
+  logic [DEPTH-1:0] store_ready;
+  logic [DEPTH-1:0] load_ready;
+  logic [PIPES-1:0][DEPTH-1:0] store_mark;
+  logic [DC_LANES-1:0][DEPTH-1:0] load_mark;
   logic [DEPTH-1:0] mark;
   accept_t [DC_LANES-1:0] accepted_r;
   logic [DEPTH-1:0] accepted_now_r;
@@ -174,60 +182,78 @@ module fl_lq
     end
   end
 
+  // Build the compare keys
   always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      entry_key[e] = order_key(footprint_r[e]);
+    end
+    open = live & ~lr_r;
+    store_ready = passed_r;
+    load_ready = passed_r & ~accepted_now_r;
     for (int p = 0; p < PIPES; p++) begin
-      check[p] = i_store_check[p];
+      store_check[p].valid = i_store_check[p].valid;
+      store_check[p].bound = i_store_check[p].bound;
+      store_check[p].key = order_key(i_store_check[p].footprint);
+      update_valid[p] = i_update[p].valid;
+      update_index[p] = i_update[p].index;
+      update_key[p] = order_key(i_update[p].footprint);
     end
     for (int l = 0; l < DC_LANES; l++) begin
-      check[PIPES+l] = '0;
-      check[PIPES+l].valid = accepted_r[l].valid;
-      check[PIPES+l].bound = lsq_advance(accepted_r[l].id, count_t'(1), DEPTH);
-      check[PIPES+l].footprint.have = 2'b01;
-      check[PIPES+l].footprint.dword[0] = accepted_r[l].dword;
-      check[PIPES+l].footprint.lanes[0] = accepted_r[l].lanes;
+      load_check[l] = '0;
+      load_check[l].valid = accepted_r[l].valid;
+      load_check[l].bound = lsq_advance(accepted_r[l].id, count_t'(1), DEPTH);
+      load_check[l].key.dword = accepted_r[l].dword;
+      load_check[l].key.lanes[0] = accepted_r[l].lanes;
     end
   end
 
-  for (genvar k = 0; k < CHECKS; k++) begin : g_check
-    logic [DEPTH-1:0] candidate;
-    logic found;
-    index_t oldest;
+  // Run each check in its own instance, one layout unit each
+  for (genvar p = 0; p < PIPES; p++) begin : g_store_order
+    fl_lq_order #(
+        .DEPTH (DEPTH),
+        .CHECKS(1)
+    ) u_order (
+        .i_head        (head),
+        .i_id          (id),
+        .i_open        (open),
+        .i_ready       (store_ready),
+        .i_key         (entry_key),
+        .i_update_valid(update_valid),
+        .i_update_index(update_index),
+        .i_update_key  (update_key),
+        .i_check       (store_check[p]),
+        .o_mark        (store_mark[p])
+    );
+  end
 
-    always_comb begin
-      for (int e = 0; e < DEPTH; e++) begin
-        candidate[e] = check[k].valid && live[e] && passed_r[e] && !lr_r[e] && !before_bound(
-            id[e], check[k].bound) && (|footprint_overlap(footprint_r[e], check[k].footprint));
-        if (k >= PIPES) begin
-          candidate[e] = candidate[e] && !accepted_now_r[e];
-        end
-      end
-      if (k < PIPES) begin
-        for (int q = 0; q < PIPES; q++) begin
-          if (check[k].valid && i_update[q].valid && !lr_r[i_update[q].index] && !before_bound(
-                  id[i_update[q].index], check[k].bound
-              ) && (|footprint_overlap(
-                  i_update[q].footprint, check[k].footprint
-              ))) begin
-            candidate[i_update[q].index] = 1'b1;
-          end
-        end
-      end
-
-      // Take the first candidate at or after the bound
-      found = first_from(candidate, check[k].bound.index, oldest);
-      mark_one[k] = '0;
-      if (found) begin
-        mark_one[k][oldest] = 1'b1;
-      end
-    end
+  for (genvar l = 0; l < DC_LANES; l++) begin : g_load_order
+    fl_lq_order #(
+        .DEPTH (DEPTH),
+        .CHECKS(1)
+    ) u_order (
+        .i_head        (head),
+        .i_id          (id),
+        .i_open        (open),
+        .i_ready       (load_ready),
+        .i_key         (entry_key),
+        .i_update_valid('0),
+        .i_update_index(update_index),
+        .i_update_key  (update_key),
+        .i_check       (load_check[l]),
+        .o_mark        (load_mark[l])
+    );
   end
 
   always_comb begin
     mark = '0;
-    for (int k = 0; k < CHECKS; k++) begin
-      mark |= mark_one[k];
+    for (int p = 0; p < PIPES; p++) begin
+      mark |= store_mark[p];
+    end
+    for (int l = 0; l < DC_LANES; l++) begin
+      mark |= load_mark[l];
     end
   end
+
 
   // Pick a rejected request to send again
   always_comb begin

@@ -101,6 +101,30 @@ package fl_lsu_pkg;
     xlen_t data;
   } sq_update_t;
 
+  // Address of a load or store as the LQ order checks compare it. The second doubleword of a split
+  // access follows the first, except across a page.
+  typedef struct packed {
+    logic page_cross;
+    dword_t dword;
+    lanes_t [HALVES-1:0] lanes;
+  } order_key_t;
+
+  // Order check of one store address or one accepted load against younger loads
+  typedef struct packed {
+    logic valid;
+    lsq_id_t bound;
+    order_key_t key;
+  } order_check_t;
+
+  function automatic order_key_t order_key(footprint_t footprint);
+    order_key_t key;
+    key.page_cross = footprint.page_cross;
+    key.dword = footprint.dword[0];
+    key.lanes[0] = footprint.lanes[0];
+    key.lanes[1] = footprint.split ? footprint.lanes[1] : '0;
+    return key;
+  endfunction
+
   // Address presented to a queue search
   typedef struct packed {
     logic valid;
