@@ -75,6 +75,11 @@ Loads do not wait for older store addresses. A load has passed its search once
 it holds forwarded bytes or has a cache request pending, accepted or answered,
 and it keeps that state when a lane rejects its request.
 
+A rejected load is sent again oldest first. It takes a lane that no pipe, atomic
+or forced store uses, and otherwise the lane of a pipe load younger than itself,
+which is then rejected in its place. Only older pipe loads, the atomic, a
+forced store or a shortage of free tags can hold it back.
+
 Replay
 ------
 

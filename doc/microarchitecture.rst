@@ -560,8 +560,8 @@ that must pass again instead, so a retry never holds up a cluster.
 
 A load that needs a byte from an AMO or SC that the cache has not taken waits in the LQ and passes again once the
 SQ sends something. A DTLB miss and the second translation of an access that crosses a page also pass again. A
-rejected cache request is sent again from its LQ entry on a lane that no pipe uses, and it keeps its forwarded
-bytes, so it does not search again.
+rejected cache request is sent again from its LQ entry, oldest first, on a lane that no pipe uses or else on the lane
+of a younger pipe load, which is rejected in its place. It keeps its forwarded bytes, so it does not search again.
 
 Queues
 ~~~~~~

@@ -255,24 +255,19 @@ module fl_lq
   end
 
 
-  // Pick a rejected request to send again
+  // Pick the oldest rejected request to send again
   always_comb begin
-    logic   found;
+    logic [DEPTH-1:0] unsent;
+    logic found;
     index_t pick;
-    logic   half;
-    found = 1'b0;
-    pick  = '0;
-    half  = 1'b0;
-    for (int e = DEPTH - 1; e >= 0; e--) begin
-      for (int h = HALVES - 1; h >= 0; h--) begin
-        if (live[e] && passed_r[e] && (!fault_r[e] || fault_second_r[e]) && need_r[e][h] &&
-            !sent_r[e][h]) begin
-          found = 1'b1;
-          pick  = index_t'(e);
-          half  = h[0];
-        end
-      end
+    logic half;
+    for (int e = 0; e < DEPTH; e++) begin
+      unsent[e] = live[e] && passed_r[e] && (!fault_r[e] || fault_second_r[e]) &&
+          (|(need_r[e] & ~sent_r[e]));
     end
+    found = first_from(unsent, head.index, pick);
+    half = !(need_r[pick][0] && !sent_r[pick][0]);
+
     o_resend = '0;
     o_resend.valid = found;
     o_resend.id = id[pick];

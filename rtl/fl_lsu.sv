@@ -431,13 +431,14 @@ module fl_lsu
   logic [DC_LANES-1:0][$clog2(DRAIN_WIDTH)-1:0] lane_drain;
 
   always_comb begin
-    logic resend_placed;
-    int   drain_next;
+    logic [DC_LANES-1:0] lane_idle;
+    logic [DC_LANES-1:0] lane_younger;
+    logic [DC_LANES-1:0] resend_lane;
+    int drain_next;
 
     head_wait = ((atomic_state_r == ATOMIC_WAIT) && !o_store_drained) ||
         (barrier_active_r && (barrier_first_r == i_rob_head));
     store_forced = drain[0].valid && (drain_force || head_wait);
-    resend_placed = 1'b0;
     drain_next = 0;
     lane_used = '0;
     lane_store = '0;
@@ -468,6 +469,25 @@ module fl_lsu
       drain_next = 1;
     end
 
+    // Give the oldest rejected load a free lane, else the lane of a younger pipe load
+    // A pipe load that loses its lane this way is rejected as if its lane were not ready, and
+    // is sent again from its LQ entry.
+    for (int l = 0; l < DC_LANES; l++) begin
+      lane_idle[l] = lane_free[l] && !lane_used[l] && !pipe_req_valid[l];
+      lane_younger[l] = lane_free[l] && !lane_used[l] && pipe_req_valid[l] &&
+          before_bound(resend.id, pipe_req_id[l]);
+    end
+    resend_lane = (lane_idle != '0) ? (lane_idle & (~lane_idle + 1'b1)) :
+        (lane_younger & (~lane_younger + 1'b1));
+    for (int l = 0; l < DC_LANES; l++) begin
+      if (resend.valid && resend_lane[l]) begin
+        lane_used[l] = 1'b1;
+        o_dc_req[l] = resend.req;
+        lane_owner[l].half = resend.half;
+        lane_owner[l].id = resend.id;
+      end
+    end
+
     // Give each pipe its own lane for a load
     for (int c = 0; c < PIPES; c++) begin
       if (pipe_req_valid[c] && !lane_used[c]) begin
@@ -478,15 +498,9 @@ module fl_lsu
       end
     end
 
-    // Fill the other lanes with a resent load and then the stores, oldest first
+    // Fill the other lanes with the stores, oldest first
     for (int l = 0; l < DC_LANES; l++) begin
-      if (!lane_used[l] && resend.valid && !resend_placed) begin
-        lane_used[l] = 1'b1;
-        resend_placed = 1'b1;
-        o_dc_req[l] = resend.req;
-        lane_owner[l].half = resend.half;
-        lane_owner[l].id = resend.id;
-      end else if (!lane_used[l] && (drain_next < DRAIN_WIDTH) && drain[drain_next].valid) begin
+      if (!lane_used[l] && (drain_next < DRAIN_WIDTH) && drain[drain_next].valid) begin
         lane_used[l]  = 1'b1;
         lane_store[l] = 1'b1;
         lane_drain[l] = drain_next[$clog2(DRAIN_WIDTH)-1:0];
