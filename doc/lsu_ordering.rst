@@ -72,8 +72,13 @@ has been accepted no longer forwards, because the cache already holds its
 bytes.
 
 Loads do not wait for older store addresses. A load has passed its search once
-it holds forwarded bytes or has a cache request pending, accepted or answered,
-and it keeps that state when a lane rejects its request.
+it holds forwarded bytes or has a cache request pending, accepted or answered.
+The bytes that a load forwards travel with its first accepted cache request
+and are written together with that request's response. A load whose request a
+lane rejects therefore keeps its passed state only if it forwarded nothing,
+and is then sent again from its LQ entry. A rejected load that forwarded bytes
+searches again from the start, as does a load that forwards every byte in a
+cycle where the four LQ data ports are taken by responses.
 
 A rejected load is sent again oldest first. It takes a lane that no pipe, atomic
 or forced store uses, and otherwise the lane of a pipe load younger than itself,

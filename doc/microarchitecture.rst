@@ -561,7 +561,8 @@ that must pass again instead, so a retry never holds up a cluster.
 A load that needs a byte from an AMO or SC that the cache has not taken waits in the LQ and passes again once the
 SQ sends something. A DTLB miss and the second translation of an access that crosses a page also pass again. A
 rejected cache request is sent again from its LQ entry, oldest first, on a lane that no pipe uses or else on the lane
-of a younger pipe load, which is rejected in its place. It keeps its forwarded bytes, so it does not search again.
+of a younger pipe load, which is rejected in its place. A load that forwarded bytes and whose first request was
+rejected searches again instead, because its forwarded bytes were not kept.
 
 Queues
 ~~~~~~
@@ -591,6 +592,9 @@ one word serves both halves.
    * - LQ
      - ``replay``
      - an ordering check marked the load
+   * - LQ
+     - ``forward``
+     - byte lanes that the load forwarded, which its later requests leave to the first response
    * - SQ
      - ``accepted``, ``written``
      - per half: the cache took the store, the store's response arrived
@@ -639,6 +643,13 @@ only some of them keeps the barrier until the killing branch leaves the ROB.
 
 Results and latency
 ~~~~~~~~~~~~~~~~~~~
+
+The LQ keeps one doubleword of load data per entry in ``fl_lq_data``, which has one write port per cache lane. A
+response writes the bytes that its request asked the cache for. The tag slot of a load's first accepted request
+also holds the bytes that the load forwarded, and the response writes them with the cache bytes, so the data are
+written only from the response path. A load that forwards every byte writes on a port that no response uses in its
+cycle, and searches again if all four are taken. The two responses of a split load write disjoint bytes of the
+same entry.
 
 Each cluster picks one finished load per cycle from the LQ (W). The tag leaves in W, the LQ bytes are read and
 extended in W+1, and the value and the completion leave in W+2. The ROB commits from registered status, so its

@@ -33,6 +33,7 @@ rtl/fl_div.sv
 rtl/fl_muldiv.sv
 rtl/fl_lsu_ring.sv
 rtl/fl_lq_order.sv
+rtl/fl_lq_data.sv
 rtl/fl_lq.sv
 rtl/fl_sq.sv
 rtl/fl_lsu_tags.sv

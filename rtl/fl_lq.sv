@@ -30,6 +30,7 @@ module fl_lq
 
     // Requests sent again after a rejection
     output resend_t o_resend,
+    output lanes_t  o_resend_fill,
 
     // Searches started again
     output pipe_op_t o_retry,
@@ -94,7 +95,6 @@ module fl_lq
   xlen_t      [DEPTH-1:0]             vaddr_r;
   footprint_t [DEPTH-1:0]             footprint_r;
   lanes_t     [DEPTH-1:0]             forward_r;
-  lane_data_t [DEPTH-1:0]             data_r;
 
   // Entry state
   logic       [DEPTH-1:0]             retry_r;
@@ -277,6 +277,7 @@ module fl_lq
     o_resend.req.size = size_r[pick];
     o_resend.req.mask = footprint_r[pick].lanes[half];
     o_resend.req.amo = AMO_SWAP;
+    o_resend_fill = footprint_r[pick].lanes[half] & ~forward_r[pick];
   end
 
   // Pick a load to search again
@@ -342,7 +343,6 @@ module fl_lq
       o_pick[c].cause = cause_r[pick_index[c]];
       o_pick[c].vaddr = vaddr_r[pick_index[c]];
       o_sent_replay[c] = replay_r[i_sent_index[c]] || mark[i_sent_index[c]];
-      o_read_data[c] = data_r[i_read_index[c]];
     end
   end
 
@@ -386,25 +386,71 @@ module fl_lq
         footprint_r[i_update[p].index] <= i_update[p].footprint;
         if (i_update[p].pass == PASS_DONE) begin
           forward_r[i_update[p].index] <= i_update[p].forward_lanes;
-          for (int b = 0; b < DC_BYTES; b++) begin
-            if (i_update[p].forward_lanes[b]) begin
-              data_r[i_update[p].index][b] <= i_update[p].forward_data[b];
-            end
-          end
-        end
-      end
-    end
-    for (int l = 0; l < DC_LANES; l++) begin
-      if (i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic) begin
-        for (int b = 0; b < DC_BYTES; b++) begin
-          if (footprint_r[i_resp[l].index].lanes[i_resp[l].half][b] &&
-              !forward_r[i_resp[l].index][b]) begin
-            data_r[i_resp[l].index][b] <= i_resp[l].data[8*b+:8];
-          end
         end
       end
     end
   end
+
+  // Place the data writes
+  // A response writes its cache bytes and the bytes that its load forwarded, on the port of
+  // its lane. A fully forwarded load takes a port that no response uses, and searches again
+  // if none is left. A load whose forwarded bytes did not go out with an accepted request
+  // searches again too, because only the tag slot of that request holds them.
+  logic       [DC_LANES-1:0]            write_valid;
+  index_t     [DC_LANES-1:0]            write_index;
+  lanes_t     [DC_LANES-1:0]            write_lanes;
+  lane_data_t [DC_LANES-1:0]            write_data;
+  logic       [   PIPES-1:0]            update_lost;
+
+  always_comb begin
+    for (int l = 0; l < DC_LANES; l++) begin
+      write_valid[l] = i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic;
+      write_index[l] = i_resp[l].index;
+      write_lanes[l] = i_resp[l].write;
+      write_data[l] = i_resp[l].data;
+    end
+    for (int p = 0; p < PIPES; p++) begin
+      logic accepted;
+      logic placed;
+      accepted = 1'b0;
+      placed = 1'b0;
+      for (int l = 0; l < DC_LANES; l++) begin
+        if (i_accepted[l].valid && (i_accepted[l].id.index == i_update[p].index)) begin
+          accepted = 1'b1;
+        end
+      end
+      update_lost[p] = 1'b0;
+      if (i_update[p].valid && (i_update[p].pass == PASS_DONE)) begin
+        if (i_update[p].need == '0) begin
+          for (int l = 0; l < DC_LANES; l++) begin
+            if (!placed && !write_valid[l]) begin
+              placed = 1'b1;
+              write_valid[l] = 1'b1;
+              write_index[l] = i_update[p].index;
+              write_lanes[l] = i_update[p].forward_lanes;
+              write_data[l] = i_update[p].forward_data;
+            end
+          end
+          update_lost[p] = !placed;
+        end else begin
+          update_lost[p] = (i_update[p].forward_lanes != '0) && !accepted;
+        end
+      end
+    end
+  end
+
+  fl_lq_data #(
+      .DEPTH(DEPTH)
+  ) u_data (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_write_valid(write_valid),
+      .i_write_index(write_index),
+      .i_write_lanes(write_lanes),
+      .i_write_data (write_data),
+      .i_read_index (i_read_index),
+      .o_read_data  (o_read_data)
+  );
 
   // Step the entry state
   always_ff @(posedge clk) begin
@@ -449,8 +495,12 @@ module fl_lq
             cause_r[i_update[p].index] <= i_update[p].cause;
           end
           default: begin
-            passed_r[i_update[p].index] <= !lr_r[i_update[p].index];
-            need_r[i_update[p].index]   <= i_update[p].need;
+            if (update_lost[p]) begin
+              retry_r[i_update[p].index] <= 1'b1;
+            end else begin
+              passed_r[i_update[p].index] <= !lr_r[i_update[p].index];
+              need_r[i_update[p].index]   <= i_update[p].need;
+            end
           end
         endcase
       end

@@ -158,6 +158,7 @@ module fl_lsu
   accept_t [DC_LANES-1:0] load_accept;
   owned_resp_t [DC_LANES-1:0] owned_resp;
   resend_t resend;
+  lanes_t resend_fill;
   resend_t [DRAIN_WIDTH-1:0] drain;
   logic [DRAIN_WIDTH-1:0] drain_accept;
   logic drain_force;
@@ -200,6 +201,7 @@ module fl_lsu
       .i_accepted           (load_accept),
       .i_resp               (owned_resp),
       .o_resend             (resend),
+      .o_resend_fill        (resend_fill),
       .o_retry              (lq_retry),
       .i_retry_taken        (lq_retry_taken),
       .i_store_event        (store_event || store_event_r),
@@ -485,6 +487,7 @@ module fl_lsu
         o_dc_req[l] = resend.req;
         lane_owner[l].half = resend.half;
         lane_owner[l].id = resend.id;
+        lane_owner[l].fill = resend_fill;
       end
     end
 
@@ -495,6 +498,9 @@ module fl_lsu
         o_dc_req[c] = pipe_req[c];
         lane_owner[c].half = pipe_req_half[c];
         lane_owner[c].id = pipe_req_id[c];
+        lane_owner[c].fill = pipe_req[c].mask & ~lq_update[c].forward_lanes;
+        lane_owner[c].forward_lanes = lq_update[c].forward_lanes;
+        lane_owner[c].forward_data = lq_update[c].forward_data;
       end
     end
 

@@ -132,15 +132,19 @@ package fl_lsu_pkg;
     footprint_t footprint;
   } probe_t;
 
-  // Owner of an outstanding cache tag
+  // Owner of an outstanding cache tag. A load's first request also carries the bytes that
+  // it forwarded from the SQ, so that its response writes them with the cache bytes.
   typedef struct packed {
     logic store;
     logic atomic;
     logic half;
     lsq_id_t id;
+    lanes_t fill;
+    lanes_t forward_lanes;
+    lane_data_t forward_data;
   } tag_owner_t;
 
-  // Cache response after the tag lookup
+  // Cache response after the tag lookup, with forwarded bytes merged in
   typedef struct packed {
     logic valid;
     logic store;
@@ -149,6 +153,7 @@ package fl_lsu_pkg;
     logic [LSQ_IDX_W-1:0] index;
     xlen_t data;
     logic error;
+    lanes_t write;
   } owned_resp_t;
 
   // Queue entry sent back to the cache after a rejected or held request

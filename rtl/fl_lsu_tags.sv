@@ -47,7 +47,7 @@ module fl_lsu_tags
     end
   end
 
-  // Find the owners of the responses
+  // Find the owners of the responses and merge the forwarded bytes
   always_comb begin
     arrived = '0;
     for (int l = 0; l < DC_LANES; l++) begin
@@ -57,8 +57,12 @@ module fl_lsu_tags
       o_resp[l].atomic = owner_r[i_resp[l].tag].atomic;
       o_resp[l].half = owner_r[i_resp[l].tag].half;
       o_resp[l].index = owner_r[i_resp[l].tag].id.index;
-      o_resp[l].data = i_resp[l].data;
       o_resp[l].error = i_resp[l].error;
+      o_resp[l].write = owner_r[i_resp[l].tag].fill | owner_r[i_resp[l].tag].forward_lanes;
+      for (int b = 0; b < DC_BYTES; b++) begin
+        o_resp[l].data[8*b+:8] = owner_r[i_resp[l].tag].forward_lanes[b] ?
+            owner_r[i_resp[l].tag].forward_data[b] : i_resp[l].data[8*b+:8];
+      end
       if (i_resp_valid[l]) begin
         arrived[i_resp[l].tag] = 1'b1;
       end
