@@ -36,6 +36,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_writeback.sv" -match "*'stage'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu.sv" -match "*'atomic_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu.sv" -match "*'atomic_resp'*"
 
+// An LQ order check needs only the index of the head, and its key leaves out the
+// translation state and the second doubleword of a footprint
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lq_order.sv" -match "*'i_head'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'footprint'*"
+
 // The footprint helpers read the page offset of the address and the doublewords and lanes of a
 // footprint, not its translation state
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'vaddr'*"
