@@ -58,20 +58,17 @@ Targets and measurements
        chains from one base register or multiply chains ahead of a serializing instruction. ``br_jalr`` loops over a
        short body of jumps through a table whose address and index registers each allow only their read pair.
    * - Load rate at the top level
-     - ``make top-load-rate`` measures 2.56 committed loads per cycle on independent all-hit loads, against the
+     - ``make top-load-rate`` measures 3.08 committed loads per cycle on independent all-hit loads, against the
        plan's 4. The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename
        to reuse, a load needs at least 15 cycles (one in rename, two from dispatch to issue, four to the cache, five
        to completion, two to the commit record and one until rename sees the entry free), so the LQ allows at most
-       4.27 loads per cycle even when nothing waits. In this run a load holds its entry for 22.5 cycles on average,
-       and rename waits for LQ space in 64% of cycles while it never waits for ROB space, scheduler room or free
-       registers. About 10% of the loads (1261 of 12800) are rejected for a bank conflict. The LSU sends a rejected
-       load again only on a lane that no memory pipe uses, so it waits until the pipes run dry, and every younger
-       load waits behind it to commit. Rename also allocates LQ entries for a whole group at once, so about six
-       entries stand free on average while it waits. Steering single sources by load rank spreads these loads
-       evenly over the clusters (unbalance 0%), and ``make top-load-rate`` still measures 2.56 with it, so the
-       memory issue ports and the split over clusters are not the limit. Note that the figure counts cycles from
-       the program's first commit, pipeline fill included, so a back end with no stall at all would still report
-       slightly less than 4.00.
+       4.27 loads per cycle even when nothing waits. Loads that the cache rejects for a bank conflict (595 of 12800
+       requests in this run) still hold their entries longer, and every younger load waits behind them to commit,
+       although the oldest rejected load now takes a lane ahead of younger pipe loads. Rename also allocates LQ
+       entries for a whole group at once, so some entries stand free while it waits. Steering single sources by load
+       rank spreads these loads evenly over the clusters (unbalance 0%), so the memory issue ports and the split
+       over clusters are not the limit. Note that the figure counts cycles from the program's first commit,
+       pipeline fill included, so a back end with no stall at all would still report slightly less than 4.00.
    * - CI time
      - The requirement aims at ten minutes for lint, test and elab. On a clean clone with an empty HOME on an 8-core
        machine with little else running, ``.ci/run`` took 17 min 10 s for ``make -j4 elab lint test JOBS=2``. Most of
@@ -129,9 +126,13 @@ Weaknesses found by review
    * - Item
      - Reason
    * - Retry of a load waiting for store data
-     - Clearing the retry that a store event sets for a load waiting on store data (the first ``retry_r[e] <= 1'b1``
-       in ``fl_lq.sv``) is not caught by ``make test-lsu``. It was seen when a moved table row was applied to that
-       line by mistake, and it is not a row of the fault table. Why the load still completes has not been found.
+     - Clearing the retry that a store event sets for a load waiting on store data was not caught by ``make test-lsu``
+       because its random runs never had a load waiting when a store event arrived. An AMO or SC issues only at the
+       ROB head, after the older stores have committed, and is sent once they have drained, which leaves a younger
+       load to its bytes a short window to wait in. A copy with the fault and a trace of each cleared wait ran seeds
+       11 to 13 of the small build and saw none. The directed case
+       ``lsu_wait_atomic_data`` now holds the AMO in the cache while an older store drains, so the load waits through
+       a store event, and the fault leaves the load uncompleted at the ROB head in that case.
    * - Planted fault 31
      - Waived. It selects a bit beyond the declared width of the steering bias's rank counter. Simulation reads that
        bit as 0, so no test can see the fault, and eqy cannot prove it equivalent because the bit is undefined for

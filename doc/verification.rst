@@ -549,6 +549,10 @@ and resets. To repeat one run, start ``build/lsu_default/Vlsu_default +test=NAME
      - eight loads next to two doublewords that always answer with an error: split loads that enter one, leave it,
        stay inside it, and cross a page into the other. The six that fault must give cause 5 with the address of
        the first byte of the part that failed.
+   * - ``lsu_wait_atomic_data``
+     - a load of the doubleword of an older AMO without ``aq``, released while the cache holds the AMO back, so the
+       load waits for the AMO's data through the store event of an older store's drain. The load must reach the
+       cache after the AMO and return the value that the reference gives.
    * - ``lsu_sfence_drain``
      - run at the top level in ``make top-sfence-drain``, because SFENCE.VMA and the DTLB flush belong to the CSR
        unit, outside ``fl_lsu``

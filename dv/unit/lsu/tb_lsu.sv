@@ -372,6 +372,7 @@ module tb_lsu;
 
   // Counters that directed tests wait on
   int accepted_loads_with_mask[int];
+  longint load_accept_cycle[paddr_t];
   int accepted_stores;
   int accepted_atomics;
   int answered_stores;
@@ -1382,6 +1383,7 @@ module tb_lsu;
           slots[tag].error = chance_permille(run.dc_error_permille) || error_word.exists(word);
           if (!accepted_loads_with_mask.exists(int'(req.mask))) accepted_loads_with_mask[int'(req.mask)] = 0;
           accepted_loads_with_mask[int'(req.mask)]++;
+          load_accept_cycle[word] = cycle;
         end
         DC_STORE: begin
           piece_t piece;
@@ -2414,6 +2416,55 @@ module tb_lsu;
     join
   endtask
 
+  // A load waits for the data of an older AMO to its doubleword. The drain of an
+  // older store sends a store event while the AMO is still held, and the AMO
+  // is taken only later.
+  task automatic directed_wait_atomic_data();
+    u64_t address;
+    paddr_t word;
+    instr_t amo;
+    longint amo_cycle;
+    address = page_address(1, 24);
+    word = translate(address) >> 3;
+    amo = memory_instr(K_AMO, SIZE_D, address, 64'h0000_0100_0000_0001, 1, 0);
+    amo.amo = OP_AMOADD;
+    listing.push_back(memory_instr(K_STORE, SIZE_D, page_address(0, 8), 64'h1122_3344_5566_7788,
+                                   0, 0));
+    listing.push_back(amo);
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, address, 0, 2, 1));
+    hold_stores = 1;
+    hold_atomics = 1;
+    amo_cycle = -1;
+    fork
+      begin
+        micro_op op;
+        op = null;
+        while (op == null || !op.agu_done) begin
+          @(posedge clk);
+          op = find_instr(1);
+        end
+        wait_cycles(4);
+        open_gate(1);
+        $display("lsu %s: load released behind the held AMO", run.name);
+        wait_cycles(12);
+        hold_stores = 0;
+        while (accepted_stores == 0) @(posedge clk);
+        $display("lsu %s: older store taken while the AMO is held", run.name);
+        wait_cycles(12);
+        op = find_instr(2);
+        if (op == null || !op.agu_done) fail("the load did not issue before the AMO was released");
+        hold_atomics = 0;
+        while (accepted_atomics == 0) @(posedge clk);
+        amo_cycle = cycle;
+        $display("lsu %s: AMO taken", run.name);
+      end
+      run_program();
+    join
+    if (!load_accept_cycle.exists(word) || load_accept_cycle[word] <= amo_cycle) begin
+      fail("the load reached the cache before the AMO it waits for");
+    end
+  endtask
+
   // One store, then loads on every lane
   task automatic directed_store_then_spin();
     listing.push_back(memory_instr(K_STORE, SIZE_D, page_address(0, 8), 64'h5eed, 0, 0));
@@ -2687,6 +2738,7 @@ module tb_lsu;
       "lsu_head_closed_atomic": directed_head_closed_atomic();
       "lsu_drain_width": directed_drain_width();
       "lsu_error_split_tval": directed_error_split_tval();
+      "lsu_wait_atomic_data": directed_wait_atomic_data();
       default: fail({"unknown test ", test});
     endcase
     report();
