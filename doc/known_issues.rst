@@ -85,11 +85,14 @@ Targets and measurements
        hours into the run, with the SQ, rename, the ROB and the four schedulers (about 12 minutes each) still
        to come. That run then stopped without writing a netlist. The unit runs in the README give each unit's own slack.
    * - Load-store unit timing
-     - The LQ has no cell count or slack yet, because it does not finish technology mapping in a unit run either.
-       ``make synth-unit UNIT=fl_lsu`` was stopped after 66 minutes, the last 36 of them mapping the LQ. Its order
-       checks compare eight footprints with all 64 entries in one cycle and each also reads the entry at four dynamic
-       indices, which is where most of its gates are expected. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``)
-       meets timing.
+     - Each LQ order check is an instance of ``fl_lq_order``, and ``make synth-unit UNIT=fl_lq_order`` maps one in
+       about 11 minutes on a loaded eight-core machine, to 13,333 cells with a setup slack of +564.8 ps at 384 MHz,
+       its ports budgeted as the shipped SDC sets them. The rest of the LQ (``fl_lq``) still holds every entry field in flip-flops with up to eight write
+       ports, and the field reads of its resend, retry, replay and four load-port picks. It enters ABC as 233,546
+       generic gates in ``make synth-unit UNIT=fl_lq``, so it is far above the 40,000 cells of a layout unit and its
+       cell count and slack are not recorded yet. The address fields written by the pipes and the fields written at
+       dispatch must move into modules of their own, or behind the RAM wrapper where one index is read per cycle,
+       before the LQ can be laid out. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``) meets timing.
    * - Store queue timing
      - With the one-store drain, ``make synth-unit UNIT=fl_sq`` gave 263,512 cells and +967 ps. With the current
        four-wide drain the same run did not finish within 50 minutes on the loaded machine (most of it in technology

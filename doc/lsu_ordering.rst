@@ -233,6 +233,11 @@ What the models leave out
   load waits on unknown data only behind an AMO or SC. Waiting on a separate
   store-data micro-op is not modelled.
 * Misaligned splitting, the DTLB and its faults, exceptions and interrupts.
+* The LQ data ports and the choice of a lane for a rejected load. The pipeline
+  model keeps a rejected load's forwarded bytes, while the RTL makes a rejected
+  load that forwarded search again, which is the state of a load that has not
+  passed. No rule of either model changed with them, and ``make model`` was not
+  run again.
 * The one-load-result-per-cluster writeback limit, which holds results but
   does not change their order.
 * SFENCE.VMA and the AMO operation itself (the value an AMO computes).
