@@ -396,24 +396,24 @@ module fl_lq
   // its lane. A fully forwarded load takes a port that no response uses, and searches again
   // if none is left. A load whose forwarded bytes did not go out with an accepted request
   // searches again too, because only the tag slot of that request holds them.
-  logic       [DC_LANES-1:0]            write_valid;
-  index_t     [DC_LANES-1:0]            write_index;
-  lanes_t     [DC_LANES-1:0]            write_lanes;
-  lane_data_t [DC_LANES-1:0]            write_data;
-  logic       [   PIPES-1:0]            update_lost;
+  logic       [DC_LANES-1:0] write_valid;
+  index_t     [DC_LANES-1:0] write_index;
+  lanes_t     [DC_LANES-1:0] write_lanes;
+  lane_data_t [DC_LANES-1:0] write_data;
+  logic       [   PIPES-1:0] update_lost;
 
   always_comb begin
     for (int l = 0; l < DC_LANES; l++) begin
       write_valid[l] = i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic;
       write_index[l] = i_resp[l].index;
       write_lanes[l] = i_resp[l].write;
-      write_data[l] = i_resp[l].data;
+      write_data[l]  = i_resp[l].data;
     end
     for (int p = 0; p < PIPES; p++) begin
       logic accepted;
       logic placed;
       accepted = 1'b0;
-      placed = 1'b0;
+      placed   = 1'b0;
       for (int l = 0; l < DC_LANES; l++) begin
         if (i_accepted[l].valid && (i_accepted[l].id.index == i_update[p].index)) begin
           accepted = 1'b1;

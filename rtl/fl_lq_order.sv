@@ -8,7 +8,7 @@ module fl_lq_order
     parameter int CHECKS = 1
 ) (
     // Ring positions
-    input lq_id_t                 i_head,
+    input lq_id_t             i_head,
     input lq_id_t [DEPTH-1:0] i_id,
 
     // Entries that a check may mark, and those whose stored address takes part
