@@ -87,12 +87,15 @@ Targets and measurements
    * - Load-store unit timing
      - Each LQ order check is an instance of ``fl_lq_order``, and ``make synth-unit UNIT=fl_lq_order`` maps one in
        about 11 minutes on a loaded eight-core machine, to 13,333 cells with a setup slack of +564.8 ps at 384 MHz,
-       its ports budgeted as the shipped SDC sets them. The rest of the LQ (``fl_lq``) still holds every entry field in flip-flops with up to eight write
-       ports, and the field reads of its resend, retry, replay and four load-port picks. It enters ABC as 233,546
-       generic gates in ``make synth-unit UNIT=fl_lq``, so it is far above the 40,000 cells of a layout unit and its
-       cell count and slack are not recorded yet. The address fields written by the pipes and the fields written at
+       its ports budgeted as the shipped SDC sets them. ``make synth-unit UNIT=fl_lq`` finished its netlist in about
+       66 minutes on the same loaded machine, 21 of them mapping ``fl_lq`` itself. It gives 389,594 cells in all:
+       eight ``fl_lq_order`` of 13,227 cells, ``fl_lq_data`` of 63,948, ``fl_lsu_ring`` of 1,519 and 218,311 in
+       ``fl_lq`` itself. Only the order checks and the ring are within the 40,000 cells of a layout unit. ``fl_lq``
+       still holds every entry field in flip-flops with up to eight write ports, and the field reads of its resend,
+       retry, replay and four load-port picks. The address fields written by the pipes and the fields written at
        dispatch must move into modules of their own, or behind the RAM wrapper where one index is read per cycle,
-       before the LQ can be laid out. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``) meets timing.
+       and the data array must be split or placed in macros, before the LQ can be laid out. The slack of the whole
+       LQ is not recorded yet. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``) meets timing.
    * - Store queue timing
      - With the one-store drain, ``make synth-unit UNIT=fl_sq`` gave 263,512 cells and +967 ps. With the current
        four-wide drain the same run did not finish within 50 minutes on the loaded machine (most of it in technology
