@@ -94,8 +94,9 @@ Targets and measurements
        still holds every entry field in flip-flops with up to eight write ports, and the field reads of its resend,
        retry, replay and four load-port picks. The address fields written by the pipes and the fields written at
        dispatch must move into modules of their own, or behind the RAM wrapper where one index is read per cycle,
-       and the data array must be split or placed in macros, before the LQ can be laid out. The slack of the whole
-       LQ is not recorded yet. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``) meets timing.
+       and the data array must be split or placed in macros, before the LQ can be laid out. Timed at the slow corner
+       by the timing step of the same target, the whole LQ has a worst setup slack of +37.9 ps at 384 MHz, on the
+       path from a pipe update through a store check's mark to ``o_sent_replay``. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``) meets timing.
    * - Store queue timing
      - With the one-store drain, ``make synth-unit UNIT=fl_sq`` gave 263,512 cells and +967 ps. With the current
        four-wide drain the same run did not finish within 50 minutes on the loaded machine (most of it in technology
