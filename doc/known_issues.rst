@@ -61,22 +61,17 @@ Targets and measurements
        chains from one base register or multiply chains ahead of a serializing instruction. ``br_jalr`` loops over a
        short body of jumps through a table whose address and index registers each allow only their read pair.
    * - Load rate at the top level
-     - ``make top-load-rate`` measures 2.50 committed loads per cycle on independent all-hit loads, against the
+     - ``make top-load-rate`` measures 3.08 committed loads per cycle on independent all-hit loads, against the
        plan's 4. The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename
        to reuse, a load needs at least 15 cycles (one in rename, two from dispatch to issue, four to the cache, five
        to completion, two to the commit record and one until rename sees the entry free), so the LQ allows at most
-       4.27 loads per cycle even when nothing waits. When rename still took a group's LQ entries all at once, the
-       run measured 2.56, a load held its entry for 22.5 cycles on average, and rename waited for LQ space in 64% of
-       cycles with about six entries standing free, while it never waited for ROB space, scheduler room or free
-       registers. About 10% of the loads (1261 of 12800) were rejected for a bank conflict. The LSU sends a rejected
-       load again only on a lane that no memory pipe uses, so it waits until the pipes run dry, and every younger
-       load waits behind it to commit. Rename now places the leading part of a group when the LQ or SQ lacks room
-       for all of it, so no entry stands free while a load waits in rename, and the same run measures 2.50. The drop
-       has not been traced. The rejected load that waits for an idle lane is not
-       changed by partial placement. Steering single sources by load rank spreads these loads evenly over the
-       clusters (unbalance 0%), so the memory issue ports and the split over clusters are not the limit. Note that
-       the figure counts cycles from the program's first commit, pipeline fill included, so a back end with no stall
-       at all would still report slightly less than 4.00.
+       4.27 loads per cycle even when nothing waits. Loads that the cache rejects for a bank conflict (595 of 12800
+       requests in this run) still hold their entries longer, and every younger load waits behind them to commit,
+       although the oldest rejected load now takes a lane ahead of younger pipe loads. Rename places the leading
+       part of a group when the LQ lacks room for all of it. Steering single sources by load
+       rank spreads these loads evenly over the clusters (unbalance 0%), so the memory issue ports and the split
+       over clusters are not the limit. Note that the figure counts cycles from the program's first commit,
+       pipeline fill included, so a back end with no stall at all would still report slightly less than 4.00.
    * - Replays behind stores with late data
      - ``make top-lsu-forward`` measures 1,218 replay redirects for the 2,476 instructions of ``mem_sizes`` with an
        all-hit cache, and 0.05 instructions per cycle. A store sends its address together with its data, and loads do
@@ -100,11 +95,18 @@ Targets and measurements
        hours into the run, with the SQ, rename, the ROB and the four schedulers (about 12 minutes each) still
        to come. That run then stopped without writing a netlist. The unit runs in the README give each unit's own slack.
    * - Load-store unit timing
-     - The LQ has no cell count or slack yet, because it does not finish technology mapping in a unit run either.
-       ``make synth-unit UNIT=fl_lsu`` was stopped after 66 minutes, the last 36 of them mapping the LQ. Its order
-       checks compare eight footprints with all 64 entries in one cycle and each also reads the entry at four dynamic
-       indices, which is where most of its gates are expected. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``)
-       meets timing.
+     - Each LQ order check is an instance of ``fl_lq_order``, and ``make synth-unit UNIT=fl_lq_order`` maps one in
+       about 11 minutes on a loaded eight-core machine, to 13,333 cells with a setup slack of +564.8 ps at 384 MHz,
+       its ports budgeted as the shipped SDC sets them. ``make synth-unit UNIT=fl_lq`` finished its netlist in about
+       66 minutes on the same loaded machine, 21 of them mapping ``fl_lq`` itself. It gives 389,594 cells in all:
+       eight ``fl_lq_order`` of 13,227 cells, ``fl_lq_data`` of 63,948, ``fl_lsu_ring`` of 1,519 and 218,311 in
+       ``fl_lq`` itself. Only the order checks and the ring are within the 40,000 cells of a layout unit. ``fl_lq``
+       still holds every entry field in flip-flops with up to eight write ports, and the field reads of its resend,
+       retry, replay and four load-port picks. The address fields written by the pipes and the fields written at
+       dispatch must move into modules of their own, or behind the RAM wrapper where one index is read per cycle,
+       and the data array must be split or placed in macros, before the LQ can be laid out. Timed at the slow corner
+       by the timing step of the same target, the whole LQ has a worst setup slack of +37.9 ps at 384 MHz, on the
+       path from a pipe update through a store check's mark to ``o_sent_replay``. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``) meets timing.
    * - Steering timing
      - ``make synth-steer`` (27,732 cells) reports -596 ps at 384 MHz on the slow corner before placement. The
        failing paths run from the decode queue's head through the cluster choice and the group cut to the bias
@@ -182,9 +184,13 @@ Weaknesses found by review
    * - Item
      - Reason
    * - Retry of a load waiting for store data
-     - Clearing the retry that a store event sets for a load waiting on store data (the first ``retry_r[e] <= 1'b1``
-       in ``fl_lq.sv``) is not caught by ``make test-lsu``. It was seen when a moved table row was applied to that
-       line by mistake, and it is not a row of the fault table. Why the load still completes has not been found.
+     - Clearing the retry that a store event sets for a load waiting on store data was not caught by ``make test-lsu``
+       because its random runs never had a load waiting when a store event arrived. An AMO or SC issues only at the
+       ROB head, after the older stores have committed, and is sent once they have drained, which leaves a younger
+       load to its bytes a short window to wait in. A copy with the fault and a trace of each cleared wait ran seeds
+       11 to 13 of the small build and saw none. The directed case
+       ``lsu_wait_atomic_data`` now holds the AMO in the cache while an older store drains, so the load waits through
+       a store event, and the fault leaves the load uncompleted at the ROB head in that case.
    * - Planted fault 31
      - Waived. It selects a bit beyond the declared width of the steering bias's rank counter. Simulation reads that
        bit as 0, so no test can see the fault, and eqy cannot prove it equivalent because the bit is undefined for

@@ -72,8 +72,18 @@ has been accepted no longer forwards, because the cache already holds its
 bytes.
 
 Loads do not wait for older store addresses. A load has passed its search once
-it holds forwarded bytes or has a cache request pending, accepted or answered,
-and it keeps that state when a lane rejects its request.
+it holds forwarded bytes or has a cache request pending, accepted or answered.
+The bytes that a load forwards travel with its first accepted cache request
+and are written together with that request's response. A load whose request a
+lane rejects therefore keeps its passed state only if it forwarded nothing,
+and is then sent again from its LQ entry. A rejected load that forwarded bytes
+searches again from the start, as does a load that forwards every byte in a
+cycle where the four LQ data ports are taken by responses.
+
+A rejected load is sent again oldest first. It takes a lane that no pipe, atomic
+or forced store uses, and otherwise the lane of a pipe load younger than itself,
+which is then rejected in its place. Only older pipe loads, the atomic, a
+forced store or a shortage of free tags can hold it back.
 
 Replay
 ------
@@ -92,6 +102,24 @@ is marked, because the flush discards every younger entry anyway.
 
 When a marked load reaches commit, the back end is flushed and the front end is
 redirected to that load.
+
+Each check compares one key with every LQ entry. A key is the first doubleword
+of the access and the byte lanes of both halves, and the second doubleword of a
+split access is taken to be the next one in the same page. Two keys overlap
+when they name the same doubleword and share a byte in either half, or when one
+starts one doubleword after the other and its first half shares a byte with
+the other's second half. The half of an access that lies in the next page is
+compared by its page offset alone, so it can be marked by an access to the same
+offset of any page. Such a mark replays the load needlessly but never misses an
+overlap. The candidates of a check are the live loads at or after its position
+in the LQ, and the oldest of them is found by searching from the LQ head.
+
+A single hart needs the second check because the cache port lets another agent
+write memory. The specification allows a store from another agent to clear the
+LR reservation, and the testbench's cache model writes bytes remotely between
+any two cycles. Without such writes two loads of one byte could read different
+values only through a store of this hart, which the first check already
+orders, and the second check could be removed.
 
 Stores
 ------
@@ -205,6 +233,11 @@ What the models leave out
   load waits on unknown data only behind an AMO or SC. Waiting on a separate
   store-data micro-op is not modelled.
 * Misaligned splitting, the DTLB and its faults, exceptions and interrupts.
+* The LQ data ports and the choice of a lane for a rejected load. The pipeline
+  model keeps a rejected load's forwarded bytes, while the RTL makes a rejected
+  load that forwarded search again, which is the state of a load that has not
+  passed. No rule of either model changed with them, and ``make model`` was not
+  run again.
 * The one-load-result-per-cluster writeback limit, which holds results but
   does not change their order.
 * SFENCE.VMA and the AMO operation itself (the value an AMO computes).

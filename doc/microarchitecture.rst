@@ -677,8 +677,9 @@ that must pass again instead, so a retry never holds up a cluster.
 
 A load that needs a byte from an AMO or SC that the cache has not taken waits in the LQ and passes again once the
 SQ sends something. A DTLB miss and the second translation of an access that crosses a page also pass again. A
-rejected cache request is sent again from its LQ entry on a lane that no pipe uses, and it keeps its forwarded
-bytes, so it does not search again.
+rejected cache request is sent again from its LQ entry, oldest first, on a lane that no pipe uses or else on the lane
+of a younger pipe load, which is rejected in its place. A load that forwarded bytes and whose first request was
+rejected searches again instead, because its forwarded bytes were not kept.
 
 Queues
 ~~~~~~
@@ -708,6 +709,9 @@ one word serves both halves.
    * - LQ
      - ``replay``
      - an ordering check marked the load
+   * - LQ
+     - ``forward``
+     - byte lanes that the load forwarded, which its later requests leave to the first response
    * - SQ
      - ``accepted``, ``written``
      - per half: the cache took the store, the store's response arrived
@@ -718,12 +722,15 @@ one word serves both halves.
 Ordering checks
 ~~~~~~~~~~~~~~~
 
-A store, AMO or SC in S compares its doublewords with every younger load that has passed, and with the loads in S
+A store, AMO or SC in S compares its address with every younger load that has passed, and with the loads in S
 of all four pipes. A load or LR taken by the cache is compared in the next cycle with every younger load that has
-passed and was not taken in the same cycle. Each check marks only the first candidate after its own position. A
-mark reaches the ROB with the load's completion, or on its own if the load completed before it. Marks that go on their
-own leave one per cycle, oldest load first, and take a free port ahead of store completions. A store completes a cycle
-after its address is written. By then the ROB holds a mark on its victim or on an older load, which flushes the victim.
+passed and was not taken in the same cycle. Each of the eight checks is an instance of ``fl_lq_order`` and its own
+layout unit. It compares its key (first doubleword, byte lanes of both halves, page crossing) once with the key of
+every entry, as the load-store ordering chapter describes, and marks the first candidate from the LQ head, which is
+the first one after its own position. A mark reaches the ROB with the load's completion, or on its own if the load
+completed before it. Marks that go on their own leave one per cycle, oldest load first, and take a free port ahead of
+store completions. A store completes a cycle after its address is written. By then the ROB holds a mark on its victim
+or on an older load, which flushes the victim.
 
 Stores
 ~~~~~~
@@ -753,6 +760,13 @@ only some of them keeps the barrier until the killing branch leaves the ROB.
 
 Results and latency
 ~~~~~~~~~~~~~~~~~~~
+
+The LQ keeps one doubleword of load data per entry in ``fl_lq_data``, which has one write port per cache lane. A
+response writes the bytes that its request asked the cache for. The tag slot of a load's first accepted request
+also holds the bytes that the load forwarded, and the response writes them with the cache bytes, so the data are
+written only from the response path. A load that forwards every byte writes on a port that no response uses in its
+cycle, and searches again if all four are taken. The two responses of a split load write disjoint bytes of the
+same entry.
 
 Each cluster picks one finished load per cycle from the LQ (W). The tag leaves in W, the LQ bytes are read and
 extended in W+1, and the value and the completion leave in W+2. The ROB commits from registered status, so its

@@ -30,6 +30,7 @@ module fl_lq
 
     // Requests sent again after a rejection
     output resend_t o_resend,
+    output lanes_t  o_resend_fill,
 
     // Searches started again
     output pipe_op_t o_retry,
@@ -57,7 +58,6 @@ module fl_lq
 );
 
   localparam int IDX_W = LSQ_IDX_W;
-  localparam int CHECKS = PIPES + DC_LANES;
 
   typedef logic [IDX_W-1:0] index_t;
 
@@ -95,7 +95,6 @@ module fl_lq
   xlen_t      [DEPTH-1:0]             vaddr_r;
   footprint_t [DEPTH-1:0]             footprint_r;
   lanes_t     [DEPTH-1:0]             forward_r;
-  lane_data_t [DEPTH-1:0]             data_r;
 
   // Entry state
   logic       [DEPTH-1:0]             retry_r;
@@ -151,10 +150,19 @@ module fl_lq
 
   // Order checks
   // Each check marks only the oldest younger load that overlaps it, because the replay flush
-  // discards every younger entry anyway. Store checks also see the loads in the search stage
-  // of every pipe in the same cycle, which did not yet see the store's address.
-  probe_t [CHECKS-1:0] check;
-  logic [CHECKS-1:0][DEPTH-1:0] mark_one;
+  // discards every younger entry anyway. Store checks also see the loads in the search
+  // stage of every pipe in the same cycle, which did not yet see the store's address.
+  order_check_t [PIPES-1:0] store_check;
+  order_check_t [DC_LANES-1:0] load_check;
+  order_key_t [DEPTH-1:0] entry_key;
+  logic [PIPES-1:0] update_valid;
+  logic [PIPES-1:0][IDX_W-1:0] update_index;
+  order_key_t [PIPES-1:0] update_key;
+  logic [DEPTH-1:0] open;
+  logic [DEPTH-1:0] store_ready;
+  logic [DEPTH-1:0] load_ready;
+  logic [PIPES-1:0][DEPTH-1:0] store_mark;
+  logic [DC_LANES-1:0][DEPTH-1:0] load_mark;
   logic [DEPTH-1:0] mark;
   accept_t [DC_LANES-1:0] accepted_r;
   logic [DEPTH-1:0] accepted_now_r;
@@ -174,79 +182,92 @@ module fl_lq
     end
   end
 
+  // Build the compare keys
   always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      entry_key[e] = order_key(footprint_r[e]);
+    end
+    open = live & ~lr_r;
+    store_ready = passed_r;
+    load_ready = passed_r & ~accepted_now_r;
     for (int p = 0; p < PIPES; p++) begin
-      check[p] = i_store_check[p];
+      store_check[p].valid = i_store_check[p].valid;
+      store_check[p].bound = i_store_check[p].bound;
+      store_check[p].key = order_key(i_store_check[p].footprint);
+      update_valid[p] = i_update[p].valid;
+      update_index[p] = i_update[p].index;
+      update_key[p] = order_key(i_update[p].footprint);
     end
     for (int l = 0; l < DC_LANES; l++) begin
-      check[PIPES+l] = '0;
-      check[PIPES+l].valid = accepted_r[l].valid;
-      check[PIPES+l].bound = lsq_advance(accepted_r[l].id, count_t'(1), DEPTH);
-      check[PIPES+l].footprint.have = 2'b01;
-      check[PIPES+l].footprint.dword[0] = accepted_r[l].dword;
-      check[PIPES+l].footprint.lanes[0] = accepted_r[l].lanes;
+      load_check[l] = '0;
+      load_check[l].valid = accepted_r[l].valid;
+      load_check[l].bound = lsq_advance(accepted_r[l].id, count_t'(1), DEPTH);
+      load_check[l].key.dword = accepted_r[l].dword;
+      load_check[l].key.lanes[0] = accepted_r[l].lanes;
     end
   end
 
-  for (genvar k = 0; k < CHECKS; k++) begin : g_check
-    logic [DEPTH-1:0] candidate;
-    logic found;
-    index_t oldest;
+  // Run each check in its own instance, one layout unit each
+  for (genvar p = 0; p < PIPES; p++) begin : g_store_order
+    fl_lq_order #(
+        .DEPTH (DEPTH),
+        .CHECKS(1)
+    ) u_order (
+        .i_head        (head),
+        .i_id          (id),
+        .i_open        (open),
+        .i_ready       (store_ready),
+        .i_key         (entry_key),
+        .i_update_valid(update_valid),
+        .i_update_index(update_index),
+        .i_update_key  (update_key),
+        .i_check       (store_check[p]),
+        .o_mark        (store_mark[p])
+    );
+  end
 
-    always_comb begin
-      for (int e = 0; e < DEPTH; e++) begin
-        candidate[e] = check[k].valid && live[e] && passed_r[e] && !lr_r[e] && !before_bound(
-            id[e], check[k].bound) && (|footprint_overlap(footprint_r[e], check[k].footprint));
-        if (k >= PIPES) begin
-          candidate[e] = candidate[e] && !accepted_now_r[e];
-        end
-      end
-      if (k < PIPES) begin
-        for (int q = 0; q < PIPES; q++) begin
-          if (check[k].valid && i_update[q].valid && !lr_r[i_update[q].index] && !before_bound(
-                  id[i_update[q].index], check[k].bound
-              ) && (|footprint_overlap(
-                  i_update[q].footprint, check[k].footprint
-              ))) begin
-            candidate[i_update[q].index] = 1'b1;
-          end
-        end
-      end
-
-      // Take the first candidate at or after the bound
-      found = first_from(candidate, check[k].bound.index, oldest);
-      mark_one[k] = '0;
-      if (found) begin
-        mark_one[k][oldest] = 1'b1;
-      end
-    end
+  for (genvar l = 0; l < DC_LANES; l++) begin : g_load_order
+    fl_lq_order #(
+        .DEPTH (DEPTH),
+        .CHECKS(1)
+    ) u_order (
+        .i_head        (head),
+        .i_id          (id),
+        .i_open        (open),
+        .i_ready       (load_ready),
+        .i_key         (entry_key),
+        .i_update_valid('0),
+        .i_update_index(update_index),
+        .i_update_key  (update_key),
+        .i_check       (load_check[l]),
+        .o_mark        (load_mark[l])
+    );
   end
 
   always_comb begin
     mark = '0;
-    for (int k = 0; k < CHECKS; k++) begin
-      mark |= mark_one[k];
+    for (int p = 0; p < PIPES; p++) begin
+      mark |= store_mark[p];
+    end
+    for (int l = 0; l < DC_LANES; l++) begin
+      mark |= load_mark[l];
     end
   end
 
-  // Pick a rejected request to send again
+
+  // Pick the oldest rejected request to send again
   always_comb begin
-    logic   found;
+    logic [DEPTH-1:0] unsent;
+    logic found;
     index_t pick;
-    logic   half;
-    found = 1'b0;
-    pick  = '0;
-    half  = 1'b0;
-    for (int e = DEPTH - 1; e >= 0; e--) begin
-      for (int h = HALVES - 1; h >= 0; h--) begin
-        if (live[e] && passed_r[e] && (!fault_r[e] || fault_second_r[e]) && need_r[e][h] &&
-            !sent_r[e][h]) begin
-          found = 1'b1;
-          pick  = index_t'(e);
-          half  = h[0];
-        end
-      end
+    logic half;
+    for (int e = 0; e < DEPTH; e++) begin
+      unsent[e] = live[e] && passed_r[e] && (!fault_r[e] || fault_second_r[e]) &&
+          (|(need_r[e] & ~sent_r[e]));
     end
+    found = first_from(unsent, head.index, pick);
+    half = !(need_r[pick][0] && !sent_r[pick][0]);
+
     o_resend = '0;
     o_resend.valid = found;
     o_resend.id = id[pick];
@@ -256,6 +277,7 @@ module fl_lq
     o_resend.req.size = size_r[pick];
     o_resend.req.mask = footprint_r[pick].lanes[half];
     o_resend.req.amo = AMO_SWAP;
+    o_resend_fill = footprint_r[pick].lanes[half] & ~forward_r[pick];
   end
 
   // Pick a load to search again
@@ -321,7 +343,6 @@ module fl_lq
       o_pick[c].cause = cause_r[pick_index[c]];
       o_pick[c].vaddr = vaddr_r[pick_index[c]];
       o_sent_replay[c] = replay_r[i_sent_index[c]] || mark[i_sent_index[c]];
-      o_read_data[c] = data_r[i_read_index[c]];
     end
   end
 
@@ -365,25 +386,71 @@ module fl_lq
         footprint_r[i_update[p].index] <= i_update[p].footprint;
         if (i_update[p].pass == PASS_DONE) begin
           forward_r[i_update[p].index] <= i_update[p].forward_lanes;
-          for (int b = 0; b < DC_BYTES; b++) begin
-            if (i_update[p].forward_lanes[b]) begin
-              data_r[i_update[p].index][b] <= i_update[p].forward_data[b];
-            end
-          end
-        end
-      end
-    end
-    for (int l = 0; l < DC_LANES; l++) begin
-      if (i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic) begin
-        for (int b = 0; b < DC_BYTES; b++) begin
-          if (footprint_r[i_resp[l].index].lanes[i_resp[l].half][b] &&
-              !forward_r[i_resp[l].index][b]) begin
-            data_r[i_resp[l].index][b] <= i_resp[l].data[8*b+:8];
-          end
         end
       end
     end
   end
+
+  // Place the data writes
+  // A response writes its cache bytes and the bytes that its load forwarded, on the port of
+  // its lane. A fully forwarded load takes a port that no response uses, and searches again
+  // if none is left. A load whose forwarded bytes did not go out with an accepted request
+  // searches again too, because only the tag slot of that request holds them.
+  logic       [DC_LANES-1:0] write_valid;
+  index_t     [DC_LANES-1:0] write_index;
+  lanes_t     [DC_LANES-1:0] write_lanes;
+  lane_data_t [DC_LANES-1:0] write_data;
+  logic       [   PIPES-1:0] update_lost;
+
+  always_comb begin
+    for (int l = 0; l < DC_LANES; l++) begin
+      write_valid[l] = i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic;
+      write_index[l] = i_resp[l].index;
+      write_lanes[l] = i_resp[l].write;
+      write_data[l]  = i_resp[l].data;
+    end
+    for (int p = 0; p < PIPES; p++) begin
+      logic accepted;
+      logic placed;
+      accepted = 1'b0;
+      placed   = 1'b0;
+      for (int l = 0; l < DC_LANES; l++) begin
+        if (i_accepted[l].valid && (i_accepted[l].id.index == i_update[p].index)) begin
+          accepted = 1'b1;
+        end
+      end
+      update_lost[p] = 1'b0;
+      if (i_update[p].valid && (i_update[p].pass == PASS_DONE)) begin
+        if (i_update[p].need == '0) begin
+          for (int l = 0; l < DC_LANES; l++) begin
+            if (!placed && !write_valid[l]) begin
+              placed = 1'b1;
+              write_valid[l] = 1'b1;
+              write_index[l] = i_update[p].index;
+              write_lanes[l] = i_update[p].forward_lanes;
+              write_data[l] = i_update[p].forward_data;
+            end
+          end
+          update_lost[p] = !placed;
+        end else begin
+          update_lost[p] = (i_update[p].forward_lanes != '0) && !accepted;
+        end
+      end
+    end
+  end
+
+  fl_lq_data #(
+      .DEPTH(DEPTH)
+  ) u_data (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_write_valid(write_valid),
+      .i_write_index(write_index),
+      .i_write_lanes(write_lanes),
+      .i_write_data (write_data),
+      .i_read_index (i_read_index),
+      .o_read_data  (o_read_data)
+  );
 
   // Step the entry state
   always_ff @(posedge clk) begin
@@ -428,8 +495,12 @@ module fl_lq
             cause_r[i_update[p].index] <= i_update[p].cause;
           end
           default: begin
-            passed_r[i_update[p].index] <= !lr_r[i_update[p].index];
-            need_r[i_update[p].index]   <= i_update[p].need;
+            if (update_lost[p]) begin
+              retry_r[i_update[p].index] <= 1'b1;
+            end else begin
+              passed_r[i_update[p].index] <= !lr_r[i_update[p].index];
+              need_r[i_update[p].index]   <= i_update[p].need;
+            end
           end
         endcase
       end

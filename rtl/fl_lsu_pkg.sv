@@ -101,6 +101,30 @@ package fl_lsu_pkg;
     xlen_t data;
   } sq_update_t;
 
+  // Address of a load or store as the LQ order checks compare it. The second doubleword of a split
+  // access follows the first, except across a page.
+  typedef struct packed {
+    logic page_cross;
+    dword_t dword;
+    lanes_t [HALVES-1:0] lanes;
+  } order_key_t;
+
+  // Order check of one store address or one accepted load against younger loads
+  typedef struct packed {
+    logic valid;
+    lsq_id_t bound;
+    order_key_t key;
+  } order_check_t;
+
+  function automatic order_key_t order_key(footprint_t footprint);
+    order_key_t key;
+    key.page_cross = footprint.page_cross;
+    key.dword = footprint.dword[0];
+    key.lanes[0] = footprint.lanes[0];
+    key.lanes[1] = footprint.split ? footprint.lanes[1] : '0;
+    return key;
+  endfunction
+
   // Address presented to a queue search
   typedef struct packed {
     logic valid;
@@ -108,15 +132,19 @@ package fl_lsu_pkg;
     footprint_t footprint;
   } probe_t;
 
-  // Owner of an outstanding cache tag
+  // Owner of an outstanding cache tag. A load's first request also carries the bytes that
+  // it forwarded from the SQ, so that its response writes them with the cache bytes.
   typedef struct packed {
     logic store;
     logic atomic;
     logic half;
     lsq_id_t id;
+    lanes_t fill;
+    lanes_t forward_lanes;
+    lane_data_t forward_data;
   } tag_owner_t;
 
-  // Cache response after the tag lookup
+  // Cache response after the tag lookup, with forwarded bytes merged in
   typedef struct packed {
     logic valid;
     logic store;
@@ -125,6 +153,7 @@ package fl_lsu_pkg;
     logic [LSQ_IDX_W-1:0] index;
     xlen_t data;
     logic error;
+    lanes_t write;
   } owned_resp_t;
 
   // Queue entry sent back to the cache after a rejected or held request
