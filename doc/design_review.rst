@@ -118,3 +118,73 @@ A second review of the plan raised the cases below, also by hand.
      - critical
      - Loads younger than a FENCE wait before their store-queue search until the FENCE completes.
      - ``lsu_fence_forward`` in ``make test-lsu``, and the LSU pipeline model in ``make model``.
+
+A third review covered the PC table with AUIPC checkpoints, partial group placement for the LQ and SQ, the split of
+the ROB with its payload in RAM macros, and the load-store ordering chapter. Its fixes are open until the plan takes
+them, and the last column names the test that would catch each case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - The SQ is full of committed stores that the cache has not yet taken. A group holds ``add``, then the data
+       part and the address part of an ``amoadd.d``. Rename places up to the first store that does not fit, so the
+       ``add`` and the data part go and the address part is held. The data part records the SQ tail, which is the
+       SQ head and holds the oldest committed store. When the data part executes, it writes its rs2 value into that
+       store, and the store drains with the AMO operand. A group cut between the two parts (the data part in slot
+       7) reaches the same state without partial placement.
+     - critical
+     - Open. Steering never cuts a group between the data and address parts of an AMO or SC, and the fit check
+       counts the data part as the store whose entry it names, so both parts are placed together or neither is.
+     - None yet. A rename and LSU case with the SQ full of committed stores under a stalled cache, an AMO and an
+       SC in every slot position, checking the drained store data.
+   * - ``NUM_CHECKPOINTS`` is 2. An AUIPC takes checkpoint 0 and a later branch takes checkpoint 1, whose saved
+       mask is {0}. Both execute in cycle t on two clusters, the AUIPC as correctly predicted and the branch as a
+       mispredict. In t+1 the AUIPC clear frees checkpoint 0, and at the end of the same cycle the live mask is
+       loaded from the branch's checkpoint, which sets bit 0 again. Checkpoint 0 has no owner and is never cleared.
+       Repeating this with checkpoint 1 leaves none free, and the next branch waits in R for ever. The same leak
+       occurs when the AUIPC clears a few cycles before the branch resolves, because nothing removes cleared bits
+       from the masks that ``fl_ckpt`` has saved.
+     - critical
+     - Open. ``fl_ckpt`` removes every clear from its saved masks, and the restored live mask is the saved mask
+       without the clears of the kill cycle.
+     - None yet. A rename case that resolves an AUIPC correctly in the cycle of, and the cycles before, an older
+       checkpoint's younger mispredict, at 2 and 16 checkpoints, with an assertion that every live checkpoint has
+       an owner in flight.
+   * - A wrong-path load at ROB entry 45 takes a DTLB page fault and completes, so ``fl_rob_exception`` keeps entry
+       45 with cause 13. The branch at entry 40 mispredicts, and the kill moves the tail to 41, which alone is said
+       to remove the younger entries. On the correct path a store at entry 47 faults with cause 15. The kept record
+       is older by age, so the new fault is not kept, and the trap at entry 47 writes cause 13 and the wrong-path
+       address to mcause and mtval. A record left by a trap survives the flush in the same way.
+     - critical
+     - Open. A kill drops the record when it is younger than ``rob_id`` of the broadcast and ignores completions of
+       that cycle that are younger, and a flush clears it.
+     - None yet. A top-level case with a faulting wrong-path load followed by a faulting correct-path store,
+       compared against Spike.
+   * - The head window of ``fl_rob_payload`` is read when the head moves and held otherwise, as the wrapper's hold
+       between reads allows. The ROB drains, the head moves to entry 16 and the read returns the old contents of
+       rows 16 to 23. Two cycles later DS writes entries 16 to 23 at an edge with no read, so the forwarding flops
+       do not apply. Entry 16 commits with the held data and releases a stale previous mapping, which breaks
+       register conservation, and its trace record has a stale PC. After reset the held output is unknown.
+     - major
+     - Open. The plan states that the head window is read in every cycle. The same-edge forwarding then covers
+       the write at the read edge, so the payload is never older than the status.
+     - None yet. A ROB unit case that drains the ROB and refills it one, two and three cycles later, with the
+       conservation assertion on.
+
+For the PC table, the cases that showed no further fault were the reuse of a checkpoint after a clear (the owner
+reads in RR at t-1, the new owner writes in DS at t+3), a killed DS group writing its entry, the flush, the PC users
+other than ALU 0 (trace, mepc, mtval and the replay and serialize redirects all read the ROB payload), a second
+PC-needing micro-op in one group, 16 live checkpoints with an AUIPC waiting (every owner is older and still
+resolves) and the rate of two checkpoints per six cycles at a count of 2. For partial placement, the exact-count pick
+and the recount of the held writers, a kill or flush in the placement cycle and the cycle after it, a branch in the
+held part, producer distances after the move to slot 0, the steering vectors and the ROB allocation showed no fault
+beyond the AMO and SC row. For the ROB macros, a read and write of one row at one edge, the group dropped in DS and
+reads after reset with an empty ROB showed no fault beyond the hold row. The load-store chapter in this tree searches
+by byte with the youngest older store per byte rather than by doubleword, and a split load with bytes from a store
+and from the cache, an older store address known late, and a rejected request that keeps its forwarded bytes
+showed no fault.
