@@ -146,7 +146,7 @@ them, and the last column names the test that would catch each case.
        mask is {0}. Both execute in cycle t on two clusters, the AUIPC as correctly predicted and the branch as a
        mispredict. In t+1 the AUIPC clear frees checkpoint 0, and at the end of the same cycle the live mask is
        loaded from the branch's checkpoint, which sets bit 0 again. Checkpoint 0 has no owner and is never cleared.
-       Repeating this with checkpoint 1 leaves none free, and the next branch waits in R for ever. The same leak
+       Repeating this with checkpoint 1 leaves none free, and the next branch waits in R forever. The same leak
        occurs when the AUIPC clears a few cycles before the branch resolves, because nothing removes cleared bits
        from the masks that ``fl_ckpt`` has saved.
      - critical
