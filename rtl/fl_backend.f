@@ -33,6 +33,8 @@ rtl/fl_div.sv
 rtl/fl_muldiv.sv
 rtl/fl_lsu_ring.sv
 rtl/fl_lq.sv
+rtl/fl_sq_search.sv
+rtl/fl_sq_data.sv
 rtl/fl_sq.sv
 rtl/fl_lsu_tags.sv
 rtl/fl_lsu_pipe.sv

@@ -152,9 +152,8 @@ module fl_lsu
   sq_update_t [PIPES-1:0] sq_update;
   probe_t [PIPES-1:0] probe;
   probe_t [PIPES-1:0] store_check;
-  lanes_t [PIPES-1:0][SQ_DEPTH-1:0] probe_hit;
-  xlen_t [SQ_DEPTH-1:0] sq_data;
-  logic [SQ_DEPTH-1:0] sq_ready;
+  forward_t [PIPES-1:0] forward;
+  xlen_t atomic_data;
   accept_t [DC_LANES-1:0] load_accept;
   owned_resp_t [DC_LANES-1:0] owned_resp;
   resend_t resend;
@@ -234,12 +233,11 @@ module fl_lsu
       .i_update             (sq_update),
       .i_stdata             (stdata),
       .i_probe              (probe),
-      .o_probe_hit          (probe_hit),
-      .o_data               (sq_data),
-      .o_data_ready         (sq_ready),
+      .o_forward            (forward),
       .o_drain              (drain),
       .i_drain_accept       (drain_accept),
       .o_drain_force        (drain_force),
+      .o_atomic_data        (atomic_data),
       .i_atomic_accept      (atomic_accept),
       .i_atomic_index       (atomic_r.sq_id.index),
       .i_resp               (owned_resp),
@@ -301,9 +299,7 @@ module fl_lsu
   dc_req_t [PIPES-1:0] pipe_req;
 
   for (genvar c = 0; c < PIPES; c++) begin : g_pipe
-    fl_lsu_pipe #(
-        .SQ_DEPTH(SQ_DEPTH)
-    ) u_pipe (
+    fl_lsu_pipe u_pipe (
         .clk            (clk),
         .rst_n          (rst_n),
         .i_op           (pipe_in[c]),
@@ -313,10 +309,8 @@ module fl_lsu
         .o_stdata       (stdata[c]),
         .i_tlb_resp     (i_tlb_resp[c]),
         .o_probe        (probe[c]),
-        .i_probe_hit    (probe_hit[c]),
         .o_sq_update    (sq_update[c]),
-        .i_sq_data      (sq_data),
-        .i_sq_ready     (sq_ready),
+        .i_forward      (forward[c]),
         .o_lq_update    (lq_update[c]),
         .o_req_valid    (pipe_req_valid[c]),
         .o_req_half     (pipe_req_half[c]),
@@ -456,7 +450,7 @@ module fl_lsu
       o_dc_req[0].paddr = {atomic_r.footprint.dword[0], atomic_r.vaddr[2:0]};
       o_dc_req[0].size = atomic_r.size;
       o_dc_req[0].mask = atomic_r.footprint.lanes[0];
-      o_dc_req[0].data = to_lanes(sq_data[atomic_r.sq_id.index], atomic_r.vaddr[2:0]);
+      o_dc_req[0].data = to_lanes(atomic_data, atomic_r.vaddr[2:0]);
       o_dc_req[0].amo = amo_of(atomic_r.op);
       lane_owner[0].store = atomic_r.cls != UC_LR;
       lane_owner[0].atomic = 1'b1;

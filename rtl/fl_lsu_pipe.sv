@@ -3,9 +3,7 @@
 module fl_lsu_pipe
   import fl_pkg::*;
   import fl_lsu_pkg::*;
-#(
-    parameter int SQ_DEPTH = SQ_DEPTH_DEFAULT
-) (
+(
     input logic clk,
     input logic rst_n,
 
@@ -17,15 +15,13 @@ module fl_lsu_pipe
     output pipe_op_t o_stdata,
 
     // Translation and store-queue search (T)
-    input  tlb_resp_t                 i_tlb_resp,
-    output probe_t                    o_probe,
-    input  lanes_t     [SQ_DEPTH-1:0] i_probe_hit,
-    output sq_update_t                o_sq_update,
+    input  tlb_resp_t  i_tlb_resp,
+    output probe_t     o_probe,
+    output sq_update_t o_sq_update,
 
     // Forwarding and cache request (S)
-    input  xlen_t      [SQ_DEPTH-1:0] i_sq_data,
-    input  logic       [SQ_DEPTH-1:0] i_sq_ready,
-    output lq_update_t                o_lq_update,
+    input  forward_t   i_forward,
+    output lq_update_t o_lq_update,
     output logic                      o_req_valid,
     output logic                      o_req_half,
     output lq_id_t                    o_req_id,
@@ -37,8 +33,6 @@ module fl_lsu_pipe
     input branch_bcast_t i_branch,
     input logic          i_flush
 );
-
-  localparam int ENTRY_W = $clog2(SQ_DEPTH);
 
   function automatic logic load_like(uop_class_e cls);
     return cls inside {UC_LOAD, UC_LR};
@@ -204,7 +198,6 @@ module fl_lsu_pipe
   pipe_op_t s_op_r;
   pass_e s_pass_r;
   cause_t s_cause_r;
-  lanes_t [SQ_DEPTH-1:0] s_hit_r;
 
   always_ff @(posedge clk) begin
     s_op_r <= t_op_r;
@@ -214,7 +207,6 @@ module fl_lsu_pipe
     s_op_r.vaddr <= t_vaddr;
     s_pass_r <= t_pass;
     s_cause_r <= t_cause;
-    s_hit_r <= i_probe_hit;
     if (!rst_n) begin
       s_op_r.valid <= 1'b0;
     end
@@ -228,41 +220,13 @@ module fl_lsu_pipe
   logic blocked;
   logic [HALVES-1:0] need;
 
-  // Take each byte from the youngest older store that writes it
-  // The hits hold only older stores, so the youngest is the highest index below the load's
-  // bound, or failing that the highest index of the wrapped part.
+  // Take the bytes of the youngest older store that overlaps
   always_comb begin
-    forward_lanes = '0;
-    forward_data = '0;
-    blocked = 1'b0;
+    forward_lanes = i_forward.lanes;
     for (int b = 0; b < DC_BYTES; b++) begin
-      logic found_low;
-      logic found_high;
-      logic [ENTRY_W-1:0] pick_low;
-      logic [ENTRY_W-1:0] pick_high;
-      logic [ENTRY_W-1:0] pick;
-      found_low  = 1'b0;
-      found_high = 1'b0;
-      pick_low   = '0;
-      pick_high  = '0;
-      for (int e = 0; e < SQ_DEPTH; e++) begin
-        if (s_hit_r[e][b]) begin
-          if (LSQ_IDX_W'(e) < s_op_r.sq_id.index) begin
-            found_low = 1'b1;
-            pick_low  = ENTRY_W'(e);
-          end else begin
-            found_high = 1'b1;
-            pick_high  = ENTRY_W'(e);
-          end
-        end
-      end
-      pick = found_low ? pick_low : pick_high;
-      if (found_low || found_high) begin
-        forward_lanes[b] = 1'b1;
-        forward_data[b] = i_sq_data[pick][8*b+:8];
-        blocked = blocked || !i_sq_ready[pick];
-      end
+      forward_data[b] = forward_lanes[b] ? i_forward.data[b] : 8'h00;
     end
+    blocked = i_forward.wait_store;
     need[0] = |(s_op_r.footprint.lanes[0] & ~forward_lanes);
     need[1] = s_op_r.footprint.split && (|(s_op_r.footprint.lanes[1] & ~forward_lanes));
   end

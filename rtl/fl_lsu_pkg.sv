@@ -108,6 +108,15 @@ package fl_lsu_pkg;
     footprint_t footprint;
   } probe_t;
 
+  // Store-queue answer to one load search. The picked store is the youngest older one that
+  // overlaps the load, and wait_store is set when its data is unknown or an older store writes a
+  // byte of the load that the picked one does not.
+  typedef struct packed {
+    logic wait_store;
+    lanes_t lanes;
+    lane_data_t data;
+  } forward_t;
+
   // Owner of an outstanding cache tag
   typedef struct packed {
     logic store;

@@ -22,11 +22,9 @@ module fl_sq
     input sq_update_t [PIPES-1:0] i_update,
     input pipe_op_t   [PIPES-1:0] i_stdata,
 
-    // Load searches
-    input  probe_t [PIPES-1:0]            i_probe,
-    output lanes_t [PIPES-1:0][DEPTH-1:0] o_probe_hit,
-    output xlen_t  [DEPTH-1:0]            o_data,
-    output logic   [DEPTH-1:0]            o_data_ready,
+    // Load searches in T, answered in S
+    input  probe_t   [PIPES-1:0] i_probe,
+    output forward_t [PIPES-1:0] o_forward,
 
     // Store drain, oldest first
     output resend_t [DRAIN_WIDTH-1:0] o_drain,
@@ -34,8 +32,9 @@ module fl_sq
     output logic                      o_drain_force,
 
     // Atomic address part sent and answered
-    input logic                 i_atomic_accept,
-    input logic [LSQ_IDX_W-1:0] i_atomic_index,
+    output xlen_t                o_atomic_data,
+    input  logic                 i_atomic_accept,
+    input  logic [LSQ_IDX_W-1:0] i_atomic_index,
 
     // Cache responses
     input owned_resp_t [DC_LANES-1:0] i_resp,
@@ -69,7 +68,6 @@ module fl_sq
   logic       [      DEPTH-1:0]             rd_valid_r;
   preg_t      [      DEPTH-1:0]             prd_r;
   xlen_t      [      DEPTH-1:0]             vaddr_r;
-  xlen_t      [      DEPTH-1:0]             data_r;
   footprint_t [      DEPTH-1:0]             footprint_r;
 
   // Entry state
@@ -119,33 +117,7 @@ module fl_sq
       .o_allocate   (allocate)
   );
 
-  // Search for loads
-  always_comb begin
-    for (int p = 0; p < PIPES; p++) begin
-      for (int e = 0; e < DEPTH; e++) begin
-        o_probe_hit[p][e] = '0;
-        for (int g = 0; g < HALVES; g++) begin
-          for (int h = 0; h < HALVES; h++) begin
-            if ((g == 0 || footprint_r[e].split) && (h == 0 || i_probe[p].footprint.split) &&
-                !accepted_r[e][g] && (footprint_r[e].dword[g] == i_probe[p].footprint.dword[h])) begin
-              o_probe_hit[p][e] |= footprint_r[e].lanes[g] & i_probe[p].footprint.lanes[h];
-            end
-          end
-        end
-        if (!(i_probe[p].valid && live[e] && addr_valid_r[e] && before_bound(
-                id[e], i_probe[p].bound
-            ))) begin
-          o_probe_hit[p][e] = '0;
-        end
-      end
-    end
-    o_data = data_r;
-    o_data_ready = ~atomic_r;
-  end
-
-  // Look at the oldest committed stores not yet accepted
-  // A younger store is held back while an older store in the window still has an unaccepted
-  // half on a shared byte, because a lane can reject the older one and take the younger.
+  // Drain window
   lsq_count_t                               committed;
   sq_id_t     [DRAIN_WIDTH-1:0]             window_id;
   index_t     [DRAIN_WIDTH-1:0]             window_index;
@@ -153,6 +125,101 @@ module fl_sq
   logic       [DRAIN_WIDTH-1:0][HALVES-1:0] window_open;
   logic       [DRAIN_WIDTH-1:0]             window_half;
   logic       [DRAIN_WIDTH-1:0]             window_offer;
+
+  // Delay the data parts of AMO and SC to the cycle their pipe has no address write
+  // The slot behind a data part in its pipe is always empty, so each pipe then writes at most one
+  // entry of the data array per cycle.
+  pipe_op_t [PIPES-1:0] stdata_r;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PIPES; p++) begin
+      stdata_r[p] <= i_stdata[p];
+      stdata_r[p].valid <= i_stdata[p].valid && !i_flush && !(i_branch.kill && !before_bound(
+          entry_id(i_stdata[p].sq_id.index, head), i_branch.sq_tail
+      ));
+    end
+    if (!rst_n) begin
+      for (int p = 0; p < PIPES; p++) begin
+        stdata_r[p].valid <= 1'b0;
+      end
+    end
+  end
+
+  // Search for loads
+  logic [DEPTH-1:0] searchable;
+  logic [PIPES-1:0][DEPTH-1:0] forward_select;
+  lanes_t [PIPES-1:0] forward_lanes;
+  logic [PIPES-1:0] forward_conflict;
+  xlen_t [PIPES-1:0] forward_data;
+
+  assign searchable = live & addr_valid_r;
+
+  for (genvar p = 0; p < PIPES; p++) begin : g_search
+    fl_sq_search #(
+        .DEPTH(DEPTH)
+    ) u_search (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .i_probe     (i_probe[p]),
+        .i_head      (head),
+        .i_searchable(searchable),
+        .i_accepted  (accepted_r),
+        .i_footprint (footprint_r),
+        .o_select    (forward_select[p]),
+        .o_lanes     (forward_lanes[p]),
+        .o_conflict  (forward_conflict[p])
+    );
+  end
+
+  // Store data
+  logic [PIPES-1:0] data_write_valid;
+  logic [PIPES-1:0][IDX_W-1:0] data_write_index;
+  xlen_t [PIPES-1:0] data_write;
+  xlen_t [DRAIN_WIDTH-1:0] drain_data;
+  xlen_t retry_data;
+  index_t retry_index;
+
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      data_write_valid[p] = (i_update[p].valid && !i_update[p].atomic) || stdata_r[p].valid;
+      data_write_index[p] = stdata_r[p].valid ? stdata_r[p].sq_id.index : i_update[p].index;
+      data_write[p] = stdata_r[p].valid ? stdata_r[p].data : i_update[p].data;
+    end
+  end
+
+  fl_sq_data #(
+      .DEPTH(DEPTH)
+  ) u_data (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_write_valid   (data_write_valid),
+      .i_write_index   (data_write_index),
+      .i_write_data    (data_write),
+      .i_forward_select(forward_select),
+      .o_forward_data  (forward_data),
+      .i_drain_index   (window_index),
+      .o_drain_data    (drain_data),
+      .i_retry_index   (retry_index),
+      .o_retry_data    (retry_data)
+  );
+
+  // Answer each search
+  // An AMO or SC has no data until the cache has performed it, so a load that picks one waits.
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      o_forward[p].lanes = forward_lanes[p];
+      o_forward[p].data = forward_data[p];
+      o_forward[p].wait_store = forward_conflict[p] || |(forward_select[p] & atomic_r);
+    end
+  end
+
+  // The atomic's entry is the oldest, so once the SQ holds no committed store it sits at the
+  // drain pointer and the first drain read gives its data.
+  assign o_atomic_data = drain_data[0];
+
+  // Look at the oldest committed stores not yet accepted
+  // A younger store is held back while an older store in the window still has an unaccepted
+  // half on a shared byte, because a lane can reject the older one and take the younger.
 
   always_comb begin
     committed = lsq_distance(drain_r, commit_r, DEPTH);
@@ -206,7 +273,7 @@ module fl_sq
         };
         o_drain[offers].req.size = size_r[window_index[w]];
         o_drain[offers].req.mask = footprint_r[window_index[w]].lanes[window_half[w]];
-        o_drain[offers].req.data = data_r[window_index[w]];
+        o_drain[offers].req.data = drain_data[w];
         o_drain[offers].req.amo = AMO_SWAP;
         offers++;
       end
@@ -318,7 +385,6 @@ module fl_sq
   end
 
   // Pick an entry to translate again and a completion to send
-  index_t retry_index;
   logic   retry_found;
   index_t done_index;
   logic   done_found;
@@ -346,7 +412,7 @@ module fl_sq
     o_retry.op = op_r[retry_index];
     o_retry.size = size_r[retry_index];
     o_retry.vaddr = vaddr_r[retry_index];
-    o_retry.data = data_r[retry_index];
+    o_retry.data = retry_data;
     o_retry.rob_id = rob_id_r[retry_index];
     o_retry.rd_valid = rd_valid_r[retry_index];
     o_retry.prd = prd_r[retry_index];
@@ -381,13 +447,9 @@ module fl_sq
     for (int p = 0; p < PIPES; p++) begin
       if (i_update[p].valid) begin
         vaddr_r[i_update[p].index] <= i_update[p].vaddr;
-        if (!i_update[p].atomic) begin
-          data_r[i_update[p].index] <= i_update[p].data;
-        end
       end
-      if (i_stdata[p].valid) begin
-        data_r[i_stdata[p].sq_id.index] <= i_stdata[p].data;
-        stdata_rob_r[i_stdata[p].sq_id.index] <= i_stdata[p].rob_id;
+      if (stdata_r[p].valid) begin
+        stdata_rob_r[stdata_r[p].sq_id.index] <= stdata_r[p].rob_id;
       end
     end
   end
@@ -415,8 +477,8 @@ module fl_sq
       retry_r[retry_index] <= 1'b0;
     end
     for (int p = 0; p < PIPES; p++) begin
-      if (i_stdata[p].valid) begin
-        stdata_pending_r[i_stdata[p].sq_id.index] <= 1'b1;
+      if (stdata_r[p].valid) begin
+        stdata_pending_r[stdata_r[p].sq_id.index] <= 1'b1;
       end
     end
     if (i_done_taken && stdata_pending_r[done_index]) begin
@@ -486,6 +548,13 @@ module fl_sq
     assert property (@(posedge clk) disable iff (!rst_n) i_drain_accept[k] |-> o_drain[k].valid)
     else $error("sq: drain offer %0d accepted without being made", k);
   end
+  for (genvar p = 0; p < PIPES; p++) begin : g_stdata_check
+    assert property (@(posedge clk) disable iff (!rst_n) !(stdata_r[p].valid && i_update[p].valid))
+    else $error("sq: pipe %0d writes a data part and an address in one cycle", p);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_atomic_accept |-> i_atomic_index == drain_r.index)
+  else $error("sq: atomic sent from entry %0d while the drain pointer is elsewhere", i_atomic_index);
   assert property (@(posedge clk) disable iff (!rst_n) i_retry_taken |-> o_retry.valid)
   else $error("sq: retry taken with none offered");
   assert property (@(posedge clk) disable iff (!rst_n) i_done_taken |-> o_done.valid)
