@@ -35,6 +35,8 @@ rtl/fl_lsu_ring.sv
 rtl/fl_lq.sv
 rtl/fl_sq_search.sv
 rtl/fl_sq_data.sv
+rtl/fl_sq_address.sv
+rtl/fl_sq_fields.sv
 rtl/fl_sq.sv
 rtl/fl_lsu_tags.sv
 rtl/fl_lsu_pipe.sv

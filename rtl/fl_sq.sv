@@ -59,16 +59,9 @@ module fl_sq
   typedef logic [IDX_W-1:0] index_t;
 
   // Entry fields
-  rob_id_t    [      DEPTH-1:0]             rob_id_r;
   logic       [      DEPTH-1:0]             atomic_r;
-  op_e        [      DEPTH-1:0]             op_r;
-  uop_class_e [      DEPTH-1:0]             cls_r;
   mem_size_e  [      DEPTH-1:0]             size_r;
-  lq_id_t     [      DEPTH-1:0]             bound_r;
-  logic       [      DEPTH-1:0]             rd_valid_r;
-  preg_t      [      DEPTH-1:0]             prd_r;
-  xlen_t      [      DEPTH-1:0]             vaddr_r;
-  footprint_t [      DEPTH-1:0]             footprint_r;
+  footprint_t [      DEPTH-1:0]             footprint;
 
   // Entry state
   logic       [      DEPTH-1:0]             addr_valid_r;
@@ -145,6 +138,103 @@ module fl_sq
     end
   end
 
+  // Addresses and micro-op fields
+  footprint_t [DRAIN_WIDTH-1:0] window_footprint;
+  logic [DRAIN_WIDTH-1:0][2:0] window_offset;
+  index_t retry_index;
+  index_t done_index;
+  footprint_t retry_footprint;
+  xlen_t retry_vaddr;
+  xlen_t done_vaddr;
+  uop_class_e retry_cls;
+  op_e retry_op;
+  rob_id_t retry_rob_id;
+  logic retry_rd_valid;
+  preg_t retry_prd;
+  lq_id_t retry_bound;
+  rob_id_t done_rob_id;
+
+  // Keep the split flags here and each half's doubleword and lanes in its own array
+  logic [DEPTH-1:0] split_r;
+  logic [DEPTH-1:0] page_cross_r;
+  logic [DEPTH-1:0][HALVES-1:0] have_r;
+  dword_t [HALVES-1:0][DEPTH-1:0] entry_dword;
+  lanes_t [HALVES-1:0][DEPTH-1:0] entry_lanes;
+  dword_t [HALVES-1:0][DRAIN_WIDTH-1:0] window_dword;
+  lanes_t [HALVES-1:0][DRAIN_WIDTH-1:0] window_lanes;
+  dword_t [HALVES-1:0] retry_dword;
+  lanes_t [HALVES-1:0] retry_lanes;
+
+  for (genvar g = 0; g < HALVES; g++) begin : g_half
+    fl_sq_address #(
+        .DEPTH(DEPTH),
+        .HALF (g)
+    ) u_address (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .i_update      (i_update),
+        .o_dword       (entry_dword[g]),
+        .o_lanes       (entry_lanes[g]),
+        .i_window_index(window_index),
+        .o_window_dword(window_dword[g]),
+        .o_window_lanes(window_lanes[g]),
+        .i_retry_index (retry_index),
+        .o_retry_dword (retry_dword[g]),
+        .o_retry_lanes (retry_lanes[g])
+    );
+  end
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      footprint[e].split = split_r[e];
+      footprint[e].page_cross = page_cross_r[e];
+      footprint[e].have = have_r[e];
+      for (int g = 0; g < HALVES; g++) begin
+        footprint[e].dword[g] = entry_dword[g][e];
+        footprint[e].lanes[g] = entry_lanes[g][e];
+      end
+    end
+    for (int w = 0; w < DRAIN_WIDTH; w++) begin
+      window_footprint[w].split = split_r[window_index[w]];
+      window_footprint[w].page_cross = page_cross_r[window_index[w]];
+      window_footprint[w].have = have_r[window_index[w]];
+      for (int g = 0; g < HALVES; g++) begin
+        window_footprint[w].dword[g] = window_dword[g][w];
+        window_footprint[w].lanes[g] = window_lanes[g][w];
+      end
+    end
+    retry_footprint.split = split_r[retry_index];
+    retry_footprint.page_cross = page_cross_r[retry_index];
+    retry_footprint.have = have_r[retry_index];
+    for (int g = 0; g < HALVES; g++) begin
+      retry_footprint.dword[g] = retry_dword[g];
+      retry_footprint.lanes[g] = retry_lanes[g];
+    end
+  end
+
+  fl_sq_fields #(
+      .DEPTH(DEPTH)
+  ) u_fields (
+      .clk                  (clk),
+      .i_dispatch_valid     (i_dispatch_valid),
+      .i_dispatch_slot_valid(i_dispatch_slot_valid),
+      .i_dispatch_uop       (i_dispatch_uop),
+      .i_update             (i_update),
+      .i_window_index       (window_index),
+      .o_window_offset      (window_offset),
+      .i_retry_index        (retry_index),
+      .o_retry_cls          (retry_cls),
+      .o_retry_op           (retry_op),
+      .o_retry_rob_id       (retry_rob_id),
+      .o_retry_rd_valid     (retry_rd_valid),
+      .o_retry_prd          (retry_prd),
+      .o_retry_bound        (retry_bound),
+      .o_retry_vaddr        (retry_vaddr),
+      .i_done_index         (done_index),
+      .o_done_rob_id        (done_rob_id),
+      .o_done_vaddr         (done_vaddr)
+  );
+
   // Search for loads
   logic [DEPTH-1:0] searchable;
   logic [PIPES-1:0][DEPTH-1:0] forward_select;
@@ -164,7 +254,7 @@ module fl_sq
         .i_head      (head),
         .i_searchable(searchable),
         .i_accepted  (accepted_r),
-        .i_footprint (footprint_r),
+        .i_footprint (footprint),
         .o_select    (forward_select[p]),
         .o_lanes     (forward_lanes[p]),
         .o_conflict  (forward_conflict[p])
@@ -177,7 +267,6 @@ module fl_sq
   xlen_t [PIPES-1:0] data_write;
   xlen_t [DRAIN_WIDTH-1:0] drain_data;
   xlen_t retry_data;
-  index_t retry_index;
 
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
@@ -187,21 +276,42 @@ module fl_sq
     end
   end
 
-  fl_sq_data #(
-      .DEPTH(DEPTH)
-  ) u_data (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .i_write_valid   (data_write_valid),
-      .i_write_index   (data_write_index),
-      .i_write_data    (data_write),
-      .i_forward_select(forward_select),
-      .o_forward_data  (forward_data),
-      .i_drain_index   (window_index),
-      .o_drain_data    (drain_data),
-      .i_retry_index   (retry_index),
-      .o_retry_data    (retry_data)
-  );
+  // Slice the data array into words
+  localparam int SLICES = 2;
+  localparam int SLICE_W = XLEN / SLICES;
+
+  for (genvar k = 0; k < SLICES; k++) begin : g_slice
+    logic [PIPES-1:0][SLICE_W-1:0] slice_write;
+    logic [PIPES-1:0][SLICE_W-1:0] slice_forward;
+    logic [DRAIN_WIDTH-1:0][SLICE_W-1:0] slice_drain;
+    logic [SLICE_W-1:0] slice_retry;
+
+    fl_sq_data #(
+        .DEPTH(DEPTH),
+        .WIDTH(SLICE_W)
+    ) u_data (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .i_write_valid   (data_write_valid),
+        .i_write_index   (data_write_index),
+        .i_write_data    (slice_write),
+        .i_forward_select(forward_select),
+        .o_forward_data  (slice_forward),
+        .i_drain_index   (window_index),
+        .o_drain_data    (slice_drain),
+        .i_retry_index   (retry_index),
+        .o_retry_data    (slice_retry)
+    );
+
+    for (genvar p = 0; p < PIPES; p++) begin : g_pipe
+      assign slice_write[p] = data_write[p][k*SLICE_W+:SLICE_W];
+      assign forward_data[p][k*SLICE_W+:SLICE_W] = slice_forward[p];
+    end
+    for (genvar w = 0; w < DRAIN_WIDTH; w++) begin : g_window
+      assign drain_data[w][k*SLICE_W+:SLICE_W] = slice_drain[w];
+    end
+    assign retry_data[k*SLICE_W+:SLICE_W] = slice_retry;
+  end
 
   // Answer each search
   // An AMO or SC has no data until the cache has performed it, so a load that picks one waits.
@@ -229,7 +339,7 @@ module fl_sq
       window_valid[w] = LSQ_COUNT_W'(w) < committed;
       for (int g = 0; g < HALVES; g++) begin
         window_open[w][g] = window_valid[w] && !atomic_r[window_index[w]] &&
-            !accepted_r[window_index[w]][g] && (g == 0 || footprint_r[window_index[w]].split);
+            !accepted_r[window_index[w]][g] && (g == 0 || window_footprint[w].split);
       end
       window_half[w]  = !window_open[w][0];
       window_offer[w] = |window_open[w];
@@ -240,10 +350,8 @@ module fl_sq
       for (int v = 0; v < w; v++) begin
         for (int g = 0; g < HALVES; g++) begin
           if (window_open[v][g] &&
-              (footprint_r[window_index[v]].dword[g] ==
-               footprint_r[window_index[w]].dword[window_half[w]]) &&
-              |(footprint_r[window_index[v]].lanes[g] &
-                footprint_r[window_index[w]].lanes[window_half[w]])) begin
+              (window_footprint[v].dword[g] == window_footprint[w].dword[window_half[w]]) &&
+              |(window_footprint[v].lanes[g] & window_footprint[w].lanes[window_half[w]])) begin
             window_offer[w] = 1'b0;
           end
         end
@@ -268,11 +376,10 @@ module fl_sq
         o_drain[offers].half = window_half[w];
         o_drain[offers].req.op = DC_STORE;
         o_drain[offers].req.paddr = {
-          footprint_r[window_index[w]].dword[window_half[w]],
-          window_half[w] ? 3'b000 : vaddr_r[window_index[w]][2:0]
+          window_footprint[w].dword[window_half[w]], window_half[w] ? 3'b000 : window_offset[w]
         };
         o_drain[offers].req.size = size_r[window_index[w]];
-        o_drain[offers].req.mask = footprint_r[window_index[w]].lanes[window_half[w]];
+        o_drain[offers].req.mask = window_footprint[w].lanes[window_half[w]];
         o_drain[offers].req.data = drain_data[w];
         o_drain[offers].req.amo = AMO_SWAP;
         offers++;
@@ -328,7 +435,7 @@ module fl_sq
     for (int k = 0; k < DRAIN_WIDTH; k++) begin
       position = lsq_advance(head, count_t'(k), DEPTH).index;
       if (counting && (LSQ_COUNT_W'(k) < waiting) && written_r[position][0] &&
-          (written_r[position][1] || !footprint_r[position].split)) begin
+          (written_r[position][1] || !footprint[position].split)) begin
         head_step = head_step + 1'b1;
       end else begin
         counting = 1'b0;
@@ -386,7 +493,6 @@ module fl_sq
 
   // Pick an entry to translate again and a completion to send
   logic   retry_found;
-  index_t done_index;
   logic   done_found;
 
   always_comb begin
@@ -408,25 +514,25 @@ module fl_sq
     o_retry = '0;
     o_retry.valid = retry_found;
     o_retry.from_queue = 1'b1;
-    o_retry.cls = cls_r[retry_index];
-    o_retry.op = op_r[retry_index];
+    o_retry.cls = retry_cls;
+    o_retry.op = retry_op;
     o_retry.size = size_r[retry_index];
-    o_retry.vaddr = vaddr_r[retry_index];
+    o_retry.vaddr = retry_vaddr;
     o_retry.data = retry_data;
-    o_retry.rob_id = rob_id_r[retry_index];
-    o_retry.rd_valid = rd_valid_r[retry_index];
-    o_retry.prd = prd_r[retry_index];
-    o_retry.lq_id = bound_r[retry_index];
+    o_retry.rob_id = retry_rob_id;
+    o_retry.rd_valid = retry_rd_valid;
+    o_retry.prd = retry_prd;
+    o_retry.lq_id = retry_bound;
     o_retry.sq_id = id[retry_index];
-    o_retry.footprint = footprint_r[retry_index];
+    o_retry.footprint = retry_footprint;
 
     // Send the data part's completion ahead of the address part's
     o_done = '0;
     o_done.valid = done_found;
-    o_done.rob_id = stdata_pending_r[done_index] ? stdata_rob_r[done_index] : rob_id_r[done_index];
+    o_done.rob_id = stdata_pending_r[done_index] ? stdata_rob_r[done_index] : done_rob_id;
     o_done.exc_valid = fault_r[done_index] && !stdata_pending_r[done_index];
     o_done.exc_cause = cause_r[done_index];
-    o_done.tval = vaddr_r[done_index];
+    o_done.tval = done_vaddr;
   end
 
   // Write the entries
@@ -434,20 +540,11 @@ module fl_sq
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       if (i_dispatch_valid && i_dispatch_slot_valid[s] &&
           (i_dispatch_uop[s].cls inside {UC_STORE, UC_AMO, UC_SC})) begin
-        rob_id_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].rob_id;
         atomic_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].cls != UC_STORE;
-        cls_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].cls;
-        op_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].op;
         size_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].mem_size;
-        bound_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].lq_id;
-        rd_valid_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].rd_valid;
-        prd_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].prd;
       end
     end
     for (int p = 0; p < PIPES; p++) begin
-      if (i_update[p].valid) begin
-        vaddr_r[i_update[p].index] <= i_update[p].vaddr;
-      end
       if (stdata_r[p].valid) begin
         stdata_rob_r[stdata_r[p].sq_id.index] <= stdata_r[p].rob_id;
       end
@@ -457,7 +554,9 @@ module fl_sq
   always_ff @(posedge clk) begin
     for (int p = 0; p < PIPES; p++) begin
       if (i_update[p].valid) begin
-        footprint_r[i_update[p].index] <= i_update[p].footprint;
+        split_r[i_update[p].index] <= i_update[p].footprint.split;
+        page_cross_r[i_update[p].index] <= i_update[p].footprint.page_cross;
+        have_r[i_update[p].index] <= i_update[p].footprint.have;
         unique case (i_update[p].pass)
           PASS_DONE: addr_valid_r[i_update[p].index] <= 1'b1;
           PASS_FAULT: begin
@@ -510,7 +609,7 @@ module fl_sq
         fault_r[e] <= 1'b0;
         accepted_r[e] <= '0;
         written_r[e] <= '0;
-        footprint_r[e].have <= '0;
+        have_r[e] <= '0;
       end
     end
     if (!rst_n) begin
