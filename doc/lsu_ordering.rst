@@ -61,15 +61,27 @@ these:
 Loads
 -----
 
-A load searches every older store in the SQ by byte once its physical address
-is known. Each byte covered by older stores is taken from the youngest of
-them, and the other bytes come from the cache, so a partial overlap forwards
-instead of waiting. A load that needs a byte from an older store whose data is
-not yet known waits and searches again later. The same holds for an older AMO
-or SC whose address is known and which has not been performed, because its
-data is known only after the cache has performed it. A store whose cache write
-has been accepted no longer forwards, because the cache already holds its
-bytes.
+A load searches every older store in the SQ once its physical address is
+known. The youngest older store that writes any byte of the load supplies
+every byte of the load that it writes, and the other bytes come from the
+cache, so a partial overlap with one store forwards instead of waiting. A
+store whose cache write has been accepted no longer forwards, because the
+cache already holds its bytes.
+
+A load waits for the next SQ event and searches again in two cases:
+
+* an older store writes a byte of the load that the youngest overlapping store
+  does not write, so the bytes are covered only by several stores together,
+* the youngest overlapping store is an AMO or SC, whose data is known only
+  after the cache has performed it.
+
+Every byte a load returns therefore comes from the youngest older store that
+writes it, or from the cache when no store in the SQ writes it. A waiting load
+has not passed its search, so no ordering check counts it. Each older store
+that it waits for commits and drains without help from the load, and once it
+has been accepted it no longer forwards, so the wait ends. The same rule
+applies to the two halves of a split load, which are searched together and
+take their forwarded bytes from one store.
 
 Loads do not wait for older store addresses. A load has passed its search once
 it holds forwarded bytes or has a cache request pending, accepted or answered,
@@ -185,7 +197,8 @@ LSU pipeline (``fl_lsu_pipe.m``)
    without ``aq``), LR with ``aq``, SC and FENCE in any order. Branch
    mispredicts kill younger entries. Another hart writes byte 1 between any two
    cycles. The drain age is scaled from 16 cycles to 2 and the half-full SQ
-   threshold to 2 entries.
+   threshold to 2 entries. A load whose two bytes would come from two
+   different stores waits, as in the RTL.
 
 The pipeline model tracks, as ghost state, where each byte of a load came from
 and how many writes that byte has seen since the value was current. It checks
@@ -233,13 +246,14 @@ counterexample. Neither target runs in CI.
    * - ``fl_lsu_msg``
      - 33,381
      - 745,657
-     - 3 s
+     - 6 s
    * - ``fl_lsu_pipe``
-     - 1,133,595
-     - 15,078,983
-     - 195 s
+     - 1,130,137
+     - 15,043,289
+     - 331 s
 
-Times were measured with two checker threads on a shared eight-core machine.
+Times were measured with two checker threads on a shared eight-core machine
+that was running other builds at the same time, so they vary from run to run.
 
 Counterexamples and directed tests
 ----------------------------------

@@ -592,6 +592,20 @@ ruleset a : issue_t; b : issue_t; ready : ready_t do
           end;
         end;
 
+        -- Wait when the forwarded bytes come from more than one store
+        for byte : byte_t do
+          for other : byte_t do
+            if !isundefined(rob[j].src[byte].kind) & !isundefined(rob[j].src[other].kind) then
+              if rob[j].src[byte].kind != SRC_MEM & rob[j].src[other].kind != SRC_MEM then
+                if rob[j].src[byte].kind != rob[j].src[other].kind |
+                   rob[j].src[byte].pos != rob[j].src[other].pos then
+                  wait := true;
+                end;
+              end;
+            end;
+          end;
+        end;
+
         if wait then
           undefine rob[j].src;
         else
