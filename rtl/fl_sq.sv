@@ -154,10 +154,22 @@ module fl_sq
   lq_id_t retry_bound;
   rob_id_t done_rob_id;
 
-  // Keep the split flags here and each half's doubleword and lanes in its own array
+  // Keep the split flags here and each half's doubleword and lanes in two slices
+  localparam int ADDRESS_W = DWORD_W + DC_BYTES;
+  localparam int LOW_W = ADDRESS_W / 2;
+  localparam int HIGH_W = ADDRESS_W - LOW_W;
+
+  typedef logic [ADDRESS_W-1:0] address_t;
+
   logic [DEPTH-1:0] split_r;
   logic [DEPTH-1:0] page_cross_r;
   logic [DEPTH-1:0][HALVES-1:0] have_r;
+  logic [PIPES-1:0] address_write_valid;
+  logic [PIPES-1:0][IDX_W-1:0] address_write_index;
+  address_t [HALVES-1:0][PIPES-1:0] address_write;
+  address_t [HALVES-1:0][DEPTH-1:0] entry_address;
+  address_t [HALVES-1:0][DRAIN_WIDTH-1:0] window_address;
+  address_t [HALVES-1:0] retry_address;
   dword_t [HALVES-1:0][DEPTH-1:0] entry_dword;
   lanes_t [HALVES-1:0][DEPTH-1:0] entry_lanes;
   dword_t [HALVES-1:0][DRAIN_WIDTH-1:0] window_dword;
@@ -165,23 +177,77 @@ module fl_sq
   dword_t [HALVES-1:0] retry_dword;
   lanes_t [HALVES-1:0] retry_lanes;
 
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      address_write_valid[p] = i_update[p].valid;
+      address_write_index[p] = i_update[p].index;
+      for (int g = 0; g < HALVES; g++) begin
+        address_write[g][p] = {i_update[p].footprint.dword[g], i_update[p].footprint.lanes[g]};
+      end
+    end
+    for (int g = 0; g < HALVES; g++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        {entry_dword[g][e], entry_lanes[g][e]} = entry_address[g][e];
+      end
+      for (int w = 0; w < DRAIN_WIDTH; w++) begin
+        {window_dword[g][w], window_lanes[g][w]} = window_address[g][w];
+      end
+      {retry_dword[g], retry_lanes[g]} = retry_address[g];
+    end
+  end
+
   for (genvar g = 0; g < HALVES; g++) begin : g_half
+    logic [PIPES-1:0][LOW_W-1:0] low_write;
+    logic [PIPES-1:0][HIGH_W-1:0] high_write;
+    logic [DEPTH-1:0][LOW_W-1:0] low_entry;
+    logic [DEPTH-1:0][HIGH_W-1:0] high_entry;
+    logic [DRAIN_WIDTH-1:0][LOW_W-1:0] low_window;
+    logic [DRAIN_WIDTH-1:0][HIGH_W-1:0] high_window;
+    logic [LOW_W-1:0] low_retry;
+    logic [HIGH_W-1:0] high_retry;
+
     fl_sq_address #(
         .DEPTH(DEPTH),
-        .HALF (g)
-    ) u_address (
+        .WIDTH(LOW_W)
+    ) u_low (
         .clk           (clk),
         .rst_n         (rst_n),
-        .i_update      (i_update),
-        .o_dword       (entry_dword[g]),
-        .o_lanes       (entry_lanes[g]),
+        .i_write_valid (address_write_valid),
+        .i_write_index (address_write_index),
+        .i_write_data  (low_write),
+        .o_entry       (low_entry),
         .i_window_index(window_index),
-        .o_window_dword(window_dword[g]),
-        .o_window_lanes(window_lanes[g]),
+        .o_window      (low_window),
         .i_retry_index (retry_index),
-        .o_retry_dword (retry_dword[g]),
-        .o_retry_lanes (retry_lanes[g])
+        .o_retry       (low_retry)
     );
+
+    fl_sq_address #(
+        .DEPTH(DEPTH),
+        .WIDTH(HIGH_W)
+    ) u_high (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .i_write_valid (address_write_valid),
+        .i_write_index (address_write_index),
+        .i_write_data  (high_write),
+        .o_entry       (high_entry),
+        .i_window_index(window_index),
+        .o_window      (high_window),
+        .i_retry_index (retry_index),
+        .o_retry       (high_retry)
+    );
+
+    for (genvar p = 0; p < PIPES; p++) begin : g_pipe
+      assign {high_write[p], low_write[p]} = address_write[g][p];
+    end
+    for (genvar e = 0; e < DEPTH; e++) begin : g_entry
+      assign entry_address[g][e] = {high_entry[e], low_entry[e]};
+    end
+    for (genvar w = 0; w < DRAIN_WIDTH; w++) begin : g_window
+      assign window_address[g][w] = {high_window[w], low_window[w]};
+    end
+    assign retry_address[g] = {high_retry, low_retry};
   end
 
   always_comb begin
@@ -219,9 +285,6 @@ module fl_sq
       .i_dispatch_valid     (i_dispatch_valid),
       .i_dispatch_slot_valid(i_dispatch_slot_valid),
       .i_dispatch_uop       (i_dispatch_uop),
-      .i_update             (i_update),
-      .i_window_index       (window_index),
-      .o_window_offset      (window_offset),
       .i_retry_index        (retry_index),
       .o_retry_cls          (retry_cls),
       .o_retry_op           (retry_op),
@@ -229,10 +292,22 @@ module fl_sq
       .o_retry_rd_valid     (retry_rd_valid),
       .o_retry_prd          (retry_prd),
       .o_retry_bound        (retry_bound),
-      .o_retry_vaddr        (retry_vaddr),
       .i_done_index         (done_index),
-      .o_done_rob_id        (done_rob_id),
-      .o_done_vaddr         (done_vaddr)
+      .o_done_rob_id        (done_rob_id)
+  );
+
+  fl_sq_vaddr #(
+      .DEPTH(DEPTH)
+  ) u_vaddr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_update       (i_update),
+      .i_window_index (window_index),
+      .o_window_offset(window_offset),
+      .i_retry_index  (retry_index),
+      .o_retry_vaddr  (retry_vaddr),
+      .i_done_index   (done_index),
+      .o_done_vaddr   (done_vaddr)
   );
 
   // Search for loads

@@ -1,65 +1,72 @@
-// Store queue address half
+// Store queue address slice
 
 module fl_sq_address
   import fl_pkg::*;
   import fl_lsu_pkg::*;
 #(
     parameter  int DEPTH = SQ_DEPTH_DEFAULT,
-    parameter  int HALF  = 0,
+    parameter  int WIDTH = DWORD_W,
     localparam int IDX_W = LSQ_IDX_W
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Addresses from the pipes
-    input sq_update_t [PIPES-1:0] i_update,
+    // One write per pipe
+    input logic [PIPES-1:0]            i_write_valid,
+    input logic [PIPES-1:0][IDX_W-1:0] i_write_index,
+    input logic [PIPES-1:0][WIDTH-1:0] i_write_data,
 
     // Every entry, for the searches
-    output dword_t [DEPTH-1:0] o_dword,
-    output lanes_t [DEPTH-1:0] o_lanes,
+    output logic [DEPTH-1:0][WIDTH-1:0] o_entry,
 
-    // Drain window
-    input  logic   [DRAIN_WIDTH-1:0][IDX_W-1:0] i_window_index,
-    output dword_t [DRAIN_WIDTH-1:0]            o_window_dword,
-    output lanes_t [DRAIN_WIDTH-1:0]            o_window_lanes,
-
-    // Entry to translate again
-    input  logic   [IDX_W-1:0] i_retry_index,
-    output dword_t             o_retry_dword,
-    output lanes_t             o_retry_lanes
+    // Drain window and retry reads
+    input  logic [DRAIN_WIDTH-1:0][IDX_W-1:0] i_window_index,
+    output logic [DRAIN_WIDTH-1:0][WIDTH-1:0] o_window,
+    input  logic [      IDX_W-1:0]            i_retry_index,
+    output logic [      WIDTH-1:0]            o_retry
 );
 
-  dword_t [DEPTH-1:0] dword_r;
-  lanes_t [DEPTH-1:0] lanes_r;
+  logic [DEPTH-1:0][WIDTH-1:0] entry_r;
+  logic [DEPTH-1:0]            write_entry;
+  logic [DEPTH-1:0][WIDTH-1:0] write_data;
 
-  // Write the entries
+  // Pick the pipe that writes each entry
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      write_entry[e] = 1'b0;
+      write_data[e]  = '0;
+      for (int p = 0; p < PIPES; p++) begin
+        if (i_write_valid[p] && (i_write_index[p] == IDX_W'(e))) begin
+          write_entry[e] = 1'b1;
+          write_data[e] |= i_write_data[p];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    for (int p = 0; p < PIPES; p++) begin
-      if (i_update[p].valid) begin
-        dword_r[i_update[p].index] <= i_update[p].footprint.dword[HALF];
-        lanes_r[i_update[p].index] <= i_update[p].footprint.lanes[HALF];
+    for (int e = 0; e < DEPTH; e++) begin
+      if (write_entry[e]) begin
+        entry_r[e] <= write_data[e];
       end
     end
   end
 
   // Read the window and retry entries
   always_comb begin
-    o_dword = dword_r;
-    o_lanes = lanes_r;
+    o_entry = entry_r;
     for (int w = 0; w < DRAIN_WIDTH; w++) begin
-      o_window_dword[w] = dword_r[i_window_index[w]];
-      o_window_lanes[w] = lanes_r[i_window_index[w]];
+      o_window[w] = entry_r[i_window_index[w]];
     end
-    o_retry_dword = dword_r[i_retry_index];
-    o_retry_lanes = lanes_r[i_retry_index];
+    o_retry = entry_r[i_retry_index];
   end
 
   // Check the writes
   for (genvar p = 0; p < PIPES; p++) begin : g_write_check
     for (genvar q = p + 1; q < PIPES; q++) begin : g_pair
-      assert property (@(posedge clk) disable iff (!rst_n) !(i_update[p].valid && i_update[q].valid &&
-          (i_update[p].index == i_update[q].index)))
-      else $error("sq address: pipes %0d and %0d write entry %0d together", p, q, i_update[p].index);
+      assert property (@(posedge clk) disable iff (!rst_n) !(i_write_valid[p] && i_write_valid[q] &&
+          (i_write_index[p] == i_write_index[q])))
+      else $error("sq address: pipes %0d and %0d write entry %0d together", p, q, i_write_index[p]);
     end
   end
 

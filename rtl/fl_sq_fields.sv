@@ -9,15 +9,10 @@ module fl_sq_fields
 ) (
     input logic clk,
 
-    // Fields from DS, and addresses from the pipes
+    // Fields from DS
     input logic                    i_dispatch_valid,
     input logic [RENAME_WIDTH-1:0] i_dispatch_slot_valid,
     input uop_t [RENAME_WIDTH-1:0] i_dispatch_uop,
-    input sq_update_t [PIPES-1:0] i_update,
-
-    // Drain window
-    input  logic [DRAIN_WIDTH-1:0][IDX_W-1:0] i_window_index,
-    output logic [DRAIN_WIDTH-1:0][      2:0] o_window_offset,
 
     // Entry to translate again
     input  logic       [IDX_W-1:0] i_retry_index,
@@ -27,56 +22,73 @@ module fl_sq_fields
     output logic                   o_retry_rd_valid,
     output preg_t                  o_retry_prd,
     output lq_id_t                 o_retry_bound,
-    output xlen_t                  o_retry_vaddr,
 
     // Entry to complete
     input  logic    [IDX_W-1:0] i_done_index,
-    output rob_id_t             o_done_rob_id,
-    output xlen_t               o_done_vaddr
+    output rob_id_t             o_done_rob_id
 );
 
-  rob_id_t    [DEPTH-1:0] rob_id_r;
-  op_e        [DEPTH-1:0] op_r;
-  uop_class_e [DEPTH-1:0] cls_r;
-  lq_id_t     [DEPTH-1:0] bound_r;
-  logic       [DEPTH-1:0] rd_valid_r;
-  preg_t      [DEPTH-1:0] prd_r;
-  xlen_t      [DEPTH-1:0] vaddr_r;
+  typedef struct packed {
+    rob_id_t    rob_id;
+    op_e        op;
+    uop_class_e cls;
+    lq_id_t     bound;
+    logic       rd_valid;
+    preg_t      prd;
+  } fields_t;
 
-  // Write the entries
-  always_ff @(posedge clk) begin
+  fields_t [DEPTH-1:0] fields_r;
+  logic    [DEPTH-1:0] write_entry;
+  fields_t [DEPTH-1:0] write_fields;
+
+  fields_t [RENAME_WIDTH-1:0] slot_fields;
+
+  always_comb begin
     for (int s = 0; s < RENAME_WIDTH; s++) begin
-      if (i_dispatch_valid && i_dispatch_slot_valid[s] &&
-          (i_dispatch_uop[s].cls inside {UC_STORE, UC_AMO, UC_SC})) begin
-        rob_id_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].rob_id;
-        cls_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].cls;
-        op_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].op;
-        bound_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].lq_id;
-        rd_valid_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].rd_valid;
-        prd_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].prd;
-      end
+      slot_fields[s].rob_id = i_dispatch_uop[s].rob_id;
+      slot_fields[s].op = i_dispatch_uop[s].op;
+      slot_fields[s].cls = i_dispatch_uop[s].cls;
+      slot_fields[s].bound = i_dispatch_uop[s].lq_id;
+      slot_fields[s].rd_valid = i_dispatch_uop[s].rd_valid;
+      slot_fields[s].prd = i_dispatch_uop[s].prd;
     end
-    for (int p = 0; p < PIPES; p++) begin
-      if (i_update[p].valid) begin
-        vaddr_r[i_update[p].index] <= i_update[p].vaddr;
+  end
+
+  // Pick the slot that writes each entry
+  // Stores of one group take distinct entries, so the slots are merged without priority.
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      write_entry[e]  = 1'b0;
+      write_fields[e] = '0;
+      for (int s = 0; s < RENAME_WIDTH; s++) begin
+        if (i_dispatch_valid && i_dispatch_slot_valid[s] &&
+            (i_dispatch_uop[s].cls inside {UC_STORE, UC_AMO, UC_SC}) &&
+            (i_dispatch_uop[s].sq_id.index == IDX_W'(e))) begin
+          write_entry[e] = 1'b1;
+          write_fields[e] |= slot_fields[s];
+        end
       end
     end
   end
 
-  // Read the window, retry and completion entries
-  always_comb begin
-    for (int w = 0; w < DRAIN_WIDTH; w++) begin
-      o_window_offset[w] = vaddr_r[i_window_index[w]][2:0];
+  // Write the entries
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (write_entry[e]) begin
+        fields_r[e] <= write_fields[e];
+      end
     end
-    o_retry_cls = cls_r[i_retry_index];
-    o_retry_op = op_r[i_retry_index];
-    o_retry_rob_id = rob_id_r[i_retry_index];
-    o_retry_rd_valid = rd_valid_r[i_retry_index];
-    o_retry_prd = prd_r[i_retry_index];
-    o_retry_bound = bound_r[i_retry_index];
-    o_retry_vaddr = vaddr_r[i_retry_index];
-    o_done_rob_id = rob_id_r[i_done_index];
-    o_done_vaddr = vaddr_r[i_done_index];
+  end
+
+  // Read the retry and completion entries
+  always_comb begin
+    o_retry_cls = fields_r[i_retry_index].cls;
+    o_retry_op = fields_r[i_retry_index].op;
+    o_retry_rob_id = fields_r[i_retry_index].rob_id;
+    o_retry_rd_valid = fields_r[i_retry_index].rd_valid;
+    o_retry_prd = fields_r[i_retry_index].prd;
+    o_retry_bound = fields_r[i_retry_index].bound;
+    o_done_rob_id = fields_r[i_done_index].rob_id;
   end
 
   // Check the read addresses
