@@ -552,14 +552,15 @@ that must pass again instead, so a retry never holds up a cluster.
      - the ``agu_t`` of the cycle after EX, kill check, byte lanes and split, DTLB lookup of the first doubleword (or
        of the second one for an access that crosses a page)
    * - T
-     - DTLB answer, fault and miss decision, store address and data written to the SQ, byte-wise search of the
-       older stores for a load
+     - DTLB answer, fault and miss decision, store address and data written to the SQ, byte overlap of every
+       older store with the load, registered in the SQ
    * - S
-     - youngest older store per byte and the forwarded data, store check of the younger loads, cache request on the
-       pipe's own lane
+     - youngest overlapping older store and its data from the SQ, store check of the younger loads, cache request on
+       the pipe's own lane
 
-A load that needs a byte from an AMO or SC that the cache has not taken waits in the LQ and passes again once the
-SQ sends something. A DTLB miss and the second translation of an access that crosses a page also pass again. A
+A load waits in the LQ and passes again once the SQ sends something when the youngest overlapping store is an AMO
+or SC that the cache has not taken, or when an older store writes a byte of the load that the youngest one does
+not. A DTLB miss and the second translation of an access that crosses a page also pass again. A
 rejected cache request is sent again from its LQ entry on a lane that no pipe uses, and it keeps its forwarded
 bytes, so it does not search again.
 
@@ -619,6 +620,48 @@ entries that are fully taken or atomic, and the head frees up to four written st
 
 The oldest offer is forced onto lane 3, even over a load, when it has waited 16 cycles, when the SQ is at least half
 full, or when an AMO, LR, SC or FENCE at the ROB head waits for the drain.
+
+Store queue structure
+~~~~~~~~~~~~~~~~~~~~~
+
+The SQ is built from modules that can each be laid out on their own. Every pipe has its own search module. In T it
+compares both doublewords of the load with both doublewords of every older store whose address is known and whose
+half has not been taken by the cache, and it registers the overlapping byte lanes of each entry. In S it picks the
+youngest entry with any overlap, by ring position relative to the load's SQ bound, and sends a one-hot select to the
+data slices. The SQ then returns one ``forward_t`` per pipe with the picked store's bytes, their lanes and a wait
+flag. The wait flag is set when another older store writes a byte of the load that the picked one does not, or when
+the picked entry is an AMO or SC.
+
+.. list-table:: SQ modules
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Contents
+   * - ``fl_sq``
+     - 1
+     - pointers, entry state, split flags, drain window and offers, retry and completion picks
+   * - ``fl_sq_search``
+     - 4
+     - byte overlap per entry (T), youngest pick and merged lanes (S)
+   * - ``fl_sq_address``
+     - 4
+     - the low or high bits of one half's doubleword and lanes for every entry, with the drain window and retry
+       reads
+   * - ``fl_sq_fields``
+     - 1
+     - micro-op fields written in DS, with the retry and completion reads
+   * - ``fl_sq_vaddr``
+     - 1
+     - virtual address, with the drain window, retry and completion reads
+   * - ``fl_sq_data``
+     - 2
+     - one 32-bit slice of the store data, with a forwarding read per pipe and the drain window and retry reads
+
+Each pipe writes at most one data entry per cycle. The data part of an AMO or SC is written into the SQ a cycle after
+it leaves stage A, when the slot behind it in its pipe is empty, and its completion is sent from there. The atomic
+sent at the ROB head reads its data at the drain pointer, because once the SQ holds no committed store its entry is
+the oldest.
 
 Atomics and fences
 ~~~~~~~~~~~~~~~~~~
