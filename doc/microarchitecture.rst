@@ -658,6 +658,29 @@ the picked entry is an AMO or SC.
      - 2
      - one 32-bit slice of the store data, with a forwarding read per pipe and the drain window and retry reads
 
+``make synth-unit UNIT=fl_sq`` at default sizes gives the cells below for one instance of each module, 303,767
+cells in all, and a worst setup slack of 54.7 ps at the slow corner before placement. The worst path runs from the
+drain pointer through the window reads and the overlap check to the drain offers. ``make synth-unit
+UNIT=fl_lsu_pipe`` gives 3,766 cells and a worst setup slack of 1,152.3 ps.
+
+.. list-table:: SQ cells from ``make synth-unit UNIT=fl_sq``
+   :header-rows: 1
+
+   * - Module
+     - Cells per instance
+   * - ``fl_sq`` (without its submodules, ring included)
+     - 25,594
+   * - ``fl_sq_search``
+     - 19,306
+   * - ``fl_sq_address``
+     - 21,461 (low slice), 22,158 (high slice)
+   * - ``fl_sq_fields``
+     - 22,725
+   * - ``fl_sq_vaddr``
+     - 31,608
+   * - ``fl_sq_data``
+     - 29,689
+
 Each pipe writes at most one data entry per cycle. The data part of an AMO or SC is written into the SQ a cycle after
 it leaves stage A, when the slot behind it in its pipe is empty, and its completion is sent from there. The atomic
 sent at the ROB head reads its data at the drain pointer, because once the SQ holds no committed store its entry is
