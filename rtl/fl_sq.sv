@@ -22,11 +22,9 @@ module fl_sq
     input sq_update_t [PIPES-1:0] i_update,
     input pipe_op_t   [PIPES-1:0] i_stdata,
 
-    // Load searches
-    input  probe_t [PIPES-1:0]            i_probe,
-    output lanes_t [PIPES-1:0][DEPTH-1:0] o_probe_hit,
-    output xlen_t  [DEPTH-1:0]            o_data,
-    output logic   [DEPTH-1:0]            o_data_ready,
+    // Load searches in T, answered in S
+    input  probe_t   [PIPES-1:0] i_probe,
+    output forward_t [PIPES-1:0] o_forward,
 
     // Store drain, oldest first
     output resend_t [DRAIN_WIDTH-1:0] o_drain,
@@ -34,8 +32,9 @@ module fl_sq
     output logic                      o_drain_force,
 
     // Atomic address part sent and answered
-    input logic                 i_atomic_accept,
-    input logic [LSQ_IDX_W-1:0] i_atomic_index,
+    output xlen_t                o_atomic_data,
+    input  logic                 i_atomic_accept,
+    input  logic [LSQ_IDX_W-1:0] i_atomic_index,
 
     // Cache responses
     input owned_resp_t [DC_LANES-1:0] i_resp,
@@ -60,17 +59,9 @@ module fl_sq
   typedef logic [IDX_W-1:0] index_t;
 
   // Entry fields
-  rob_id_t    [      DEPTH-1:0]             rob_id_r;
   logic       [      DEPTH-1:0]             atomic_r;
-  op_e        [      DEPTH-1:0]             op_r;
-  uop_class_e [      DEPTH-1:0]             cls_r;
   mem_size_e  [      DEPTH-1:0]             size_r;
-  lq_id_t     [      DEPTH-1:0]             bound_r;
-  logic       [      DEPTH-1:0]             rd_valid_r;
-  preg_t      [      DEPTH-1:0]             prd_r;
-  xlen_t      [      DEPTH-1:0]             vaddr_r;
-  xlen_t      [      DEPTH-1:0]             data_r;
-  footprint_t [      DEPTH-1:0]             footprint_r;
+  footprint_t [      DEPTH-1:0]             footprint;
 
   // Entry state
   logic       [      DEPTH-1:0]             addr_valid_r;
@@ -119,33 +110,7 @@ module fl_sq
       .o_allocate   (allocate)
   );
 
-  // Search for loads
-  always_comb begin
-    for (int p = 0; p < PIPES; p++) begin
-      for (int e = 0; e < DEPTH; e++) begin
-        o_probe_hit[p][e] = '0;
-        for (int g = 0; g < HALVES; g++) begin
-          for (int h = 0; h < HALVES; h++) begin
-            if ((g == 0 || footprint_r[e].split) && (h == 0 || i_probe[p].footprint.split) &&
-                !accepted_r[e][g] && (footprint_r[e].dword[g] == i_probe[p].footprint.dword[h])) begin
-              o_probe_hit[p][e] |= footprint_r[e].lanes[g] & i_probe[p].footprint.lanes[h];
-            end
-          end
-        end
-        if (!(i_probe[p].valid && live[e] && addr_valid_r[e] && before_bound(
-                id[e], i_probe[p].bound
-            ))) begin
-          o_probe_hit[p][e] = '0;
-        end
-      end
-    end
-    o_data = data_r;
-    o_data_ready = ~atomic_r;
-  end
-
-  // Look at the oldest committed stores not yet accepted
-  // A younger store is held back while an older store in the window still has an unaccepted
-  // half on a shared byte, because a lane can reject the older one and take the younger.
+  // Drain window
   lsq_count_t                               committed;
   sq_id_t     [DRAIN_WIDTH-1:0]             window_id;
   index_t     [DRAIN_WIDTH-1:0]             window_index;
@@ -153,6 +118,293 @@ module fl_sq
   logic       [DRAIN_WIDTH-1:0][HALVES-1:0] window_open;
   logic       [DRAIN_WIDTH-1:0]             window_half;
   logic       [DRAIN_WIDTH-1:0]             window_offer;
+
+  // Delay the data parts of AMO and SC to the cycle their pipe has no address write
+  // The slot behind a data part in its pipe is always empty, so each pipe then writes at most one
+  // entry of the data array per cycle.
+  pipe_op_t [PIPES-1:0] stdata_r;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PIPES; p++) begin
+      stdata_r[p] <= i_stdata[p];
+      stdata_r[p].valid <= i_stdata[p].valid && !i_flush && !(i_branch.kill && !before_bound(
+          entry_id(i_stdata[p].sq_id.index, head), i_branch.sq_tail
+      ));
+    end
+    if (!rst_n) begin
+      for (int p = 0; p < PIPES; p++) begin
+        stdata_r[p].valid <= 1'b0;
+      end
+    end
+  end
+
+  // Addresses and micro-op fields
+  footprint_t [DRAIN_WIDTH-1:0] window_footprint;
+  logic [DRAIN_WIDTH-1:0][2:0] window_offset;
+  index_t retry_index;
+  index_t done_index;
+  footprint_t retry_footprint;
+  xlen_t retry_vaddr;
+  xlen_t done_vaddr;
+  uop_class_e retry_cls;
+  op_e retry_op;
+  rob_id_t retry_rob_id;
+  logic retry_rd_valid;
+  preg_t retry_prd;
+  lq_id_t retry_bound;
+  rob_id_t done_rob_id;
+
+  // Keep the split flags here and each half's doubleword and lanes in two slices
+  localparam int ADDRESS_W = DWORD_W + DC_BYTES;
+  localparam int LOW_W = ADDRESS_W / 2;
+  localparam int HIGH_W = ADDRESS_W - LOW_W;
+
+  typedef logic [ADDRESS_W-1:0] address_t;
+
+  logic [DEPTH-1:0] split_r;
+  logic [DEPTH-1:0] page_cross_r;
+  logic [DEPTH-1:0][HALVES-1:0] have_r;
+  logic [PIPES-1:0] address_write_valid;
+  logic [PIPES-1:0][IDX_W-1:0] address_write_index;
+  address_t [HALVES-1:0][PIPES-1:0] address_write;
+  address_t [HALVES-1:0][DEPTH-1:0] entry_address;
+  address_t [HALVES-1:0][DRAIN_WIDTH-1:0] window_address;
+  address_t [HALVES-1:0] retry_address;
+  dword_t [HALVES-1:0][DEPTH-1:0] entry_dword;
+  lanes_t [HALVES-1:0][DEPTH-1:0] entry_lanes;
+  dword_t [HALVES-1:0][DRAIN_WIDTH-1:0] window_dword;
+  lanes_t [HALVES-1:0][DRAIN_WIDTH-1:0] window_lanes;
+  dword_t [HALVES-1:0] retry_dword;
+  lanes_t [HALVES-1:0] retry_lanes;
+
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      address_write_valid[p] = i_update[p].valid;
+      address_write_index[p] = i_update[p].index;
+      for (int g = 0; g < HALVES; g++) begin
+        address_write[g][p] = {i_update[p].footprint.dword[g], i_update[p].footprint.lanes[g]};
+      end
+    end
+    for (int g = 0; g < HALVES; g++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        {entry_dword[g][e], entry_lanes[g][e]} = entry_address[g][e];
+      end
+      for (int w = 0; w < DRAIN_WIDTH; w++) begin
+        {window_dword[g][w], window_lanes[g][w]} = window_address[g][w];
+      end
+      {retry_dword[g], retry_lanes[g]} = retry_address[g];
+    end
+  end
+
+  for (genvar g = 0; g < HALVES; g++) begin : g_half
+    logic [PIPES-1:0][LOW_W-1:0] low_write;
+    logic [PIPES-1:0][HIGH_W-1:0] high_write;
+    logic [DEPTH-1:0][LOW_W-1:0] low_entry;
+    logic [DEPTH-1:0][HIGH_W-1:0] high_entry;
+    logic [DRAIN_WIDTH-1:0][LOW_W-1:0] low_window;
+    logic [DRAIN_WIDTH-1:0][HIGH_W-1:0] high_window;
+    logic [LOW_W-1:0] low_retry;
+    logic [HIGH_W-1:0] high_retry;
+
+    fl_sq_address #(
+        .DEPTH(DEPTH),
+        .WIDTH(LOW_W)
+    ) u_low (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .i_write_valid (address_write_valid),
+        .i_write_index (address_write_index),
+        .i_write_data  (low_write),
+        .o_entry       (low_entry),
+        .i_window_index(window_index),
+        .o_window      (low_window),
+        .i_retry_index (retry_index),
+        .o_retry       (low_retry)
+    );
+
+    fl_sq_address #(
+        .DEPTH(DEPTH),
+        .WIDTH(HIGH_W)
+    ) u_high (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .i_write_valid (address_write_valid),
+        .i_write_index (address_write_index),
+        .i_write_data  (high_write),
+        .o_entry       (high_entry),
+        .i_window_index(window_index),
+        .o_window      (high_window),
+        .i_retry_index (retry_index),
+        .o_retry       (high_retry)
+    );
+
+    for (genvar p = 0; p < PIPES; p++) begin : g_pipe
+      assign {high_write[p], low_write[p]} = address_write[g][p];
+    end
+    for (genvar e = 0; e < DEPTH; e++) begin : g_entry
+      assign entry_address[g][e] = {high_entry[e], low_entry[e]};
+    end
+    for (genvar w = 0; w < DRAIN_WIDTH; w++) begin : g_window
+      assign window_address[g][w] = {high_window[w], low_window[w]};
+    end
+    assign retry_address[g] = {high_retry, low_retry};
+  end
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      footprint[e].split = split_r[e];
+      footprint[e].page_cross = page_cross_r[e];
+      footprint[e].have = have_r[e];
+      for (int g = 0; g < HALVES; g++) begin
+        footprint[e].dword[g] = entry_dword[g][e];
+        footprint[e].lanes[g] = entry_lanes[g][e];
+      end
+    end
+    for (int w = 0; w < DRAIN_WIDTH; w++) begin
+      window_footprint[w].split = split_r[window_index[w]];
+      window_footprint[w].page_cross = page_cross_r[window_index[w]];
+      window_footprint[w].have = have_r[window_index[w]];
+      for (int g = 0; g < HALVES; g++) begin
+        window_footprint[w].dword[g] = window_dword[g][w];
+        window_footprint[w].lanes[g] = window_lanes[g][w];
+      end
+    end
+    retry_footprint.split = split_r[retry_index];
+    retry_footprint.page_cross = page_cross_r[retry_index];
+    retry_footprint.have = have_r[retry_index];
+    for (int g = 0; g < HALVES; g++) begin
+      retry_footprint.dword[g] = retry_dword[g];
+      retry_footprint.lanes[g] = retry_lanes[g];
+    end
+  end
+
+  fl_sq_fields #(
+      .DEPTH(DEPTH)
+  ) u_fields (
+      .clk                  (clk),
+      .i_dispatch_valid     (i_dispatch_valid),
+      .i_dispatch_slot_valid(i_dispatch_slot_valid),
+      .i_dispatch_uop       (i_dispatch_uop),
+      .i_retry_index        (retry_index),
+      .o_retry_cls          (retry_cls),
+      .o_retry_op           (retry_op),
+      .o_retry_rob_id       (retry_rob_id),
+      .o_retry_rd_valid     (retry_rd_valid),
+      .o_retry_prd          (retry_prd),
+      .o_retry_bound        (retry_bound),
+      .i_done_index         (done_index),
+      .o_done_rob_id        (done_rob_id)
+  );
+
+  fl_sq_vaddr #(
+      .DEPTH(DEPTH)
+  ) u_vaddr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_update       (i_update),
+      .i_window_index (window_index),
+      .o_window_offset(window_offset),
+      .i_retry_index  (retry_index),
+      .o_retry_vaddr  (retry_vaddr),
+      .i_done_index   (done_index),
+      .o_done_vaddr   (done_vaddr)
+  );
+
+  // Search for loads
+  logic [DEPTH-1:0] searchable;
+  logic [PIPES-1:0][DEPTH-1:0] forward_select;
+  lanes_t [PIPES-1:0] forward_lanes;
+  logic [PIPES-1:0] forward_conflict;
+  xlen_t [PIPES-1:0] forward_data;
+
+  assign searchable = live & addr_valid_r;
+
+  for (genvar p = 0; p < PIPES; p++) begin : g_search
+    fl_sq_search #(
+        .DEPTH(DEPTH)
+    ) u_search (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .i_probe     (i_probe[p]),
+        .i_head      (head),
+        .i_searchable(searchable),
+        .i_accepted  (accepted_r),
+        .i_footprint (footprint),
+        .o_select    (forward_select[p]),
+        .o_lanes     (forward_lanes[p]),
+        .o_conflict  (forward_conflict[p])
+    );
+  end
+
+  // Store data
+  logic [PIPES-1:0] data_write_valid;
+  logic [PIPES-1:0][IDX_W-1:0] data_write_index;
+  xlen_t [PIPES-1:0] data_write;
+  xlen_t [DRAIN_WIDTH-1:0] drain_data;
+  xlen_t retry_data;
+
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      data_write_valid[p] = (i_update[p].valid && !i_update[p].atomic) || stdata_r[p].valid;
+      data_write_index[p] = stdata_r[p].valid ? stdata_r[p].sq_id.index : i_update[p].index;
+      data_write[p] = stdata_r[p].valid ? stdata_r[p].data : i_update[p].data;
+    end
+  end
+
+  // Slice the data array into words
+  localparam int SLICES = 2;
+  localparam int SLICE_W = XLEN / SLICES;
+
+  for (genvar k = 0; k < SLICES; k++) begin : g_slice
+    logic [PIPES-1:0][SLICE_W-1:0] slice_write;
+    logic [PIPES-1:0][SLICE_W-1:0] slice_forward;
+    logic [DRAIN_WIDTH-1:0][SLICE_W-1:0] slice_drain;
+    logic [SLICE_W-1:0] slice_retry;
+
+    fl_sq_data #(
+        .DEPTH(DEPTH),
+        .WIDTH(SLICE_W)
+    ) u_data (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .i_write_valid   (data_write_valid),
+        .i_write_index   (data_write_index),
+        .i_write_data    (slice_write),
+        .i_forward_select(forward_select),
+        .o_forward_data  (slice_forward),
+        .i_drain_index   (window_index),
+        .o_drain_data    (slice_drain),
+        .i_retry_index   (retry_index),
+        .o_retry_data    (slice_retry)
+    );
+
+    for (genvar p = 0; p < PIPES; p++) begin : g_pipe
+      assign slice_write[p] = data_write[p][k*SLICE_W+:SLICE_W];
+      assign forward_data[p][k*SLICE_W+:SLICE_W] = slice_forward[p];
+    end
+    for (genvar w = 0; w < DRAIN_WIDTH; w++) begin : g_window
+      assign drain_data[w][k*SLICE_W+:SLICE_W] = slice_drain[w];
+    end
+    assign retry_data[k*SLICE_W+:SLICE_W] = slice_retry;
+  end
+
+  // Answer each search
+  // An AMO or SC has no data until the cache has performed it, so a load that picks one waits.
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      o_forward[p].lanes = forward_lanes[p];
+      o_forward[p].data = forward_data[p];
+      o_forward[p].wait_store = forward_conflict[p] || |(forward_select[p] & atomic_r);
+    end
+  end
+
+  // The atomic's entry is the oldest, so once the SQ holds no committed store it sits at the
+  // drain pointer and the first drain read gives its data.
+  assign o_atomic_data = drain_data[0];
+
+  // Look at the oldest committed stores not yet accepted
+  // A younger store is held back while an older store in the window still has an unaccepted
+  // half on a shared byte, because a lane can reject the older one and take the younger.
 
   always_comb begin
     committed = lsq_distance(drain_r, commit_r, DEPTH);
@@ -162,7 +414,7 @@ module fl_sq
       window_valid[w] = LSQ_COUNT_W'(w) < committed;
       for (int g = 0; g < HALVES; g++) begin
         window_open[w][g] = window_valid[w] && !atomic_r[window_index[w]] &&
-            !accepted_r[window_index[w]][g] && (g == 0 || footprint_r[window_index[w]].split);
+            !accepted_r[window_index[w]][g] && (g == 0 || window_footprint[w].split);
       end
       window_half[w]  = !window_open[w][0];
       window_offer[w] = |window_open[w];
@@ -173,10 +425,8 @@ module fl_sq
       for (int v = 0; v < w; v++) begin
         for (int g = 0; g < HALVES; g++) begin
           if (window_open[v][g] &&
-              (footprint_r[window_index[v]].dword[g] ==
-               footprint_r[window_index[w]].dword[window_half[w]]) &&
-              |(footprint_r[window_index[v]].lanes[g] &
-                footprint_r[window_index[w]].lanes[window_half[w]])) begin
+              (window_footprint[v].dword[g] == window_footprint[w].dword[window_half[w]]) &&
+              |(window_footprint[v].lanes[g] & window_footprint[w].lanes[window_half[w]])) begin
             window_offer[w] = 1'b0;
           end
         end
@@ -201,12 +451,11 @@ module fl_sq
         o_drain[offers].half = window_half[w];
         o_drain[offers].req.op = DC_STORE;
         o_drain[offers].req.paddr = {
-          footprint_r[window_index[w]].dword[window_half[w]],
-          window_half[w] ? 3'b000 : vaddr_r[window_index[w]][2:0]
+          window_footprint[w].dword[window_half[w]], window_half[w] ? 3'b000 : window_offset[w]
         };
         o_drain[offers].req.size = size_r[window_index[w]];
-        o_drain[offers].req.mask = footprint_r[window_index[w]].lanes[window_half[w]];
-        o_drain[offers].req.data = data_r[window_index[w]];
+        o_drain[offers].req.mask = window_footprint[w].lanes[window_half[w]];
+        o_drain[offers].req.data = drain_data[w];
         o_drain[offers].req.amo = AMO_SWAP;
         offers++;
       end
@@ -261,7 +510,7 @@ module fl_sq
     for (int k = 0; k < DRAIN_WIDTH; k++) begin
       position = lsq_advance(head, count_t'(k), DEPTH).index;
       if (counting && (LSQ_COUNT_W'(k) < waiting) && written_r[position][0] &&
-          (written_r[position][1] || !footprint_r[position].split)) begin
+          (written_r[position][1] || !footprint[position].split)) begin
         head_step = head_step + 1'b1;
       end else begin
         counting = 1'b0;
@@ -318,9 +567,7 @@ module fl_sq
   end
 
   // Pick an entry to translate again and a completion to send
-  index_t retry_index;
   logic   retry_found;
-  index_t done_index;
   logic   done_found;
 
   always_comb begin
@@ -342,25 +589,25 @@ module fl_sq
     o_retry = '0;
     o_retry.valid = retry_found;
     o_retry.from_queue = 1'b1;
-    o_retry.cls = cls_r[retry_index];
-    o_retry.op = op_r[retry_index];
+    o_retry.cls = retry_cls;
+    o_retry.op = retry_op;
     o_retry.size = size_r[retry_index];
-    o_retry.vaddr = vaddr_r[retry_index];
-    o_retry.data = data_r[retry_index];
-    o_retry.rob_id = rob_id_r[retry_index];
-    o_retry.rd_valid = rd_valid_r[retry_index];
-    o_retry.prd = prd_r[retry_index];
-    o_retry.lq_id = bound_r[retry_index];
+    o_retry.vaddr = retry_vaddr;
+    o_retry.data = retry_data;
+    o_retry.rob_id = retry_rob_id;
+    o_retry.rd_valid = retry_rd_valid;
+    o_retry.prd = retry_prd;
+    o_retry.lq_id = retry_bound;
     o_retry.sq_id = id[retry_index];
-    o_retry.footprint = footprint_r[retry_index];
+    o_retry.footprint = retry_footprint;
 
     // Send the data part's completion ahead of the address part's
     o_done = '0;
     o_done.valid = done_found;
-    o_done.rob_id = stdata_pending_r[done_index] ? stdata_rob_r[done_index] : rob_id_r[done_index];
+    o_done.rob_id = stdata_pending_r[done_index] ? stdata_rob_r[done_index] : done_rob_id;
     o_done.exc_valid = fault_r[done_index] && !stdata_pending_r[done_index];
     o_done.exc_cause = cause_r[done_index];
-    o_done.tval = vaddr_r[done_index];
+    o_done.tval = done_vaddr;
   end
 
   // Write the entries
@@ -368,26 +615,13 @@ module fl_sq
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       if (i_dispatch_valid && i_dispatch_slot_valid[s] &&
           (i_dispatch_uop[s].cls inside {UC_STORE, UC_AMO, UC_SC})) begin
-        rob_id_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].rob_id;
         atomic_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].cls != UC_STORE;
-        cls_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].cls;
-        op_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].op;
         size_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].mem_size;
-        bound_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].lq_id;
-        rd_valid_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].rd_valid;
-        prd_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].prd;
       end
     end
     for (int p = 0; p < PIPES; p++) begin
-      if (i_update[p].valid) begin
-        vaddr_r[i_update[p].index] <= i_update[p].vaddr;
-        if (!i_update[p].atomic) begin
-          data_r[i_update[p].index] <= i_update[p].data;
-        end
-      end
-      if (i_stdata[p].valid) begin
-        data_r[i_stdata[p].sq_id.index] <= i_stdata[p].data;
-        stdata_rob_r[i_stdata[p].sq_id.index] <= i_stdata[p].rob_id;
+      if (stdata_r[p].valid) begin
+        stdata_rob_r[stdata_r[p].sq_id.index] <= stdata_r[p].rob_id;
       end
     end
   end
@@ -395,7 +629,9 @@ module fl_sq
   always_ff @(posedge clk) begin
     for (int p = 0; p < PIPES; p++) begin
       if (i_update[p].valid) begin
-        footprint_r[i_update[p].index] <= i_update[p].footprint;
+        split_r[i_update[p].index] <= i_update[p].footprint.split;
+        page_cross_r[i_update[p].index] <= i_update[p].footprint.page_cross;
+        have_r[i_update[p].index] <= i_update[p].footprint.have;
         unique case (i_update[p].pass)
           PASS_DONE: addr_valid_r[i_update[p].index] <= 1'b1;
           PASS_FAULT: begin
@@ -415,8 +651,8 @@ module fl_sq
       retry_r[retry_index] <= 1'b0;
     end
     for (int p = 0; p < PIPES; p++) begin
-      if (i_stdata[p].valid) begin
-        stdata_pending_r[i_stdata[p].sq_id.index] <= 1'b1;
+      if (stdata_r[p].valid) begin
+        stdata_pending_r[stdata_r[p].sq_id.index] <= 1'b1;
       end
     end
     if (i_done_taken && stdata_pending_r[done_index]) begin
@@ -448,7 +684,7 @@ module fl_sq
         fault_r[e] <= 1'b0;
         accepted_r[e] <= '0;
         written_r[e] <= '0;
-        footprint_r[e].have <= '0;
+        have_r[e] <= '0;
       end
     end
     if (!rst_n) begin
@@ -486,6 +722,13 @@ module fl_sq
     assert property (@(posedge clk) disable iff (!rst_n) i_drain_accept[k] |-> o_drain[k].valid)
     else $error("sq: drain offer %0d accepted without being made", k);
   end
+  for (genvar p = 0; p < PIPES; p++) begin : g_stdata_check
+    assert property (@(posedge clk) disable iff (!rst_n) !(stdata_r[p].valid && i_update[p].valid))
+    else $error("sq: pipe %0d writes a data part and an address in one cycle", p);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_atomic_accept |-> i_atomic_index == drain_r.index)
+  else $error("sq: atomic sent from entry %0d while the drain pointer is elsewhere", i_atomic_index);
   assert property (@(posedge clk) disable iff (!rst_n) i_retry_taken |-> o_retry.valid)
   else $error("sq: retry taken with none offered");
   assert property (@(posedge clk) disable iff (!rst_n) i_done_taken |-> o_done.valid)
