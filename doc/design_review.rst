@@ -121,7 +121,8 @@ A second review of the plan raised the cases below, also by hand.
 
 A third review covered the PC table with AUIPC checkpoints, partial group placement for the LQ and SQ, the split of
 the ROB with its payload in RAM macros, and the load-store ordering chapter. Its fixes are open until the plan takes
-them, and the last column names the test that would catch each case.
+them, and the last column names the test that would catch each case. The fix column below was then checked against
+the RTL, which already handled three of the four cases.
 
 .. list-table::
    :header-rows: 1
@@ -138,10 +139,11 @@ them, and the last column names the test that would catch each case.
        store, and the store drains with the AMO operand. A group cut between the two parts (the data part in slot
        7) reaches the same state without partial placement.
      - critical
-     - Open. Steering never cuts a group between the data and address parts of an AMO or SC, and the fit check
-       counts the data part as the store whose entry it names, so both parts are placed together or neither is.
-     - None yet. A rename and LSU case with the SQ full of committed stores under a stalled cache, an AMO and an
-       SC in every slot position, checking the drained store data.
+     - Fixed for partial placement. Rename places a data part only while the SQ has room for the entry that its
+       address part takes next, so the data part never names an older store's entry. Open for the group cut. The
+       address part can still wait in R for other resources while its data part executes, and the SQ asserts
+       that a data part writes only an allocated entry.
+     - The SQ assertion, in every LSU and top-level run. No directed case yet (see the known issues).
    * - ``NUM_CHECKPOINTS`` is 2. An AUIPC takes checkpoint 0 and a later branch takes checkpoint 1, whose saved
        mask is {0}. Both execute in cycle t on two clusters, the AUIPC as correctly predicted and the branch as a
        mispredict. In t+1 the AUIPC clear frees checkpoint 0, and at the end of the same cycle the live mask is
@@ -150,9 +152,10 @@ them, and the last column names the test that would catch each case.
        occurs when the AUIPC clears a few cycles before the branch resolves, because nothing removes cleared bits
        from the masks that ``fl_ckpt`` has saved.
      - critical
-     - Open. ``fl_ckpt`` removes every clear from its saved masks, and the restored live mask is the saved mask
-       without the clears of the kill cycle.
-     - None yet. A rename case that resolves an AUIPC correctly in the cycle of, and the cycles before, an older
+     - Already in the RTL. ``fl_ckpt`` removes every clear from its saved masks, and rename removes the clears of
+       the kill cycle from the restored mask.
+     - The assertions of ``fl_rename_group`` on cleared and restored masks, in every top-level run. No directed
+       case yet. It would be a rename case that resolves an AUIPC correctly in the cycle of, and the cycles before, an older
        checkpoint's younger mispredict, at 2 and 16 checkpoints, with an assertion that every live checkpoint has
        an owner in flight.
    * - A wrong-path load at ROB entry 45 takes a DTLB page fault and completes, so ``fl_rob_exception`` keeps entry
@@ -161,19 +164,19 @@ them, and the last column names the test that would catch each case.
        is older by age, so the new fault is not kept, and the trap at entry 47 writes cause 13 and the wrong-path
        address to mcause and mtval. A record left by a trap survives the flush in the same way.
      - critical
-     - Open. A kill drops the record when it is younger than ``rob_id`` of the broadcast and ignores completions of
-       that cycle that are younger, and a flush clears it.
-     - None yet. A top-level case with a faulting wrong-path load followed by a faulting correct-path store,
-       compared against Spike.
+     - Already in the RTL. ``fl_rob_exception`` drops its record, this cycle's completions included, when a kill
+       removes its entry, and a flush clears it.
+     - No directed case yet. It would be a top-level case with a faulting wrong-path load followed by a faulting correct-path store,
+       compared against the golden log.
    * - The head window of ``fl_rob_payload`` is read when the head moves and held otherwise, as the wrapper's hold
        between reads allows. The ROB drains, the head moves to entry 16 and the read returns the old contents of
        rows 16 to 23. Two cycles later DS writes entries 16 to 23 at an edge with no read, so the forwarding flops
        do not apply. Entry 16 commits with the held data and releases a stale previous mapping, which breaks
        register conservation, and its trace record has a stale PC. After reset the held output is unknown.
      - major
-     - Open. The plan states that the head window is read in every cycle. The same-edge forwarding then covers
-       the write at the read edge, so the payload is never older than the status.
-     - None yet. A ROB unit case that drains the ROB and refills it one, two and three cycles later, with the
+     - Already in the RTL. The ROB reads its payload window in every cycle out of reset, and the wrapper
+       forwards a write at the read edge.
+     - ``make test-rob`` and ``make test-ram``. No directed case yet. It would be a ROB unit case that drains the ROB and refills it one, two and three cycles later, with the
        conservation assertion on.
 
 For the PC table, the cases that showed no further fault were the reuse of a checkpoint after a clear (the owner

@@ -67,6 +67,9 @@ module fl_rename_group
   logic group_checkpoint;
   logic [RENAME_WIDTH-1:0] lq_holder;
   logic [RENAME_WIDTH-1:0] sq_holder;
+  // The data part of an AMO or SC writes the SQ entry that its address part allocates next,
+  // so it is placed only while that entry is free, never into the entry of an older store.
+  logic [RENAME_WIDTH-1:0] stdata_part;
   count_t [RENAME_WIDTH-1:0] lq_rank;
   count_t [RENAME_WIDTH-1:0] sq_rank;
   count_t lq_count;
@@ -94,6 +97,7 @@ module fl_rename_group
       lq_holder[s] = i_group_slot_valid[s] && (i_group_uop[s].cls inside {UC_LOAD, UC_LR});
       sq_holder[s] = i_group_slot_valid[s] &&
           (i_group_uop[s].cls inside {UC_STORE, UC_AMO, UC_SC});
+      stdata_part[s] = i_group_slot_valid[s] && (i_group_uop[s].cls == UC_STDATA);
       lq_rank[s] = lq_count;
       sq_rank[s] = sq_count;
       lq_count = lq_count + count_t'(lq_holder[s]);
@@ -192,7 +196,7 @@ module fl_rename_group
     placed_checkpoint = 1'b0;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       placed[s] = i_group_slot_valid[s] && lq_enough[lq_rank[s]+count_t'(lq_holder[s])] &&
-          sq_enough[sq_rank[s]+count_t'(sq_holder[s])];
+          sq_enough[sq_rank[s]+count_t'(sq_holder[s] || stdata_part[s])];
       placed_size = placed_size + count_t'(placed[s]);
       placed_lq_count = placed_lq_count + count_t'(placed[s] && lq_holder[s]);
       placed_sq_count = placed_sq_count + count_t'(placed[s] && sq_holder[s]);

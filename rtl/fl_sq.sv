@@ -725,6 +725,10 @@ module fl_sq
   for (genvar p = 0; p < PIPES; p++) begin : g_stdata_check
     assert property (@(posedge clk) disable iff (!rst_n) !(stdata_r[p].valid && i_update[p].valid))
     else $error("sq: pipe %0d writes a data part and an address in one cycle", p);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stdata_r[p].valid |-> live[stdata_r[p].sq_id.index])
+    else $error("sq: pipe %0d writes a data part into entry %0d, which is not allocated", p,
+                stdata_r[p].sq_id.index);
   end
   assert property (@(posedge clk) disable iff (!rst_n)
       i_atomic_accept |-> i_atomic_index == drain_r.index)
