@@ -192,7 +192,9 @@ exceed the scheduler depth. It also waits until a checkpoint is free when it end
 
 The LQ and SQ can take a group in part. Rename compares the rank of every load and store in the group with the LSU's
 registered free counts and places the leading micro-ops whose entries are free, from the first slot up to the first
-load or store that does not fit. The rest of the group stays in the steering register, moved down to slot 0, and is
+load or store that does not fit. The data part of an AMO or SC counts as needing the SQ entry that its address
+part takes next, because it writes that entry when it executes. It is placed only while that entry is free, so it
+never writes the entry of an older store. The rest of the group stays in the steering register, moved down to slot 0, and is
 offered again in the next cycle, in order and ahead of any younger micro-op. The ROB space, the scheduler room, the
 free-list counts and the checkpoint are still checked for the whole group, so the placed part never lacks them. A
 partly placed group behaves in every other unit like a whole group of its own size:
