@@ -31,4 +31,4 @@ coverage: test
 	$(PYTHON) $(COVER_DIR)/coverage_report.py --info $(COVERAGE_OUT)/merged.info \
 		--data $(COVERAGE_OUT)/merged.dat --exclusions $(COVER_DIR)/exclusions.tsv \
 		--line-target $(COVERAGE_LINE_TARGET) --branch-target $(COVERAGE_BRANCH_TARGET) \
-		--report $(COVERAGE_OUT)/report.txt $(COVER_TOP_SOURCES)
+		--known $(COVER_DIR)/known_misses.tsv --report $(COVERAGE_OUT)/report.txt $(COVER_TOP_SOURCES)

@@ -10,19 +10,22 @@ from collections import defaultdict
 
 # Units of the back end by RTL file
 UNITS = {
-    "decode": ["fl_decoder.sv", "fl_decode_queue.sv", "fl_decode.sv"],
+    "decode": ["fl_decoder.sv", "fl_decode_queue.sv", "fl_decode_crack.sv", "fl_decode.sv"],
     "steer": ["fl_steer_bias.sv", "fl_steer.sv"],
     "rename": ["fl_freelist.sv", "fl_map_table.sv", "fl_busy_table.sv", "fl_rename_group.sv",
                "fl_rename.sv"],
     "recover": ["fl_ckpt.sv", "fl_recover.sv"],
-    "rob": ["fl_ram_1r1w.sv", "fl_rob_status.sv", "fl_rob_payload.sv", "fl_rob.sv"],
+    "rob": ["fl_ram_1r1w.sv", "fl_rob_status.sv", "fl_rob_payload.sv", "fl_rob_dispatch.sv",
+            "fl_rob_exception.sv", "fl_rob_commit.sv", "fl_rob.sv", "fakeregfile_32x46.sv",
+            "fakeregfile_64x64.sv", "fakeregfile_128x64.sv"],
     "csr": ["fl_csr.sv"],
-    "sched": ["fl_wakeup.sv", "fl_sched_select.sv", "fl_sched.sv"],
+    "sched": ["fl_wakeup.sv", "fl_sched_select.sv", "fl_sched_payload.sv", "fl_sched.sv"],
     "regfile": ["fl_clock_gate.sv", "fl_regfile_copy.sv", "fl_regfile_subset.sv"],
-    "execute": ["fl_alu.sv", "fl_bru.sv", "fl_bypass.sv", "fl_cluster.sv"],
+    "execute": ["fl_alu.sv", "fl_bru.sv", "fl_bypass.sv", "fl_pc_table.sv", "fl_cluster.sv"],
     "muldiv": ["fl_mul.sv", "fl_div.sv", "fl_muldiv.sv"],
-    "lsu": ["fl_lsu_pkg.sv", "fl_lsu_ring.sv", "fl_lq.sv", "fl_sq.sv", "fl_lsu_tags.sv", "fl_lsu_pipe.sv",
-            "fl_lsu_writeback.sv", "fl_lsu.sv"],
+    "lsu": ["fl_lsu_pkg.sv", "fl_lsu_ring.sv", "fl_lq_order.sv", "fl_lq_data.sv", "fl_lq.sv",
+            "fl_sq_search.sv", "fl_sq_data.sv", "fl_sq_address.sv", "fl_sq_fields.sv", "fl_sq_vaddr.sv",
+            "fl_sq.sv", "fl_lsu_tags.sv", "fl_lsu_pipe.sv", "fl_lsu_writeback.sv", "fl_lsu.sv"],
     "top": ["fl_pkg.sv", "fl_backend.sv"],
 }
 UNIT_OF = {name: unit for unit, names in UNITS.items() for name in names}
@@ -45,6 +48,20 @@ def read_exclusions(path):
                 fail(f"{path} line {number} needs a file pattern, a pattern and a reason")
             rules.append((fields[0], re.compile(fields[1]), fields[2]))
     return rules
+
+
+def read_known(path):
+    """Each row: cover point label, reason it is not hit yet."""
+    known = {}
+    with open(path) as table:
+        for number, row in enumerate(table, 1):
+            if not row.strip() or row.startswith("#"):
+                continue
+            fields = row.rstrip("\n").split("\t")
+            if len(fields) != 2 or not fields[1].strip():
+                fail(f"{path} line {number} needs a cover point and a reason")
+            known[fields[0]] = fields[1]
+    return known
 
 
 def read_info(path):
@@ -97,11 +114,12 @@ def main():
     parser.add_argument("--line-target", type=float, required=True)
     parser.add_argument("--branch-target", type=float, required=True)
     parser.add_argument("--report", required=True)
+    parser.add_argument("--known", required=True)
     parser.add_argument("cover_sources", nargs="+")
     args = parser.parse_args()
 
     # Read the merged data
-    for path in [args.info, args.data, args.exclusions] + args.cover_sources:
+    for path in [args.info, args.data, args.exclusions, args.known] + args.cover_sources:
         if not os.path.isfile(path):
             fail(f"{path} is missing")
     rules = read_exclusions(args.exclusions)
@@ -130,7 +148,9 @@ def main():
     unit_branches = defaultdict(lambda: [0, 0])
     file_rows = []
     for name in sorted(set(lines) | set(branches)):
-        unit = UNIT_OF.get(os.path.basename(name), os.path.basename(name))
+        if os.path.basename(name) not in UNIT_OF:
+            fail(f"{name} belongs to no unit of the report")
+        unit = UNIT_OF[os.path.basename(name)]
         hit_lines = total_lines = hit_branches = total_branches = 0
         for number, count in lines[name].items():
             reason = excluded_by(name, number)
@@ -200,6 +220,18 @@ def main():
     print(f"coverage: {len(labels) - len(missed)} of {len(labels)} cover points hit")
     for label in missed:
         print(f"coverage: cover point {label} missed")
+
+    # Report the listed known misses without failing on them
+    known = read_known(args.known)
+    for label in known:
+        if label not in labels:
+            fail(f"{args.known} names {label}, which is no cover point")
+        if hits.get(label, 0) > 0:
+            print(f"coverage: known miss {label} is hit now and can leave {args.known}")
+    missed = [label for label in missed if label.split(" ")[0] not in known]
+    for label, reason in known.items():
+        if hits.get(label, 0) == 0:
+            print(f"coverage: known miss {label}: {reason}")
 
     with open(args.report, "w") as output:
         output.write("\n".join(report) + "\n")
