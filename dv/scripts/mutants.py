@@ -164,7 +164,7 @@ def draw(control_count, data_count, units):
         next_id += 1
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"mutants: drew {len(picks)} lines into {TABLE}")

@@ -49,8 +49,10 @@ Built, tested at unit level and running together at the top level against QEMU a
 - Execute with two ALUs, a branch unit and bypass per cluster, and a shared 3-stage multiplier and iterative divider
   per cluster pair.
 - Load-store unit with a 64-entry load queue and a 48-entry store queue, four memory pipes, speculative loads with
-  ordering replay, per-byte store-to-load forwarding with partial overlap, misaligned splitting across pages, LR/SC,
-  AMOs and FENCE, and a 16-slot cache tag pool.
+  ordering replay checked at doubleword grain with byte masks, forwarding from the youngest older overlapping store
+  with partial overlap (a load whose bytes only several stores cover together waits for them), load data merged
+  with the forwarded bytes at the cache response, misaligned splitting across pages, LR/SC, AMOs and FENCE, and a
+  16-slot cache tag pool.
 - CSR and trap unit with M, S and U modes, delegation, interrupts taken at commit, WFI, mcycle, minstret and
   mcountinhibit.
 
@@ -69,17 +71,18 @@ Built, tested at unit level and running together at the top level against QEMU a
 
 ## Use
 
-You need Verilator 5, Yosys with `read_slang`, slang, eqy, `gcc-riscv64-unknown-elf` and `qemu-user`. The test command
-is
+You need Verilator 5, Yosys with `read_slang`, slang, SymbiYosys with Bitwuzla, eqy, `gcc-riscv64-unknown-elf` and
+`qemu-user`. The test command is
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
-`.ci/run` installs the packages and runs it. If `ccache` is installed, the Verilator builds keep a compiler cache in
+`.ci/run` installs the packages and runs it. `make coverage` runs `make test` with every build instrumented and
+merges the line, branch and cover-point data of its runs (see `doc/verification.rst`). If `ccache` is installed, the Verilator builds keep a compiler cache in
 `build/ccache`. A unit testbench rebuilt after a small RTL change, as in every planted-fault run, then compiles only
-the C++ files that changed. `make model` runs the Murphi models (needs `rumur`), `make formal` the
-SymbiYosys proofs of `doc/formal.rst`, `make synth` synthesizes the whole back end with the OpenROAD flow and splits
+the C++ files that changed. `make formal` runs the SymbiYosys proofs of `doc/formal.rst`. `make model` runs the
+Murphi models (needs `rumur`), `make synth` synthesizes the whole back end with the OpenROAD flow and splits
 its area by module, and `make synth-unit UNIT=name` synthesizes and times one unit (both need `FLOW_HOME`). None of
 these is part of CI. Before synthesis, instances that elaborate to the same logic (the register-file copies, for
 example) are merged into one module, so each distinct module is mapped once. `SYNTH_THREADS` (default 4) caps the
