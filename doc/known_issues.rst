@@ -31,6 +31,17 @@ Tests expected to fail or not written
    * - Two mispredicts on different clusters in one cycle
      - ``make top-br-nested`` provokes them, but which cycle they resolve in cannot be seen at the ports, so the
        top level does not prove that the case occurred. ``make test-recover`` drives it directly.
+   * - Cover points ``corner_sc_after_wrong_path_store`` and ``review_sfence_waits_for_drain``
+     - No run of ``make test`` hits them. ``make coverage`` lists them in ``dv/coverage/known_misses.tsv`` with their
+       reasons, reports them and does not fail on them. Whether the tests miss the cases or the points read the
+       wrong ports has not been found.
+   * - AMO or SC data part ahead of its SQ entry
+     - Steering can cut a group between the data part and the address part of an AMO or SC. Rename places the data
+       part only while the SQ has room for the entry that the address part takes next, so the data part never writes
+       an older store's entry. If the address part then waits in R for other resources until the data part has
+       executed, the data part writes an entry that is not allocated yet, and the allocation clears the entry's
+       pending data part, so the data part would never complete. The SQ asserts that a data part writes only an
+       allocated entry, and no run of ``make test`` has fired it, but no directed test builds the case.
 
 Targets and measurements
 ------------------------
@@ -87,7 +98,8 @@ Targets and measurements
        is not known. Most of it is C++ compilation of the Verilator builds.
    * - Area split and full-design timing
      - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
-       design at 384 MHz, are not recorded yet because ``make synth`` has not finished. Before synthesis it merges
+       design at 384 MHz, are not recorded yet because ``make synth`` has not finished. It was not run again after the
+       LQ and SQ were rebuilt, so the figures below are from the last run. Before synthesis it merges
        instances that elaborate to the same module, so the eight register-file copies, the sixteen bypass networks, the
        eight ALUs and the other repeated units are each mapped once (253 modules instead of 1,018). At default sizes on
        a loaded 8-core machine the run then takes about 55 minutes and 5 GB to reach technology mapping. There the load
@@ -112,10 +124,12 @@ Targets and measurements
        failing paths run from the decode queue's head through the cluster choice and the group cut to the bias
        unit's window counters and to ``o_pop_count``. The same run gave -590 ps before partial group placement, and
        no path from the new ``i_group_placed`` input is among the failing ones.
-   * - Store queue timing
-     - With the one-store drain, ``make synth-unit UNIT=fl_sq`` gave 263,512 cells and +967 ps. With the current
-       four-wide drain the same run did not finish within 50 minutes on the loaded machine (most of it in technology
-       mapping of ``fl_sq``), so the drain's timing is not known.
+   * - Store queue timing and the whole LSU
+     - ``make synth-unit UNIT=fl_sq`` finishes in 23 minutes on the loaded machine with two threads: 303,767 cells
+       with the four-wide drain and +54.7 ps at 384 MHz on the slow corner before placement, on the path from the
+       drain pointer through the window reads and the overlap check to ``o_drain``. ``make synth-unit UNIT=fl_lsu``
+       has not been run, so the LSU's own figures and its time against the 30-minute aim are not known, and the
+       paths between the LQ, the SQ and the pipes are not timed.
    * - Layouts not finished
      - ``make pnr`` has laid out two of its 14 units, the word decoder and the wakeup array, and both pass (figures
        in the README). The runs of the CSR unit and the free list (``make pnr-unit UNIT=fl_csr`` and
@@ -138,12 +152,14 @@ Targets and measurements
        that the queue does not store now leave the module. Outside its payload, the ROB (238,228 cells, ``make
        synth-unit UNIT=fl_rob``) is built from ``fl_rob_status`` (22,352), ``fl_rob_dispatch`` (10,643),
        ``fl_rob_commit`` (10,246) and ``fl_rob_exception`` (3,824), and ``fl_rob`` itself keeps 610 cells of
-       pointers. The ROB payload keeps its banks in 32 RAM macros (``make synth-unit UNIT=fl_rob_payload``,
-       20,081 cells). Each scheduler (60,275 cells) is built from layout units of at most 38,556 cells, its payload
-       (``make synth-unit UNIT=fl_sched``). The SQ is above the limit (263,512 cells with the one-store drain). It
-       keeps its 48 entries in 15,333 flip-flops, and most of the rest is expected in its per-byte search for the
-       youngest older store. These units need macros for their storage, a split or reduced sizes before layout. The
-       LQ is not counted yet.
+       pointers. With its payload banks in 32 RAM macros, ``make synth-unit UNIT=fl_rob`` gives 69,595 cells for the
+       whole ROB, 22,025 of them in ``fl_rob_payload``, so every ROB layout unit is under the limit. Each scheduler
+       (60,275 cells) is built from layout units of at most 38,556 cells, its payload (``make synth-unit
+       UNIT=fl_sched``). The SQ is built from layout units of at most 31,608 cells (``make synth-unit UNIT=fl_sq``).
+       The LQ is the one unit still above the limit: ``fl_lq`` itself has 218,311 cells and ``fl_lq_data`` 63,948
+       (``make synth-unit UNIT=fl_lq``). No LQ or SQ field sits behind the RAM wrapper, because each is written at
+       several indices per cycle (up to eight at dispatch and four from the pipes) or read in the same cycle as
+       its pick.
    * - PC table read in RR
      - The path from the scheduler's payload read through the PC table (``fl_pc_table``) into the EX register of a
        cluster crosses three units, so no unit run times it whole. Each end meets timing in its own unit run, and the
@@ -191,10 +207,12 @@ Weaknesses found by review
        11 to 13 of the small build and saw none. The directed case
        ``lsu_wait_atomic_data`` now holds the AMO in the cache while an older store drains, so the load waits through
        a store event, and the fault leaves the load uncompleted at the ROB head in that case.
-   * - Planted fault 31
-     - Waived. It selects a bit beyond the declared width of the steering bias's rank counter. Simulation reads that
-       bit as 0, so no test can see the fault, and eqy cannot prove it equivalent because the bit is undefined for
-       synthesis.
+   * - Planted faults 31 and 33
+     - Waived, the two waivers that the fault rules allow. Fault 31 selects a bit beyond the declared width of the
+       steering bias's rank counter, and fault 33 widens a generate bound so that one lane of decode's compaction
+       network reads past the end of its array. Simulation reads the missing bits as 0, so no test can see either
+       fault. slang rejects both reads when it elaborates, which is a build failure rather than a kill, and eqy
+       cannot prove them equivalent because the bits are undefined for synthesis.
    * - Planted faults 15, 19 and 46
      - They survive their tests and are listed in the fault table's ``known`` column, which ``make mutants`` reports
        without running. Faults 15 and 19 look equivalent on reading (a register only an assertion reads, and an
