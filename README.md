@@ -134,7 +134,7 @@ All figures are at the default sizes with random initial state.
 | Committed IPC, unrolled kernel of independent one-source and no-source ALU operations, all-hit cache | 7.73 | at least 5.0 | `make top-ipc` |
 | Mispredict resolution to rename able to take a group with the restored map and free lists | 2 cycles | at most 2 | `make top-mispredict` |
 | Mispredict resolution to the first correct-path micro-op in rename, front end answering next cycle | 4 cycles | at most 2, missed | `make top-mispredict` |
-| Committed loads per cycle, independent all-hit loads, whole back end | 3.08 | 4, missed | `make top-load-rate` |
+| Committed loads per cycle, independent all-hit loads, whole back end | 2.89 | 4, missed | `make top-load-rate` |
 | Loads per cycle, independent all-hit loads, load-store unit alone | 4.00 | 4 | `make test-lsu` (`lsu_load_stream`) |
 | Unbalance degree, 3/4 `addi` from one register and 1/4 `lui` | 0.0% | report, above 85% listed | `make top-unbalance` |
 | Unbalance degree, IPC kernel | 17.8% | report, above 85% listed | `make top-ipc` |
@@ -148,19 +148,33 @@ All figures are at the default sizes with random initial state.
 | Same, scheduler with its wakeup arrays (60,275 cells) | +222 ps | no negative slack | `make synth-unit UNIT=fl_sched` |
 | Same, cluster execute and bypass (23,761 cells) | +308 ps | no negative slack | `make synth-unit UNIT=fl_cluster` |
 | Same, PC table of the 16 checkpoints with four read ports (17,272 cells) | +1154 ps | no negative slack | `make synth-unit UNIT=fl_pc_table` |
-| Same, reorder buffer (77,387 cells, 32 of them RAM macros of 2,637 µm² in all) | +672 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
+| Same, reorder buffer (69,595 cells, 32 of them RAM macros of 2,637 µm² in all) | +578 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
 | Same, ROB payload banks alone (20,081 cells, 32 of them RAM macros) | +1144 ps | no negative slack | `make synth-unit UNIT=fl_rob_payload` |
+| Same, load queue (389,594 cells) | +38 ps | no negative slack | `make synth-unit UNIT=fl_lq` |
+| Same, one LQ order check `fl_lq_order` (13,333 cells) | +565 ps | no negative slack | `make synth-unit UNIT=fl_lq_order` |
+| Same, store queue with its four-wide drain (303,767 cells) | +55 ps | no negative slack | `make synth-unit UNIT=fl_sq` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
-| Same, one load-store pipe (13,839 cells) | +783 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
+| Same, one load-store pipe (3,766 cells) | +1152 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
 | Cells of rename's layout units: map table `fl_map_table` | 23,237 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, busy table `fl_busy_table` | 17,991 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, group control and dispatch register `fl_rename_group` | 14,398 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, one of four free lists `fl_freelist` | 5,677 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
-| Cells of the ROB's layout units: status flags `fl_rob_status` | 22,352 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
+| Cells of the ROB's layout units: payload banks `fl_rob_payload` with their 32 macros | 22,025 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
+| Same, status flags `fl_rob_status` | 22,247 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, dispatch routing `fl_rob_dispatch` | 10,643 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, commit selection and outputs `fl_rob_commit` | 10,246 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, exception record `fl_rob_exception` | 3,824 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, pointers in `fl_rob` itself | 610 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
+| Cells of the LQ's layout units: one of eight order checks `fl_lq_order` | 13,227 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq` |
+| Same, ring pointers `fl_lsu_ring` | 1,519 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq` |
+| Same, load data `fl_lq_data` | 63,948 | at most 40,000 per layout run, missed | `make synth-unit UNIT=fl_lq` |
+| Same, entry fields and picks in `fl_lq` itself | 218,311 | at most 40,000 per layout run, missed | `make synth-unit UNIT=fl_lq` |
+| Cells of the SQ's layout units: one of four searches `fl_sq_search` | 19,306 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, the larger of eight address slices `fl_sq_address` | 22,158 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, one of two 32-bit data slices `fl_sq_data` | 29,689 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, virtual addresses `fl_sq_vaddr` | 31,608 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, entry fields `fl_sq_fields` | 22,725 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, control, drain and ring in `fl_sq` itself | 25,594 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Cells of the scheduler's layout units: payload `fl_sched_payload` (28 entries of 121 bits) | 38,556 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, dispatch, entry state and age matrix in `fl_sched` itself | 11,219 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, select `fl_sched_select` | 5,346 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
