@@ -74,6 +74,7 @@ module fl_rename_group
   count_t [RENAME_WIDTH-1:0] sq_rank;
   count_t lq_count;
   count_t sq_count;
+  count_t sq_need;
 
   always_comb begin
     writer_count = '0;
@@ -82,6 +83,7 @@ module fl_rename_group
     group_checkpoint = 1'b0;
     lq_count = '0;
     sq_count = '0;
+    sq_need = '0;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       writer[s] = i_group_slot_valid[s] && i_group_uop[s].rd_valid;
       writer_rank[s] = rank_t'(writer_count[i_group_uop[s].cluster]);
@@ -98,6 +100,9 @@ module fl_rename_group
       sq_holder[s] = i_group_slot_valid[s] &&
           (i_group_uop[s].cls inside {UC_STORE, UC_AMO, UC_SC});
       stdata_part[s] = i_group_slot_valid[s] && (i_group_uop[s].cls == UC_STDATA);
+      if (sq_count + count_t'(sq_holder[s] || stdata_part[s]) > sq_need) begin
+        sq_need = sq_count + count_t'(sq_holder[s] || stdata_part[s]);
+      end
       lq_rank[s] = lq_count;
       sq_rank[s] = sq_count;
       lq_count = lq_count + count_t'(lq_holder[s]);
@@ -137,6 +142,7 @@ module fl_rename_group
   count_t [NUM_CLUSTERS-1:0] placed_writers;
   count_t [NUM_CLUSTERS-1:0] placed_sched_need;
   logic placed_checkpoint;
+  logic leading;
   logic whole;
   count_t [NUM_CLUSTERS-1:0] dispatch_need_r;
   sched_used_t [NUM_CLUSTERS-1:0] sched_used;
@@ -180,12 +186,13 @@ module fl_rename_group
       credit_ok = credit_ok && credit_enough[c][sched_need[c]];
       list_ok   = list_ok && (i_free_count[c] >= free_count_t'(i_group_writers[c]));
     end
-    queue_ok = lq_enough[lq_count] && sq_enough[sq_count];
+    queue_ok = lq_enough[lq_count] && sq_enough[sq_need];
     ckpt_ok = !group_checkpoint || ckpt_available;
   end
 
-  // Place the leading micro-ops whose queue entries are free. Ranks only grow along the group,
-  // so the placed slots always form a prefix, and the rest waits in steering for the next cycle.
+  // Place the leading micro-ops whose queue entries are free, and the rest waits in steering for
+  // the next cycle. A data part needs one entry more than the slot after it, so the placed slots
+  // are chained to keep them a prefix.
   // Every other resource is checked for the whole group, which is never less than the prefix.
   always_comb begin
     placed_size = '0;
@@ -194,9 +201,11 @@ module fl_rename_group
     placed_writers = '0;
     placed_sched_need = '0;
     placed_checkpoint = 1'b0;
+    leading = 1'b1;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       placed[s] = i_group_slot_valid[s] && lq_enough[lq_rank[s]+count_t'(lq_holder[s])] &&
-          sq_enough[sq_rank[s]+count_t'(sq_holder[s] || stdata_part[s])];
+          sq_enough[sq_rank[s]+count_t'(sq_holder[s] || stdata_part[s])] && leading;
+      leading = placed[s];
       placed_size = placed_size + count_t'(placed[s]);
       placed_lq_count = placed_lq_count + count_t'(placed[s] && lq_holder[s]);
       placed_sq_count = placed_sq_count + count_t'(placed[s] && sq_holder[s]);

@@ -954,7 +954,7 @@ module tb_rename
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       if (!s_slot_valid[s]) break;
       if (placed_lq + int'(holds_lq(s_uop[s].cls)) > int'(lq_free) ||
-          placed_sq + int'(holds_sq(s_uop[s].cls)) > int'(sq_free)) begin
+          placed_sq + int'(holds_sq(s_uop[s].cls) || (s_uop[s].cls == UC_STDATA)) > int'(sq_free)) begin
         break;
       end
       placed[s] = 1'b1;
