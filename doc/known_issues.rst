@@ -216,10 +216,12 @@ Weaknesses found by review
        network reads past the end of its array. Simulation reads the missing bits as 0, so no test can see either
        fault. slang rejects both reads when it elaborates, which is a build failure rather than a kill, and eqy
        cannot prove them equivalent because the bits are undefined for synthesis.
-   * - Planted faults 15, 19 and 46
+   * - Planted faults 15, 19, 46 and 53
      - They survive their tests and are listed in the fault table's ``known`` column, which ``make mutants`` reports
        without running. Faults 15 and 19 look equivalent on reading (a register only an assertion reads, and an
        array declaration widened past the entries used), but eqy did not close the proof on ``fl_cluster``, and
        on ``fl_rob`` its partition step alone ran for more than 18 minutes without ending. Fault 46 sets the LQ's
        replay-sent flag at allocation, but the flag is read only after the load's completion, which rewrites it, so
-       it also looks equivalent on reading and has not been given to eqy.
+       it also looks equivalent on reading and has not been given to eqy. Fault 53, drawn from the rebuilt SQ, widens
+       the slice of an integer loop index below four whose result is cut back to the same two bits, so it looks
+       equivalent on reading and has not been given to eqy either.
