@@ -79,12 +79,12 @@ make lint test elab coverage formal mutants
 ```
 
 `.ci/run` installs the packages and runs it. `make coverage` runs `make test` with every build instrumented and
-merges the line, branch and cover-point data of its runs (see `doc/verification.rst`). If `ccache` is installed, the Verilator builds keep a compiler cache in
-`build/ccache`. A unit testbench rebuilt after a small RTL change, as in every planted-fault run, then compiles only
+merges the line, branch and cover-point data of its runs (see `doc/verification.rst`). If `ccache` is installed, the
+Verilator builds keep a compiler cache in `build/ccache`. A unit testbench rebuilt after a small RTL change, as in every planted-fault run, then compiles only
 the C++ files that changed. `make formal` runs the SymbiYosys proofs of `doc/formal.rst`. `make model` runs the
 Murphi models (needs `rumur`), `make synth` synthesizes the whole back end with the OpenROAD flow and splits
-its area by module, and `make synth-unit UNIT=name` synthesizes and times one unit (both need `FLOW_HOME`). None of
-these is part of CI. Before synthesis, instances that elaborate to the same logic (the register-file copies, for
+its area by module, and `make synth-unit UNIT=name` synthesizes and times one unit (both need `FLOW_HOME`). These
+three are not part of CI. Before synthesis, instances that elaborate to the same logic (the register-file copies, for
 example) are merged into one module, so each distinct module is mapped once. `SYNTH_THREADS` (default 4) caps the
 threads of each Yosys run.
 
@@ -104,9 +104,9 @@ The whole back end is far past the 40,000 cells that one layout run takes, so it
 default sizes. The list holds these units, each under that limit: the word decoder, steering, rename's map table, busy
 table, group control and free list, the wakeup array, the cluster's execute and bypass, one register-file copy, the
 multiplier, the divider, the memory pipe, recovery and the CSR unit. A unit that is instantiated several times (the
-eight decoders, four free lists, eight register-file copies and four memory pipes) is laid out once. The ROB, the
-schedulers, the load and store queues and decode's queue slices are larger and are not laid out. Neither are the
-units that sit only inside those, such as the scheduler's select logic. The LSU's cache tags and write-back
+eight decoders, four free lists, eight register-file copies and four memory pipes) is laid out once. The layout
+units of the ROB, the schedulers, the SQ and decode's queue are each under the limit too (see the results below), but
+they are not in the list yet, and the LQ is still above it. The LSU's cache tags and write-back
 (`fl_lsu_tags`, `fl_lsu_writeback`) and the arbitration of `fl_muldiv` around the multiplier and divider are not in
 the list yet.
 
