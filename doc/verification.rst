@@ -693,7 +693,10 @@ to ``build/coverage/annotated``.
      - every one
 
 ``make coverage`` fails when a figure is below its target, when a cover point has no hit or is missing from the
-data, and when the data, the merged file or a line of it cannot be read.
+data, and when the data, the merged file or a line of it cannot be read. A cover point that no test reaches yet is
+listed with its reason in ``dv/coverage/known_misses.tsv``, and the known-issues list names it. The report prints
+such a point as a known miss and does not fail on it, and it says so when a listed point is hit after all. It also
+fails when an RTL file in the data belongs to none of its units.
 
 Exclusions
 ~~~~~~~~~~
