@@ -12,7 +12,8 @@ FORMAL_SCHED_SOURCES := rtl/fl_pkg.sv rtl/fl_wakeup.sv rtl/fl_sched_select.sv rt
 	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_sched.sv
 FORMAL_TAGS_SOURCES := rtl/fl_pkg.sv rtl/fl_lsu_pkg.sv rtl/fl_lsu_tags.sv \
 	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_lsu_tags.sv
-FORMAL_ROB_SOURCES := rtl/fl_pkg.sv rtl/fl_ram_1r1w.sv rtl/fl_rob_status.sv rtl/fl_rob_payload.sv rtl/fl_rob.sv \
+FORMAL_ROB_SOURCES := rtl/fl_pkg.sv rtl/fl_ram_1r1w.sv $(MACRO_MODEL_FILES) rtl/fl_rob_status.sv rtl/fl_rob_payload.sv \
+	rtl/fl_rob_dispatch.sv rtl/fl_rob_exception.sv rtl/fl_rob_commit.sv rtl/fl_rob.sv \
 	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_rob.sv
 
 # Proof tasks of each .sby file

@@ -47,6 +47,14 @@ module fv_lsu_tags
 
   // A load dies on a flush or on a kill bound at or before it. An AMO or SC dies only on a
   // flush, and a committed store never dies.
+  function automatic xlen_t merged_data(tag_owner_t request, xlen_t data);
+    xlen_t merged;
+    for (int b = 0; b < 8; b++) begin
+      merged[8*b+:8] = request.forward_lanes[b] ? request.forward_data[b] : data[8*b+:8];
+    end
+    return merged;
+  endfunction
+
   function automatic logic dies(tag_owner_t request, logic kill, lsq_id_t bound, logic flush_now);
     if (request.store) begin
       return request.atomic && flush_now;
@@ -62,6 +70,10 @@ module fv_lsu_tags
     flush = i_choice.flush;
     for (int l = 0; l < DC_LANES; l++) begin
       take[l] = i_choice.take[l] && lane_free[l];
+
+      // Hold the forwarded bytes at zero to keep the proof small
+      // The merge of forwarded bytes into a response is checked by the LSU tests.
+      owner[l] = '0;
       owner[l].store = i_choice.owner_store[l];
       owner[l].atomic = i_choice.owner_atomic[l];
       owner[l].half = i_choice.owner_half[l];
@@ -142,7 +154,9 @@ module fv_lsu_tags
             (owned[l].atomic == holder_r[resp[l].tag].atomic) &&
             (owned[l].half == holder_r[resp[l].tag].half) &&
             (owned[l].index == holder_r[resp[l].tag].id.index) &&
-            (owned[l].data == resp[l].data) && (owned[l].error == resp[l].error);
+            (owned[l].data == merged_data(holder_r[resp[l].tag], resp[l].data)) &&
+            (owned[l].write == (holder_r[resp[l].tag].fill | holder_r[resp[l].tag].forward_lanes)) &&
+            (owned[l].error == resp[l].error);
       end else begin
         response_ok = response_ok && !owned[l].valid;
       end
