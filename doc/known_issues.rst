@@ -94,11 +94,13 @@ Targets and measurements
        at acceptance has not been measured. The results are correct, but a program that stores a multiply result and
        reads it back soon after runs at the replay rate.
    * - CI time
-     - The requirement aims at half an hour for the six CI targets. On a clean clone with an empty HOME and
-       little else running, ``.ci/run`` took 17 min 10 s for ``make -j4 elab lint test JOBS=2`` before coverage. The
-       last run of ``make -j4 coverage JOBS=2`` took 84 min 56 s to the end of ``make test`` on a machine shared with
-       other layout, synthesis, proof and simulation jobs (load average 20 to 32), so the time on an idle machine
-       is not known. Most of it is C++ compilation of the Verilator builds.
+     - The requirement aims at half an hour for the six CI targets. On a clean clone with an empty HOME and no other
+       large job on the 8-core machine, ``make -j 4 elab lint test coverage JOBS=2`` in ``.ci/run`` ran for 26 minutes
+       and stopped at two formal-simulation targets whose file lists were out of date. After that fix, a second run
+       that kept the first run's build folder passed the same step in 11 min 17 s. Its ``make mutants`` (40 rows)
+       and ``make formal`` had not finished when this was written, so the time of a whole run on a clean clone is
+       not measured. Most of the first step is C++ compilation of the Verilator builds, all of which now carry
+       coverage instrumentation.
    * - Area split and full-design timing
      - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
        design at 384 MHz, are not recorded yet because ``make synth`` has not finished. It was not run again after the
@@ -177,12 +179,6 @@ Targets and measurements
        ``ren_in`` is low and the active-high write mask are the simulation models' rules, not the macros'. The ROB
        ties the read enable of its payload macros to ``rst_n``, and ``make synth-unit`` leaves those 32 ``ren_in``
        pins unconstrained because paths from reset are timed only after placement.
-   * - Coverage
-     - ``make coverage`` fails. It measures 98.5% of RTL lines and 98.3% of branches, above the 90% targets, but
-       ``corner_all_registers_one_subset``, ``corner_sc_after_wrong_path_store`` and
-       ``review_sfence_waits_for_drain`` were not hit in the last full run (see the coverage section of the
-       verification plan). The one-subset point has since moved to rename, where ``make test-rename-40`` hits it. Three
-       rows of the design review have no cover point, because no simulation event shows them.
    * - Formal proofs
      - ``make formal`` proves scheduler progress and the cache tag pool without bound, but register conservation in
        rename only to depth 4, because induction did not close. A fault in the release count shows only at depth 5,

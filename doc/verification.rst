@@ -838,12 +838,9 @@ register file and the layout units are checked by ``make synth`` and ``make pnr`
 Results
 ~~~~~~~
 
-The figures below come from one run of ``make -j4 coverage JOBS=2`` on a clean build folder, which passed all 83
-test targets and merged 265 data files. ``make coverage`` failed on that run, because three cover points were not
-hit. Before the run ended, the one-subset point was moved from ``fl_backend`` to ``fl_rename`` and the SC point was
-changed to follow the LR from its address generation. Neither change has had a full run yet. A rerun of
-``make test-rename-40`` alone hit the moved one-subset point on both seeds, and a rerun of
-``lsu_sc_wrong_path_store`` alone still did not hit the SC point.
+The figures below come from the run of ``make coverage`` inside ``.ci/run`` on a clean clone, which merged 298
+data files from every test target. It passed, with 37 of the 39 cover points hit and the other two reported as
+listed known misses.
 
 .. list-table:: Line and branch coverage (``make coverage``)
    :header-rows: 1
@@ -851,53 +848,50 @@ changed to follow the LR from its address generation. Neither change has had a f
    * - Unit
      - Lines
      - Branches
-   * - decode
-     - 448 of 449 (99.8%)
-     - 1141 of 1146 (99.6%)
-   * - steer
-     - 251 of 258 (97.3%)
-     - 662 of 682 (97.1%)
-   * - rename
-     - 353 of 353 (100%)
-     - 10391 of 10478 (99.2%)
-   * - recover
-     - 48 of 48 (100%)
-     - 356 of 356 (100%)
-   * - rob
-     - 386 of 395 (97.7%)
-     - 911 of 934 (97.5%)
    * - csr
      - 253 of 282 (89.7%)
      - 576 of 634 (90.9%)
-   * - sched
-     - 325 of 325 (100%)
-     - 4914 of 4914 (100%)
-   * - regfile
-     - 23 of 23 (100%)
-     - 377 of 384 (98.2%)
+   * - decode
+     - 449 of 450 (99.8%)
+     - 1145 of 1150 (99.6%)
    * - execute
-     - 395 of 399 (99.0%)
-     - 2659 of 2691 (98.8%)
+     - 419 of 423 (99.1%)
+     - 2728 of 2760 (98.8%)
+   * - lsu
+     - 1155 of 1159 (99.7%)
+     - 7834 of 8031 (97.5%)
    * - muldiv
      - 156 of 156 (100%)
      - 432 of 433 (99.8%)
-   * - lsu
-     - 945 of 949 (99.6%)
-     - 6515 of 6795 (95.9%)
+   * - recover
+     - 48 of 48 (100%)
+     - 356 of 356 (100%)
+   * - regfile
+     - 23 of 23 (100%)
+     - 377 of 384 (98.2%)
+   * - rename
+     - 377 of 377 (100%)
+     - 10507 of 10594 (99.2%)
+   * - rob
+     - 447 of 466 (95.9%)
+     - 1069 of 1188 (90.0%)
+   * - sched
+     - 341 of 341 (100%)
+     - 5070 of 5070 (100%)
+   * - steer
+     - 269 of 276 (97.5%)
+     - 710 of 730 (97.3%)
    * - all
-     - 3583 of 3637 (98.5%)
-     - 28934 of 29447 (98.3%)
+     - 3937 of 4001 (98.4%)
+     - 30804 of 31330 (98.3%)
 
-In that run 36 of the 39 cover points were hit. The three that were not are listed below.
+The CSR unit is the only unit below 90% of its own lines. The targets apply to all units together.
 
 .. list-table:: Cover points not hit (``make coverage``)
    :header-rows: 1
 
    * - Cover point
      - Reason
-   * - ``corner_all_registers_one_subset``
-     - ``one_subset.S`` writes every register, but steering is free to spread its writers over the subsets, and the
-       directed one-subset cases of ``test-steer`` and ``test-rename`` were not watched by the top-level point
    * - ``corner_sc_after_wrong_path_store``
      - not found yet. ``top-corner-sc`` and ``lsu_sc_wrong_path_store`` pass their own checks, so the point's
        definition or the tests' wrong-path store does not match.

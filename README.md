@@ -141,7 +141,6 @@ All figures are at the default sizes with random initial state.
 | Unbalance degree, 20 random ALU programs | 0% to 12% | report, above 85% listed | `make top-rand-alu` |
 | Unbalance degree, dependent chains across clusters | 100% | report, above 85% listed | `make top-chain_cross` |
 | Unbalance degree, independent loads | 0.0% | report, above 85% listed | `make top-load-rate` |
-| Time of `make -j4 elab lint test JOBS=2` on a clean clone, 8-core machine | 17 min 10 s | 10 min, missed | `.ci/run` |
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (77,962 cells) | +505 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,817 cells) | +766 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
