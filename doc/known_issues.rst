@@ -97,10 +97,10 @@ Targets and measurements
      - The requirement aims at half an hour for the six CI targets. On a clean clone with an empty HOME and no other
        large job on the 8-core machine, ``make -j 4 elab lint test coverage JOBS=2`` in ``.ci/run`` ran for 26 minutes
        and stopped at two formal-simulation targets whose file lists were out of date. After that fix, a second run
-       that kept the first run's build folder passed the same step in 11 min 17 s. Its ``make mutants`` (40 rows)
-       and ``make formal`` had not finished when this was written, so the time of a whole run on a clean clone is
-       not measured. Most of the first step is C++ compilation of the Verilator builds, all of which now carry
-       coverage instrumentation.
+       that kept the first run's build folder passed the same step in 11 min 17 s, then ``make mutants`` (40 rows) in
+       6 min 36 s and ``make formal`` in 6 min 39 s. A whole run on a clean clone is therefore expected near 40
+       minutes, above the half-hour aim, but it was not measured in one piece. Most of the first step is C++
+       compilation of the Verilator builds, all of which now carry coverage instrumentation.
    * - Area split and full-design timing
      - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
        design at 384 MHz, are not recorded yet because ``make synth`` has not finished. It was not run again after the
