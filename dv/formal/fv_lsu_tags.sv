@@ -47,19 +47,20 @@ module fv_lsu_tags
 
   // A load dies on a flush or on a kill bound at or before it. An AMO or SC dies only on a
   // flush, and a committed store never dies.
-  function automatic xlen_t merged_data(tag_owner_t request, xlen_t data);
-    xlen_t merged;
-    for (int b = 0; b < 8; b++) begin
-      merged[8*b+:8] = request.forward_lanes[b] ? request.forward_data[b] : data[8*b+:8];
-    end
-    return merged;
-  endfunction
-
   function automatic logic dies(tag_owner_t request, logic kill, lsq_id_t bound, logic flush_now);
     if (request.store) begin
       return request.atomic && flush_now;
     end
     return flush_now || (kill && !before_bound(request.id, bound));
+  endfunction
+
+  // Merge the forwarded bytes into a response, as the load sees it
+  function automatic xlen_t merged_data(tag_owner_t request, xlen_t data);
+    xlen_t merged;
+    for (int b = 0; b < DC_BYTES; b++) begin
+      merged[8*b+:8] = request.forward_lanes[b] ? request.forward_data[b] : data[8*b+:8];
+    end
+    return merged;
   endfunction
 
   // Drive the requests and the kills
