@@ -143,6 +143,14 @@ the rank names the source's own cluster, the drawn form picks the lane. A single
 its drawn form and free value. With drawn values alone, ``make top-load-rate`` sent 30% of its independent loads to
 one cluster, where they queued behind its one memory port.
 
+The ranking used in a cycle leaves out the micro-ops steered in the two cycles before it. The bias unit registers
+the slots steered in a cycle and adds them to the window counts in the next one, and the ranking is registered
+again after the loads are compared. The fitted cluster of a single source is computed for every rank and home
+subset along with the ranking and registered with it, so steering only looks it up. These registers keep the window
+counters, the load comparison and the fitting off the path from the decode queue's head through the cluster choice
+and the group cut. The lag is small against a window of 128, and the balance results in the README were measured
+with it.
+
 Steering exchanges the source fields when it swaps, so from then on src1 is the source read on the first-operand
 lanes and src2 the one read on the second-operand lanes, and ``swap`` tells execute to exchange the values back.
 

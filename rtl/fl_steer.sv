@@ -49,9 +49,11 @@ module fl_steer
   logic       [RENAME_WIDTH-1:0]                   draw_swap;
   cluster_t   [RENAME_WIDTH-1:0]                   draw_target;
   cluster_t   [NUM_CLUSTERS-1:0]                   load_rank;
+  cluster_t   [NUM_CLUSTERS-1:0][NUM_CLUSTERS-1:0] single_pick;
 
   // Per-slot lanes and choices
   logic       [RENAME_WIDTH-1:0]                   movable;
+  logic       [RENAME_WIDTH-1:0]                   drawn_swap;
   logic       [RENAME_WIDTH-1:0]                   pick_swap;
   logic       [RENAME_WIDTH-1:0]                   lane1_valid;
   areg_t      [RENAME_WIDTH-1:0]                   lane1_areg;
@@ -66,7 +68,6 @@ module fl_steer
   count_t                                          noadic_count;
   cluster_t   [RENAME_WIDTH-1:0]                   rank_target;
   cluster_t   [RENAME_WIDTH-1:0]                   single_subset;
-  cluster_t   [NUM_CLUSTERS-1:0]                   load_place;
   cluster_t   [RENAME_WIDTH-1:0]                   single_target;
   logic       [RENAME_WIDTH-1:0]                   single_swap;
   cluster_t   [RENAME_WIDTH-1:0]                   free_target;
@@ -115,7 +116,8 @@ module fl_steer
       .i_sched_occupancy(i_sched_occupancy),
       .o_swap           (draw_swap),
       .o_target         (draw_target),
-      .o_rank           (load_rank)
+      .o_rank           (load_rank),
+      .o_single_pick    (single_pick)
   );
 
   // Find single sources produced outside the group
@@ -161,32 +163,13 @@ module fl_steer
     end
   end
 
-  // Find each cluster's place in the load order
-  always_comb begin
-    load_place = '0;
-    for (int place = 0; place < NUM_CLUSTERS; place++) begin
-      load_place[load_rank[place]] = cluster_t'(place);
-    end
-  end
-
-  // Fit the ranked cluster to a single source. The one cluster that reads
-  // neither lane from the source's subset is replaced by the least loaded of
-  // the three legal ones.
+  // Look up the ranked cluster fitted to a single source's subset
   always_comb begin
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
       cluster_t home;
       cluster_t pick;
       home = single_subset[slot];
-      pick = rank_target[slot];
-      if (pick == (home ^ 2'b11)) begin
-        pick = home;
-        if (load_place[home^2'b01] < load_place[pick]) begin
-          pick = home ^ 2'b01;
-        end
-        if (load_place[home^2'b10] < load_place[pick]) begin
-          pick = home ^ 2'b10;
-        end
-      end
+      pick = single_pick[rank_position[slot][SLOT_W-1:1]][home];
       single_target[slot] = pick;
 
       // Put the source on the lane whose subset bit the cluster shares
@@ -198,12 +181,15 @@ module fl_steer
     end
   end
 
-  // Place sources on lanes
+  // Place sources on lanes by the drawn form. A single source from outside the
+  // group takes its cluster from single_target and not from its lanes, so the
+  // chains use the drawn form for every slot to keep the rank logic off them.
   always_comb begin
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
       movable[slot] = (i_head_uop[slot].form == FORM_ONE) || (i_head_uop[slot].form == FORM_COMMUTE);
-      pick_swap[slot] = single_outside[slot] ? single_swap[slot] : (draw_swap[slot] && movable[slot]);
-      if (pick_swap[slot]) begin
+      drawn_swap[slot] = draw_swap[slot] && movable[slot];
+      pick_swap[slot] = single_outside[slot] ? single_swap[slot] : drawn_swap[slot];
+      if (drawn_swap[slot]) begin
         lane1_valid[slot] = i_head_uop[slot].src2_valid;
         lane1_areg[slot]  = i_head_uop[slot].src2;
         lane1_dist[slot]  = i_head_uop[slot].src2_dist;
@@ -307,7 +293,19 @@ module fl_steer
       keep[slot] = run;
       run = run && !i_head_uop[slot].needs_ckpt;
     end
-    keep_count = count_t'($countones(keep));
+  end
+
+  // Count the kept slots. Keep is a run from slot 0, so each count bit is an OR
+  // of run ends and no adder tree is needed.
+  always_comb begin
+    logic [RENAME_WIDTH:0] run_end;
+    run_end = {1'b0, keep};
+    keep_count = '0;
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      if (run_end[slot] && !run_end[slot+1]) begin
+        keep_count = keep_count | count_t'(slot + 1);
+      end
+    end
   end
 
   // Count writers per cluster
@@ -464,6 +462,9 @@ module fl_steer
   assert property (@(posedge clk) disable iff (!rst_n)
     ((i_head_valid + 1'b1) & i_head_valid) == '0);
 
+  a_keep_count :
+  assert property (@(posedge clk) disable iff (!rst_n) keep_count == count_t'($countones(keep)));
+
   a_pop_bound :
   assert property (@(posedge clk) disable iff (!rst_n) o_pop_count <= head_count);
 
@@ -501,24 +502,26 @@ module fl_steer
   assert property (@(posedge clk) disable iff (!rst_n) i_flush |=> !o_group_valid);
 
   for (genvar slot = 0; slot < RENAME_WIDTH; slot++) begin : g_slot_check
-    logic lane1_in_group;
-    logic lane2_in_group;
-    assign lane1_in_group = (lane1_dist[slot] != '0) && (int'(lane1_dist[slot]) <= slot);
-    assign lane2_in_group = (lane2_dist[slot] != '0) && (int'(lane2_dist[slot]) <= slot);
+    uop_t steered;
+    logic src1_in_group;
+    logic src2_in_group;
+    assign steered = steered_uop[slot];
+    assign src1_in_group = (steered.src1_dist != '0) && (int'(steered.src1_dist) <= slot);
+    assign src2_in_group = (steered.src2_dist != '0) && (int'(steered.src2_dist) <= slot);
 
     a_lane1_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (keep[slot] && lane1_valid[slot]) |->
-        (slot_cluster[slot][1] == (lane1_in_group
-          ? slot_cluster[SLOT_W'(slot-int'(lane1_dist[slot]))][1]
-          : bit1_read[lane1_areg[slot]])));
+      (keep[slot] && steered.src1_valid) |->
+        (slot_cluster[slot][1] == (src1_in_group
+          ? slot_cluster[SLOT_W'(slot-int'(steered.src1_dist))][1]
+          : bit1_read[steered.src1])));
 
     a_lane2_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (keep[slot] && lane2_valid[slot]) |->
-        (slot_cluster[slot][0] == (lane2_in_group
-          ? slot_cluster[SLOT_W'(slot-int'(lane2_dist[slot]))][0]
-          : bit0_read[lane2_areg[slot]])));
+      (keep[slot] && steered.src2_valid) |->
+        (slot_cluster[slot][0] == (src2_in_group
+          ? slot_cluster[SLOT_W'(slot-int'(steered.src2_dist))][0]
+          : bit0_read[steered.src2])));
 
     a_single_legal :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,7 +10,8 @@ module fl_steer_bias
     input  logic     [NUM_CLUSTERS-1:0][SCHED_COUNT_W-1:0] i_sched_occupancy,
     output logic     [RENAME_WIDTH-1:0]                    o_swap,
     output cluster_t [RENAME_WIDTH-1:0]                    o_target,
-    output cluster_t [NUM_CLUSTERS-1:0]                    o_rank
+    output cluster_t [NUM_CLUSTERS-1:0]                    o_rank,
+    output cluster_t [NUM_CLUSTERS-1:0][NUM_CLUSTERS-1:0]  o_single_pick
 );
 
   localparam int WINDOW_W = $clog2(UNBALANCE_WINDOW);
@@ -34,11 +35,36 @@ module fl_steer_bias
     return next;
   endfunction
 
+  // Pick a cluster for a single source from one rank. A rank that names the one
+  // cluster reading neither lane from the home subset falls back to the least
+  // loaded cluster that can.
+  function automatic cluster_t fit_rank(cluster_t [NUM_CLUSTERS-1:0] rank, int place, cluster_t home);
+    cluster_t blocked;
+    blocked = home ^ 2'b11;
+    if (rank[place] != blocked) begin
+      return rank[place];
+    end else if (rank[0] != blocked) begin
+      return rank[0];
+    end
+    return rank[1];
+  endfunction
+
+  // Ranking after reset
+  function automatic cluster_t [NUM_CLUSTERS-1:0] reset_rank();
+    cluster_t [NUM_CLUSTERS-1:0] rank;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      rank[c] = cluster_t'(c);
+    end
+    return rank;
+  endfunction
+
   logic     [      LFSR_W-1:0]                     lfsr_r;
   logic     [    WINDOW_W-1:0]                     fill_r;
   logic     [    WINDOW_W-1:0]                     fill_nxt;
   logic     [NUM_CLUSTERS-1:0][WINDOW_COUNT_W-1:0] window_count_r;
   logic     [NUM_CLUSTERS-1:0][WINDOW_COUNT_W-1:0] window_count_nxt;
+  logic     [RENAME_WIDTH-1:0]                     taken_r;
+  cluster_t [RENAME_WIDTH-1:0]                     cluster_r;
   logic     [RENAME_WIDTH-1:0]                     past_end;
   logic                                            window_wrap;
   logic     [SLOT_COUNT_W-1:0]                     steer_count;
@@ -48,14 +74,18 @@ module fl_steer_bias
   logic     [NUM_CLUSTERS-1:0][  NUM_CLUSTERS-1:0] ahead;
   cluster_t [NUM_CLUSTERS-1:0]                     rank_nxt;
   cluster_t [NUM_CLUSTERS-1:0]                     rank_r;
+  cluster_t [NUM_CLUSTERS-1:0][NUM_CLUSTERS-1:0]   single_pick_nxt;
+  cluster_t [NUM_CLUSTERS-1:0][NUM_CLUSTERS-1:0]   single_pick_r;
   logic     [RENAME_WIDTH-1:0]                     swap_nxt;
   logic     [RENAME_WIDTH-1:0]                     swap_r;
   cluster_t [RENAME_WIDTH-1:0]                     target_nxt;
   cluster_t [RENAME_WIDTH-1:0]                     target_r;
 
-  // Split the steered slots at the window boundary
+  // Count the slots steered in the previous cycle. Registering them first keeps
+  // the window counters off the steering stage's own path, at the cost of one
+  // more cycle of lag in the ranking.
   always_comb begin
-    steer_count = SLOT_COUNT_W'($countones(i_steer_taken));
+    steer_count = SLOT_COUNT_W'($countones(taken_r));
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
       past_end[slot] = (LOAD_W'(fill_r) + LOAD_W'(slot)) >= LOAD_W'(UNBALANCE_WINDOW);
     end
@@ -69,7 +99,7 @@ module fl_steer_bias
       add_before[c] = '0;
       add_after[c]  = '0;
       for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-        if (i_steer_taken[slot] && i_steer_cluster[slot] == cluster_t'(c)) begin
+        if (taken_r[slot] && cluster_r[slot] == cluster_t'(c)) begin
           if (past_end[slot]) begin
             add_after[c] = add_after[c] + 1'b1;
           end else begin
@@ -108,6 +138,15 @@ module fl_steer_bias
     end
   end
 
+  // Fit each rank to each home subset of a single source
+  always_comb begin
+    for (int place = 0; place < NUM_CLUSTERS; place++) begin
+      for (int home = 0; home < NUM_CLUSTERS; home++) begin
+        single_pick_nxt[place][home] = fit_rank(rank_nxt, place, cluster_t'(home));
+      end
+    end
+  end
+
   // Draw swap and target per slot. Half the targets go to the least
   // loaded cluster and half are uniform, because a target that always
   // follows the ranking lags the counts and overshoots.
@@ -126,18 +165,26 @@ module fl_steer_bias
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lfsr_r <= LFSR_SEED;
+      taken_r <= '0;
+      cluster_r <= '0;
       fill_r <= '0;
       window_count_r <= '0;
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        rank_r[c] <= cluster_t'(c);
+      rank_r <= reset_rank();
+      for (int place = 0; place < NUM_CLUSTERS; place++) begin
+        for (int home = 0; home < NUM_CLUSTERS; home++) begin
+          single_pick_r[place][home] <= fit_rank(reset_rank(), place, cluster_t'(home));
+        end
       end
       swap_r   <= '0;
       target_r <= '0;
     end else begin
       lfsr_r <= lfsr_advance(lfsr_r);
+      taken_r <= i_steer_taken;
+      cluster_r <= i_steer_cluster;
       fill_r <= fill_nxt;
       window_count_r <= window_count_nxt;
       rank_r <= rank_nxt;
+      single_pick_r <= single_pick_nxt;
       swap_r <= swap_nxt;
       target_r <= target_nxt;
     end
@@ -146,6 +193,7 @@ module fl_steer_bias
   assign o_swap   = swap_r;
   assign o_target = target_r;
   assign o_rank   = rank_r;
+  assign o_single_pick = single_pick_r;
 
   // Assertions
   a_lfsr_alive :
