@@ -502,26 +502,24 @@ module fl_steer
   assert property (@(posedge clk) disable iff (!rst_n) i_flush |=> !o_group_valid);
 
   for (genvar slot = 0; slot < RENAME_WIDTH; slot++) begin : g_slot_check
-    uop_t steered;
     logic src1_in_group;
     logic src2_in_group;
-    assign steered = steered_uop[slot];
-    assign src1_in_group = (steered.src1_dist != '0) && (int'(steered.src1_dist) <= slot);
-    assign src2_in_group = (steered.src2_dist != '0) && (int'(steered.src2_dist) <= slot);
+    assign src1_in_group = (steered_uop[slot].src1_dist != '0) && (int'(steered_uop[slot].src1_dist) <= slot);
+    assign src2_in_group = (steered_uop[slot].src2_dist != '0) && (int'(steered_uop[slot].src2_dist) <= slot);
 
     a_lane1_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (keep[slot] && steered.src1_valid) |->
+      (keep[slot] && steered_uop[slot].src1_valid) |->
         (slot_cluster[slot][1] == (src1_in_group
-          ? slot_cluster[SLOT_W'(slot-int'(steered.src1_dist))][1]
-          : bit1_read[steered.src1])));
+          ? slot_cluster[SLOT_W'(slot-int'(steered_uop[slot].src1_dist))][1]
+          : bit1_read[steered_uop[slot].src1])));
 
     a_lane2_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (keep[slot] && steered.src2_valid) |->
+      (keep[slot] && steered_uop[slot].src2_valid) |->
         (slot_cluster[slot][0] == (src2_in_group
-          ? slot_cluster[SLOT_W'(slot-int'(steered.src2_dist))][0]
-          : bit0_read[steered.src2])));
+          ? slot_cluster[SLOT_W'(slot-int'(steered_uop[slot].src2_dist))][0]
+          : bit0_read[steered_uop[slot].src2])));
 
     a_single_legal :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -11,7 +11,7 @@ module fl_steer_bias
     output logic     [RENAME_WIDTH-1:0]                    o_swap,
     output cluster_t [RENAME_WIDTH-1:0]                    o_target,
     output cluster_t [NUM_CLUSTERS-1:0]                    o_rank,
-    output cluster_t [NUM_CLUSTERS-1:0][NUM_CLUSTERS-1:0]  o_single_pick
+    output cluster_t [NUM_CLUSTERS-1:0][ NUM_CLUSTERS-1:0] o_single_pick
 );
 
   localparam int WINDOW_W = $clog2(UNBALANCE_WINDOW);
@@ -38,7 +38,8 @@ module fl_steer_bias
   // Pick a cluster for a single source from one rank. A rank that names the one
   // cluster reading neither lane from the home subset falls back to the least
   // loaded cluster that can.
-  function automatic cluster_t fit_rank(cluster_t [NUM_CLUSTERS-1:0] rank, int place, cluster_t home);
+  function automatic cluster_t fit_rank(cluster_t [NUM_CLUSTERS-1:0] rank, int place,
+                                        cluster_t home);
     cluster_t blocked;
     blocked = home ^ 2'b11;
     if (rank[place] != blocked) begin
@@ -74,8 +75,8 @@ module fl_steer_bias
   logic     [NUM_CLUSTERS-1:0][  NUM_CLUSTERS-1:0] ahead;
   cluster_t [NUM_CLUSTERS-1:0]                     rank_nxt;
   cluster_t [NUM_CLUSTERS-1:0]                     rank_r;
-  cluster_t [NUM_CLUSTERS-1:0][NUM_CLUSTERS-1:0]   single_pick_nxt;
-  cluster_t [NUM_CLUSTERS-1:0][NUM_CLUSTERS-1:0]   single_pick_r;
+  cluster_t [NUM_CLUSTERS-1:0][  NUM_CLUSTERS-1:0] single_pick_nxt;
+  cluster_t [NUM_CLUSTERS-1:0][  NUM_CLUSTERS-1:0] single_pick_r;
   logic     [RENAME_WIDTH-1:0]                     swap_nxt;
   logic     [RENAME_WIDTH-1:0]                     swap_r;
   cluster_t [RENAME_WIDTH-1:0]                     target_nxt;
@@ -190,9 +191,9 @@ module fl_steer_bias
     end
   end
 
-  assign o_swap   = swap_r;
+  assign o_swap = swap_r;
   assign o_target = target_r;
-  assign o_rank   = rank_r;
+  assign o_rank = rank_r;
   assign o_single_pick = single_pick_r;
 
   // Assertions
