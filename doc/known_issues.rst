@@ -61,7 +61,7 @@ Targets and measurements
        chains from one base register or multiply chains ahead of a serializing instruction. ``br_jalr`` loops over a
        short body of jumps through a table whose address and index registers each allow only their read pair.
    * - Load rate at the top level
-     - ``make top-load-rate`` measures 2.50 committed loads per cycle on independent all-hit loads, against the
+     - ``make top-load-rate`` measures 2.87 committed loads per cycle on independent all-hit loads, against the
        plan's 4. The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename
        to reuse, a load needs at least 15 cycles (one in rename, two from dispatch to issue, four to the cache, five
        to completion, two to the commit record and one until rename sees the entry free), so the LQ allows at most
@@ -71,12 +71,12 @@ Targets and measurements
        registers. About 10% of the loads (1261 of 12800) were rejected for a bank conflict. The LSU sends a rejected
        load again only on a lane that no memory pipe uses, so it waits until the pipes run dry, and every younger
        load waits behind it to commit. Rename now places the leading part of a group when the LQ or SQ lacks room
-       for all of it, so no entry stands free while a load waits in rename, and the same run measures 2.50. The drop
-       has not been traced. The rejected load that waits for an idle lane is not
-       changed by partial placement. Steering single sources by load rank spreads these loads evenly over the
-       clusters (unbalance 0%), so the memory issue ports and the split over clusters are not the limit. Note that
-       the figure counts cycles from the program's first commit, pipeline fill included, so a back end with no stall
-       at all would still report slightly less than 4.00.
+       for all of it, so no entry stands free while a load waits in rename. That run measured 2.50, and the drop from
+       2.56 has not been traced. The rejected load that waits for an idle lane is not changed by partial placement.
+       Steering single sources by load rank spreads these loads over the clusters (unbalance 7.8%, 2,928 to 3,607
+       loads per cluster), so the memory issue ports and the split over clusters are not the limit. Note that the
+       figure counts cycles from the program's first commit, pipeline fill included, so a back end with no stall at
+       all would still report slightly less than 4.00.
    * - Replays behind stores with late data
      - ``make top-lsu-forward`` measures 1,218 replay redirects for the 2,476 instructions of ``mem_sizes`` with an
        all-hit cache, and 0.05 instructions per cycle. A store sends its address together with its data, and loads do
@@ -105,11 +105,6 @@ Targets and measurements
        checks compare eight footprints with all 64 entries in one cycle and each also reads the entry at four dynamic
        indices, which is where most of its gates are expected. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``)
        meets timing.
-   * - Steering timing
-     - ``make synth-steer`` (27,732 cells) reports -596 ps at 384 MHz on the slow corner before placement. The
-       failing paths run from the decode queue's head through the cluster choice and the group cut to the bias
-       unit's window counters and to ``o_pop_count``. The same run gave -590 ps before partial group placement, and
-       no path from the new ``i_group_placed`` input is among the failing ones.
    * - Store queue timing
      - With the one-store drain, ``make synth-unit UNIT=fl_sq`` gave 263,512 cells and +967 ps. With the current
        four-wide drain the same run did not finish within 50 minutes on the loaded machine (most of it in technology

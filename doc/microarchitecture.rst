@@ -148,7 +148,7 @@ the slots steered in a cycle and adds them to the window counts in the next one,
 again after the loads are compared. The fitted cluster of a single source is computed for every rank and home
 subset along with the ranking and registered with it, so steering only looks it up. These registers keep the window
 counters, the load comparison and the fitting off the path from the decode queue's head through the cluster choice
-and the group cut. The lag is small against a window of 128, and the balance results in the README were measured
+and the group cut. The lag is small against a window of 128, and the balance figures in the README were measured
 with it.
 
 Steering exchanges the source fields when it swaps, so from then on src1 is the source read on the first-operand

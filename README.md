@@ -131,13 +131,13 @@ All figures are at the default sizes with random initial state.
 | Committed IPC, unrolled kernel of independent one-source and no-source ALU operations, all-hit cache | 7.73 | at least 5.0 | `make top-ipc` |
 | Mispredict resolution to rename able to take a group with the restored map and free lists | 2 cycles | at most 2 | `make top-mispredict` |
 | Mispredict resolution to the first correct-path micro-op in rename, front end answering next cycle | 4 cycles | at most 2, missed | `make top-mispredict` |
-| Committed loads per cycle, independent all-hit loads, whole back end | 2.50 | 4, missed | `make top-load-rate` |
+| Committed loads per cycle, independent all-hit loads, whole back end | 2.87 | 4, missed | `make top-load-rate` |
 | Loads per cycle, independent all-hit loads, load-store unit alone | 4.00 | 4 | `make test-lsu` (`lsu_load_stream`) |
 | Unbalance degree, 3/4 `addi` from one register and 1/4 `lui` | 0.0% | report, above 85% listed | `make top-unbalance` |
 | Unbalance degree, IPC kernel | 17.8% | report, above 85% listed | `make top-ipc` |
-| Unbalance degree, 20 random ALU programs | 0% to 12% | report, above 85% listed | `make top-rand-alu` |
+| Unbalance degree, 20 random ALU programs | 0% to 16% | report, above 85% listed | `make top-rand-alu` |
 | Unbalance degree, dependent chains across clusters | 100% | report, above 85% listed | `make top-chain_cross` |
-| Unbalance degree, independent loads | 0.0% | report, above 85% listed | `make top-load-rate` |
+| Unbalance degree, independent loads | 7.8% | report, above 85% listed | `make top-load-rate` |
 | Time of `make -j4 elab lint test JOBS=2` on a clean clone, 8-core machine | 17 min 10 s | 10 min, missed | `.ci/run` |
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (77,962 cells) | +505 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,817 cells) | +766 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
@@ -149,6 +149,7 @@ All figures are at the default sizes with random initial state.
 | Same, ROB payload banks alone (20,081 cells, 32 of them RAM macros) | +1144 ps | no negative slack | `make synth-unit UNIT=fl_rob_payload` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (13,839 cells) | +783 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
+| Same, steering (29,093 cells) | +51 ps | no negative slack | `make synth-steer` |
 | Cells of rename's layout units: map table `fl_map_table` | 23,237 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, busy table `fl_busy_table` | 17,991 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, group control and dispatch register `fl_rename_group` | 14,398 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
