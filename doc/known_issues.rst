@@ -124,11 +124,6 @@ Targets and measurements
        and the data array must be split or placed in macros, before the LQ can be laid out. Timed at the slow corner
        by the timing step of the same target, the whole LQ has a worst setup slack of +37.9 ps at 384 MHz, on the
        path from a pipe update through a store check's mark to ``o_sent_replay``. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``) meets timing.
-   * - Steering timing
-     - ``make synth-steer`` (27,732 cells) reports -596 ps at 384 MHz on the slow corner before placement. The
-       failing paths run from the decode queue's head through the cluster choice and the group cut to the bias
-       unit's window counters and to ``o_pop_count``. The same run gave -590 ps before partial group placement, and
-       no path from the new ``i_group_placed`` input is among the failing ones.
    * - Store queue timing and the whole LSU
      - ``make synth-unit UNIT=fl_sq`` finishes in 23 minutes on the loaded machine with two threads: 303,767 cells
        with the four-wide drain and +54.7 ps at 384 MHz on the slow corner before placement, on the path from the
