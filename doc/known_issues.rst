@@ -72,8 +72,9 @@ Targets and measurements
        chains from one base register or multiply chains ahead of a serializing instruction. ``br_jalr`` loops over a
        short body of jumps through a table whose address and index registers each allow only their read pair.
    * - Load rate at the top level
-     - ``make top-load-rate`` measures 2.89 committed loads per cycle on independent all-hit loads, against the
-       plan's 4. With the oldest rejected load sent ahead of younger pipe loads and whole groups placed in rename,
+     - ``make top-load-rate`` measures 2.82 committed loads per cycle on independent all-hit loads, against the
+       plan's 4, with the bias counts of steering registered one cycle later. Before that change it measured 2.89.
+       With the oldest rejected load sent ahead of younger pipe loads and whole groups placed in rename,
        the same run measured 3.08, and with partial placement alone 2.50, so partial placement costs load rate in
        this kernel. Why has not been traced. One candidate is that the rest of a partly placed group is offered
        alone in the next cycle rather than with younger micro-ops. The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename
@@ -83,7 +84,7 @@ Targets and measurements
        requests in the 3.08 run) still hold their entries longer, and every younger load waits behind them to commit,
        although the oldest rejected load now takes a lane ahead of younger pipe loads. Rename places the leading
        part of a group when the LQ lacks room for all of it. Steering single sources by load
-       rank spreads these loads evenly over the clusters (unbalance 0%), so the memory issue ports and the split
+       rank spreads these loads evenly over the clusters (unbalance 5.8%), so the memory issue ports and the split
        over clusters are not the limit. Note that the figure counts cycles from the program's first commit,
        pipeline fill included, so a back end with no stall at all would still report slightly less than 4.00.
    * - Replays behind stores with late data
