@@ -24,11 +24,17 @@ endif
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -j $(JOBS) -Irtl --coverage-line --coverage-user
 
-# Each run writes its own coverage file under a random name, because runs of
-# one binary go side by side
-COVERAGE_DATA = $(BUILD)/coverage/data
+# Each make invocation keeps its coverage files in a folder of its own, so
+# that make coverage merges only the runs it started. Sub-makes inherit the
+# folder. Each run writes its own file under a random name, because runs of
+# one binary go side by side.
+ifndef COVERAGE_RUN
+COVERAGE_RUN := $(shell date +%Y%m%d-%H%M%S)-$(shell echo $$PPID)
+endif
+export COVERAGE_RUN
+COVERAGE_DATA = $(BUILD)/coverage/data/$(COVERAGE_RUN)
 SIM_RUN_FLAGS = +verilator+rand+reset+2 \
-	+verilator+coverage+file+$$(mktemp -u $(COVERAGE_DATA)/run-XXXXXXXXXX.dat)
+	+verilator+coverage+file+$$(mkdir -p $(COVERAGE_DATA) && mktemp -u $(COVERAGE_DATA)/run-XXXXXXXXXX.dat)
 
 # C++ optimization and loop unrolling of each kind of build. Unit testbenches
 # run short programs, so their C++ is lightly optimized and loops of more than

@@ -26,8 +26,7 @@ Make targets
      - Yosys reads the whole design and checks for latches outside the register file, loops, and undriven or
        multiply driven nets
    * - ``make coverage``
-     - ``make test`` from empty coverage data, then the merged line, branch and cover-point figures against their
-       targets
+     - ``make test``, then the merged line, branch and cover-point figures of its runs against their targets
    * - ``make mutants``
      - the planted faults of ``dv/mutants/mutants.tsv``, each on a copy of the tree against its test
    * - ``make formal``
@@ -667,9 +666,10 @@ Coverage
 --------
 
 Every Verilator build of ``make test`` is compiled with ``--coverage-line`` and ``--coverage-user``, so each run
-counts the lines, branches and cover points that it reaches and writes its own data file into
-``build/coverage/data``. ``make coverage`` empties that folder, runs ``make test``, merges the files with
-``verilator_coverage`` and judges the result with ``dv/coverage/coverage_report.py``. No separate coverage build or
+counts the lines, branches and cover points that it reaches and writes its own data file. The files of one make
+command go into a folder of their own under ``build/coverage/data``, so stale data never enters a merge.
+``make coverage`` runs ``make test``, merges the files of its own folder with ``verilator_coverage``, judges the
+result with ``dv/coverage/coverage_report.py`` and then removes the folders of earlier commands. No separate coverage build or
 rerun is needed, and the tests run exactly as in ``make test``. The formal wrappers' random runs keep their data in
 ``build/coverage/formal``, outside the figures.
 

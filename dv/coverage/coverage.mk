@@ -10,19 +10,12 @@ COVERAGE_LINE_TARGET := 90
 COVERAGE_BRANCH_TARGET := 90
 VERILATOR_COVERAGE ?= verilator_coverage
 
-# Start make coverage from empty data, so that its figures count only the
-# tests of the same run
-ifneq ($(filter coverage,$(MAKECMDGOALS)),)
-$(shell rm -rf $(COVERAGE_DATA))
-endif
-$(shell mkdir -p $(COVERAGE_DATA) $(COVERAGE_OUT)/formal)
-
 # Keep the formal wrappers' random runs out of the figures
 formal-sim-%: COVERAGE_DATA = $(COVERAGE_OUT)/formal
 
 coverage: test
-	@echo "coverage: merging $$(ls $(COVERAGE_DATA) | wc -l) data files"
 	@ls $(COVERAGE_DATA)/*.dat > /dev/null 2>&1 || { echo "coverage: no data in $(COVERAGE_DATA)"; exit 1; }
+	@echo "coverage: merging $$(ls $(COVERAGE_DATA) | wc -l) data files of this run"
 	$(VERILATOR_COVERAGE) --write $(COVERAGE_OUT)/merged.dat $(COVERAGE_DATA)/*.dat
 	$(VERILATOR_COVERAGE) --write-info $(COVERAGE_OUT)/merged.info $(COVERAGE_OUT)/merged.dat
 	@rm -rf $(COVERAGE_OUT)/annotated
@@ -32,3 +25,5 @@ coverage: test
 		--data $(COVERAGE_OUT)/merged.dat --exclusions $(COVER_DIR)/exclusions.tsv \
 		--line-target $(COVERAGE_LINE_TARGET) --branch-target $(COVERAGE_BRANCH_TARGET) \
 		--known $(COVER_DIR)/known_misses.tsv --report $(COVERAGE_OUT)/report.txt $(COVER_TOP_SOURCES)
+# Drop the data of earlier runs, which no later merge reads
+	@find $(COVERAGE_OUT)/data -mindepth 1 -maxdepth 1 ! -name $(COVERAGE_RUN) -exec rm -rf {} +
