@@ -2,6 +2,8 @@
 
 `timescale 1ns / 10ps
 
+`include "dv/gate/fl_gate_reset_check.sv"
+
 module tb_gate_reset_backend;
   import fl_pkg::*;
 
@@ -10,32 +12,30 @@ module tb_gate_reset_backend;
   localparam int WRITE_PORTS = NUM_CLUSTERS * RESULTS_PER_CLUSTER;
   localparam int CONTROL_BITS = 3 + $bits(redirect_kind_e) + 2 * DC_LANES + COMMIT_WIDTH + WRITE_PORTS;
 
-  logic                                      clk;
-  logic                                      rst_n;
-  logic                                      bundle_valid;
-  logic                                      bundle_ready;
-  fetch_slot_t    [       FETCH_WIDTH-1:0]   bundle_slot;
-  logic                                      redirect_valid;
-  xlen_t                                     redirect_pc;
-  redirect_kind_e                            redirect_kind;
-  logic           [          DC_LANES-1:0]   dc_req_valid;
-  logic           [          DC_LANES-1:0]   dc_req_ready;
-  dc_req_t        [          DC_LANES-1:0]   dc_req;
-  logic           [          DC_LANES-1:0]   dc_resp_valid;
-  dc_resp_t       [          DC_LANES-1:0]   dc_resp;
-  logic           [          DC_LANES-1:0]   tlb_req_valid;
-  tlb_req_t       [          DC_LANES-1:0]   tlb_req;
-  tlb_resp_t      [          DC_LANES-1:0]   tlb_resp;
-  tlb_flush_t                                tlb_flush;
-  irq_t                                      irq;
-  trace_commit_t  [      COMMIT_WIDTH-1:0]   trace_commit;
-  trace_write_t   [       WRITE_PORTS-1:0]   trace_write;
+  logic                              clk;
+  logic                              rst_n;
+  logic                              bundle_valid;
+  logic                              bundle_ready;
+  fetch_slot_t    [ FETCH_WIDTH-1:0] bundle_slot;
+  logic                              redirect_valid;
+  xlen_t                             redirect_pc;
+  redirect_kind_e                    redirect_kind;
+  logic           [    DC_LANES-1:0] dc_req_valid;
+  logic           [    DC_LANES-1:0] dc_req_ready;
+  dc_req_t        [    DC_LANES-1:0] dc_req;
+  logic           [    DC_LANES-1:0] dc_resp_valid;
+  dc_resp_t       [    DC_LANES-1:0] dc_resp;
+  logic           [    DC_LANES-1:0] tlb_req_valid;
+  tlb_req_t       [    DC_LANES-1:0] tlb_req;
+  tlb_resp_t      [    DC_LANES-1:0] tlb_resp;
+  tlb_flush_t                        tlb_flush;
+  irq_t                              irq;
+  trace_commit_t  [COMMIT_WIDTH-1:0] trace_commit;
+  trace_write_t   [ WRITE_PORTS-1:0] trace_write;
 
-  logic           [      COMMIT_WIDTH-1:0]   commit_valid;
-  logic           [       WRITE_PORTS-1:0]   write_valid;
-  logic           [      CONTROL_BITS-1:0]   control;
-  int                                        unknown_at_start;
-  int                                        failures;
+  logic           [COMMIT_WIDTH-1:0] commit_valid;
+  logic           [ WRITE_PORTS-1:0] write_valid;
+  logic           [CONTROL_BITS-1:0] control;
 
   fl_backend dut (
       .clk             (clk),
@@ -77,14 +77,8 @@ module tb_gate_reset_backend;
     write_valid
   };
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
-
+  // Hold every input idle
   initial begin
-    failures = 0;
-
-    // Hold every input idle and the reset asserted
-    rst_n = 1'b0;
     bundle_valid = 1'b0;
     bundle_slot = '0;
     dc_req_ready = '1;
@@ -92,39 +86,18 @@ module tb_gate_reset_backend;
     dc_resp = '0;
     tlb_resp = '0;
     irq = '0;
-
-    // Count the unknown control bits before the first edge
-    #0.5;
-    unknown_at_start = 0;
-    for (int i = 0; i < CONTROL_BITS; i++) begin
-      if (control[i] !== 1'b0 && control[i] !== 1'b1) unknown_at_start++;
-    end
-    $display("gate-reset: fl_backend starts with %0d of %0d control bits unknown",
-             unknown_at_start, CONTROL_BITS);
-
-    // Release the reset between edges
-    repeat (RESET_CYCLES) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    $display("gate-reset: reset released after %0d cycles", RESET_CYCLES);
-
-    // Check every control bit in each idle cycle after reset
-    repeat (IDLE_CYCLES) begin
-      @(negedge clk);
-      if ((^control) === 1'bx) begin
-        failures++;
-        $display("gate-reset: control outputs unknown at %0t: %b", $time, control);
-      end
-    end
-
-    if (failures != 0) begin
-      $display("gate-reset: FAIL: fl_backend left reset with unknown control outputs in %0d cycles",
-               failures);
-      $fatal(1);
-    end
-    $display("gate-reset: PASS: fl_backend control outputs known in %0d cycles after reset",
-             IDLE_CYCLES);
-    $finish;
   end
+
+  // Drive clock and reset, then check the control outputs
+  fl_gate_reset_check #(
+      .UNIT        ("fl_backend"),
+      .CONTROL_BITS(CONTROL_BITS),
+      .RESET_CYCLES(RESET_CYCLES),
+      .IDLE_CYCLES (IDLE_CYCLES)
+  ) u_check (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .i_control(control)
+  );
 
 endmodule

@@ -2,6 +2,8 @@
 
 `timescale 1ns / 10ps
 
+`include "dv/gate/fl_gate_reset_check.sv"
+
 module tb_gate_reset_csr;
   import fl_pkg::*;
 
@@ -38,8 +40,6 @@ module tb_gate_reset_csr;
   logic                                flush;
 
   logic             [            15:0] control;
-  int                                  unknown_at_start;
-  int                                  failures;
 
   fl_csr dut (
       .clk             (clk),
@@ -87,14 +87,8 @@ module tb_gate_reset_csr;
     tlb_flush.valid
   };
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
-
+  // Hold every input idle
   initial begin
-    failures = 0;
-
-    // Hold every input idle and the reset asserted
-    rst_n = 1'b0;
     csr_req = '0;
     csr_write = '0;
     commit_csr = 1'b0;
@@ -109,39 +103,18 @@ module tb_gate_reset_csr;
     trap_tval = '0;
     irq = '0;
     flush = 1'b0;
-
-    // Count the unknown control bits before the first edge
-    #0.5;
-    unknown_at_start = 0;
-    for (int i = 0; i < $bits(control); i++) begin
-      if (control[i] !== 1'b0 && control[i] !== 1'b1) unknown_at_start++;
-    end
-    $display("gate-reset: fl_csr starts with %0d of %0d control bits unknown", unknown_at_start,
-             $bits(control));
-
-    // Release the reset between edges
-    repeat (RESET_CYCLES) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    $display("gate-reset: reset released after %0d cycles", RESET_CYCLES);
-
-    // Check every control bit in each idle cycle after reset
-    repeat (IDLE_CYCLES) begin
-      @(negedge clk);
-      if ((^control) === 1'bx) begin
-        failures++;
-        $display("gate-reset: control outputs unknown at %0t: %b", $time, control);
-      end
-    end
-
-    if (failures != 0) begin
-      $display("gate-reset: FAIL: fl_csr left reset with unknown control outputs in %0d cycles",
-               failures);
-      $fatal(1);
-    end
-    $display("gate-reset: PASS: fl_csr control outputs known in %0d cycles after reset",
-             IDLE_CYCLES);
-    $finish;
   end
+
+  // Drive clock and reset, then check the control outputs
+  fl_gate_reset_check #(
+      .UNIT        ("fl_csr"),
+      .CONTROL_BITS($bits(control)),
+      .RESET_CYCLES(RESET_CYCLES),
+      .IDLE_CYCLES (IDLE_CYCLES)
+  ) u_check (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .i_control(control)
+  );
 
 endmodule
