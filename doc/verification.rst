@@ -26,8 +26,7 @@ Make targets
      - Yosys reads the whole design and checks for latches outside the register file, loops, and undriven or
        multiply driven nets
    * - ``make coverage``
-     - ``make test`` from empty coverage data, then the merged line, branch and cover-point figures against their
-       targets
+     - ``make test``, then the merged line, branch and cover-point figures of its runs against their targets
    * - ``make mutants``
      - the planted faults of ``dv/mutants/mutants.tsv``, each on a copy of the tree against its test
    * - ``make formal``
@@ -667,9 +666,10 @@ Coverage
 --------
 
 Every Verilator build of ``make test`` is compiled with ``--coverage-line`` and ``--coverage-user``, so each run
-counts the lines, branches and cover points that it reaches and writes its own data file into
-``build/coverage/data``. ``make coverage`` empties that folder, runs ``make test``, merges the files with
-``verilator_coverage`` and judges the result with ``dv/coverage/coverage_report.py``. No separate coverage build or
+counts the lines, branches and cover points that it reaches and writes its own data file. The files of one make
+command go into a folder of their own under ``build/coverage/data``, so stale data never enters a merge.
+``make coverage`` runs ``make test``, merges the files of its own folder with ``verilator_coverage``, judges the
+result with ``dv/coverage/coverage_report.py`` and then removes the folders of earlier commands. No separate coverage build or
 rerun is needed, and the tests run exactly as in ``make test``. The formal wrappers' random runs keep their data in
 ``build/coverage/formal``, outside the figures.
 
@@ -902,19 +902,17 @@ The CSR unit is the only unit below 90% of its own lines. The targets apply to a
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the packages, then runs ``make -j4 elab lint test coverage JOBS=2`` on an 8-core machine and
-``make mutants`` after it. Make runs four targets at a time and each Verilator build compiles on two threads, so
-every core is busy. Because ``make test`` writes the coverage data as it runs, ``make coverage`` adds only the merge
-and the report. The builds are made cheaper as follows. Every build takes its flags from one place, the
-``verilate`` function of the ``Makefile``, which selects one of four kinds (unit, unrolled, top and sweep). Each
-top-level test waits only for the build it runs on, so the default build's long tests start while the five sweep
-builds still compile. The default top-level build, the LSU tests and the rename tests start first, and the
-top-level tests come ahead of the unit tests. The LSU runs go two at a time, as the top-level runs do.
+``.ci/run`` installs the packages, then runs ``make -j N elab lint test coverage JOBS=2`` with one make job per
+core, ``make mutants`` and ``make -j 2 formal``. The proofs run last and two at a time, so that their wall-clock
+time limits hold on any machine. Because ``make test`` writes the coverage data as it runs, ``make coverage`` adds
+only the merge and the report.
 
-The last measured run of ``make -j4 coverage JOBS=2`` (``make test`` and the merge) took 84 min 56 s to the end of
-``make test``, from a clean build folder with an empty compiler cache. Other jobs shared the 8-core machine the whole
-time (layout, synthesis and proof runs and the simulations of other work trees), with a load average between 20 and
-32, so the figure does not show what an idle machine takes. That run had the single set of flags and the per-build
-waits but not yet the order of the top-level tests or the LSU runs side by side, and its top-level tests started
-only after about 65 minutes, once the unit tests and every sweep build had taken the four job slots. ``make elab``,
-``make lint``, ``make formal`` and ``make mutants`` were not part of it.
+Every Verilator build takes its flags from one place, the ``verilate`` function of the ``Makefile``, which selects
+one of four kinds (unit, unrolled, top and sweep) for the loop unrolling and the C++ optimization. Verilator writes
+one C++ file per part of the model, and the function compiles these files with a make that joins the job server of
+the calling make. The compilers of all builds therefore share its job slots, the largest build (the default
+top-level build) is spread over every free core, and the number of compilers in memory never exceeds the slot
+count. A make without ``-j`` compiles each build with ``JOBS`` jobs. Each top-level test waits only for the build
+it runs on, so the long tests of the default build start while the five sweep builds still compile. The default
+top-level build, the LSU tests and the rename tests start first, and the top-level tests come ahead of the unit
+tests. Every test runs ``JOBS`` simulations side by side. The measured CI time is given in the known issues.
