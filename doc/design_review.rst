@@ -122,7 +122,7 @@ A second review of the plan raised the cases below, also by hand.
 A third review covered the PC table with AUIPC checkpoints, partial group placement for the LQ and SQ, the split of
 the ROB with its payload in RAM macros, and the load-store ordering chapter. Its fixes are open until the plan takes
 them, and the last column names the test that would catch each case. The fix column below was then checked against
-the RTL, which already handled three of the four cases.
+the RTL, which already handled three of the four cases, and the fourth was fixed afterwards.
 
 .. list-table::
    :header-rows: 1
@@ -139,11 +139,13 @@ the RTL, which already handled three of the four cases.
        store, and the store drains with the AMO operand. A group cut between the two parts (the data part in slot
        7) reaches the same state without partial placement.
      - critical
-     - Fixed for partial placement. Rename places a data part only while the SQ has room for the entry that its
-       address part takes next, so the data part never names an older store's entry. Open for the group cut. The
-       address part can still wait in R for other resources while its data part executes, and the SQ asserts
-       that a data part writes only an allocated entry.
-     - The SQ assertion, in every LSU and top-level run. No directed case yet (see the known issues).
+     - Fixed. Rename places a data part only while the SQ has room for the entry that its address part takes
+       next, so the data part never names an older store's entry. Steering never cuts a group between the two
+       parts, so they are always placed in the same cycle, and the address part never waits in R while its data
+       part executes.
+     - ``make test-steer`` with a data part in the last slot and address parts that would be the fifth micro-op
+       of a cluster. Steering and rename assert that a data part never leaves its address part's group, and the
+       SQ asserts that a data part writes only an allocated AMO or SC entry, in every LSU and top-level run.
    * - ``NUM_CHECKPOINTS`` is 2. An AUIPC takes checkpoint 0 and a later branch takes checkpoint 1, whose saved
        mask is {0}. Both execute in cycle t on two clusters, the AUIPC as correctly predicted and the branch as a
        mispredict. In t+1 the AUIPC clear frees checkpoint 0, and at the end of the same cycle the live mask is

@@ -35,13 +35,6 @@ Tests expected to fail or not written
      - No run of ``make test`` hits them. ``make coverage`` lists them in ``dv/coverage/known_misses.tsv`` with their
        reasons, reports them and does not fail on them. Whether the tests miss the cases or the points read the
        wrong ports has not been found.
-   * - AMO or SC data part ahead of its SQ entry
-     - Steering can cut a group between the data part and the address part of an AMO or SC. Rename places the data
-       part only while the SQ has room for the entry that the address part takes next, so the data part never writes
-       an older store's entry. If the address part then waits in R for other resources until the data part has
-       executed, the data part writes an entry that is not allocated yet, and the allocation clears the entry's
-       pending data part, so the data part would never complete. The SQ asserts that a data part writes only an
-       allocated entry, and no run of ``make test`` has fired it, but no directed test builds the case.
 
 Targets and measurements
 ------------------------

@@ -155,7 +155,11 @@ Steering exchanges the source fields when it swaps, so from then on src1 is the 
 lanes and src2 the one read on the second-operand lanes, and ``swap`` tells execute to exchange the values back.
 
 A group ends after the first micro-op that needs a checkpoint (every branch, jump and AUIPC) and before a micro-op
-that would be the fifth in the group for one cluster, so a scheduler takes at most four writes per cycle.
+that would be the fifth in the group for one cluster, so a scheduler takes at most four writes per cycle. It also
+ends before the data part of an AMO or SC when the address part cannot follow in the same group, because the data
+part is in the last slot or the address part would be the fifth micro-op of its cluster. The data part writes the
+SQ entry that its address part allocates. Renamed alone, it could execute while the address part waits in R, write
+an entry that is not allocated yet, and lose its data when the allocation clears the entry.
 
 Rename and free lists
 ---------------------
@@ -200,12 +204,12 @@ exceed the scheduler depth. It also waits until a checkpoint is free when it end
 
 The LQ and SQ can take a group in part. Rename compares the rank of every load and store in the group with the LSU's
 registered free counts and places the leading micro-ops whose entries are free, from the first slot up to the first
-load or store that does not fit. The data part of an AMO or SC counts as needing the SQ entry that its address
-part takes next, because it writes that entry when it executes. It is placed only while that entry is free, so it
-never writes the entry of an older store. The rest of the group stays in the steering register, moved down to slot 0, and is
-offered again in the next cycle, in order and ahead of any younger micro-op. The ROB space, the scheduler room, the
-free-list counts and the checkpoint are still checked for the whole group, so the placed part never lacks them. A
-partly placed group behaves in every other unit like a whole group of its own size:
+load or store that does not fit. The data part of an AMO or SC counts as needing the SQ entry that its address part
+takes next, because it writes that entry when it executes. Steering keeps the two parts in one group, so they need
+the same entry and are always placed together. The rest of the group stays in the steering register, moved down to
+slot 0, and is offered again in the next cycle, in order and ahead of any younger micro-op. The ROB space, the
+scheduler room, the free-list counts and the checkpoint are still checked for the whole group, so the placed part
+never lacks them. A partly placed group behaves in every other unit like a whole group of its own size:
 
 * The ROB allocates exactly the placed micro-ops, and DS writes the same prefix a cycle later.
 * Each free list takes exactly the registers of the placed writers of its subset, at their ranks in the window, and

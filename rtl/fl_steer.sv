@@ -82,6 +82,8 @@ module fl_steer
   // Group cut
   logic       [NUM_CLUSTERS-1:0][RENAME_WIDTH-1:0] cluster_hot;
   logic       [RENAME_WIDTH-1:0]                   fifth;
+  logic       [RENAME_WIDTH-1:0]                   data_part;
+  logic       [RENAME_WIDTH-1:0]                   pair_cut;
   logic       [RENAME_WIDTH-1:0]                   keep;
   count_t                                          keep_count;
   count_t     [NUM_CLUSTERS-1:0]                   writers;
@@ -287,9 +289,18 @@ module fl_steer
       end
       fifth[slot] = prior >= PRIOR_W'(CLUSTER_GROUP_LIMIT);
     end
+
+    // Cut before an AMO or SC data part whose address part would not join it. A data part
+    // renamed without its address part could write its SQ entry before that entry is allocated.
+    // The slot past the last one counts as full.
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      data_part[slot] = i_head_uop[slot].cls == UC_STDATA;
+    end
+    pair_cut = data_part & {1'b1, fifth[RENAME_WIDTH-1:1]};
+
     run = 1'b1;
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      run = run && i_head_valid[slot] && !fifth[slot];
+      run = run && i_head_valid[slot] && !fifth[slot] && !pair_cut[slot];
       keep[slot] = run;
       run = run && !i_head_uop[slot].needs_ckpt;
     end
@@ -536,6 +547,20 @@ module fl_steer
       assert property (@(posedge clk) disable iff (!rst_n)
         (o_group_slot_valid[slot] && o_group_uop[slot].needs_ckpt) |->
           !o_group_slot_valid[slot+1]);
+
+      a_head_pair :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (i_head_valid[slot] && data_part[slot]) |->
+          (i_head_valid[slot+1] && (i_head_uop[slot+1].cls inside {UC_AMO, UC_SC})));
+
+      a_group_pair :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (o_group_slot_valid[slot] && (o_group_uop[slot].cls == UC_STDATA)) |->
+          o_group_slot_valid[slot+1]);
+    end else begin : g_last
+      a_group_pair :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !(o_group_slot_valid[slot] && (o_group_uop[slot].cls == UC_STDATA)));
     end
   end
 

@@ -16,7 +16,8 @@ module tb_steer;
     GEN_FIXED,
     GEN_KERNEL,
     GEN_NO_WRITE,
-    GEN_FORMS
+    GEN_FORMS,
+    GEN_PAIRS
   } gen_mode_e;
 
   logic                                             clk;
@@ -98,6 +99,7 @@ module tb_steer;
   int pending_heads;
   uop_t pending_head[RENAME_WIDTH];
   cluster_t pending_cut_cluster;
+  cluster_t pending_pair_cluster;
 
   // Stimulus knobs
   bit running;
@@ -111,6 +113,7 @@ module tb_steer;
   int flush_percent;
   int reset_percent;
   int head_limit;
+  bit head_trim;
   bit occupancy_model;
   areg_mask_t next_restore_bit1;
   areg_mask_t next_restore_bit0;
@@ -123,6 +126,9 @@ module tb_steer;
   int cover_one_second[2];
   int cover_cut_ckpt;
   int cover_cut_fifth;
+  int cover_cut_pair_last;
+  int cover_cut_pair_fifth;
+  int cover_pair_kept;
   int cover_in_group;
   int cover_same_subset;
   int cover_hold;
@@ -200,6 +206,19 @@ module tb_steer;
     queue.push_back(uop);
   endfunction
 
+  // Append an AMO or SC as its data part, which reads rs2, and its address part, which reads
+  // rs1 and writes rd
+  function automatic void push_pair(areg_t rs1, areg_t rs2, areg_t rd, bit conditional);
+    push_uop(rs2 != '0 ? FORM_ONE : FORM_NONE, 1'b0, '0, rs2 != '0, rs2, '0, 1'b0);
+    queue[$].cls = UC_STDATA;
+    queue[$].op = OP_STDATA;
+    queue[$].last = 1'b0;
+    push_uop(rs1 != '0 ? FORM_ONE : FORM_NONE, rs1 != '0, rs1, 1'b0, '0, rd, 1'b0);
+    queue[$].cls = conditional ? UC_SC : UC_AMO;
+    queue[$].op = conditional ? OP_SC : OP_AMOADD;
+    queue[$].first = 1'b0;
+  endfunction
+
   // Pick a source, often a recent destination so producers fall in the group
   function automatic areg_t pick_source();
     if (recent_rd.size() != 0 && chance(40)) begin
@@ -225,6 +244,16 @@ module tb_steer;
         end
         kernel_step++;
       end
+      // Fixed pairs in subset 0 fill cluster 0 under the reset mapping, and AMO and SC
+      // sources in subset 0 often send the address part there as well
+      GEN_PAIRS: begin
+        if (chance(35)) begin
+          push_pair(areg_t'(4 * (1 + rand_below(7))), areg_t'(4 * rand_below(8)), areg_t'(0), chance(50));
+        end else begin
+          push_uop(FORM_FIXED, 1'b1, areg_t'(4 * (1 + rand_below(7))), 1'b1,
+                   areg_t'(4 * (1 + rand_below(7))), areg_t'(0), 1'b0);
+        end
+      end
       GEN_FIXED: begin
         s1 = areg_t'(1 + rand_below(31));
         s2 = areg_t'(1 + rand_below(31));
@@ -236,6 +265,10 @@ module tb_steer;
       end
       default: begin
         kind = rand_below(gen_mode == GEN_FORMS ? 4 : 8);
+        if (gen_mode == GEN_RANDOM && chance(6)) begin
+          push_pair(pick_source(), pick_source(), areg_t'(rand_below(32)), chance(50));
+          return;
+        end
         ckpt = chance(8);
         s1   = pick_source();
         s2   = pick_source();
@@ -356,6 +389,11 @@ module tb_steer;
         cover_in_group++;
       end
       check(!in.needs_ckpt || slot == pending_count - 1, "group continues past a checkpoint");
+      if (in.cls == UC_STDATA) begin
+        check(slot + 1 < pending_count && pending_head[slot+1].cls inside {UC_AMO, UC_SC},
+              $sformatf("data part in slot %0d leaves the group without its address part", slot));
+        cover_pair_kept++;
+      end
       cover_form_swap[in.form][out.swap]++;
       if (in.form == FORM_ONE && in.src2_valid) cover_one_second[out.swap]++;
       count[out.cluster]++;
@@ -373,6 +411,18 @@ module tb_steer;
     if (pending_count < pending_heads) begin
       if (pending_head[pending_count-1].needs_ckpt) begin
         cover_cut_ckpt++;
+      end else if (pending_head[pending_count].cls == UC_STDATA &&
+                   count[pending_cut_cluster] < CLUSTER_GROUP_LIMIT) begin
+        // A data part that fits is cut only when its address part cannot follow
+        if (pending_count == RENAME_WIDTH - 1) begin
+          cover_cut_pair_last++;
+        end else begin
+          count[pending_cut_cluster]++;
+          check(count[pending_pair_cluster] == CLUSTER_GROUP_LIMIT, $sformatf(
+                "data part cut at slot %0d, although its address part fits", pending_count));
+          count[pending_cut_cluster]--;
+          cover_cut_pair_fifth++;
+        end
       end else begin
         legal = legal_set(
             pending_head[pending_count].form,
@@ -512,7 +562,10 @@ module tb_steer;
     // Decode queue head
     while (queue.size() < 3 * RENAME_WIDTH) generate_uop();
     heads = (head_limit < queue.size()) ? head_limit : queue.size();
-    if (!prev_reset && chance(10)) heads = rand_below(heads + 1);
+    if (head_trim && !prev_reset && chance(10)) heads = rand_below(heads + 1);
+
+    // Decode writes both parts of an AMO or SC at once, so a data part is never the last entry
+    if (heads > 0 && heads < RENAME_WIDTH && queue[heads-1].cls == UC_STDATA) heads++;
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
       head_valid[slot] = slot < heads;
       head_uop[slot]   = queue[slot];
@@ -568,6 +621,7 @@ module tb_steer;
         pending_head[slot] = head_uop[slot];
       end
       pending_cut_cluster = (popped < RENAME_WIDTH) ? dut.slot_cluster[popped] : '0;
+      pending_pair_cluster = (popped < RENAME_WIDTH - 1) ? dut.slot_cluster[popped+1] : '0;
       for (int slot = 0; slot < popped; slot++) void'(queue.pop_front());
     end
 
@@ -684,6 +738,7 @@ module tb_steer;
     flush_percent = 0;
     reset_percent = 0;
     head_limit = RENAME_WIDTH;
+    head_trim = 1;
     occupancy_model = 0;
     measuring = 0;
     reset_remaining = 3;
@@ -744,6 +799,25 @@ module tb_steer;
     push_uop(FORM_FIXED, 1'b1, areg_t'(12), 1'b1, areg_t'(16), areg_t'(0), 1'b0);
     wait_cycles(6);
     check(cover_same_subset >= 4, "shared-subset micro-ops checked");
+
+    // Seven micro-ops with no source, then an AMO whose data part falls in the last slot
+    $display("steer: data parts at the group cut");
+    head_trim = 0;
+    flush_to(home_bit1, home_bit0);
+    clear_queue();
+    for (int k = 0; k < RENAME_WIDTH - 1; k++) begin
+      push_uop(FORM_NONE, 1'b0, '0, 1'b0, '0, areg_t'(0), 1'b0);
+    end
+    push_pair(areg_t'(4), areg_t'(8), areg_t'(5), 1'b0);
+    wait_cycles(8);
+    check(cover_cut_pair_last > 0, "data part in the last slot cut from the group");
+
+    // Address parts that would be the fifth micro-op of cluster 0
+    gen_mode = GEN_PAIRS;
+    wait_cycles(400);
+    check(cover_cut_pair_fifth > 0, "data part cut before an address part that would be fifth");
+    head_trim = 1;
+    gen_mode  = GEN_RANDOM;
 
     // All 31 registers in one subset
     for (int s = 0; s < NUM_CLUSTERS; s++) begin
@@ -817,6 +891,8 @@ module tb_steer;
              cover_hold, cover_partial, cover_flush_drop, cover_restore, cover_reset);
     $display("steer: cuts %0d at checkpoints, %0d at a fifth micro-op, %0d in-group sources",
              cover_cut_ckpt, cover_cut_fifth, cover_in_group);
+    $display("steer: %0d AMO and SC kept whole, cuts before %0d data parts in the last slot and %0d before a fifth address part",
+             cover_pair_kept, cover_cut_pair_last, cover_cut_pair_fifth);
     $display("steer: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "steer: failures");
     $finish;
