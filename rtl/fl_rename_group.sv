@@ -67,14 +67,15 @@ module fl_rename_group
   logic group_checkpoint;
   logic [RENAME_WIDTH-1:0] lq_holder;
   logic [RENAME_WIDTH-1:0] sq_holder;
-  // The data part of an AMO or SC writes the SQ entry that its address part allocates next,
-  // so it is placed only while that entry is free, never into the entry of an older store.
+  // The data part of an AMO or SC writes the SQ entry that its address part allocates, so it
+  // needs that entry too. Steering keeps the two parts in one group, so they are placed together
+  // and the data part never writes an entry that is not allocated yet.
   logic [RENAME_WIDTH-1:0] stdata_part;
   count_t [RENAME_WIDTH-1:0] lq_rank;
   count_t [RENAME_WIDTH-1:0] sq_rank;
+  count_t [RENAME_WIDTH-1:0] sq_slot_need;
   count_t lq_count;
   count_t sq_count;
-  count_t sq_need;
 
   always_comb begin
     writer_count = '0;
@@ -83,7 +84,6 @@ module fl_rename_group
     group_checkpoint = 1'b0;
     lq_count = '0;
     sq_count = '0;
-    sq_need = '0;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       writer[s] = i_group_slot_valid[s] && i_group_uop[s].rd_valid;
       writer_rank[s] = rank_t'(writer_count[i_group_uop[s].cluster]);
@@ -100,11 +100,9 @@ module fl_rename_group
       sq_holder[s] = i_group_slot_valid[s] &&
           (i_group_uop[s].cls inside {UC_STORE, UC_AMO, UC_SC});
       stdata_part[s] = i_group_slot_valid[s] && (i_group_uop[s].cls == UC_STDATA);
-      if (sq_count + count_t'(sq_holder[s] || stdata_part[s]) > sq_need) begin
-        sq_need = sq_count + count_t'(sq_holder[s] || stdata_part[s]);
-      end
       lq_rank[s] = lq_count;
       sq_rank[s] = sq_count;
+      sq_slot_need[s] = sq_count + count_t'(sq_holder[s] || stdata_part[s]);
       lq_count = lq_count + count_t'(lq_holder[s]);
       sq_count = sq_count + count_t'(sq_holder[s]);
 
@@ -142,7 +140,6 @@ module fl_rename_group
   count_t [NUM_CLUSTERS-1:0] placed_writers;
   count_t [NUM_CLUSTERS-1:0] placed_sched_need;
   logic placed_checkpoint;
-  logic leading;
   logic whole;
   count_t [NUM_CLUSTERS-1:0] dispatch_need_r;
   sched_used_t [NUM_CLUSTERS-1:0] sched_used;
@@ -186,14 +183,15 @@ module fl_rename_group
       credit_ok = credit_ok && credit_enough[c][sched_need[c]];
       list_ok   = list_ok && (i_free_count[c] >= free_count_t'(i_group_writers[c]));
     end
-    queue_ok = lq_enough[lq_count] && sq_enough[sq_need];
+    queue_ok = lq_enough[lq_count] && sq_enough[sq_count];
     ckpt_ok = !group_checkpoint || ckpt_available;
   end
 
   // Place the leading micro-ops whose queue entries are free, and the rest waits in steering for
-  // the next cycle. A data part needs one entry more than the slot after it, so the placed slots
-  // are chained to keep them a prefix.
-  // Every other resource is checked for the whole group, which is never less than the prefix.
+  // the next cycle. Every other resource is checked for the whole group, which is never less than
+  // the prefix.
+  // A data part needs the entry of the address part in the next slot, so the needs never fall
+  // along the group and the slots that fit always form a prefix.
   always_comb begin
     placed_size = '0;
     placed_lq_count = '0;
@@ -201,11 +199,9 @@ module fl_rename_group
     placed_writers = '0;
     placed_sched_need = '0;
     placed_checkpoint = 1'b0;
-    leading = 1'b1;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       placed[s] = i_group_slot_valid[s] && lq_enough[lq_rank[s]+count_t'(lq_holder[s])] &&
-          sq_enough[sq_rank[s]+count_t'(sq_holder[s] || stdata_part[s])] && leading;
-      leading = placed[s];
+          sq_enough[sq_slot_need[s]];
       placed_size = placed_size + count_t'(placed[s]);
       placed_lq_count = placed_lq_count + count_t'(placed[s] && lq_holder[s]);
       placed_sq_count = placed_sq_count + count_t'(placed[s] && sq_holder[s]);
@@ -506,6 +502,20 @@ module fl_rename_group
     assert property (@(posedge clk) disable iff (!rst_n)
         !(i_group_valid && writer[s]) || (i_group_uop[s].rd != '0))
     else $error("fl_rename_group: slot %0d writes x0", s);
+
+    if (s < RENAME_WIDTH - 1) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(i_group_valid && stdata_part[s]) ||
+          (sq_holder[s+1] && (i_group_uop[s+1].cls != UC_STORE)))
+      else $error("fl_rename_group: data part in slot %0d without its address part", s);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(fire && placed[s] && stdata_part[s]) || placed[s+1])
+      else $error("fl_rename_group: data part in slot %0d placed without its address part", s);
+    end else begin : g_last
+      assert property (@(posedge clk) disable iff (!rst_n) !(i_group_valid && stdata_part[s]))
+      else $error("fl_rename_group: data part in the last slot, without its address part");
+    end
 
     assert property (@(posedge clk) disable iff (!rst_n)
         !(i_group_valid && i_group_slot_valid[s] && src1_present[s] && src1_forward[s]) ||

@@ -729,6 +729,10 @@ module fl_sq
         stdata_r[p].valid |-> live[stdata_r[p].sq_id.index])
     else $error("sq: pipe %0d writes a data part into entry %0d, which is not allocated", p,
                 stdata_r[p].sq_id.index);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stdata_r[p].valid |-> atomic_r[stdata_r[p].sq_id.index])
+    else $error("sq: pipe %0d writes a data part into entry %0d, which holds no AMO or SC", p,
+                stdata_r[p].sq_id.index);
   end
   assert property (@(posedge clk) disable iff (!rst_n)
       i_atomic_accept |-> i_atomic_index == drain_r.index)

@@ -399,14 +399,19 @@ module tb_rename
     return 1 + int'($urandom % areg_span);
   endfunction
 
-  // Random group shaped like the steering output
+  // Random group shaped like the steering output. Steering never cuts between the data part and
+  // the address part of an AMO or SC, so the two always share a group.
   function automatic group_spec_t random_spec();
     group_spec_t spec;
     int per_cluster[NUM_CLUSTERS];
     int target;
+    uop_class_e address_part;
+    bit pair_open;
     for (int c = 0; c < NUM_CLUSTERS; c++) per_cluster[c] = 0;
     target = chance(40) ? RENAME_WIDTH : 1 + int'($urandom % RENAME_WIDTH);
     spec.size = 0;
+    pair_open = 1'b0;
+    address_part = UC_AMO;
     for (int s = 0; s < target; s++) begin
       int c;
       int tries;
@@ -417,20 +422,38 @@ module tb_rename
         c = int'($urandom % NUM_CLUSTERS);
         tries++;
       end
-      if (((cluster_mask >> c) & 1) == 0 || per_cluster[c] >= CLUSTER_GROUP_LIMIT) break;
+      if (((cluster_mask >> c) & 1) == 0 || per_cluster[c] >= CLUSTER_GROUP_LIMIT) begin
+        // Turn a data part whose address part found no cluster into an ALU micro-op
+        if (pair_open) spec.cls[s-1] = UC_ALU;
+        break;
+      end
       per_cluster[c]++;
       spec.cluster[s] = c;
       spec.rd[s] = chance(writer_pct) ? pick_areg() : 0;
       spec.src1[s] = chance(70) ? (chance(5) ? 0 : pick_areg()) : 0;
       spec.src2[s] = chance(50) ? pick_areg() : 0;
+      spec.size = s + 1;
+
+      // Close an open AMO or SC with its address part
+      if (pair_open) begin
+        spec.cls[s] = address_part;
+        pair_open = 1'b0;
+        continue;
+      end
+
       spec.cls[s] = chance(system_pct) ? UC_SYSTEM : (chance(30) ? random_memory_class() : UC_ALU);
       if ((spec.cls[s] inside {UC_AMO, UC_SC}) && s + 1 < target) begin
+        address_part = spec.cls[s];
+        pair_open = 1'b1;
         spec.cls[s] = UC_STDATA;
-        spec.rd[s]  = 0;
-      end else if (spec.cls[s] == UC_STORE) begin
+        spec.rd[s] = 0;
+        continue;
+      end else if (spec.cls[s] inside {UC_AMO, UC_SC}) begin
+        spec.cls[s] = UC_STORE;
+      end
+      if (spec.cls[s] == UC_STORE) begin
         spec.rd[s] = 0;
       end
-      spec.size = s + 1;
       if (chance(branch_pct)) begin
         spec.cls[s] = chance(50) ? UC_BRANCH : UC_JUMP;
         break;
