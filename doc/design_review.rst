@@ -140,11 +140,11 @@ the RTL, which already handled three of the four cases, and the fourth was fixed
        7) reaches the same state without partial placement.
      - critical
      - Fixed. Rename places a data part only while the SQ has room for the entry that its address part takes
-       next, so the data part never names an older store's entry. Steering never cuts a group between the two
-       parts, so they are always placed in the same cycle, and the address part never waits in R while its data
-       part executes.
-     - ``make test-steer`` with a data part in the last slot and address parts that would be the fifth micro-op
-       of a cluster. Steering and rename assert that a data part never leaves its address part's group, and the
+       next, so the data part never names an older store's entry. Steering keeps a data part only in the first
+       three slots of a group, where its address part always follows, so the two are placed in the same cycle and
+       the address part never waits in R while its data part executes.
+     - ``make test-steer`` with data parts in the last and the middle slots, some ahead of address parts that would
+       be the fifth micro-op of a cluster. Steering and rename assert that a data part never leaves its address part's group, and the
        SQ asserts that a data part writes only an allocated AMO or SC entry, in every LSU and top-level run.
    * - ``NUM_CHECKPOINTS`` is 2. An AUIPC takes checkpoint 0 and a later branch takes checkpoint 1, whose saved
        mask is {0}. Both execute in cycle t on two clusters, the AUIPC as correctly predicted and the branch as a

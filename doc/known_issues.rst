@@ -65,20 +65,32 @@ Targets and measurements
        chains from one base register or multiply chains ahead of a serializing instruction. ``br_jalr`` loops over a
        short body of jumps through a table whose address and index registers each allow only their read pair.
    * - Load rate at the top level
-     - ``make top-load-rate`` measures 2.89 committed loads per cycle on independent all-hit loads, against the
-       plan's 4. With the oldest rejected load sent ahead of younger pipe loads and whole groups placed in rename,
-       the same run measured 3.08, and with partial placement alone 2.50, so partial placement costs load rate in
-       this kernel. Why has not been traced. One candidate is that the rest of a partly placed group is offered
-       alone in the next cycle rather than with younger micro-ops. The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename
+     - ``make top-load-rate`` measures 2.82 committed loads per cycle on independent all-hit loads, against the
+       plan's 4. The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename
        to reuse, a load needs at least 15 cycles (one in rename, two from dispatch to issue, four to the cache, five
        to completion, two to the commit record and one until rename sees the entry free), so the LQ allows at most
-       4.27 loads per cycle even when nothing waits. Loads that the cache rejects for a bank conflict (595 of 12800
-       requests in the 3.08 run) still hold their entries longer, and every younger load waits behind them to commit,
-       although the oldest rejected load now takes a lane ahead of younger pipe loads. Rename places the leading
-       part of a group when the LQ lacks room for all of it. Steering single sources by load
-       rank spreads these loads evenly over the clusters (unbalance 0%), so the memory issue ports and the split
-       over clusters are not the limit. Note that the figure counts cycles from the program's first commit,
-       pipeline fill included, so a back end with no stall at all would still report slightly less than 4.00.
+       4.27 loads per cycle even when nothing waits. In this run rename sees 5.5 LQ entries free on average, so each
+       load holds its entry for about 20.8 cycles.
+
+       Partial placement lengthens that time in this kernel. Each group of eight loads reads eight consecutive
+       doublewords, one in each cache bank, and steering gives each cluster two of them. A group that enters the
+       schedulers whole is issued by the four clusters in step, and its loads rarely meet on a bank. When rename
+       places a group in two or three parts, the clusters fall out of step, loads of neighbouring groups that use the
+       same bank are sent in one cycle, and the cache rejects more of them (643 bank conflicts of 12,800 requests). A
+       rejected load holds its entry longer, and every younger load waits behind it to commit. With rename changed to
+       place only whole groups, the same run measured 3.05 loads per cycle, 362 bank conflicts and 7.1 entries free
+       on average, about 18.6 cycles per load.
+
+       The rest of a partly placed group is offered alone in the next cycle rather than with younger micro-ops, but
+       that costs little. Over the whole run, the rests that were placed whole left 1,707 LQ entries unused for one
+       cycle, on average 0.4 entries against the 58.5 in use. Steering single sources by load rank spreads these
+       loads over the clusters (unbalance 5.8%), so the memory issue ports are not the limit. Dealing the loads of a
+       group to the ranked clusters one at a time instead of two at a time was tried and measured 2.68, with 93%
+       unbalance, so it was not kept. Placing only whole groups would raise this kernel's figure, but the micro-ops
+       ahead of a load or store that does not fit would then wait with it, and the effect on other programs has not
+       been measured.
+       Note that the figure counts cycles from the program's first commit, pipeline fill included, so a back end with
+       no stall at all would still report slightly less than 4.00.
    * - Replays behind stores with late data
      - ``make top-lsu-forward`` measures 1,218 replay redirects for the 2,476 instructions of ``mem_sizes`` with an
        all-hit cache, and 0.05 instructions per cycle. A store sends its address together with its data, and loads do

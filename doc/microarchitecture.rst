@@ -155,11 +155,14 @@ Steering exchanges the source fields when it swaps, so from then on src1 is the 
 lanes and src2 the one read on the second-operand lanes, and ``swap`` tells execute to exchange the values back.
 
 A group ends after the first micro-op that needs a checkpoint (every branch, jump and AUIPC) and before a micro-op
-that would be the fifth in the group for one cluster, so a scheduler takes at most four writes per cycle. It also
-ends before the data part of an AMO or SC when the address part cannot follow in the same group, because the data
-part is in the last slot or the address part would be the fifth micro-op of its cluster. The data part writes the
-SQ entry that its address part allocates. Renamed alone, it could execute while the address part waits in R, write
-an entry that is not allocated yet, and lose its data when the allocation clears the entry.
+that would be the fifth in the group for one cluster, so a scheduler takes at most four writes per cycle.
+
+A group also ends before the data part of an AMO or SC that falls in its fourth slot or later. The data part writes
+the SQ entry that its address part allocates. Renamed alone, it could execute while the address part waits in R,
+write an entry that is not allocated yet, and lose its data when the allocation clears the entry. In the first three
+slots the address part always follows in the same group, because it cannot be the fifth micro-op of its cluster
+there. Further on, that check would lengthen the path from the cluster choice to the pop count, so the group is cut
+instead. An AMO or SC executes only at the ROB head, so the shorter group costs little.
 
 Rename and free lists
 ---------------------

@@ -58,8 +58,8 @@ Unit tests
      - ``fl_steer``
      - cluster legality against a register-comparing model, swap forms, group cut, writer counts, vectors and restore,
        the rest of a partly placed group with its recounted writers, all registers in one subset, two sources in one
-       subset, an AMO or SC kept whole in its group (its data part in the last slot, its address part the fifth
-       micro-op of a cluster), the unbalance degree of two streams
+       subset, an AMO or SC kept whole in its group (data parts in the last and the middle slots, ahead of address
+       parts that would be the fifth micro-op of a cluster), the unbalance degree of two streams
    * - ``test-rename``
      - ``fl_rename``, ``fl_rename_group``, ``fl_freelist``, ``fl_map_table``, ``fl_busy_table``, ``fl_ckpt``
      - every renamed field against a model, no register handed out twice, conservation per subset every cycle, sizes

@@ -82,7 +82,6 @@ module fl_steer
   // Group cut
   logic       [NUM_CLUSTERS-1:0][RENAME_WIDTH-1:0] cluster_hot;
   logic       [RENAME_WIDTH-1:0]                   fifth;
-  logic       [RENAME_WIDTH-1:0]                   data_part;
   logic       [RENAME_WIDTH-1:0]                   pair_cut;
   logic       [RENAME_WIDTH-1:0]                   keep;
   count_t                                          keep_count;
@@ -290,13 +289,13 @@ module fl_steer
       fifth[slot] = prior >= PRIOR_W'(CLUSTER_GROUP_LIMIT);
     end
 
-    // Cut before an AMO or SC data part whose address part would not join it. A data part
-    // renamed without its address part could write its SQ entry before that entry is allocated.
-    // The slot past the last one counts as full.
+    // Cut before an AMO or SC data part past the third slot. A data part renamed without its
+    // address part could write its SQ entry before that entry is allocated, and only in the first
+    // three slots is the address part sure to follow, because it cannot be the fifth micro-op of
+    // its cluster there. Testing that fifth directly would lengthen the path to the pop count.
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      data_part[slot] = i_head_uop[slot].cls == UC_STDATA;
+      pair_cut[slot] = (i_head_uop[slot].cls == UC_STDATA) && (slot >= CLUSTER_GROUP_LIMIT - 1);
     end
-    pair_cut = data_part & {1'b1, fifth[RENAME_WIDTH-1:1]};
 
     run = 1'b1;
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
@@ -550,7 +549,7 @@ module fl_steer
 
       a_head_pair :
       assert property (@(posedge clk) disable iff (!rst_n)
-        (i_head_valid[slot] && data_part[slot]) |->
+        (i_head_valid[slot] && (i_head_uop[slot].cls == UC_STDATA)) |->
           (i_head_valid[slot+1] && (i_head_uop[slot+1].cls inside {UC_AMO, UC_SC})));
 
       a_group_pair :

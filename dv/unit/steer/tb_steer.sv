@@ -128,6 +128,7 @@ module tb_steer;
   int cover_cut_fifth;
   int cover_cut_pair_last;
   int cover_cut_pair_fifth;
+  int cover_cut_pair_early;
   int cover_pair_kept;
   int cover_in_group;
   int cover_same_subset;
@@ -392,6 +393,7 @@ module tb_steer;
       if (in.cls == UC_STDATA) begin
         check(slot + 1 < pending_count && pending_head[slot+1].cls inside {UC_AMO, UC_SC},
               $sformatf("data part in slot %0d leaves the group without its address part", slot));
+        check(slot < CLUSTER_GROUP_LIMIT - 1, $sformatf("data part kept in slot %0d", slot));
         cover_pair_kept++;
       end
       cover_form_swap[in.form][out.swap]++;
@@ -413,15 +415,17 @@ module tb_steer;
         cover_cut_ckpt++;
       end else if (pending_head[pending_count].cls == UC_STDATA &&
                    count[pending_cut_cluster] < CLUSTER_GROUP_LIMIT) begin
-        // A data part that fits is cut only when its address part cannot follow
+        // A data part that fits is cut only past the third slot, where its address part
+        // might be the fifth micro-op of its cluster or fall past the last slot
+        check(pending_count >= CLUSTER_GROUP_LIMIT - 1, $sformatf(
+              "data part cut at slot %0d, where its address part always fits", pending_count));
         if (pending_count == RENAME_WIDTH - 1) begin
           cover_cut_pair_last++;
         end else begin
           count[pending_cut_cluster]++;
-          check(count[pending_pair_cluster] == CLUSTER_GROUP_LIMIT, $sformatf(
-                "data part cut at slot %0d, although its address part fits", pending_count));
+          if (count[pending_pair_cluster] == CLUSTER_GROUP_LIMIT) cover_cut_pair_fifth++;
           count[pending_cut_cluster]--;
-          cover_cut_pair_fifth++;
+          cover_cut_pair_early++;
         end
       end else begin
         legal = legal_set(
@@ -812,10 +816,11 @@ module tb_steer;
     wait_cycles(8);
     check(cover_cut_pair_last > 0, "data part in the last slot cut from the group");
 
-    // Address parts that would be the fifth micro-op of cluster 0
+    // Data parts in the middle slots, with address parts that would be the fifth of cluster 0
     gen_mode = GEN_PAIRS;
     wait_cycles(400);
-    check(cover_cut_pair_fifth > 0, "data part cut before an address part that would be fifth");
+    check(cover_cut_pair_early > 0 && cover_cut_pair_fifth > 0,
+          "data parts cut in the middle slots, also before an address part that would be fifth");
     head_trim = 1;
     gen_mode  = GEN_RANDOM;
 
@@ -891,8 +896,8 @@ module tb_steer;
              cover_hold, cover_partial, cover_flush_drop, cover_restore, cover_reset);
     $display("steer: cuts %0d at checkpoints, %0d at a fifth micro-op, %0d in-group sources",
              cover_cut_ckpt, cover_cut_fifth, cover_in_group);
-    $display("steer: %0d AMO and SC kept whole, cuts before %0d data parts in the last slot and %0d before a fifth address part",
-             cover_pair_kept, cover_cut_pair_last, cover_cut_pair_fifth);
+    $display("steer: %0d AMO and SC kept whole, cuts before %0d data parts in the last slot and %0d in the middle slots, %0d of them before a fifth address part",
+             cover_pair_kept, cover_cut_pair_last, cover_cut_pair_early, cover_cut_pair_fifth);
     $display("steer: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "steer: failures");
     $finish;

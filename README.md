@@ -134,13 +134,13 @@ All figures are at the default sizes with random initial state.
 | Committed IPC, unrolled kernel of independent one-source and no-source ALU operations, all-hit cache | 7.73 | at least 5.0 | `make top-ipc` |
 | Mispredict resolution to rename able to take a group with the restored map and free lists | 2 cycles | at most 2 | `make top-mispredict` |
 | Mispredict resolution to the first correct-path micro-op in rename, front end answering next cycle | 4 cycles | at most 2, missed | `make top-mispredict` |
-| Committed loads per cycle, independent all-hit loads, whole back end | 2.89 | 4, missed | `make top-load-rate` |
+| Committed loads per cycle, independent all-hit loads, whole back end | 2.82 | 4, missed | `make top-load-rate` |
 | Loads per cycle, independent all-hit loads, load-store unit alone | 4.00 | 4 | `make test-lsu` (`lsu_load_stream`) |
 | Unbalance degree, 3/4 `addi` from one register and 1/4 `lui` | 0.0% | report, above 85% listed | `make top-unbalance` |
 | Unbalance degree, IPC kernel | 17.8% | report, above 85% listed | `make top-ipc` |
 | Unbalance degree, 20 random ALU programs | 0% to 16% | report, above 85% listed | `make top-rand-alu` |
 | Unbalance degree, dependent chains across clusters | 100% | report, above 85% listed | `make top-chain_cross` |
-| Unbalance degree, independent loads | 0.0% | report, above 85% listed | `make top-load-rate` |
+| Unbalance degree, independent loads | 5.8% | report, above 85% listed | `make top-load-rate` |
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (77,962 cells) | +505 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,817 cells) | +766 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
