@@ -82,6 +82,7 @@ module fl_steer
   // Group cut
   logic       [NUM_CLUSTERS-1:0][RENAME_WIDTH-1:0] cluster_hot;
   logic       [RENAME_WIDTH-1:0]                   fifth;
+  logic       [RENAME_WIDTH-1:0]                   pair_cut;
   logic       [RENAME_WIDTH-1:0]                   keep;
   count_t                                          keep_count;
   count_t     [NUM_CLUSTERS-1:0]                   writers;
@@ -287,9 +288,18 @@ module fl_steer
       end
       fifth[slot] = prior >= PRIOR_W'(CLUSTER_GROUP_LIMIT);
     end
+
+    // Cut before an AMO or SC data part past the third slot. A data part renamed without its
+    // address part could write its SQ entry before that entry is allocated, and only in the first
+    // three slots is the address part sure to follow, because it cannot be the fifth micro-op of
+    // its cluster there. Testing that fifth directly would lengthen the path to the pop count.
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      pair_cut[slot] = (i_head_uop[slot].cls == UC_STDATA) && (slot >= CLUSTER_GROUP_LIMIT - 1);
+    end
+
     run = 1'b1;
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      run = run && i_head_valid[slot] && !fifth[slot];
+      run = run && i_head_valid[slot] && !fifth[slot] && !pair_cut[slot];
       keep[slot] = run;
       run = run && !i_head_uop[slot].needs_ckpt;
     end
@@ -536,6 +546,20 @@ module fl_steer
       assert property (@(posedge clk) disable iff (!rst_n)
         (o_group_slot_valid[slot] && o_group_uop[slot].needs_ckpt) |->
           !o_group_slot_valid[slot+1]);
+
+      a_head_pair :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (i_head_valid[slot] && (i_head_uop[slot].cls == UC_STDATA)) |->
+          (i_head_valid[slot+1] && (i_head_uop[slot+1].cls inside {UC_AMO, UC_SC})));
+
+      a_group_pair :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (o_group_slot_valid[slot] && (o_group_uop[slot].cls == UC_STDATA)) |->
+          o_group_slot_valid[slot+1]);
+    end else begin : g_last
+      a_group_pair :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        !(o_group_slot_valid[slot] && (o_group_uop[slot].cls == UC_STDATA)));
     end
   end
 
