@@ -31,10 +31,6 @@ Tests expected to fail or not written
    * - Two mispredicts on different clusters in one cycle
      - ``make top-br-nested`` provokes them, but which cycle they resolve in cannot be seen at the ports, so the
        top level does not prove that the case occurred. ``make test-recover`` drives it directly.
-   * - Cover points ``corner_sc_after_wrong_path_store`` and ``review_sfence_waits_for_drain``
-     - No run of ``make test`` hits them. ``make coverage`` lists them in ``dv/coverage/known_misses.tsv`` with their
-       reasons, reports them and does not fail on them. Whether the tests miss the cases or the points read the
-       wrong ports has not been found.
    * - AMO or SC data part ahead of its SQ entry
      - Steering can cut a group between the data part and the address part of an AMO or SC. Rename places the data
        part only while the SQ has room for the entry that the address part takes next, so the data part never writes

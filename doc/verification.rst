@@ -225,7 +225,9 @@ a WFI waits there until an interrupt is pending and enabled in mie.
      - ``corner_irq_atomic.S``: 48 rounds of an AMO and an LR/SC pair against a timer interrupt one cycle later
        each round, with cache misses and stalls
    * - ``top-corner-sc``
-     - ``corner_sc_wrong_path.S`` against QEMU
+     - ``corner_sc_wrong_path.S`` and ``corner_sc_late_store.S`` against QEMU. In the second program the
+       mispredicted branch waits on a divide of the LR value and the wrong-path store takes its data from the LR,
+       so the store generates its address after the LR has been performed at the ROB head.
    * - ``top-sfence-remap``
      - ``sfence_remap.S`` with the DTLB walking its page table: remapping, read-only, invalid, user and superpage
        entries, clear A and D bits and a non-canonical address, on a clean run, a busy cache with 20% DTLB misses,
@@ -345,7 +347,9 @@ Corner cases
      - ``top-corner-irq-atomic``, where the checker compares every AMO and SC result with the reference model and
        the program checks that each AMO applied once
    * - An SC after a wrong-path store to its reservation
-     - ``top-corner-sc``, and ``lsu_sc_wrong_path_store`` in ``test-lsu``
+     - ``top-corner-sc``, and ``lsu_sc_wrong_path_store`` in ``test-lsu``. In ``corner_sc_wrong_path.S`` the
+       wrong-path store runs before its LR reaches the ROB head, and in ``corner_sc_late_store.S`` after the LR has
+       set the reservation, which is the case that ``corner_sc_after_wrong_path_store`` counts.
    * - Subset sizes that are not multiples of 8
      - ``test-rename`` at 41, 44 and 100, and the top-level sweeps
 
@@ -887,17 +891,26 @@ listed known misses.
 
 The CSR unit is the only unit below 90% of its own lines. The targets apply to all units together.
 
-.. list-table:: Cover points not hit (``make coverage``)
+Two points were missed in that run and have been hit since, by the targets named below. The whole of ``make
+coverage`` has not been run again, so its figures above are still those of the earlier run.
+
+.. list-table:: Cover points hit after the last ``make coverage``
    :header-rows: 1
 
    * - Cover point
-     - Reason
+     - Reason for the earlier miss
+     - Hit by
    * - ``corner_sc_after_wrong_path_store``
-     - not found yet. ``top-corner-sc`` and ``lsu_sc_wrong_path_store`` pass their own checks, so the point's
-       definition or the tests' wrong-path store does not match.
+     - The test missed the case. The LR generates its address only at the ROB head, and the point starts from that
+       address generation, but in ``corner_sc_wrong_path.S`` the wrong-path store ran and was killed before its LR
+       reached the head. ``corner_sc_late_store.S`` makes the store wait for the LR value.
+     - ``make top-corner-sc`` (48 hits in ``corner_sc_late_store``, none in ``corner_sc_wrong_path``)
    * - ``review_sfence_waits_for_drain``
-     - not found yet. ``top-sfence-drain`` requires that every SFENCE.VMA find stores unwritten, so the point's
-       definition of the wait does not match the ROB's ports.
+     - The point read the wrong cycle. ``o_commit_sfence`` is registered, so when it is high the head has already
+       moved past the SFENCE.VMA, and the point compared the waiting entry with that new head. It now records an
+       SFENCE.VMA that waits at the head, from the micro-ops dispatched into the ROB, and compares it with the head
+       of the cycle before ``o_commit_sfence``.
+     - ``make top-sfence-drain`` (8 hits in each run)
 
 Continuous integration
 ----------------------

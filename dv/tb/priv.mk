@@ -15,7 +15,7 @@ PRIV_RAND_PROGS := $(addprefix priv_rand_,$(PRIV_RAND_SEEDS))
 MACHINE_PROGS += $(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS)
 
 # Programs that QEMU runs in user mode
-PRIV_USER_PROGS := br_nested br_jalr br_ckpt corner_pick corner_sc_wrong_path
+PRIV_USER_PROGS := br_nested br_jalr br_ckpt corner_pick corner_sc_wrong_path corner_sc_late_store
 BR_RAND_SEEDS := 1 2 3 4 5 6 7 8
 BR_RAND_PROGS := $(addprefix br_rand_,$(BR_RAND_SEEDS))
 .SECONDARY: $(foreach p,$(PRIV_MACHINE_PROGS) $(PRIV_USER_PROGS) $(BR_RAND_PROGS) $(PRIV_RAND_PROGS) \
@@ -166,12 +166,14 @@ CORNER_ATOMIC_JOBS = $(call tb_job,top-corner-irq-atomic,default,corner_irq_atom
 top-corner-irq-atomic: $(call priv_needs,default,corner_irq_atomic)
 	@$(call tb_execute,top-corner-irq-atomic,$(CORNER_ATOMIC_JOBS),corner_irq_atomic)
 
-# An SC after a wrong-path store to its reservation
-CORNER_SC_JOBS = $(call tb_job,top-corner-sc,default,corner_sc_wrong_path,corner_sc_wrong_path, \
-	$(BR_STRESS) $(call priv_list,corner_sc_wrong_path) +mispredict_min=32 +seed=8)
+# An SC after a wrong-path store to its reservation, with the store running
+# before the LR and, in corner_sc_late_store, after it
+CORNER_SC_PROGS := corner_sc_wrong_path corner_sc_late_store
+CORNER_SC_JOBS = $(foreach p,$(CORNER_SC_PROGS),$(call tb_job,top-corner-sc,default,$(p),$(p), \
+	$(BR_STRESS) $(call priv_list,$(p)) +mispredict_min=32 +seed=8))
 .PHONY: top-corner-sc
-top-corner-sc: $(call priv_needs,default,corner_sc_wrong_path,corner_sc_wrong_path)
-	@$(call tb_execute,top-corner-sc,$(CORNER_SC_JOBS),corner_sc_wrong_path)
+top-corner-sc: $(call priv_needs,default,$(CORNER_SC_PROGS),$(CORNER_SC_PROGS))
+	@$(call tb_execute,top-corner-sc,$(CORNER_SC_JOBS),$(CORNER_SC_PROGS))
 
 # The DTLB walks the Sv39 table that the SFENCE.VMA programs build at
 # 0x80000, also in their own case targets
