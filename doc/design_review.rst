@@ -143,7 +143,8 @@ the RTL, which already handled three of the four cases.
        address part takes next, so the data part never names an older store's entry. Open for the group cut. The
        address part can still wait in R for other resources while its data part executes, and the SQ asserts
        that a data part writes only an allocated entry.
-     - The SQ assertion, in every LSU and top-level run. No directed case yet (see the known issues).
+     - The SQ assertion, in every LSU and top-level run, and ``make top-amo-cut``, which builds the group cut (see
+       the known issues).
    * - ``NUM_CHECKPOINTS`` is 2. An AUIPC takes checkpoint 0 and a later branch takes checkpoint 1, whose saved
        mask is {0}. Both execute in cycle t on two clusters, the AUIPC as correctly predicted and the branch as a
        mispredict. In t+1 the AUIPC clear frees checkpoint 0, and at the end of the same cycle the live mask is

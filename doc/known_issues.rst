@@ -34,10 +34,15 @@ Tests expected to fail or not written
    * - AMO or SC data part ahead of its SQ entry
      - Steering can cut a group between the data part and the address part of an AMO or SC. Rename places the data
        part only while the SQ has room for the entry that the address part takes next, so the data part never writes
-       an older store's entry. If the address part then waits in R for other resources until the data part has
-       executed, the data part writes an entry that is not allocated yet, and the allocation clears the entry's
-       pending data part, so the data part would never complete. The SQ asserts that a data part writes only an
-       allocated entry, and no run of ``make test`` has fired it, but no directed test builds the case.
+       an older store's entry. If the address part then waited in R for other resources until the data part had
+       executed, the data part would write an entry that is not allocated yet, and the allocation would clear the
+       entry's pending data part, so the data part would never complete. The SQ asserts that a data part writes
+       only an allocated entry. ``make top-amo-cut`` builds the cut 79 to 89 times per run, and in 24 to 81 of them
+       the address part then waits in R for 8 cycles or more. It passes in all five runs. No data part generated
+       its address before its address part was dispatched, because a data part reaches address generation only
+       once it is the oldest micro-op (its ROB entry is the head at the LSU's ports in that cycle). The case
+       therefore needs an address part that still waits in R after every older micro-op has committed. No test
+       has built that, and rename does not prevent the cut yet.
 
 Targets and measurements
 ------------------------

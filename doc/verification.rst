@@ -430,6 +430,11 @@ that never commits.
    * - ``top-rand-mem-wrong-path``
      - ``rand_mix_5`` to ``rand_mix_8``
      - as ``top-rand-mem``, with 10% of branches mispredicted, so that wrong-path accesses are killed
+   * - ``top-amo-cut``
+     - ``lsu_amo_group_cut``
+     - a clean front end with an all-hit cache and with 60% misses up to 120 cycles, the ``top-rand-mem`` stimulus
+       with one bank, subset size 40 with two checkpoints and 30% misses, and subset size 128 with 32 scheduler
+       entries and an all-hit cache
    * - ``top-lsu-stress``
      - ``mem_ldst``, ``mem_amo``
      - 40% misses up to 60 cycles, 30% stalls, 20% DTLB misses
@@ -458,6 +463,16 @@ that never commits.
 
 The default build has a 64-entry load queue and a 48-entry store queue, so ``top-rand-mem`` covers the top of both
 ranges.
+
+``lsu_amo_group_cut.S`` builds the group cut of the design review's AMO case. Each block places the data part of an
+AMO or SC in the last slot of a full group, behind a divide step and fillers with no source, so the address part
+starts the next group with a branch that waits on the divide chain. Once every checkpoint is live, the address part
+waits in R after its data part has been placed. The program runs 32 blocks of AMOs, 32 of LR and SC pairs and 32 of
+AMOs behind three stores each, which fill the SQ so that partial placement cuts groups as well. ``fl_lsu_cover``
+counts, at the LSU's dispatch and address-generation ports, the groups that end with a data part, the address parts
+that then wait 8 cycles or more, and the data parts that generate their address before their address part is
+dispatched. ``+data_part_report`` prints the three counts, and ``+data_part_cut_min`` and ``+data_part_wait_min``
+fail a run with fewer cuts or waits. ``top-amo-cut`` asks for 64 and 16.
 
 The size sweeps (``top-sweep-*``) run every program of their list against its golden trace, but only for its first
 800 instructions (2,000 in ``top-sweep-mem-s40d8``). ``top-sweep-forward-s40d8`` runs its short programs to the end.

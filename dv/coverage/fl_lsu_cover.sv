@@ -272,6 +272,89 @@ module fl_lsu_cover
     end
   end
 
+  // Count groups that end with a data part, address parts that then wait in
+  // rename for 8 cycles or more, and data parts that generate their address
+  // before their address part is dispatched. +data_part_report prints the
+  // counts, and +data_part_cut_min and +data_part_wait_min fail a run whose
+  // program did not build the group cut of an AMO or SC often enough.
+  localparam int ADDRESS_PART_WAIT = 8;
+
+  logic youngest_valid;
+  rob_id_t youngest;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_flush) begin
+      youngest_valid <= 1'b0;
+      youngest <= '0;
+    end else if (i_dispatch_valid && i_dispatch_slot_valid != '0) begin
+      for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+        if (i_dispatch_slot_valid[slot]) begin
+          youngest_valid <= 1'b1;
+          youngest <= i_dispatch_uop[slot].rob_id;
+        end
+      end
+    end
+  end
+
+  bit data_part_report;
+  int data_part_cut_min;
+  int data_part_wait_min;
+  longint unsigned cover_cycle = 0;
+  longint unsigned cut_cycle = 0;
+  bit cut_pending = 0;
+  int unsigned data_part_cuts = 0;
+  int unsigned address_part_waits = 0;
+  int unsigned data_part_ahead = 0;
+
+  initial begin
+    data_part_report = $test$plusargs("data_part_report");
+    if (!$value$plusargs("data_part_cut_min=%d", data_part_cut_min)) data_part_cut_min = 0;
+    if (!$value$plusargs("data_part_wait_min=%d", data_part_wait_min)) data_part_wait_min = 0;
+  end
+
+  always @(posedge clk) begin
+    cover_cycle++;
+    if (!rst_n || i_flush) begin
+      cut_pending = 0;
+    end else begin
+      if (i_dispatch_valid && i_dispatch_slot_valid != '0) begin
+        if (cut_pending && i_dispatch_slot_valid[0] && i_dispatch_uop[0].cls inside {UC_AMO, UC_SC} &&
+            cover_cycle - cut_cycle >= ADDRESS_PART_WAIT) begin
+          address_part_waits++;
+        end
+        cut_pending = 0;
+      end
+      for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+        if (i_dispatch_valid && i_dispatch_slot_valid[slot] && i_dispatch_uop[slot].cls == UC_STDATA &&
+            (slot == RENAME_WIDTH - 1 || !i_dispatch_slot_valid[(slot+1)%RENAME_WIDTH])) begin
+          data_part_cuts++;
+          cut_pending = 1;
+          cut_cycle = cover_cycle;
+        end
+      end
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (i_agu[c].valid && i_agu[c].cls == UC_STDATA && youngest_valid && i_agu[c].rob_id == youngest) begin
+          data_part_ahead++;
+        end
+      end
+    end
+  end
+
+  final begin
+    if (data_part_report) begin
+      $display("lsu cover: %0d groups ended with a data part, %0d address parts waited %0d cycles or more, %0d %s",
+               data_part_cuts, address_part_waits, ADDRESS_PART_WAIT, data_part_ahead,
+               "data parts generated their address before their address part was dispatched");
+    end
+    if (data_part_cuts < data_part_cut_min) begin
+      $error("lsu cover: only %0d groups ended with a data part, %0d wanted", data_part_cuts, data_part_cut_min);
+    end
+    if (address_part_waits < data_part_wait_min) begin
+      $error("lsu cover: only %0d address parts waited after their data part, %0d wanted", address_part_waits,
+             data_part_wait_min);
+    end
+  end
+
   lsu_split_load :
   cover property (@(posedge clk) disable iff (!rst_n) split_load);
 

@@ -253,10 +253,31 @@ TB_SWEEP_FORWARD_JOBS = $(foreach p,$(TB_FORWARD_PROGS),$(call tb_job,top-sweep-
 top-sweep-forward-s40d8: $(call tb_needs,s40d8,$(TB_FORWARD_PROGS))
 	@$(call tb_execute,top-sweep-forward-s40d8,$(TB_SWEEP_FORWARD_JOBS),$(TB_FORWARD_PROGS))
 
+# AMO and SC data parts that end a group, so that their address parts wait in
+# rename behind live checkpoints or a full SQ. Each run fails unless 64 groups
+# ended with a data part and 16 address parts then waited 8 cycles or more.
+TB_AMO_CUT_PROG := lsu_amo_group_cut
+TB_AMO_CUT_RUNS := amo_cut_hit amo_cut_miss amo_cut_busy amo_cut_s40d8 amo_cut_s128d32
+TB_AMO_CUT_ARGS := +data_part_report +data_part_cut_min=64 +data_part_wait_min=16
+TB_AMO_CUT_JOBS = \
+	$(call tb_job,top-amo-cut,default,amo_cut_hit,$(TB_AMO_CUT_PROG),+dc_hit_latency=1 $(TB_CLEAN) \
+	  $(TB_AMO_CUT_ARGS)) \
+	$(call tb_job,top-amo-cut,default,amo_cut_miss,$(TB_AMO_CUT_PROG),+dc_miss=60 +dc_miss_latency=120 \
+	  $(TB_CLEAN) $(TB_AMO_CUT_ARGS) +seed=2) \
+	$(call tb_job,top-amo-cut,default,amo_cut_busy,$(TB_AMO_CUT_PROG),+dc_banks=1 $(TB_RAND_MEM_STRESS) \
+	  $(TB_AMO_CUT_ARGS) +seed=3) \
+	$(call tb_job,top-amo-cut,s40d8,amo_cut_s40d8,$(TB_AMO_CUT_PROG),+dc_miss=30 $(TB_CLEAN) \
+	  $(TB_AMO_CUT_ARGS) +seed=4) \
+	$(call tb_job,top-amo-cut,s128d32,amo_cut_s128d32,$(TB_AMO_CUT_PROG),$(TB_CLEAN) \
+	  $(TB_AMO_CUT_ARGS) +seed=5)
+.PHONY: top-amo-cut
+top-amo-cut: $(call tb_needs,default s40d8 s128d32,$(TB_AMO_CUT_PROG))
+	@$(call tb_execute,top-amo-cut,$(TB_AMO_CUT_JOBS),$(TB_AMO_CUT_RUNS))
+
 # Memory targets in make test
 TOP_TESTS += top-lsu-stress top-page-fault top-reset-miss top-rand-mem top-rand-mem-wrong-path \
 	top-sweep-mem-s40d8 top-load-rate top-store-drain \
-	top-lsu-forward top-sweep-forward-s40d8
+	top-lsu-forward top-sweep-forward-s40d8 top-amo-cut
 
 # Expected failures, each with its reason, reported by test-known
 KNOWN_FAIL_TESTS := $(PRIV_KNOWN_FAIL)
