@@ -379,6 +379,13 @@ divide so that stores resolve after younger loads. Region A takes every access a
 on region B's page always has cause 13. LR and SC pairs never have a write to their doubleword between them, because
 QEMU and the block keep the reservation differently. Even seeds let the assembler compress.
 
+With ``--window 64`` the same generator writes the memory-ordering programs ``rand_order_1`` to ``rand_order_6``.
+Every access then falls within 32 bytes either side of the page boundary between the two regions, so most
+accesses overlap others in part, and split accesses cross doublewords and the page. The mix is 36% loads, 28%
+stores, 4% AMOs, 3% LR and SC pairs and 2% fences, and 35% of the wider loads and stores are misaligned. Branches
+can read registers that a replayed load wrote, so a mispredict redirect on a value that never commits is possible
+and the runs set ``+fe_diverge_ok=1``.
+
 The forwarding programs below are written against the store-to-load forwarding rules of the load-store chapter.
 Store data comes from multiply and divide chains, so most stores have their address long before their data, and
 some addresses come from a divide, so a load or store can find its address after younger accesses have executed.
@@ -430,6 +437,10 @@ that never commits.
    * - ``top-rand-mem-wrong-path``
      - ``rand_mix_5`` to ``rand_mix_8``
      - as ``top-rand-mem``, with 10% of branches mispredicted, so that wrong-path accesses are killed
+   * - ``top-rand-order``
+     - ``rand_order_1`` to ``rand_order_6``
+     - as ``top-rand-mem`` with 8, 2 or 1 banks, seeds 5 and 6 with 20% of branches mispredicted, and seeds 1 and 2
+       again with a 16-entry load queue and a 12-entry store queue
    * - ``top-amo-cut``
      - ``lsu_amo_group_cut``
      - a clean front end with an all-hit cache and with 60% misses up to 120 cycles, the ``top-rand-mem`` stimulus

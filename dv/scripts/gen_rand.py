@@ -36,6 +36,7 @@ class Program:
     def __init__(self, rng, misaligned):
         self.rng = rng
         self.misaligned = misaligned
+        self.half = HALF
         self.lines = []
         self.labels = 0
 
@@ -59,8 +60,8 @@ class Program:
     def offset(self, size):
         rng = self.rng
         if size > 1 and rng.random() < self.misaligned:
-            return rng.randrange(-HALF, HALF - size + 1)
-        return rng.randrange(-HALF // size, HALF // size) * size
+            return rng.randrange(-self.half, self.half - size + 1)
+        return rng.randrange(-self.half // size, self.half // size) * size
 
     # Leave an address in ADDRESS that depends on a pool register, sometimes
     # through a multiply or divide, so stores and loads resolve late
@@ -71,10 +72,10 @@ class Program:
             self.emit(f"{rng.choice(('mul', 'divu', 'remu', 'mulhu'))} x{ADDRESS}, {source}, "
                       f"{self.source()}")
             source = f"x{ADDRESS}"
-        mask = (HALF - 1) if size > 1 and rng.random() < self.misaligned else (HALF - 1) & -size
+        mask = (self.half - 1) if size > 1 and rng.random() < self.misaligned else (self.half - 1) & -size
         self.emit(f"andi x{ADDRESS}, {source}, {mask}")
         self.emit(f"add x{ADDRESS}, x{ADDRESS}, x{BASE}")
-        return rng.randrange(-HALF // 8, 0) * 8
+        return rng.randrange(-self.half // 8, 0) * 8
 
     def load(self):
         rng = self.rng
@@ -100,7 +101,7 @@ class Program:
             self.emit(f"{name} {self.source()}, {self.offset(size)}(x{BASE})")
 
     def aligned_address(self, size):
-        offset = self.rng.randrange(-HALF // size, HALF // size) * size
+        offset = self.rng.randrange(-self.half // size, self.half // size) * size
         self.emit(f"addi x{ADDRESS}, x{BASE}, {offset}")
         return offset
 
@@ -133,7 +134,7 @@ class Program:
                 # A store to another doubleword leaves the reservation alone
                 other = offset & -8
                 while abs(other - (offset & -8)) < 16:
-                    other = rng.randrange(-HALF // 8, HALF // 8) * 8
+                    other = rng.randrange(-self.half // 8, self.half // 8) * 8
                 self.emit(f"sd {self.source()}, {other}(x{BASE})")
             else:
                 self.emit(alu_instruction(rng, POOL, SOURCES))
@@ -141,7 +142,7 @@ class Program:
             # SC to another doubleword fails in both, and ends the reservation
             other = offset
             while (other >> 3) == (offset >> 3):
-                other = rng.randrange(-HALF // size, HALF // size) * size
+                other = rng.randrange(-self.half // size, self.half // size) * size
             self.emit(f"addi x{ADDRESS}, x{BASE}, {other}")
         self.emit(f"sc.{suffix}{rng.choice(ORDERING)} {self.reg()}, {self.source()}, (x{ADDRESS})")
 
@@ -199,6 +200,36 @@ class Program:
         self.emit(f"bnez x{COUNTER}, {top}")
 
 
+class OrderProgram(Program):
+    """Memory-heavy mix on a small window around the page boundary between the regions."""
+
+    def __init__(self, rng, misaligned, window):
+        super().__init__(rng, misaligned)
+        self.half = window // 2
+
+    def operation(self, depth):
+        rng = self.rng
+        roll = rng.random()
+        if roll < 0.22:
+            self.emit(alu_instruction(rng, POOL, SOURCES))
+        elif roll < 0.58:
+            self.load()
+        elif roll < 0.86:
+            self.store()
+        elif roll < 0.90:
+            self.amo()
+        elif roll < 0.93:
+            self.lr_sc()
+        elif roll < 0.95:
+            self.emit(rng.choice(FENCES))
+        elif roll < 0.985 and depth < 2:
+            self.branch(depth)
+        elif depth < 2:
+            self.jump(depth)
+        else:
+            self.load()
+
+
 def region(rng, name):
     lines = [".balign 4096", f"{name}:"]
     for _ in range(REGION_BYTES // 32):
@@ -212,14 +243,24 @@ def main():
     parser.add_argument("--count", type=int, default=1500, help="static operations")
     parser.add_argument("--misaligned", type=float, default=0.2, help="misaligned share")
     parser.add_argument("--rvc", action="store_true", help="let the assembler compress")
+    parser.add_argument("--window", type=int, default=0,
+                        help="bytes around the page boundary that every access falls in (power of 2)")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
     rng = random.Random(args.seed)
-    program = Program(rng, args.misaligned)
+    if args.window:
+        program = OrderProgram(rng, args.misaligned, args.window)
+    else:
+        program = Program(rng, args.misaligned)
 
-    # Set the bases and every pool register first
-    program.emit("la x{}, region_a + {}".format(BASE, HALF))
-    program.emit("la x{}, region_b + {}".format(LOAD_BASE, HALF))
+    # Set the bases and every pool register first. A window is centred on the
+    # start of region B, so its accesses split across the page boundary.
+    if args.window:
+        program.emit("la x{}, region_b".format(BASE))
+        program.emit("la x{}, region_b".format(LOAD_BASE))
+    else:
+        program.emit("la x{}, region_a + {}".format(BASE, HALF))
+        program.emit("la x{}, region_b + {}".format(LOAD_BASE, HALF))
     for reg in POOL:
         program.emit(f"li x{reg}, {value(rng)}")
 

@@ -274,10 +274,24 @@ TB_AMO_CUT_JOBS = \
 top-amo-cut: $(call tb_needs,default s40d8 s128d32,$(TB_AMO_CUT_PROG))
 	@$(call tb_execute,top-amo-cut,$(TB_AMO_CUT_JOBS),$(TB_AMO_CUT_RUNS))
 
+# Random memory-ordering programs on a busy cache with eight, two and one
+# banks, the last two seeds with chosen mispredicts, and the first two again
+# on the smallest load and store queues
+TB_RAND_ORDER_SMALL := $(addprefix rand_order_,1 2)
+TB_RAND_ORDER_RUNS := $(RAND_ORDER_PROGS) $(addsuffix _s40d8,$(TB_RAND_ORDER_SMALL))
+TB_RAND_ORDER_JOBS = $(foreach n,$(RAND_ORDER_SEEDS),$(call tb_job,top-rand-order,default,rand_order_$(n), \
+	  rand_order_$(n),$(TB_RAND_MEM_STRESS) +dc_banks=$(word $(n),8 2 1 8 2 1) \
+	  $(if $(filter 5 6,$(n)),+mispredict=20) +fe_diverge_ok=1 +seed=$(n))) \
+	$(foreach p,$(TB_RAND_ORDER_SMALL),$(call tb_job,top-rand-order,s40d8,$(p)_s40d8,$(p), \
+	  $(TB_RAND_MEM_STRESS) +fe_diverge_ok=1 +seed=7))
+.PHONY: top-rand-order
+top-rand-order: $(call tb_needs,default,$(RAND_ORDER_PROGS)) $(call tb_bin,s40d8)
+	@$(call tb_execute,top-rand-order,$(TB_RAND_ORDER_JOBS),$(TB_RAND_ORDER_RUNS))
+
 # Memory targets in make test
 TOP_TESTS += top-lsu-stress top-page-fault top-reset-miss top-rand-mem top-rand-mem-wrong-path \
 	top-sweep-mem-s40d8 top-load-rate top-store-drain \
-	top-lsu-forward top-sweep-forward-s40d8 top-amo-cut
+	top-lsu-forward top-sweep-forward-s40d8 top-amo-cut top-rand-order
 
 # Expected failures, each with its reason, reported by test-known
 KNOWN_FAIL_TESTS := $(PRIV_KNOWN_FAIL)

@@ -27,7 +27,13 @@ RAND_PROGS := $(addprefix rand_alu_,$(RAND_SEEDS))
 RAND_MIX_SEEDS := 1 2 3 4 5 6 7 8
 RAND_MIX_COUNT := 1500
 RAND_MIX_PROGS := $(addprefix rand_mix_,$(RAND_MIX_SEEDS))
-GOLDEN_PROGS := $(QEMU_PROGS) $(RAND_PROGS) $(RAND_MIX_PROGS)
+
+# Random memory-ordering programs, every access within 64 bytes around a page
+# boundary, so that accesses overlap in part and split across doublewords and pages
+RAND_ORDER_SEEDS := 1 2 3 4 5 6
+RAND_ORDER_COUNT := 600
+RAND_ORDER_PROGS := $(addprefix rand_order_,$(RAND_ORDER_SEEDS))
+GOLDEN_PROGS := $(QEMU_PROGS) $(RAND_PROGS) $(RAND_MIX_PROGS) $(RAND_ORDER_PROGS)
 
 PROG_HEX := $(foreach p,$(GOLDEN_PROGS) $(MACHINE_PROGS),$(PROG_DIR)/$(p).hex)
 PROG_TRACES := $(foreach p,$(GOLDEN_PROGS),$(PROG_DIR)/$(p).trace)
@@ -43,6 +49,10 @@ $(PROG_DIR)/rand_alu_%.S: $(SCRIPT_DIR)/gen_alu.py
 $(PROG_DIR)/rand_mix_%.S: $(SCRIPT_DIR)/gen_rand.py $(SCRIPT_DIR)/gen_alu.py
 	@mkdir -p $(@D)
 	$(PYTHON) $< --seed $* --count $(RAND_MIX_COUNT) $(if $(filter %0 %2 %4 %6 %8,$*),--rvc) -o $@
+
+$(PROG_DIR)/rand_order_%.S: $(SCRIPT_DIR)/gen_rand.py $(SCRIPT_DIR)/gen_alu.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< --seed $* --count $(RAND_ORDER_COUNT) --window 64 --misaligned 0.35 -o $@
 
 $(PROG_DIR)/%.elf: $(CASE_DIR)/%.S
 	@mkdir -p $(@D)
@@ -60,7 +70,7 @@ $(PROG_DIR)/%.hex: $(PROG_DIR)/%.elf $(SCRIPT_DIR)/elf2hex.py
 $(PROG_DIR)/%.trace: $(PROG_DIR)/%.elf $(SCRIPT_DIR)/qemu_trace.py $(SCRIPT_DIR)/elf2hex.py
 	$(PYTHON) $(SCRIPT_DIR)/qemu_trace.py $< $@ $(QEMU_RISCV)
 
-.SECONDARY: $(foreach p,$(RAND_PROGS) $(RAND_MIX_PROGS),$(PROG_DIR)/$(p).S) \
+.SECONDARY: $(foreach p,$(RAND_PROGS) $(RAND_MIX_PROGS) $(RAND_ORDER_PROGS),$(PROG_DIR)/$(p).S) \
   $(foreach p,$(GOLDEN_PROGS) $(MACHINE_PROGS),$(PROG_DIR)/$(p).elf)
 
 REFMODEL_DIR := $(BUILD)/refmodel_tb
