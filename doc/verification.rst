@@ -482,8 +482,8 @@ waits in R after its data part has been placed. The program runs 32 blocks of AM
 AMOs behind three stores each, which fill the SQ so that partial placement cuts groups as well. ``fl_lsu_cover``
 counts, at the LSU's dispatch and address-generation ports, the groups that end with a data part, the address parts
 that then wait 8 cycles or more, and the data parts that generate their address before their address part is
-dispatched. ``+data_part_report`` prints the three counts, and ``+data_part_cut_min`` and ``+data_part_wait_min``
-fail a run with fewer cuts or waits. ``top-amo-cut`` asks for 64 and 16.
+dispatched, and ``+data_part_report`` prints the three counts. The counts are not required, because a rename that
+keeps both parts in one group removes the cut, and the program must still pass then.
 
 The size sweeps (``top-sweep-*``) run every program of their list against its golden trace, but only for its first
 800 instructions (2,000 in ``top-sweep-mem-s40d8``). ``top-sweep-forward-s40d8`` runs its short programs to the end.

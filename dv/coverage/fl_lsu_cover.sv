@@ -275,8 +275,7 @@ module fl_lsu_cover
   // Count groups that end with a data part, address parts that then wait in
   // rename for 8 cycles or more, and data parts that generate their address
   // before their address part is dispatched. +data_part_report prints the
-  // counts, and +data_part_cut_min and +data_part_wait_min fail a run whose
-  // program did not build the group cut of an AMO or SC often enough.
+  // counts at the end of the run.
   localparam int ADDRESS_PART_WAIT = 8;
 
   logic youngest_valid;
@@ -297,8 +296,6 @@ module fl_lsu_cover
   end
 
   bit data_part_report;
-  int data_part_cut_min;
-  int data_part_wait_min;
   longint unsigned cover_cycle = 0;
   longint unsigned cut_cycle = 0;
   bit cut_pending = 0;
@@ -306,11 +303,7 @@ module fl_lsu_cover
   int unsigned address_part_waits = 0;
   int unsigned data_part_ahead = 0;
 
-  initial begin
-    data_part_report = $test$plusargs("data_part_report");
-    if (!$value$plusargs("data_part_cut_min=%d", data_part_cut_min)) data_part_cut_min = 0;
-    if (!$value$plusargs("data_part_wait_min=%d", data_part_wait_min)) data_part_wait_min = 0;
-  end
+  initial data_part_report = $test$plusargs("data_part_report");
 
   always @(posedge clk) begin
     cover_cycle++;
@@ -345,13 +338,6 @@ module fl_lsu_cover
       $display("lsu cover: %0d groups ended with a data part, %0d address parts waited %0d cycles or more, %0d %s",
                data_part_cuts, address_part_waits, ADDRESS_PART_WAIT, data_part_ahead,
                "data parts generated their address before their address part was dispatched");
-    end
-    if (data_part_cuts < data_part_cut_min) begin
-      $error("lsu cover: only %0d groups ended with a data part, %0d wanted", data_part_cuts, data_part_cut_min);
-    end
-    if (address_part_waits < data_part_wait_min) begin
-      $error("lsu cover: only %0d address parts waited after their data part, %0d wanted", address_part_waits,
-             data_part_wait_min);
     end
   end
 

@@ -254,11 +254,11 @@ top-sweep-forward-s40d8: $(call tb_needs,s40d8,$(TB_FORWARD_PROGS))
 	@$(call tb_execute,top-sweep-forward-s40d8,$(TB_SWEEP_FORWARD_JOBS),$(TB_FORWARD_PROGS))
 
 # AMO and SC data parts that end a group, so that their address parts wait in
-# rename behind live checkpoints or a full SQ. Each run fails unless 64 groups
-# ended with a data part and 16 address parts then waited 8 cycles or more.
+# rename behind live checkpoints or a full SQ. Each run prints how often that
+# happened, as counted at the LSU's ports.
 TB_AMO_CUT_PROG := lsu_amo_group_cut
 TB_AMO_CUT_RUNS := amo_cut_hit amo_cut_miss amo_cut_busy amo_cut_s40d8 amo_cut_s128d32
-TB_AMO_CUT_ARGS := +data_part_report +data_part_cut_min=64 +data_part_wait_min=16
+TB_AMO_CUT_ARGS := +data_part_report
 TB_AMO_CUT_JOBS = \
 	$(call tb_job,top-amo-cut,default,amo_cut_hit,$(TB_AMO_CUT_PROG),+dc_hit_latency=1 $(TB_CLEAN) \
 	  $(TB_AMO_CUT_ARGS)) \
