@@ -146,6 +146,7 @@ the RTL, which already handled three of the four cases, and the fourth was fixed
      - ``make test-steer`` with data parts in the last and the middle slots, some ahead of address parts that would
        be the fifth micro-op of a cluster. Steering and rename assert that a data part never leaves its address part's group, and the
        SQ asserts that a data part writes only an allocated AMO or SC entry, in every LSU and top-level run.
+       ``make top-amo-cut`` places AMOs and SCs where a cut would fall between the two parts.
    * - ``NUM_CHECKPOINTS`` is 2. An AUIPC takes checkpoint 0 and a later branch takes checkpoint 1, whose saved
        mask is {0}. Both execute in cycle t on two clusters, the AUIPC as correctly predicted and the branch as a
        mispredict. In t+1 the AUIPC clear frees checkpoint 0, and at the end of the same cycle the live mask is

@@ -225,7 +225,9 @@ a WFI waits there until an interrupt is pending and enabled in mie.
      - ``corner_irq_atomic.S``: 48 rounds of an AMO and an LR/SC pair against a timer interrupt one cycle later
        each round, with cache misses and stalls
    * - ``top-corner-sc``
-     - ``corner_sc_wrong_path.S`` against QEMU
+     - ``corner_sc_wrong_path.S`` and ``corner_sc_late_store.S`` against QEMU. In the second program the
+       mispredicted branch waits on a divide of the LR value and the wrong-path store takes its data from the LR,
+       so the store generates its address after the LR has been performed at the ROB head.
    * - ``top-sfence-remap``
      - ``sfence_remap.S`` with the DTLB walking its page table: remapping, read-only, invalid, user and superpage
        entries, clear A and D bits and a non-canonical address, on a clean run, a busy cache with 20% DTLB misses,
@@ -345,7 +347,9 @@ Corner cases
      - ``top-corner-irq-atomic``, where the checker compares every AMO and SC result with the reference model and
        the program checks that each AMO applied once
    * - An SC after a wrong-path store to its reservation
-     - ``top-corner-sc``, and ``lsu_sc_wrong_path_store`` in ``test-lsu``
+     - ``top-corner-sc``, and ``lsu_sc_wrong_path_store`` in ``test-lsu``. In ``corner_sc_wrong_path.S`` the
+       wrong-path store runs before its LR reaches the ROB head, and in ``corner_sc_late_store.S`` after the LR has
+       set the reservation, which is the case that ``corner_sc_after_wrong_path_store`` counts.
    * - Subset sizes that are not multiples of 8
      - ``test-rename`` at 41, 44 and 100, and the top-level sweeps
 
@@ -374,6 +378,13 @@ pairs, forward branches and jumps, FENCE and short counted loops. Some addresses
 divide so that stores resolve after younger loads. Region A takes every access and region B only loads, so a fault
 on region B's page always has cause 13. LR and SC pairs never have a write to their doubleword between them, because
 QEMU and the block keep the reservation differently. Even seeds let the assembler compress.
+
+With ``--window 64`` the same generator writes the memory-ordering programs ``rand_order_1`` to ``rand_order_6``.
+Every access then falls within 32 bytes either side of the page boundary between the two regions, so most
+accesses overlap others in part, and split accesses cross doublewords and the page. The mix is 36% loads, 28%
+stores, 4% AMOs, 3% LR and SC pairs and 2% fences, and 35% of the wider loads and stores are misaligned. Branches
+can read registers that a replayed load wrote, so a mispredict redirect on a value that never commits is possible
+and the runs set ``+fe_diverge_ok=1``.
 
 The forwarding programs below are written against the store-to-load forwarding rules of the load-store chapter.
 Store data comes from multiply and divide chains, so most stores have their address long before their data, and
@@ -426,6 +437,15 @@ that never commits.
    * - ``top-rand-mem-wrong-path``
      - ``rand_mix_5`` to ``rand_mix_8``
      - as ``top-rand-mem``, with 10% of branches mispredicted, so that wrong-path accesses are killed
+   * - ``top-rand-order``
+     - ``rand_order_1`` to ``rand_order_6``
+     - as ``top-rand-mem`` with 8, 2 or 1 banks, seeds 5 and 6 with 20% of branches mispredicted, and seeds 1 and 2
+       again with a 16-entry load queue and a 12-entry store queue
+   * - ``top-amo-cut``
+     - ``lsu_amo_group_cut``
+     - a clean front end with an all-hit cache and with 60% misses up to 120 cycles, the ``top-rand-mem`` stimulus
+       with one bank, subset size 40 with two checkpoints and 30% misses, and subset size 128 with 32 scheduler
+       entries and an all-hit cache
    * - ``top-lsu-stress``
      - ``mem_ldst``, ``mem_amo``
      - 40% misses up to 60 cycles, 30% stalls, 20% DTLB misses
@@ -454,6 +474,16 @@ that never commits.
 
 The default build has a 64-entry load queue and a 48-entry store queue, so ``top-rand-mem`` covers the top of both
 ranges.
+
+``lsu_amo_group_cut.S`` builds the group cut of the design review's AMO case. Each block places the data part of an
+AMO or SC in the last slot of a full group, behind a divide step and fillers with no source, so the address part
+starts the next group with a branch that waits on the divide chain. Once every checkpoint is live, the address part
+waits in R after its data part has been placed. The program runs 32 blocks of AMOs, 32 of LR and SC pairs and 32 of
+AMOs behind three stores each, which fill the SQ so that partial placement cuts groups as well. ``fl_lsu_cover``
+counts, at the LSU's dispatch and address-generation ports, the groups that end with a data part, the address parts
+that then wait 8 cycles or more, and the data parts that generate their address before their address part is
+dispatched, and ``+data_part_report`` prints the three counts. The counts are not required, because a rename that
+keeps both parts in one group removes the cut, and the program must still pass then.
 
 The size sweeps (``top-sweep-*``) run every program of their list against its golden trace, but only for its first
 800 instructions (2,000 in ``top-sweep-mem-s40d8``). ``top-sweep-forward-s40d8`` runs its short programs to the end.
@@ -888,17 +918,26 @@ listed known misses.
 
 The CSR unit is the only unit below 90% of its own lines. The targets apply to all units together.
 
-.. list-table:: Cover points not hit (``make coverage``)
+Two points were missed in that run and have been hit since, by the targets named below. The whole of ``make
+coverage`` has not been run again, so its figures above are still those of the earlier run.
+
+.. list-table:: Cover points hit after the last ``make coverage``
    :header-rows: 1
 
    * - Cover point
-     - Reason
+     - Reason for the earlier miss
+     - Hit by
    * - ``corner_sc_after_wrong_path_store``
-     - not found yet. ``top-corner-sc`` and ``lsu_sc_wrong_path_store`` pass their own checks, so the point's
-       definition or the tests' wrong-path store does not match.
+     - The test missed the case. The LR generates its address only at the ROB head, and the point starts from that
+       address generation, but in ``corner_sc_wrong_path.S`` the wrong-path store ran and was killed before its LR
+       reached the head. ``corner_sc_late_store.S`` makes the store wait for the LR value.
+     - ``make top-corner-sc`` (48 hits in ``corner_sc_late_store``, none in ``corner_sc_wrong_path``)
    * - ``review_sfence_waits_for_drain``
-     - not found yet. ``top-sfence-drain`` requires that every SFENCE.VMA find stores unwritten, so the point's
-       definition of the wait does not match the ROB's ports.
+     - The point read the wrong cycle. ``o_commit_sfence`` is registered, so when it is high the head has already
+       moved past the SFENCE.VMA, and the point compared the waiting entry with that new head. It now records an
+       SFENCE.VMA that waits at the head, from the micro-ops dispatched into the ROB, and compares it with the head
+       of the cycle before ``o_commit_sfence``.
+     - ``make top-sfence-drain`` (8 hits in each run)
 
 Continuous integration
 ----------------------

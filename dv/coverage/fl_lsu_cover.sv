@@ -272,6 +272,75 @@ module fl_lsu_cover
     end
   end
 
+  // Count groups that end with a data part, address parts that then wait in
+  // rename for 8 cycles or more, and data parts that generate their address
+  // before their address part is dispatched. +data_part_report prints the
+  // counts at the end of the run.
+  localparam int ADDRESS_PART_WAIT = 8;
+
+  logic youngest_valid;
+  rob_id_t youngest;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || i_flush) begin
+      youngest_valid <= 1'b0;
+      youngest <= '0;
+    end else if (i_dispatch_valid && i_dispatch_slot_valid != '0) begin
+      for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+        if (i_dispatch_slot_valid[slot]) begin
+          youngest_valid <= 1'b1;
+          youngest <= i_dispatch_uop[slot].rob_id;
+        end
+      end
+    end
+  end
+
+  bit data_part_report;
+  longint unsigned cover_cycle = 0;
+  longint unsigned cut_cycle = 0;
+  bit cut_pending = 0;
+  int unsigned data_part_cuts = 0;
+  int unsigned address_part_waits = 0;
+  int unsigned data_part_ahead = 0;
+
+  initial data_part_report = $test$plusargs("data_part_report");
+
+  always @(posedge clk) begin
+    cover_cycle++;
+    if (!rst_n || i_flush) begin
+      cut_pending = 0;
+    end else begin
+      if (i_dispatch_valid && i_dispatch_slot_valid != '0) begin
+        if (cut_pending && i_dispatch_slot_valid[0] && i_dispatch_uop[0].cls inside {UC_AMO, UC_SC} &&
+            cover_cycle - cut_cycle >= ADDRESS_PART_WAIT) begin
+          address_part_waits++;
+        end
+        cut_pending = 0;
+      end
+      for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+        if (i_dispatch_valid && i_dispatch_slot_valid[slot] && i_dispatch_uop[slot].cls == UC_STDATA &&
+            (slot == RENAME_WIDTH - 1 || !i_dispatch_slot_valid[(slot+1)%RENAME_WIDTH])) begin
+          data_part_cuts++;
+          cut_pending = 1;
+          cut_cycle = cover_cycle;
+        end
+      end
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        if (i_agu[c].valid && i_agu[c].cls == UC_STDATA && youngest_valid && i_agu[c].rob_id == youngest) begin
+          data_part_ahead++;
+        end
+      end
+    end
+  end
+
+  final begin
+    if (data_part_report) begin
+      $display("lsu cover: %0d groups ended with a data part, %0d address parts waited %0d cycles or more, %0d %s",
+               data_part_cuts, address_part_waits, ADDRESS_PART_WAIT, data_part_ahead,
+               "data parts generated their address before their address part was dispatched");
+    end
+  end
+
   lsu_split_load :
   cover property (@(posedge clk) disable iff (!rst_n) split_load);
 

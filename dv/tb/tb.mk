@@ -253,10 +253,45 @@ TB_SWEEP_FORWARD_JOBS = $(foreach p,$(TB_FORWARD_PROGS),$(call tb_job,top-sweep-
 top-sweep-forward-s40d8: $(call tb_needs,s40d8,$(TB_FORWARD_PROGS))
 	@$(call tb_execute,top-sweep-forward-s40d8,$(TB_SWEEP_FORWARD_JOBS),$(TB_FORWARD_PROGS))
 
+# AMO and SC data parts that end a group, so that their address parts wait in
+# rename behind live checkpoints or a full SQ. Each run prints how often that
+# happened, as counted at the LSU's ports.
+TB_AMO_CUT_PROG := lsu_amo_group_cut
+TB_AMO_CUT_RUNS := amo_cut_hit amo_cut_miss amo_cut_busy amo_cut_s40d8 amo_cut_s128d32
+TB_AMO_CUT_ARGS := +data_part_report
+TB_AMO_CUT_JOBS = \
+	$(call tb_job,top-amo-cut,default,amo_cut_hit,$(TB_AMO_CUT_PROG),+dc_hit_latency=1 $(TB_CLEAN) \
+	  $(TB_AMO_CUT_ARGS)) \
+	$(call tb_job,top-amo-cut,default,amo_cut_miss,$(TB_AMO_CUT_PROG),+dc_miss=60 +dc_miss_latency=120 \
+	  $(TB_CLEAN) $(TB_AMO_CUT_ARGS) +seed=2) \
+	$(call tb_job,top-amo-cut,default,amo_cut_busy,$(TB_AMO_CUT_PROG),+dc_banks=1 $(TB_RAND_MEM_STRESS) \
+	  $(TB_AMO_CUT_ARGS) +seed=3) \
+	$(call tb_job,top-amo-cut,s40d8,amo_cut_s40d8,$(TB_AMO_CUT_PROG),+dc_miss=30 $(TB_CLEAN) \
+	  $(TB_AMO_CUT_ARGS) +seed=4) \
+	$(call tb_job,top-amo-cut,s128d32,amo_cut_s128d32,$(TB_AMO_CUT_PROG),$(TB_CLEAN) \
+	  $(TB_AMO_CUT_ARGS) +seed=5)
+.PHONY: top-amo-cut
+top-amo-cut: $(call tb_needs,default s40d8 s128d32,$(TB_AMO_CUT_PROG))
+	@$(call tb_execute,top-amo-cut,$(TB_AMO_CUT_JOBS),$(TB_AMO_CUT_RUNS))
+
+# Random memory-ordering programs on a busy cache with eight, two and one
+# banks, the last two seeds with chosen mispredicts, and the first two again
+# on the smallest load and store queues
+TB_RAND_ORDER_SMALL := $(addprefix rand_order_,1 2)
+TB_RAND_ORDER_RUNS := $(RAND_ORDER_PROGS) $(addsuffix _s40d8,$(TB_RAND_ORDER_SMALL))
+TB_RAND_ORDER_JOBS = $(foreach n,$(RAND_ORDER_SEEDS),$(call tb_job,top-rand-order,default,rand_order_$(n), \
+	  rand_order_$(n),$(TB_RAND_MEM_STRESS) +dc_banks=$(word $(n),8 2 1 8 2 1) \
+	  $(if $(filter 5 6,$(n)),+mispredict=20) +fe_diverge_ok=1 +seed=$(n))) \
+	$(foreach p,$(TB_RAND_ORDER_SMALL),$(call tb_job,top-rand-order,s40d8,$(p)_s40d8,$(p), \
+	  $(TB_RAND_MEM_STRESS) +fe_diverge_ok=1 +seed=7))
+.PHONY: top-rand-order
+top-rand-order: $(call tb_needs,default,$(RAND_ORDER_PROGS)) $(call tb_bin,s40d8)
+	@$(call tb_execute,top-rand-order,$(TB_RAND_ORDER_JOBS),$(TB_RAND_ORDER_RUNS))
+
 # Memory targets in make test
 TOP_TESTS += top-lsu-stress top-page-fault top-reset-miss top-rand-mem top-rand-mem-wrong-path \
 	top-sweep-mem-s40d8 top-load-rate top-store-drain \
-	top-lsu-forward top-sweep-forward-s40d8
+	top-lsu-forward top-sweep-forward-s40d8 top-amo-cut top-rand-order
 
 # Expected failures, each with its reason, reported by test-known
 KNOWN_FAIL_TESTS := $(PRIV_KNOWN_FAIL)
