@@ -11,7 +11,7 @@ smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions --top fv_rob fl_pkg.sv fl_ram_1r1w.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv fl_rob_status.sv fl_rob_payload.sv fl_rob_dispatch.sv fl_rob_exception.sv fl_rob_commit.sv fl_rob.sv fv_pkg.sv fv_rob.sv
-read_slang --top fv_rob_proof fl_pkg.sv fv_pkg.sv fv_rob_proof.sv
+read_slang --top fv_rob_proof fl_pkg.sv fv_pkg.sv fv_proof_check.sv fv_rob_proof.sv
 prep -top fv_rob_proof
 
 [files]
@@ -28,4 +28,5 @@ rtl/macro/fakeregfile_64x64.sv
 rtl/macro/fakeregfile_128x64.sv
 dv/formal/fv_pkg.sv
 dv/formal/fv_rob.sv
+dv/formal/fv_proof_check.sv
 dv/formal/fv_rob_proof.sv
