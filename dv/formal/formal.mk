@@ -17,23 +17,16 @@ FORMAL_ROB_SOURCES := rtl/fl_pkg.sv rtl/fl_ram_1r1w.sv $(MACRO_MODEL_FILES) rtl/
 	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_rob.sv
 
 # Proof tasks of each .sby file
-FORMAL_RENAME_TASKS := conserve40 conserve41 map40 map41
-
-# The count check one cycle deeper, which reaches a fault in the release count. It gives no
-# answer within the time that make formal allows, so it runs only on its own target.
-FORMAL_RENAME_DEEP_TASKS := count40 count41
+FORMAL_RENAME_TASKS := conserve40 conserve41 count40 count41 map40 map41
 FORMAL_SCHED_TASKS := progress
 FORMAL_TAGS_TASKS := pool
 FORMAL_ROB_TASKS := commit
 
-.PHONY: formal-rename formal-rename-deep formal-sched formal-lsu-tags formal-rob formal-sim-rename formal-sim-sched \
+.PHONY: formal-rename formal-sched formal-lsu-tags formal-rob formal-sim-rename formal-sim-sched \
 	formal-sim-lsu-tags formal-sim-rob
 
 formal-rename: $(addprefix formal-rename-,$(FORMAL_RENAME_TASKS))
 	@echo "formal: rename proofs passed"
-
-formal-rename-deep: $(addprefix formal-rename-,$(FORMAL_RENAME_DEEP_TASKS))
-	@echo "formal: rename count proofs at depth 5 passed"
 
 formal-sched: $(addprefix formal-sched-,$(FORMAL_SCHED_TASKS))
 	@echo "formal: scheduler proofs passed"
@@ -54,7 +47,7 @@ formal-$(1)-$(2):
 		|| { tail -20 $$(FORMAL_OUT)/$(1)_$(2).log; echo "formal: $(1) $(2) FAILED"; exit 1; }
 	@grep -E "summary: (Elapsed clock|engine_0)|DONE" $$(FORMAL_OUT)/$(1)_$(2).log | sed 's/^SBY [0-9:]* //'
 endef
-$(foreach task,$(FORMAL_RENAME_TASKS) $(FORMAL_RENAME_DEEP_TASKS),$(eval $(call formal_task,rename,$(task))))
+$(foreach task,$(FORMAL_RENAME_TASKS),$(eval $(call formal_task,rename,$(task))))
 $(foreach task,$(FORMAL_SCHED_TASKS),$(eval $(call formal_task,sched,$(task))))
 $(foreach task,$(FORMAL_TAGS_TASKS),$(eval $(call formal_task,lsu_tags,$(task))))
 $(foreach task,$(FORMAL_ROB_TASKS),$(eval $(call formal_task,rob,$(task))))

@@ -36,7 +36,8 @@ package fv_pkg;
   localparam int RENAME_OLD_PRD = 7;
   localparam int RENAME_DISPATCH = 8;
   localparam int RENAME_CHECKPOINT = 9;
-  localparam int RENAME_CHECKS = 10;
+  localparam int RENAME_SPAN = 10;
+  localparam int RENAME_CHECKS = 11;
 
 
   // Scheduler environment, one cycle of free choices

@@ -20,14 +20,17 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-conserve40: read_slang --ignore-assertions -G SUBSET_SIZE=40 -G CHECKS=799 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
-conserve41: read_slang --ignore-assertions -G SUBSET_SIZE=41 -G CHECKS=799 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
-count40: read_slang --ignore-assertions -G SUBSET_SIZE=40 -G ROB_ENTRIES=24 -G CHECKS=4 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
-count41: read_slang --ignore-assertions -G SUBSET_SIZE=41 -G ROB_ENTRIES=24 -G CHECKS=4 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
-map40: read_slang --ignore-assertions -G SUBSET_SIZE=40 -G CHECKS=992 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
-map41: read_slang --ignore-assertions -G SUBSET_SIZE=41 -G CHECKS=992 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
-read_slang --top fv_rename_proof fl_pkg.sv fv_pkg.sv fv_rename_proof.sv
+conserve40: read_slang --ignore-assertions -G SUBSET_SIZE=40 -G ROB_ENTRIES=24 -G CHECKS=1823 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
+conserve41: read_slang --ignore-assertions -G SUBSET_SIZE=41 -G ROB_ENTRIES=24 -G CHECKS=1823 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
+count40: read_slang --ignore-assertions -G SUBSET_SIZE=40 -G ROB_ENTRIES=24 -G CHECKS=1796 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
+count41: read_slang --ignore-assertions -G SUBSET_SIZE=41 -G ROB_ENTRIES=24 -G CHECKS=1796 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
+map40: read_slang --ignore-assertions -G SUBSET_SIZE=40 -G ROB_ENTRIES=24 -G CHECKS=992 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
+map41: read_slang --ignore-assertions -G SUBSET_SIZE=41 -G ROB_ENTRIES=24 -G CHECKS=992 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
+read_slang --top fv_rename_proof fl_pkg.sv fv_pkg.sv fv_proof_check.sv fv_rename_proof.sv
 prep -top fv_rename_proof
+# Map the map table to flip-flops. As solver arrays with one write port per rename slot and
+# commit, it costs more than the rest of the proof.
+memory_map
 
 [files]
 rtl/fl_pkg.sv
@@ -38,4 +41,5 @@ rtl/fl_rename_group.sv
 rtl/fl_rename.sv
 dv/formal/fv_pkg.sv
 dv/formal/fv_rename.sv
+dv/formal/fv_proof_check.sv
 dv/formal/fv_rename_proof.sv

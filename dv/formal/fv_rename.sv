@@ -117,6 +117,21 @@ module fv_rename
   logic ckpt_restore_valid;
   branch_bcast_t branch;
 
+  // Free list rings as the unit holds them
+  ring_ptr_t [NUM_CLUSTERS-1:0] head;
+  ring_ptr_t [NUM_CLUSTERS-1:0] committed_head;
+  ring_ptr_t [NUM_CLUSTERS-1:0] tail;
+  free_count_t [NUM_CLUSTERS-1:0] free_count;
+  index_window_t [NUM_CLUSTERS-1:0] window;
+  logic [NUM_CLUSTERS-1:0][RING_SLOTS-1:0] slot_hit;
+  ring_pos_t [NUM_CLUSTERS-1:0][RING_SLOTS-1:0] slot;
+  ring_ptr_t focus_head;
+  ring_ptr_t focus_committed;
+  ring_ptr_t focus_tail;
+  free_count_t focus_count;
+  logic [RING_SLOTS-1:0] focus_hit;
+  logic [(1<<PREG_IDX_W)-1:0] focus_hit_wide;
+
   // Environment state
   logic [ROB_ENTRIES-1:0][AREG_W-1:0] rob_rd_r;
   preg_t [ROB_ENTRIES-1:0] rob_prd_r;
@@ -134,6 +149,10 @@ module fv_rename
   ckpt_id_t ckpt_id_r;
   bmask_t ckpt_mask_r;
   logic [NUM_CLUSTERS-1:0][SCHED_COUNT_W-1:0] sched_used_r;
+  ring_pos_t [ROB_ENTRIES-1:0] rob_slot_r;
+  free_count_t [NUM_CLUSTERS-1:0] rob_subset_r;
+  free_count_t [NUM_CLUSTERS-1:0] ckpt_subset_r;
+  free_count_t [NUM_CLUSTERS-1:0] retired_subset_r;
 
   fl_rename #(
       .SUBSET_SIZE(SUBSET_SIZE),
@@ -251,10 +270,14 @@ module fv_rename
   entry_count_t commit_limit;
   entry_count_t commit_count;
   logic [COMMIT_WIDTH-1:0] commit_taken;
+  free_count_t [NUM_CLUSTERS-1:0] committed_subset;
+  free_count_t [NUM_CLUSTERS-1:0] released_subset;
 
   always_comb begin
     commit_limit = ckpt_valid_r ? ckpt_position_r : rob_count_r;
     commit_count = '0;
+    committed_subset = '0;
+    released_subset = '0;
     for (int i = 0; i < COMMIT_WIDTH; i++) begin
       commit[i] = i_choice.commit_filler[i];
       commit[i].rd_valid = 1'b0;
@@ -271,6 +294,8 @@ module fv_rename
           end
         end
         commit_count = commit_count + 1'b1;
+        committed_subset[commit[i].prd.subset] = committed_subset[commit[i].prd.subset] + 1'b1;
+        released_subset[commit[i].old_prd.subset] = released_subset[commit[i].old_prd.subset] + 1'b1;
       end
     end
   end
@@ -307,24 +332,20 @@ module fv_rename
   end
 
   // Replay the ROB for the focus register and the focus architectural register
-  free_count_t [NUM_CLUSTERS-1:0] rob_subset_count;
-  free_count_t [NUM_CLUSTERS-1:0] ckpt_subset_count;
-  free_count_t focus_rob_copies;
-  free_count_t focus_rob_rank;
+  // Copies of the focus register are flagged once seen and again when seen twice, rather than
+  // counted, because adder chains over the ROB make the proof grow too fast with depth.
+  logic  focus_rob_seen;
+  logic  focus_rob_twice;
+  logic  focus_rob_placed;
   preg_t spec_focus;
   preg_t ckpt_focus;
-  logic rob_range_ok;
+  logic  rob_range_ok;
 
   always_comb begin
-    logic found;
-    free_count_t focus_rank_run;
-    rob_subset_count = '0;
-    ckpt_subset_count = '0;
-    focus_rob_copies = '0;
-    focus_rob_rank = '0;
-    found = 1'b0;
+    focus_rob_seen = 1'b0;
+    focus_rob_twice = 1'b0;
+    focus_rob_placed = 1'b1;
     rob_range_ok = 1'b1;
-    focus_rank_run = '0;
     spec_focus = retired_r[i_focus_areg];
     ckpt_focus = retired_r[i_focus_areg];
     for (int i = 0; i < ROB_ENTRIES; i++) begin
@@ -332,36 +353,31 @@ module fv_rename
         rob_range_ok = rob_range_ok && (rob_rd_r[i] != '0) &&
             ((rob_prd_r[i].subset != focus.subset) || (rob_prd_r[i].index < PREG_IDX_W'(SUBSET_SIZE)));
         if (rob_prd_r[i] == focus) begin
-          focus_rob_copies = focus_rob_copies + 1'b1;
-          if (!found) begin
-            focus_rob_rank = focus_rank_run;
-          end
-          found = 1'b1;
+          focus_rob_twice  = focus_rob_twice || focus_rob_seen;
+          focus_rob_seen   = 1'b1;
+          focus_rob_placed = focus_rob_placed && focus_hit_wide[rob_slot_r[i]];
         end
         if (rob_rd_r[i] == i_focus_areg) begin
           spec_focus = rob_prd_r[i];
-        end
-        focus_rank_run = focus_rank_run + free_count_t'(rob_prd_r[i].subset == focus.subset);
-        for (int c = 0; c < NUM_CLUSTERS; c++) begin
-          rob_subset_count[c] = rob_subset_count[c] + free_count_t'(rob_prd_r[i].subset == cluster_t'(c));
         end
       end
       if (ckpt_valid_r && (entry_count_t'(i) < ckpt_position_r)) begin
         if (rob_rd_r[i] == i_focus_areg) begin
           ckpt_focus = rob_prd_r[i];
         end
-        for (int c = 0; c < NUM_CLUSTERS; c++) begin
-          ckpt_subset_count[c] = ckpt_subset_count[c] + free_count_t'(rob_prd_r[i].subset == cluster_t'(c));
-        end
       end
     end
   end
 
   // Check the group in DS
+  free_count_t [NUM_CLUSTERS-1:0] ds_subset;
   free_count_t [NUM_CLUSTERS-1:0] inflight_count;
-  free_count_t focus_ds_copies;
-  free_count_t focus_ds_rank;
-  free_count_t focus_retired_copies;
+  ring_pos_t [RENAME_WIDTH-1:0] ds_slot;
+  logic focus_ds_seen;
+  logic focus_ds_twice;
+  logic focus_ds_placed;
+  logic focus_retired_seen;
+  logic focus_retired_twice;
   preg_t spec_all_focus;
   logic range_ok;
   logic old_prd_ok;
@@ -370,9 +386,10 @@ module fv_rename
   logic retired_range_ok;
 
   always_comb begin
-    inflight_count = rob_subset_count;
-    focus_ds_copies = '0;
-    focus_ds_rank = '0;
+    ds_subset = '0;
+    focus_ds_seen = 1'b0;
+    focus_ds_twice = 1'b0;
+    focus_ds_placed = 1'b1;
     spec_all_focus = spec_focus;
     range_ok = 1'b1;
     old_prd_ok = 1'b1;
@@ -380,6 +397,10 @@ module fv_rename
         ROB_COUNT_W'(ROB_ENTRIES)) && (dispatch_valid == fired_r) &&
         (dispatch_slot_valid == (fired_r ? fired_slot_valid_r : '0));
     for (int s = 0; s < RENAME_WIDTH; s++) begin
+      ds_slot[s] = ring_slot(
+        committed_head[fired_cluster_r[s]],
+        rob_subset_r[fired_cluster_r[s]] + ds_subset[fired_cluster_r[s]]
+      );
       if (fired_r && fired_slot_valid_r[s]) begin
         dispatch_ok = dispatch_ok && (dispatch_uop[s].rd_valid == fired_writer_r[s]) &&
             (!fired_writer_r[s] || ((dispatch_uop[s].rd == fired_rd_r[s]) && (fired_rd_r[s] != '0)));
@@ -389,24 +410,29 @@ module fv_rename
             ((dispatch_uop[s].prd.subset != focus.subset) ||
              (dispatch_uop[s].prd.index < PREG_IDX_W'(SUBSET_SIZE)));
         if (dispatch_uop[s].prd == focus) begin
-          if (focus_ds_copies == '0) begin
-            focus_ds_rank = inflight_count[focus.subset];
-          end
-          focus_ds_copies = focus_ds_copies + 1'b1;
+          focus_ds_twice  = focus_ds_twice || focus_ds_seen;
+          focus_ds_seen   = 1'b1;
+          focus_ds_placed = focus_ds_placed && focus_hit_wide[ds_slot[s]];
         end
         if (fired_rd_r[s] == i_focus_areg) begin
           old_prd_ok = old_prd_ok && (dispatch_uop[s].old_prd == spec_all_focus);
           spec_all_focus = dispatch_uop[s].prd;
         end
-        inflight_count[dispatch_uop[s].prd.subset] =
-            inflight_count[dispatch_uop[s].prd.subset] + 1'b1;
+        ds_subset[fired_cluster_r[s]] = ds_subset[fired_cluster_r[s]] + 1'b1;
       end
     end
-    focus_retired_copies = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      inflight_count[c] = rob_subset_r[c] + ds_subset[c];
+    end
+    focus_retired_seen = 1'b0;
+    focus_retired_twice = 1'b0;
     retired_ok = 1'b1;
     retired_range_ok = 1'b1;
     for (int a = 1; a < ARCH_REGS; a++) begin
-      focus_retired_copies = focus_retired_copies + free_count_t'(retired_r[a] == focus);
+      if (retired_r[a] == focus) begin
+        focus_retired_twice = focus_retired_twice || focus_retired_seen;
+        focus_retired_seen  = 1'b1;
+      end
       retired_ok = retired_ok && (u_dut.retired_map[a] == retired_r[a]);
       retired_range_ok = retired_range_ok &&
           ((retired_r[a].subset != focus.subset) || (retired_r[a].index < PREG_IDX_W'(SUBSET_SIZE)));
@@ -414,19 +440,11 @@ module fv_rename
   end
 
   // Compare the pointers and counts of every subset
-  ring_ptr_t [NUM_CLUSTERS-1:0] head;
-  ring_ptr_t [NUM_CLUSTERS-1:0] committed_head;
-  ring_ptr_t [NUM_CLUSTERS-1:0] tail;
-  free_count_t [NUM_CLUSTERS-1:0] free_count;
-  index_window_t [NUM_CLUSTERS-1:0] window;
-  logic [NUM_CLUSTERS-1:0][RING_SLOTS-1:0] slot_hit;
   logic [NUM_CLUSTERS-1:0] count_ok;
   logic [NUM_CLUSTERS-1:0] span_ok;
-  ring_pos_t [NUM_CLUSTERS-1:0][RING_SLOTS-1:0] slot;
+
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_subset
-    free_count_t retired_count;
-
     assign head[c] = u_dut.head[c];
     assign committed_head[c] = u_dut.committed_head[c];
     assign tail[c] = u_dut.g_list[c].u_freelist.tail_r;
@@ -440,13 +458,9 @@ module fv_rename
     end
 
     always_comb begin
-      retired_count = '0;
-      for (int a = 1; a < ARCH_REGS; a++) begin
-        retired_count = retired_count + free_count_t'(retired_r[a].subset == cluster_t'(c));
-      end
       count_ok[c] = (free_count[c] == ring_distance(head[c], tail[c])) &&
           ((FREE_COUNT_W + 2)'(free_count[c]) + (FREE_COUNT_W + 2)'(inflight_count[c]) +
-           (FREE_COUNT_W + 2)'(retired_count) == (FREE_COUNT_W + 2)'(SUBSET_SIZE));
+           (FREE_COUNT_W + 2)'(retired_subset_r[c]) == (FREE_COUNT_W + 2)'(SUBSET_SIZE));
       span_ok[c] = (head[c][PREG_IDX_W-1:0] < ring_pos_t'(RING_SLOTS)) &&
           (committed_head[c][PREG_IDX_W-1:0] < ring_pos_t'(RING_SLOTS)) &&
           (tail[c][PREG_IDX_W-1:0] < ring_pos_t'(RING_SLOTS));
@@ -456,19 +470,17 @@ module fv_rename
            ring_distance(committed_head[c], tail[c]));
       span_ok[c] = span_ok[c] && (inflight_count[c] == ring_distance(committed_head[c], head[c]));
       span_ok[c] = span_ok[c] &&
-          (!ckpt_valid_r || (ckpt_head_r[c] == ring_step(committed_head[c], ckpt_subset_count[c])));
+          (!ckpt_valid_r || (ckpt_head_r[c] == ring_step(committed_head[c], ckpt_subset_r[c])));
     end
   end
 
   // Locate the focus register in its own ring
-  ring_ptr_t focus_head;
-  ring_ptr_t focus_committed;
-  ring_ptr_t focus_tail;
-  free_count_t focus_count;
-  logic [RING_SLOTS-1:0] focus_hit;
-  logic [(1<<PREG_IDX_W)-1:0] focus_hit_wide;
-  free_count_t focus_free_copies;
-  free_count_t focus_ring_inflight;
+  logic focus_free_seen;
+  logic focus_free_twice;
+  logic focus_inflight_seen;
+  logic focus_inflight_twice;
+  logic focus_owned;
+  logic focus_owned_twice;
   logic slot_range_ok;
   logic window_range_ok;
   logic owner_ok;
@@ -484,8 +496,10 @@ module fv_rename
     focus_hit = slot_hit[focus.subset];
     focus_hit_wide = '0;
     focus_hit_wide[RING_SLOTS-1:0] = focus_hit;
-    focus_free_copies = '0;
-    focus_ring_inflight = '0;
+    focus_free_seen = 1'b0;
+    focus_free_twice = 1'b0;
+    focus_inflight_seen = 1'b0;
+    focus_inflight_twice = 1'b0;
     slot_range_ok = 1'b1;
     window_range_ok = 1'b1;
     for (int q = 0; q < RING_SLOTS; q++) begin
@@ -501,35 +515,35 @@ module fv_rename
           ) < ring_distance(
               focus_head, focus_tail
           ))) begin
-        focus_free_copies = focus_free_copies + 1'b1;
+        focus_free_twice = focus_free_twice || focus_free_seen;
+        focus_free_seen  = 1'b1;
       end
       if (focus_hit[q] && (ring_offset(
               focus_committed, ring_pos_t'(q)
           ) < ring_distance(
               focus_committed, focus_head
           ))) begin
-        focus_ring_inflight = focus_ring_inflight + 1'b1;
+        focus_inflight_twice = focus_inflight_twice || focus_inflight_seen;
+        focus_inflight_seen  = 1'b1;
       end
     end
 
     // Exactly one of free, in flight, retired
-    owner_ok = (focus.index >= PREG_IDX_W'(SUBSET_SIZE)) ||
-        ((focus_free_copies + focus_rob_copies + focus_ds_copies + focus_retired_copies ==
-          free_count_t'(1)) && (focus_ring_inflight == focus_rob_copies + focus_ds_copies));
+    focus_owned = focus_free_seen || focus_rob_seen || focus_ds_seen || focus_retired_seen;
+    focus_owned_twice = focus_free_twice || focus_rob_twice || focus_ds_twice ||
+        focus_retired_twice || (focus_free_seen && (focus_rob_seen || focus_ds_seen ||
+        focus_retired_seen)) || (focus_rob_seen && (focus_ds_seen || focus_retired_seen)) ||
+        (focus_ds_seen && focus_retired_seen);
+    owner_ok = (focus.index >= PREG_IDX_W'(SUBSET_SIZE)) || (focus_owned && !focus_owned_twice &&
+        !focus_inflight_twice && (focus_inflight_seen == (focus_rob_seen || focus_ds_seen)));
 
     // A register picked for DS was owned by nothing else
-    handout_ok = range_ok && ((focus_ds_copies == '0) ||
-        ((focus_ds_copies == free_count_t'(1)) && (focus_rob_copies == '0) &&
-         (focus_retired_copies == '0)));
+    handout_ok = range_ok && (!focus_ds_seen ||
+        (!focus_ds_twice && !focus_rob_seen && !focus_retired_seen));
 
     // An in-flight register sits at its age rank after the committed head
-    order_ok = (&span_ok) && rob_range_ok && retired_range_ok && slot_range_ok;
-    if (focus_rob_copies != '0) begin
-      order_ok = order_ok && focus_hit_wide[ring_slot(focus_committed, focus_rob_rank)];
-    end
-    if (focus_ds_copies != '0) begin
-      order_ok = order_ok && focus_hit_wide[ring_slot(focus_committed, focus_ds_rank)];
-    end
+    order_ok = rob_range_ok && retired_range_ok && slot_range_ok && focus_rob_placed &&
+        focus_ds_placed;
 
     // The window shows the ring from the head
     window_ok = 1'b1;
@@ -556,17 +570,20 @@ module fv_rename
   // Compact the DS writers
   logic [RENAME_WIDTH-1:0][AREG_W-1:0] append_rd;
   preg_t [RENAME_WIDTH-1:0] append_prd;
+  ring_pos_t [RENAME_WIDTH-1:0] append_slot;
 
   always_comb begin
     logic [SLOT_W:0] rank;
     rank = '0;
     append_rd = '0;
     append_prd = '0;
+    append_slot = '0;
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       for (int k = 0; k < RENAME_WIDTH; k++) begin
         if (ds_writer[s] && (rank == (SLOT_W + 1)'(k))) begin
-          append_rd[k]  = fired_rd_r[s];
-          append_prd[k] = dispatch_uop[s].prd;
+          append_rd[k]   = fired_rd_r[s];
+          append_prd[k]  = dispatch_uop[s].prd;
+          append_slot[k] = ds_slot[s];
         end
       end
       rank = rank + (SLOT_W + 1)'(ds_writer[s]);
@@ -576,6 +593,7 @@ module fv_rename
   // Shift out the commits and append DS behind the survivors
   logic [ROB_ENTRIES-1:0][AREG_W-1:0] rob_rd_nxt;
   preg_t [ROB_ENTRIES-1:0] rob_prd_nxt;
+  ring_pos_t [ROB_ENTRIES-1:0] rob_slot_nxt;
   entry_count_t rob_kept;
   entry_count_t rob_count_nxt;
 
@@ -583,18 +601,21 @@ module fv_rename
     rob_kept = rob_count_r - commit_count;
     for (int i = 0; i < ROB_ENTRIES; i++) begin
       entry_count_t offset;
-      rob_rd_nxt[i]  = rob_rd_r[i];
-      rob_prd_nxt[i] = rob_prd_r[i];
+      rob_rd_nxt[i]   = rob_rd_r[i];
+      rob_prd_nxt[i]  = rob_prd_r[i];
+      rob_slot_nxt[i] = rob_slot_r[i];
       for (int m = 1; m <= COMMIT_WIDTH; m++) begin
         if ((commit_count == entry_count_t'(m)) && (i + m < ROB_ENTRIES)) begin
-          rob_rd_nxt[i]  = rob_rd_r[(i+m)%ROB_ENTRIES];
-          rob_prd_nxt[i] = rob_prd_r[(i+m)%ROB_ENTRIES];
+          rob_rd_nxt[i]   = rob_rd_r[(i+m)%ROB_ENTRIES];
+          rob_prd_nxt[i]  = rob_prd_r[(i+m)%ROB_ENTRIES];
+          rob_slot_nxt[i] = rob_slot_r[(i+m)%ROB_ENTRIES];
         end
       end
       offset = entry_count_t'(i) - rob_kept;
       if ((entry_count_t'(i) >= rob_kept) && (offset < entry_count_t'(RENAME_WIDTH))) begin
-        rob_rd_nxt[i]  = append_rd[offset[SLOT_W-1:0]];
-        rob_prd_nxt[i] = append_prd[offset[SLOT_W-1:0]];
+        rob_rd_nxt[i]   = append_rd[offset[SLOT_W-1:0]];
+        rob_prd_nxt[i]  = append_prd[offset[SLOT_W-1:0]];
+        rob_slot_nxt[i] = append_slot[offset[SLOT_W-1:0]];
       end
     end
     if (flush) begin
@@ -607,8 +628,48 @@ module fv_rename
   end
 
   always_ff @(posedge clk) begin
-    rob_rd_r  <= rob_rd_nxt;
-    rob_prd_r <= rob_prd_nxt;
+    rob_rd_r   <= rob_rd_nxt;
+    rob_prd_r  <= rob_prd_nxt;
+    rob_slot_r <= rob_slot_nxt;
+  end
+
+  // Count the registers of each subset in the ROB and the retirement map as they move
+  free_count_t [NUM_CLUSTERS-1:0] rob_subset_nxt;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (flush) begin
+        rob_subset_nxt[c] = '0;
+      end else if (ckpt_restore_valid) begin
+        rob_subset_nxt[c] = ckpt_subset_r[c] - committed_subset[c];
+      end else begin
+        rob_subset_nxt[c] = inflight_count[c] - committed_subset[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rob_subset_r <= '0;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        retired_subset_r[c] <= free_count_t'(reset_first_free(cluster_t'(c)));
+      end
+    end else begin
+      rob_subset_r <= rob_subset_nxt;
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        retired_subset_r[c] <= retired_subset_r[c] + committed_subset[c] - released_subset[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ckpt_save_valid && i_choice.save) begin
+      ckpt_subset_r <= rob_subset_nxt;
+    end else begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        ckpt_subset_r[c] <= ckpt_subset_r[c] - committed_subset[c];
+      end
+    end
   end
 
   // Keep one checkpoint: save a new one on request, drop it when its branch resolves
@@ -690,10 +751,41 @@ module fv_rename
     o_hold[RENAME_OLD_PRD] = old_prd_ok;
     o_hold[RENAME_DISPATCH] = dispatch_ok;
     o_hold[RENAME_CHECKPOINT] = ckpt_ok;
+    o_hold[RENAME_SPAN] = &span_ok;
     o_hold = o_hold | ~CHECKS;
   end
 
+  // Recount the subsets in full
+  // Only the simulation runs compare these counts with the kept ones. The proofs read this file
+  // with its assertions ignored and drop the recount, which they would not get through.
+  free_count_t [NUM_CLUSTERS-1:0] rob_recount;
+  free_count_t [NUM_CLUSTERS-1:0] ckpt_recount;
+  free_count_t [NUM_CLUSTERS-1:0] retired_recount;
+  logic recount_ok;
+
+  always_comb begin
+    rob_recount = '0;
+    ckpt_recount = '0;
+    retired_recount = '0;
+    for (int i = 0; i < ROB_ENTRIES; i++) begin
+      if (entry_count_t'(i) < rob_count_r) begin
+        rob_recount[rob_prd_r[i].subset] = rob_recount[rob_prd_r[i].subset] + 1'b1;
+      end
+      if (entry_count_t'(i) < ckpt_position_r) begin
+        ckpt_recount[rob_prd_r[i].subset] = ckpt_recount[rob_prd_r[i].subset] + 1'b1;
+      end
+    end
+    for (int a = 1; a < ARCH_REGS; a++) begin
+      retired_recount[retired_r[a].subset] = retired_recount[retired_r[a].subset] + 1'b1;
+    end
+    recount_ok = (rob_recount == rob_subset_r) && (retired_recount == retired_subset_r) &&
+        (!ckpt_valid_r || (ckpt_recount == ckpt_subset_r));
+  end
+
   // Concurrent forms of the checks for simulation
+  assert property (@(posedge clk) disable iff (!rst_n) recount_ok)
+  else $error("fv_rename: kept subset counts differ from a recount of the ROB and retirement map");
+
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid |-> handout_ok)
   else $error("fv_rename: DS group holds a register that is already owned");
 
@@ -705,6 +797,9 @@ module fv_rename
 
   assert property (@(posedge clk) disable iff (!rst_n) order_ok)
   else $error("fv_rename: in-flight registers are not in age order after the committed head");
+
+  assert property (@(posedge clk) disable iff (!rst_n) &span_ok)
+  else $error("fv_rename: ring pointers differ from the registers in flight");
 
   assert property (@(posedge clk) disable iff (!rst_n) window_ok)
   else $error("fv_rename: head window differs from the ring");

@@ -30,29 +30,12 @@ module fv_rename_proof
       .o_hold      (hold)
   );
 
-  // Start in reset. The initial value marks the first step of every trace, which the
-  // formal tools allow and the proof needs.
-  /* verilator lint_off PROCASSINIT */
-  logic first_r = 1'b1;
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge clk) begin
-    first_r <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_r) begin
-      assume (!rst_n);
-    end
-  end
-
-  // Prove every check of the wrapper out of reset
-  always_comb begin
-    for (int k = 0; k < RENAME_CHECKS; k++) begin
-      if (rst_n) begin
-        assert (hold[k]);
-      end
-    end
-  end
+  fv_proof_check #(
+      .CHECKS(RENAME_CHECKS)
+  ) u_check (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .i_hold(hold)
+  );
 
 endmodule
