@@ -6,8 +6,10 @@ conservation of physical registers in rename and its free lists, progress of the
 ownership of the cache tags in the LSU, and commit order in the reorder buffer. Each proof drives the unit from a
 formal wrapper in ``dv/formal``. The wrapper builds every port value that the unit sees from free inputs, in the way
 the neighboring units may legally drive it, keeps the shadow state that the checks need, and computes one result bit
-per check. A small proof top asserts those bits out of reset. The same wrapper also carries each check as a concurrent
-assertion, and ``make test`` runs it under Verilator with random inputs, so every property is checked in both forms.
+per check. A small proof top per unit connects the wrapper to ``fv_proof_check``, which every proof shares. It holds
+reset in the first step of each trace and asserts every result bit once reset is released. The same wrapper also
+carries each check as a concurrent assertion, and ``make test`` runs it under Verilator with random inputs, so every
+property is checked in both forms.
 
 The unit RTL is read with its own assertions ignored, because the Yosys front end accepts only immediate assertions
 and single-expression ``assert property`` statements. The unit assertions still run in the Verilator runs of the
@@ -22,11 +24,9 @@ Running the proofs
    * - Target
      - What it runs
    * - ``make formal``
-     - every proof below except ``make formal-rename-deep``
+     - every proof below, in CI as ``make -j 2 formal``
    * - ``make formal-rename``
      - the rename proofs, one SymbiYosys task per subset size and check set (``dv/formal/fv_rename.sby``)
-   * - ``make formal-rename-deep``
-     - the rename count check at depth 5, outside ``make formal`` because it does not finish in time
    * - ``make formal-sched``
      - the scheduler proof (``dv/formal/fv_sched.sby``)
    * - ``make formal-lsu-tags``
@@ -46,7 +46,7 @@ Every task has a time limit in its ``.sby`` file. A task that runs out of time, 
 ``make formal``.
 
 Each proof writes its SymbiYosys directory and log under ``build/formal``. A failed proof prints the end of its log,
-which names the failing check and the trace file.
+which names the failing check by its bit (``u_check.g_check[2].check_hold`` is ``RENAME_COUNT``) and the trace file.
 
 Rename conservation
 -------------------
@@ -64,8 +64,8 @@ built from free inputs and are legal by construction:
 * A group is a prefix of one to eight micro-ops with any cluster, destination and class (system or not), cut before
   the fifth micro-op of one cluster, with ``needs_ckpt`` only on its last micro-op and ``i_group_writers`` equal to
   its writers per cluster.
-* A shadow ROB records the writers of every group that reaches DS, in order. It holds 40 writers and offers
-  ``i_rob_free`` no larger than its free space.
+* A shadow ROB records the writers of every group that reaches DS, in order. It holds 40 writers in simulation and
+  24 in the proofs, and offers ``i_rob_free`` no larger than its free space.
 * Commits take the oldest writers of the shadow ROB, in order, up to eight a cycle, in any of the eight commit slots.
   The other slots carry commits without a destination and with any other field value. ``old_prd`` is the shadow
   retirement map of the destination, forwarded within the commit group.
@@ -80,6 +80,16 @@ Checks
 
 The wrapper follows one physical register (the focus register) and one architectural register. Both are free
 constants in the proof, so a pass covers every register. In simulation they change every cycle.
+
+The wrapper keeps the number of registers of each subset in its shadow ROB, at its checkpoint and in its retirement
+map as counters that move with every group, commit, flush and restore, and it marks each place that holds the focus
+register with a seen flag and a seen-twice flag. It does not add up the ROB or the ring in every cycle. With those
+adder chains the count check alone gave no answer at depth 5 within 8 minutes, and with the counters it passes step
+4 in 71 s of wall-clock time, even before the map table is mapped to flip-flops as described below. A concurrent assertion in the
+wrapper compares the counters with a full recount in every simulated cycle. The proofs read the wrapper with its
+assertions ignored, so they drop the recount. Each writer that enters the shadow ROB also keeps the ring slot from
+which its register was picked, that is the committed head plus the number of older registers of its subset in
+flight.
 
 .. list-table::
    :header-rows: 1
@@ -96,10 +106,14 @@ constants in the proof, so a pass covers every register. In simulation they chan
    * - ``RENAME_COUNT``
      - every free count equals the ring distance from head to tail and the subset size less the retired and the
        in-flight registers of its subset
+   * - ``RENAME_SPAN``
+     - every pointer lies in the ring, the committed head, head and tail are in that order and span at most the
+       subset size, the distance from the committed head to the head equals the registers of the subset in flight,
+       and a held checkpoint's heads equal the committed heads plus its allocations
    * - ``RENAME_ORDER``
-     - in-flight registers sit after the committed head in age order, pointers lie in the ring, every retired,
-       in-flight and free register of the focus subset is in range, and a held checkpoint's heads match its
-       allocations
+     - every copy of the focus register in the shadow ROB or in DS sits in the ring slot that the writer kept, so
+       the in-flight registers follow the committed head in age order, and every retired, in-flight and free
+       register of the focus subset is in range
    * - ``RENAME_WINDOW``
      - each window entry that can be picked is in range and equals the focus index exactly when the ring slot at the
        same position does
@@ -115,24 +129,37 @@ constants in the proof, so a pass covers every register. In simulation they chan
    * - ``RENAME_OLD_PRD``
      - every ``old_prd`` in DS for the focus architectural register is its previous mapping
 
-The first seven checks form the conservation proof, run once per size with any focus register, so one task covers
-all four subsets. The last three, with ``RENAME_DISPATCH`` and ``RENAME_CHECKPOINT``, form the mapping proof, also run
-once per size with any focus register.
+``RENAME_HANDOUT``, ``RENAME_OWNER``, ``RENAME_COUNT``, ``RENAME_SPAN``, ``RENAME_ORDER``, ``RENAME_WINDOW``,
+``RENAME_DISPATCH`` and ``RENAME_CHECKPOINT`` form the conservation proof, run once per size with any focus register,
+so one task covers all four subsets. ``RENAME_MAP``, ``RENAME_RETIRED`` and ``RENAME_OLD_PRD``, with
+``RENAME_DISPATCH`` and ``RENAME_CHECKPOINT``, form the mapping proof, also run once per size with any focus
+register.
 
 The rename proofs are bounded. The conservation and mapping tasks check all traces of depth 4 from reset, that is
 reset and the three cycles after it, in which a group can be renamed, reach DS and enter the shadow ROB, commit,
-flush and save or restore a checkpoint. A fault in the release count first shows one cycle later, when the free list
-takes back the registers that a commit releases, so ``make formal`` does not reach it. ``make formal-rename-deep``
-runs ``RENAME_COUNT`` alone on all traces of depth 5 (tasks ``count40`` and ``count41``), with a shadow ROB of 24
-entries, since at most two groups enter it within that depth. It finds the release-count fault at step 4, but on
-the correct RTL it gave no answer within 9 minutes per task on the loaded machine, and neither did all seven checks
-at depth 5 within 12 minutes, Yices in place of Bitwuzla, or the count of one subset alone. It is therefore not part
-of ``make formal``.
+flush and save or restore a checkpoint. The count tasks (``count40`` and ``count41``) check ``RENAME_COUNT``,
+``RENAME_SPAN``, ``RENAME_DISPATCH`` and ``RENAME_CHECKPOINT`` on all traces of depth 5. The extra cycle is the one in
+which a free list takes back the registers that the first commits release, so a fault in the release count is found
+at step 4. Within depth 5 at most two groups enter the shadow ROB while a third waits in DS, so its 24 entries never
+hold a group back.
 
-The checks are written as an inductive set, but k-induction of depth 1 over the conservation checks gave no answer
-after 30 minutes with Bitwuzla, Yices and Boolector, and ABC PDR did not converge in 10 minutes. The step from one
-cycle to the next relates the pointers and contents of a 40- or 48-slot ring to a 40-entry shadow ROB, eight releases
-and a window shift, which the solvers do not settle in that time. Long runs of the same checks come from ``make
+Before the solver runs, each rename task maps the map table to flip-flops (``memory_map`` in
+``dv/formal/fv_rename.sby``). Left as solver arrays, with one write port for every rename slot and every commit, the
+two tables took most of the time of each step. Step 4 of ``RENAME_COUNT`` alone took 71 s of wall-clock time
+without the mapping and 17 s with it, on the same loaded machine.
+
+Depth 6 is not reached. With ``RENAME_COUNT`` alone, and with the count set, step 5 had not finished when the runs
+were stopped after 3 to 4 minutes of solver process time, well beyond the time that ``make formal`` has for rename.
+The whole conservation set at depth 5 had not finished step 4 after about 5 minutes of wall-clock time. Yices and
+Boolector in place of Bitwuzla had not finished step 4 of the count set at depth 6 after 4 minutes.
+
+The checks are not closed by induction. The counters of the wrapper are tied to the shadow ROB only by the recount,
+which the proofs leave out. k-induction of depth 2 over the count set fails within about a minute, from an
+unreachable state whose counters add up to 39 registers while the shadow ROB holds 13. Commits of more registers of
+one subset than its counter holds wrap the counter, and ``RENAME_COUNT`` fails two steps later. Adding the recount
+to the induction brings back the adder chains over the ROB. The earlier form of the wrapper, which added up the ROB
+and the ring in every cycle, gave no answer to k-induction of depth 1 after 30 minutes with Bitwuzla, Yices and
+Boolector, and ABC PDR did not converge in 10 minutes. Long runs of the same checks come from ``make
 formal-sim-rename``, which drains every free list to zero and refills it, with flushes, restores and a reset in
 mid-traffic.
 
@@ -278,8 +305,8 @@ so a pass covers every entry.
 Results
 -------
 
-Each task was run with ``make formal`` or its own target on the shared 8-core machine, under a load average of
-about 20 from other builds. The wall-clock time is what the time limit in the ``.sby`` file is checked against, and the
+Every task was run in one ``make -j 2 formal`` on the shared 8-core machine, under a load average of 34 to 41 from
+other builds. The wall-clock time is what the time limit in the ``.sby`` file is checked against, and the
 process time is the CPU time of SymbiYosys and its solvers.
 
 .. list-table::
@@ -295,51 +322,52 @@ process time is the CPU time of SymbiYosys and its solvers.
      - SUBSET_SIZE 40 and 41, any focus register
      - bounded, depth 4
      - pass
-     - 5 min 17 s to 5 min 24 s
-     - 84 s
+     - 2 min 41 s to 2 min 44 s
+     - 55 to 56 s
+   * - rename count
+     - SUBSET_SIZE 40 and 41, count set
+     - bounded, depth 5
+     - pass
+     - 2 min 21 s to 2 min 36 s
+     - 68 to 75 s
    * - rename mapping
      - SUBSET_SIZE 40 and 41, any focus register
      - bounded, depth 4
      - pass
-     - 3 min 57 s to 4 min 5 s
-     - 72 to 77 s
-   * - rename count (``make formal-rename-deep``)
-     - SUBSET_SIZE 40 and 41, ``RENAME_COUNT`` alone
-     - bounded, depth 5
-     - no answer, stopped by hand
-     - more than 8 min
-     - not measured
+     - 3 min 27 s to 3 min 53 s
+     - 70 to 81 s
    * - scheduler progress
      - SCHED_DEPTH 8, cluster 1
      - k-induction, depth 4
      - pass (unbounded)
-     - 14 min 27 s
-     - 3 min 59 s
+     - 11 min 41 s
+     - 5 min 55 s
    * - cache tag pool
      - 16 tags, 4 lanes
      - k-induction, depth 3
      - pass (unbounded)
-     - 16 s
-     - 8 s
+     - 2 min 44 s
+     - 40 s
    * - reorder buffer commit order
      - 224 entries
      - bounded, depth 7
      - pass
-     - 4 min 27 s
-     - 74 s
+     - 4 min 23 s
+     - 86 s
 
 The time limits are 900 s for each rename task and for the reorder buffer, 1,500 s for the scheduler and 300 s for
-the tag pool. ``make -j 2 formal`` runs the seven tasks two at a time. They were run in three make invocations, whose
-wall-clock times per task add up to about 38 minutes, so about 19 minutes for ``make -j 2 formal`` under that load,
-against the 5 minutes planned. The process times add up to about 10.6 minutes, or 5.3 minutes on two otherwise idle
-cores. The reorder buffer proof was also run once at depth 9, where an entry allocated after a kill can commit. It
-passed in 16 min 33 s (6 min 24 s of process time) and stays out of ``make formal`` for its time.
+the tag pool. ``make -j 2 formal`` runs the nine tasks two at a time and took 20 min 19 s under that load. The
+process times add up to about 14.8 minutes, or about 7.4 minutes on two otherwise idle cores, of which the six
+rename tasks take 6.8 minutes. Process times grow under load as well, so an idle machine is expected to need less. The
+reorder buffer proof was also run once at depth 9, where an entry allocated after a kill can commit. It passed in 16
+min 33 s (6 min 24 s of process time) and stays out of ``make formal`` for its time.
 
 Fault checks
 ------------
 
 Each check was shown to fail by planting one fault in a copy of the RTL and running the proof on the copy. The faults
-are not part of the design or of CI.
+are not part of the design or of CI. The five rename faults were run against the current wrapper with the task of
+``make formal`` named in the table.
 
 .. list-table::
    :header-rows: 1
@@ -351,23 +379,23 @@ are not part of the design or of CI.
      - First failing check
    * - ``fl_freelist``
      - the free count ignores the picks of a group
-     - conservation, depth 4
+     - ``count40``, depth 5
      - ``RENAME_COUNT`` at step 2
    * - ``fl_freelist``
      - the head does not move on a pick
-     - conservation, depth 4
-     - ``RENAME_COUNT`` and ``RENAME_ORDER`` at step 2
-   * - ``fl_rename``
+     - ``conserve40``, depth 4
+     - ``RENAME_COUNT`` and ``RENAME_SPAN`` at step 2
+   * - ``fl_rename_group``
      - every writer of a subset takes window entry 0
-     - conservation, depth 4
-     - ``RENAME_OWNER`` at step 2
-   * - ``fl_rename``
+     - ``conserve40``, depth 4
+     - ``RENAME_HANDOUT``, ``RENAME_OWNER`` and ``RENAME_ORDER`` at step 2
+   * - ``fl_rename_group``
      - ``old_prd`` is not forwarded from an older writer in the group
-     - mapping, depth 4
+     - ``map40``, depth 4
      - ``RENAME_OLD_PRD`` at step 2
    * - ``fl_freelist``
-     - the free count ignores the releases of a commit
-     - count check alone, depth 5
+     - the free count ignores the releases of a commit in a cycle without a pick
+     - ``count40``, depth 5
      - ``RENAME_COUNT`` at step 4 (not reached at depth 4)
    * - ``fl_sched``
      - a new entry is made older than the entries it joins
@@ -402,10 +430,12 @@ fault also stop the Verilator runs of the wrappers, through the concurrent forms
 What is not proved
 ------------------
 
-* Rename conservation and mapping beyond depth 4 from reset, and the count check beyond depth 5. The random runs of
-  the wrapper cover long traces but are not a proof.
-* More than 40 writers in flight. The shadow ROB of the rename wrapper holds 40 writers, enough to empty any one free
-  list, but not every state with many registers of all four subsets in flight.
+* Rename conservation and mapping beyond depth 4 from reset, and the count, span, dispatch and checkpoint checks
+  beyond depth 5. The random runs of the wrapper cover long traces but are not a proof.
+* More than 40 writers in flight. The shadow ROB of the random runs holds 40 writers, enough to empty any one free
+  list, but not every state with many registers of all four subsets in flight. The 24 entries of the proofs are more
+  than any trace within their depth can fill.
+* The kept subset counts of the wrapper. The recount that checks them runs only in simulation.
 * Checkpoint restores other than to the one checkpoint the wrapper holds. Restoring an older checkpoint while a
   younger one exists is covered, since the wrapper may keep the older one.
 * Rename fields other than destinations and ``old_prd`` (sources, ready bits, ROB ids) and the busy table. The unit

@@ -98,9 +98,10 @@ Targets and measurements
        large job on the 8-core machine, ``make -j 4 elab lint test coverage JOBS=2`` in ``.ci/run`` ran for 26 minutes
        and stopped at two formal-simulation targets whose file lists were out of date. After that fix, a second run
        that kept the first run's build folder passed the same step in 11 min 17 s, then ``make mutants`` (40 rows) in
-       6 min 36 s and ``make formal`` in 6 min 39 s. A whole run on a clean clone is therefore expected near 40
-       minutes, above the half-hour aim, but it was not measured in one piece. Most of the first step is C++
-       compilation of the Verilator builds, all of which now carry coverage instrumentation.
+       6 min 36 s and ``make formal`` in 6 min 39 s, before the rename count tasks were added to it. A whole run on a
+       clean clone is therefore expected near 40 minutes, above the half-hour aim, but it was not measured in one
+       piece. Most of the first step is C++ compilation of the Verilator builds, all of which now carry coverage
+       instrumentation.
    * - Area split and full-design timing
      - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
        design at 384 MHz, are not recorded yet because ``make synth`` has not finished. It was not run again after the
@@ -176,13 +177,14 @@ Targets and measurements
        pins unconstrained because paths from reset are timed only after placement.
    * - Formal proofs
      - ``make formal`` proves scheduler progress and the cache tag pool without bound, but register conservation in
-       rename only to depth 4, because induction did not close. A fault in the release count shows only at depth 5,
-       and ``make formal-rename-deep``, which runs the count check to depth 5, gave no answer within 8 minutes per
-       task, so ``make formal`` does not reach that fault. The reorder buffer proof is bounded at depth 7 and runs at
-       the full 224 entries, because ``fl_rob`` has no size parameter. Under the load of the shared machine
-       ``make -j 2 formal`` takes about 19 minutes, against the 5 minutes planned (about 5.3 minutes of process time
-       on two cores). The proofs read the RTL with its own assertions ignored, because ``read_slang`` does not take
-       the ``|->`` and ``|=>`` forms that several units use.
+       rename is bounded, because induction did not close. The count tasks reach depth 5, where a fault in the
+       release count shows at step 4, and the per-register checks and the mapping checks reach depth 4. Depth 6 of
+       the count tasks had not finished step 5 after 3 to 4 minutes of solver time per task, more than
+       ``make formal`` can afford. The reorder buffer proof is bounded at depth 7 and runs at the full 224 entries,
+       because ``fl_rob`` has no size parameter. Under a load average of 34 to 41 on the shared machine
+       ``make -j 2 formal`` took 20 min 19 s, against the 5 minutes planned (about 7.4 minutes of process time on two
+       cores). The proofs read the RTL with its own assertions ignored, because ``read_slang`` does not take the
+       ``|->`` and ``|=>`` forms that several units use.
 
 Weaknesses found by review
 --------------------------

@@ -31,8 +31,7 @@ Make targets
    * - ``make mutants``
      - the planted faults of ``dv/mutants/mutants.tsv``, each on a copy of the tree against its test
    * - ``make formal``
-     - the SymbiYosys proofs of the formal chapter, outside CI. The same wrappers run under random stimulus in
-       ``make test``.
+     - the SymbiYosys proofs of the formal chapter. The same wrappers run under random stimulus in ``make test``.
    * - ``make model``
      - the Murphi models of the load-store chapter, outside CI
    * - ``make synth``
@@ -902,8 +901,8 @@ The CSR unit is the only unit below 90% of its own lines. The targets apply to a
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the packages, then runs ``make -j4 elab lint test coverage JOBS=2`` on an 8-core machine and
-``make mutants`` after it. Make runs four targets at a time and each Verilator build compiles on two threads, so
+``.ci/run`` installs the packages, then runs ``make -j4 elab lint test coverage JOBS=2`` on an 8-core machine,
+then ``make mutants`` and ``make -j 2 formal``. Make runs four targets at a time and each Verilator build compiles on two threads, so
 every core is busy. Because ``make test`` writes the coverage data as it runs, ``make coverage`` adds only the merge
 and the report. The builds are made cheaper as follows. Every build takes its flags from one place, the
 ``verilate`` function of the ``Makefile``, which selects one of four kinds (unit, unrolled, top and sweep). Each

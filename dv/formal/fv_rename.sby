@@ -28,8 +28,8 @@ map40: read_slang --ignore-assertions -G SUBSET_SIZE=40 -G ROB_ENTRIES=24 -G CHE
 map41: read_slang --ignore-assertions -G SUBSET_SIZE=41 -G ROB_ENTRIES=24 -G CHECKS=992 --top fv_rename fl_pkg.sv fl_freelist.sv fl_map_table.sv fl_busy_table.sv fl_rename_group.sv fl_rename.sv fv_pkg.sv fv_rename.sv
 read_slang --top fv_rename_proof fl_pkg.sv fv_pkg.sv fv_proof_check.sv fv_rename_proof.sv
 prep -top fv_rename_proof
-# Map the map table to flip-flops. As solver arrays with one write port per rename slot and
-# commit, it costs more than the rest of the proof.
+# Map the map table to flip-flops. As solver arrays with a write port for every rename slot and
+# commit, its two tables took most of the solver time.
 memory_map
 
 [files]
