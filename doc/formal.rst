@@ -150,8 +150,8 @@ without the mapping and 17 s with it, on the same loaded machine.
 
 Depth 6 is not reached. With ``RENAME_COUNT`` alone, and with the count set, step 5 had not finished when the runs
 were stopped after 3 to 4 minutes of solver process time, well beyond the time that ``make formal`` has for rename.
-The whole conservation set at depth 5 had not finished step 4 after about 5 minutes of wall-clock time. Yices and
-Boolector in place of Bitwuzla had not finished step 4 of the count set at depth 6 after 4 minutes.
+The whole conservation set at depth 5 had not finished step 4 after about 5 minutes of wall-clock time. Yices,
+Boolector and ABC ``bmc3`` in place of Bitwuzla had not finished step 4 of the count set at depth 6 after 4 minutes.
 
 The checks are not closed by induction. The counters of the wrapper are tied to the shadow ROB only by the recount,
 which the proofs leave out. k-induction of depth 2 over the count set fails within about a minute, from an
