@@ -30,8 +30,7 @@ Make targets
    * - ``make mutants``
      - the planted faults of ``dv/mutants/mutants.tsv``, each on a copy of the tree against its test
    * - ``make formal``
-     - the SymbiYosys proofs of the formal chapter, outside CI. The same wrappers run under random stimulus in
-       ``make test``.
+     - the SymbiYosys proofs of the formal chapter. The same wrappers run under random stimulus in ``make test``.
    * - ``make model``
      - the Murphi models of the load-store chapter, outside CI
    * - ``make synth``
