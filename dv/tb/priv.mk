@@ -74,8 +74,8 @@ BR_NESTED_JOBS = \
 	  +mispredict_min=100 +seed=1) \
 	$(call tb_job,top-br-nested,default,nested_2,br_nested,$(TB_CLEAN) $(call priv_list,br_nested) \
 	  +wrong_flip=60 +mispredict_min=100 +seed=2) \
-	$(call tb_job,top-br-nested,default,nested_3,br_nested,$(BR_STRESS) $(call priv_list,br_nested) \
-	  +mispredict=50 +wrong_flip=50 +mispredict_min=100 +seed=3) \
+	$(call tb_job,top-br-nested,default,nested_3,br_nested,+mispredict=50 +wrong_flip=50 \
+	  +mispredict_min=100 +seed=3 $(BR_STRESS) $(call priv_list,br_nested)) \
 	$(call tb_job,top-br-nested,s40d8,nested_s40d8,br_nested,$(BR_STRESS) \
 	  $(call priv_list,br_nested) +mispredict_min=100 +seed=4)
 .PHONY: top-br-nested

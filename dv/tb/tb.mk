@@ -42,7 +42,8 @@ TB_RAND_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
 TB_RAND_PROGS := $(addprefix rand_alu_,$(TB_RAND_SEEDS))
 .SECONDARY: $(foreach p,$(TB_RAND_PROGS),$(PROG_DIR)/$(p).S $(PROG_DIR)/$(p).elf)
 
-# Stimulus: bubbles, partial bundles and a busy cache, or a clean run
+# Stimulus: bubbles, partial bundles and a busy cache, or a clean run. The testbench takes the
+# first of repeated plusargs, so a run's own settings go ahead of these.
 TB_STRESS := +fe_bubble=15 +fe_partial=30 +dc_stall=15 +dc_miss=10 +tlb_miss=5
 TB_CLEAN := +fe_bubble=0 +fe_partial=0 +dc_stall=0 +dc_miss=0 +tlb_miss=0
 
@@ -162,8 +163,8 @@ TB_RESET_MISS_JOBS = \
 	$(call tb_job,top-reset-miss,default,mem_ldst,mem_ldst, \
 	  +dc_miss=90 +dc_miss_latency=200 +reset_at=120 +reset_outstanding=4 +dc_reset_noise=1) \
 	$(call tb_job,top-reset-miss,default,rand_mix_2,rand_mix_2, \
-	  $(TB_STRESS) +dc_miss=60 +dc_miss_latency=150 +reset_at=400 +reset_outstanding=4 \
-	  +reset_cycles=1 +dc_reset_noise=1 +seed=7)
+	  +dc_miss=60 +dc_miss_latency=150 +reset_at=400 +reset_outstanding=4 \
+	  +reset_cycles=1 +dc_reset_noise=1 +seed=7 $(TB_STRESS))
 
 .PHONY: top-lsu-stress top-page-fault top-reset-miss
 top-lsu-stress: $(call tb_needs,default,mem_ldst mem_amo)
