@@ -8,6 +8,14 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(FL_TOP)
 export DESIGN_NICKNAME = $(FL_TOP)
 
+# Size the slices that their parents instantiate at other than the default width
+# The largest slice of each is laid out: the decode queue holds 247 bits in slices of at most
+# 83, the SQ address of 61 bits is split 30 and 31, and the SQ data in two halves of 32 bits.
+FL_PARAMS_fl_decode_queue = DATA_W 83
+FL_PARAMS_fl_sq_address = WIDTH 31
+FL_PARAMS_fl_sq_data = WIDTH 32
+export VERILOG_TOP_PARAMS = $(FL_PARAMS_$(FL_TOP))
+
 # Read the shipped build, with the clock-gate wrapper replaced by the ASAP7 cell
 FL_SOURCES := $(shell sed -e 's/\#.*//' $(FL_ROOT)/rtl/fl_backend.f)
 export VERILOG_FILES = $(addprefix $(FL_ROOT)/,$(filter-out rtl/fl_clock_gate.sv,$(FL_SOURCES)))
@@ -40,10 +48,18 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Size the core and spread the cells
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY = 0.60
+export PLACE_DENSITY = 0.55
+
+# Ease pin access and detailed routing
+# One free site on each side of every cell leaves the router room to reach the M1 pins, and
+# global routing keeps half of each layer's tracks in reserve instead of the platform's quarter.
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+export FASTROUTE_TCL =
+export ROUTING_LAYER_ADJUSTMENT = 0.5
 
 # Repair every violating endpoint with a margin
 export TNS_END_PERCENT = 100

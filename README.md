@@ -101,14 +101,36 @@ finished runs again. Every run reads the same `syn/config.mk` and `syn/constrain
 `PNR_CORES` threads (default 2). None of these targets is part of CI, and a release must pass them.
 
 The whole back end is far past the 40,000 cells that one layout run takes, so it is laid out unit by unit at the
-default sizes. The list holds these units, each under that limit: the word decoder, steering, rename's map table, busy
-table, group control and free list, the wakeup array, the cluster's execute and bypass, one register-file copy, the
-multiplier, the divider, the memory pipe, recovery and the CSR unit. A unit that is instantiated several times (the
-eight decoders, four free lists, eight register-file copies and four memory pipes) is laid out once. The layout
-units of the ROB, the schedulers, the SQ and decode's queue are each under the limit too (see the results below), but
-they are not in the list yet, and the LQ is still above it. The LSU's cache tags and write-back
-(`fl_lsu_tags`, `fl_lsu_writeback`) and the arbitration of `fl_muldiv` around the multiplier and divider are not in
-the list yet.
+default sizes. `PNR_UNITS` holds every module that is under that limit and is a leaf of the hierarchy or holds
+nothing but its own logic and RAM macros:
+
+| Block | Units laid out |
+|---|---|
+| Decode | `fl_decoder`, `fl_decode_crack`, `fl_decode_queue` |
+| Steering | `fl_steer` |
+| Rename | `fl_map_table`, `fl_busy_table`, `fl_rename_group`, `fl_freelist` |
+| Recovery | `fl_recover`, `fl_pc_table` |
+| Reorder buffer | `fl_rob_payload` (with its 32 RAM macros), `fl_rob_status`, `fl_rob_dispatch`, `fl_rob_commit`, `fl_rob_exception` |
+| Scheduler | `fl_sched_payload`, `fl_sched_select`, `fl_wakeup` |
+| Execute | `fl_cluster`, `fl_regfile_copy`, `fl_mul`, `fl_div` |
+| Load-store unit | `fl_lsu_pipe`, `fl_sq_search`, `fl_sq_address`, `fl_sq_data`, `fl_sq_vaddr`, `fl_sq_fields` |
+| CSR and traps | `fl_csr` |
+
+A unit that is instantiated several times (the eight decoders, four free lists, eight register-file copies, four
+memory pipes and four SQ searches) is laid out once. The two small wakeup arrays of the dispatched micro-ops in each
+scheduler are not laid out, because they are the 28-entry array's logic with fewer entries. The decode queue and the SQ's address and
+data are split into slices narrower than their modules' default width, so the run lays out the widest slice with
+the width that its parent gives it (`VERILOG_TOP_PARAMS` in `syn/config.mk`). The parents that hold a few cells of
+their own besides such units (`fl_decode`, `fl_rename`, `fl_rob`, `fl_sched` and `fl_sq`) are not laid out, because
+the stock flow would lay out their children with them. The LQ is left out because it is still above the limit, and
+the LSU's cache tags and write-back (`fl_lsu_tags`, `fl_lsu_writeback`) and the arbitration of `fl_muldiv` around the
+multiplier and divider are not in the list yet.
+
+The config places the cells at 35% core utilization and a placement density of 0.55, with one free site on each side
+of every cell, and global routing holds back half of each routing layer where the platform's own script holds back a
+quarter. This gives the detailed router room to reach the cells' pins. With 40% utilization, a density of 0.60, no
+padding and the platform's routing script, the CSR unit's first detailed-route pass had 3,512 violations and that
+run did not finish.
 
 A run passes when every net is routed, the router reports no DRC violation, and setup and hold slack are not
 negative at the slow (WC) and fast (BC) corners at 2600 ps. Every input has a maximum delay of 520 ps and a minimum
