@@ -131,12 +131,14 @@ Targets and measurements
        has not been run, so the LSU's own figures and its time against the 30-minute aim are not known, and the
        paths between the LQ, the SQ and the pipes are not timed.
    * - Layouts not finished
-     - ``make pnr`` has laid out two of its 14 units, the word decoder and the wakeup array, and both pass (figures
-       in the README). The runs of the CSR unit and the free list (``make pnr-unit UNIT=fl_csr`` and
-       ``UNIT=fl_freelist``) have no result yet, and the other ten units have not been run. A run of the
-       4,040-cell wakeup array took 39 minutes on the loaded machine with two threads, and at most two runs go at
-       once. The CSR unit's detailed route had 3,512 violations after its first pass, where the wakeup array had
-       494.
+     - ``make pnr`` lists 29 units, and four of them have been laid out and pass (figures in the README). The free
+       list and the divider ran with the current config. The word decoder and the wakeup array ran with the earlier
+       settings of 40% utilization and a density of 0.60 and have not been run again. The first run of the CSR unit
+       with the current config (``make pnr-unit UNIT=fl_csr``) was ended by the kernel when the shared machine ran
+       out of memory, in the first detailed-route pass at 30% with 529 violations. Its second run and the first run
+       of the memory pipe (``UNIT=fl_lsu_pipe``) have no result yet, and the other 23 units have not been run. On
+       the loaded machine with two threads, the 5,300-cell free list took 91 minutes and the 3,441-cell divider 54
+       minutes, most of it in detailed routing, and at most two runs go at once.
    * - Gate-level run of the whole back end
      - ``make gate``, ``make gate-sim`` and ``make gate-reset`` have not been run, because ``make synth`` has not yet
        written the netlist of ``fl_backend``. The same flow has been run on the CSR unit's netlist only (``make
