@@ -61,6 +61,10 @@ export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export FASTROUTE_TCL =
 export ROUTING_LAYER_ADJUSTMENT = 0.5
 
+# Place the pins one track apart
+# The memory pipe has 2,345 pins, more than the edge of its core holds at the default spacing of two tracks.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Repair every violating endpoint with a margin
 export TNS_END_PERCENT = 100
 export SETUP_SLACK_MARGIN = 20

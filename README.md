@@ -128,7 +128,8 @@ multiplier and divider are not in the list yet.
 
 The config places the cells at 35% core utilization and a placement density of 0.55, with one free site on each side
 of every cell, and global routing holds back half of each routing layer where the platform's own script holds back a
-quarter. This gives the detailed router room to reach the cells' pins. With 40% utilization, a density of 0.60, no
+quarter. This gives the detailed router room to reach the cells' pins. The pins on the edge of the core are placed
+one track apart, because a unit with many ports (the memory pipe has 2,345 pins) does not fit them at two. With 40% utilization, a density of 0.60, no
 padding and the platform's routing script, the CSR unit's first detailed-route pass had 3,512 violations and that
 run did not finish.
 
