@@ -132,12 +132,12 @@ Targets and measurements
        paths between the LQ, the SQ and the pipes are not timed.
    * - Layouts not finished
      - ``make pnr`` lists 29 units, and four of them have been laid out and pass (figures in the README). The free
-       list and the divider ran with the current config. The word decoder and the wakeup array ran with the earlier
+       list and the divider ran with the current config, except that their pins were two tracks apart. The word decoder and the wakeup array ran with the earlier
        settings of 40% utilization and a density of 0.60 and have not been run again. The first run of the CSR unit
        with the current config (``make pnr-unit UNIT=fl_csr``) was ended by the kernel when the shared machine ran
-       out of memory, in the first detailed-route pass at 30% with 529 violations. Its second run was stopped in
-       global routing and the first run of the ROB's exception record (``UNIT=fl_rob_exception``) in placement, so
-       neither has a result. The memory pipe's first run (``UNIT=fl_lsu_pipe``) failed in pin placement, because its
+       out of memory, in the first detailed-route pass at 30% with 529 violations. Its second run and the first run of
+       the ROB's exception record (``UNIT=fl_rob_exception``) were both stopped in global routing, so neither has a
+       result. The memory pipe's first run (``UNIT=fl_lsu_pipe``) failed in pin placement, because its
        2,345 pins did not fit on the edge of its core at two tracks apart. The config now places pins one track
        apart, which gives 3,352 places, and the memory pipe's second run passed pin placement but was stopped in
        global placement, so its layout has not been finished. The other 22 units have not been run. On

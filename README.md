@@ -212,7 +212,7 @@ All figures are at the default sizes with random initial state.
 These layout runs have finished, each on the loaded 8-core machine with two threads, and every net is routed in
 each. Cells and area count every placed cell except tap, filler and decap cells. Slacks are the worst over all paths
 at each corner, and the run time is the wall time of the whole flow. The free list and the divider were laid out
-with the current `syn/config.mk`. The word decoder and the wakeup array were laid out before the cells were spread
+with the current `syn/config.mk`, except that their pins were two tracks apart. The word decoder and the wakeup array were laid out before the cells were spread
 and padded, at 40% utilization and a density of 0.60 with the platform's routing script, and have not been run again
 with the current config.
 
