@@ -101,14 +101,37 @@ finished runs again. Every run reads the same `syn/config.mk` and `syn/constrain
 `PNR_CORES` threads (default 2). None of these targets is part of CI, and a release must pass them.
 
 The whole back end is far past the 40,000 cells that one layout run takes, so it is laid out unit by unit at the
-default sizes. The list holds these units, each under that limit: the word decoder, steering, rename's map table, busy
-table, group control and free list, the wakeup array, the cluster's execute and bypass, one register-file copy, the
-multiplier, the divider, the memory pipe, recovery and the CSR unit. A unit that is instantiated several times (the
-eight decoders, four free lists, eight register-file copies and four memory pipes) is laid out once. The layout
-units of the ROB, the schedulers, the SQ and decode's queue are each under the limit too (see the results below), but
-they are not in the list yet, and the LQ is still above it. The LSU's cache tags and write-back
-(`fl_lsu_tags`, `fl_lsu_writeback`) and the arbitration of `fl_muldiv` around the multiplier and divider are not in
-the list yet.
+default sizes. `PNR_UNITS` holds every module that is under that limit and is a leaf of the hierarchy or holds
+nothing but its own logic and RAM macros:
+
+| Block | Units laid out |
+|---|---|
+| Decode | `fl_decoder`, `fl_decode_crack`, `fl_decode_queue` |
+| Steering | `fl_steer` |
+| Rename | `fl_map_table`, `fl_busy_table`, `fl_rename_group`, `fl_freelist` |
+| Recovery | `fl_recover`, `fl_pc_table` |
+| Reorder buffer | `fl_rob_payload` (with its 32 RAM macros), `fl_rob_status`, `fl_rob_dispatch`, `fl_rob_commit`, `fl_rob_exception` |
+| Scheduler | `fl_sched_payload`, `fl_sched_select`, `fl_wakeup` |
+| Execute | `fl_cluster`, `fl_regfile_copy`, `fl_mul`, `fl_div` |
+| Load-store unit | `fl_lsu_pipe`, `fl_sq_search`, `fl_sq_address`, `fl_sq_data`, `fl_sq_vaddr`, `fl_sq_fields` |
+| CSR and traps | `fl_csr` |
+
+A unit that is instantiated several times (the eight decoders, four free lists, eight register-file copies, four
+memory pipes and four SQ searches) is laid out once. The two small wakeup arrays of the dispatched micro-ops in each
+scheduler are not laid out, because they are the 28-entry array's logic with fewer entries. The decode queue and the SQ's address and
+data are split into slices narrower than their modules' default width, so the run lays out the widest slice with
+the width that its parent gives it (`VERILOG_TOP_PARAMS` in `syn/config.mk`). The parents that hold a few cells of
+their own besides such units (`fl_decode`, `fl_rename`, `fl_rob`, `fl_sched` and `fl_sq`) are not laid out, because
+the stock flow would lay out their children with them. The LQ is left out because it is still above the limit, and
+the LSU's cache tags and write-back (`fl_lsu_tags`, `fl_lsu_writeback`) and the arbitration of `fl_muldiv` around the
+multiplier and divider are not in the list yet.
+
+The config places the cells at 35% core utilization and a placement density of 0.55, with one free site on each side
+of every cell, and global routing holds back half of each routing layer where the platform's own script holds back a
+quarter. This gives the detailed router room to reach the cells' pins. The pins on the edge of the core are placed
+one track apart, because a unit with many ports (the memory pipe has 2,345 pins) does not fit them at two. With 40% utilization, a density of 0.60, no
+padding and the platform's routing script, the CSR unit's first detailed-route pass had 3,512 violations and that
+run did not finish.
 
 A run passes when every net is routed, the router reports no DRC violation, and setup and hold slack are not
 negative at the slow (WC) and fast (BC) corners at 2600 ps. Every input has a maximum delay of 520 ps and a minimum
@@ -188,12 +211,17 @@ All figures are at the default sizes with random initial state.
 
 These layout runs have finished, each on the loaded 8-core machine with two threads, and every net is routed in
 each. Cells and area count every placed cell except tap, filler and decap cells. Slacks are the worst over all paths
-at each corner, and the run time is the wall time of the whole flow.
+at each corner, and the run time is the wall time of the whole flow. The free list and the divider were laid out
+with the current `syn/config.mk`, except that their pins were two tracks apart. The word decoder and the wakeup array were laid out before the cells were spread
+and padded, at 40% utilization and a density of 0.60 with the platform's routing script, and have not been run again
+with the current config.
 
 | Unit | Cells | Area (µm²) | Utilization | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | Router DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
 | Word decoder | 887 | 79.2 | 37.0% | +545 ps | +130 ps | +1111 ps | +130 ps | 0 | 17 min | `make pnr-unit UNIT=fl_decoder` |
 | Wakeup array | 4,035 | 532.1 | 38.6% | +1026 ps | +218 ps | +1322 ps | +173 ps | 0 | 39 min | `make pnr-unit UNIT=fl_wakeup` |
+| Free list | 5,300 | 704.9 | 34.5% | +811 ps | +102 ps | +1488 ps | +53 ps | 0 | 91 min | `make pnr-unit UNIT=fl_freelist` |
+| Divider | 3,441 | 432.0 | 37.1% | +791 ps | +26 ps | +1361 ps | +46 ps | 0 | 54 min | `make pnr-unit UNIT=fl_div` |
 
 The gate-level runs on the CSR unit's netlist pass: `make gate-csr` runs the CSR unit test on three seeds, and
 `make gate-reset-csr` finds all 16 control bits unknown before reset and every one known in the 16 cycles after it.
