@@ -52,8 +52,8 @@ Targets and measurements
    * - Unbalance above 85%
      - ``make test`` reports 100% for ``chain_cross`` (``make top-chain_cross``, ``make top-reset``), ``swap_forms``,
        ``corner_pick`` and the three runs of ``make top-corner-pick``, ``corner_irq_atomic``, ``corner_sc_wrong_path``,
-       ``priv_csr`` (its own target and ``make top-priv``), ``priv_exc`` (``make top-priv``), and ``mem_ldst``,
-       ``mem_amo`` and ``mem_forward`` (their own targets, ``make top-lsu-stress``, ``make top-reset-miss`` and ``make
+       ``priv_csr`` (its own target and ``make top-priv``), ``priv_exc`` (``make top-priv``), and ``mem_ldst`` and
+       ``mem_forward`` (their own targets, ``make top-lsu-stress``, ``make top-reset-miss`` and ``make
        top-sweep-mem-s40d8``). The forwarding programs ``mem_fwd_merge``, ``mem_fwd_partial``, ``mem_split``,
        ``mem_sizes`` and ``mem_order`` report 100% in their own targets, ``make top-lsu-forward`` and ``make
        top-sweep-forward-s40d8``, except three runs at 66.7% (``mem_split`` with the all-hit cache and in the sweep,
@@ -91,6 +91,13 @@ Targets and measurements
        been measured.
        Note that the figure counts cycles from the program's first commit, pipeline fill included, so a back end with
        no stall at all would still report slightly less than 4.00.
+   * - Steering timing
+     - ``make synth-steer`` gives a worst setup slack of -15.4 ps at 384 MHz on the path from the head micro-ops
+       to ``o_pop_count``. Before the group cut ahead of AMO and SC data parts past the third slot, the same target
+       gave +51.4 ps. That cut is one early term in the chain that ends the group, but the mapped pop count is 67 ps
+       slower. Folding the cut into the head valid bits instead gave -48.9 ps, so the difference lies in how the
+       logic maps rather than in its depth. The cut must stay, because without it the data part can write its SQ
+       entry before that entry is allocated and never complete.
    * - Replays behind stores with late data
      - ``make top-lsu-forward`` measures 1,218 replay redirects for the 2,476 instructions of ``mem_sizes`` with an
        all-hit cache, and 0.05 instructions per cycle. A store sends its address together with its data, and loads do

@@ -154,7 +154,7 @@ All figures are at the default sizes with random initial state.
 | Same, store queue with its four-wide drain (303,767 cells) | +55 ps | no negative slack | `make synth-unit UNIT=fl_sq` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (3,766 cells) | +1152 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
-| Same, steering (29,093 cells) | +51 ps | no negative slack | `make synth-steer` |
+| Same, steering | -15 ps | no negative slack, missed | `make synth-steer` |
 | Cells of rename's layout units: map table `fl_map_table` | 23,237 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, busy table `fl_busy_table` | 17,991 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, group control and dispatch register `fl_rename_group` | 14,398 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
