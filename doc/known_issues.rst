@@ -156,7 +156,7 @@ Targets and measurements
        a netlist of the whole back end, its run time and its memory are not known. The mispredict probe that the
        testbench binds into ``fl_backend`` reads internal signals and is left out of the gate-level build.
    * - Units above the layout limit
-     - One layout run takes at most 40,000 cells. Rename is built from layout units of at most 23,237 cells
+     - One layout run takes at most 40,000 cells. Rename is built from layout units of at most 24,019 cells
        (``make synth-unit UNIT=fl_rename`` lists them), and ``fl_rename`` itself holds no logic. Decode (126,592
        cells, ``make synth-unit UNIT=fl_decode``) is built from three queue slices of at most 30,274 cells, the
        crack, compaction and distance logic in ``fl_decode_crack`` (27,746) and eight decoders of 956. That logic

@@ -141,7 +141,7 @@ All figures are at the default sizes with random initial state.
 | Unbalance degree, 20 random ALU programs | 0% to 16% | report, above 85% listed | `make top-rand-alu` |
 | Unbalance degree, dependent chains across clusters | 100% | report, above 85% listed | `make top-chain_cross` |
 | Unbalance degree, independent loads | 5.8% | report, above 85% listed | `make top-load-rate` |
-| Worst setup slack at 384 MHz, slow corner, before placement: rename (77,962 cells) | +505 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
+| Worst setup slack at 384 MHz, slow corner, before placement: rename (79,740 cells) | +327 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,817 cells) | +766 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
 | Same, scheduler with its wakeup arrays (60,275 cells) | +222 ps | no negative slack | `make synth-unit UNIT=fl_sched` |
@@ -154,11 +154,11 @@ All figures are at the default sizes with random initial state.
 | Same, store queue with its four-wide drain (303,767 cells) | +55 ps | no negative slack | `make synth-unit UNIT=fl_sq` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (3,766 cells) | +1152 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
-| Same, steering | -15 ps | no negative slack, missed | `make synth-steer` |
-| Cells of rename's layout units: map table `fl_map_table` | 23,237 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
-| Same, busy table `fl_busy_table` | 17,991 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
-| Same, group control and dispatch register `fl_rename_group` | 14,398 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
-| Same, one of four free lists `fl_freelist` | 5,677 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
+| Same, steering (26,726 cells) | -15 ps | no negative slack, missed | `make synth-steer` |
+| Cells of rename's layout units: map table `fl_map_table` | 24,019 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
+| Same, busy table `fl_busy_table` | 18,606 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
+| Same, group control and dispatch register `fl_rename_group` | 14,424 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
+| Same, one of four free lists `fl_freelist` | 5,688 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Cells of the ROB's layout units: payload banks `fl_rob_payload` with their 32 macros | 22,025 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, status flags `fl_rob_status` | 22,247 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, dispatch routing `fl_rob_dispatch` | 10,643 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
