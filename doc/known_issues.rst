@@ -48,8 +48,8 @@ Targets and measurements
    * - Unbalance above 85%
      - ``make test`` reports 100% for ``chain_cross`` (``make top-chain_cross``, ``make top-reset``), ``swap_forms``,
        ``corner_pick`` and the three runs of ``make top-corner-pick``, ``corner_irq_atomic``, ``corner_sc_wrong_path``,
-       ``priv_csr`` (its own target and ``make top-priv``), ``priv_exc`` (``make top-priv``), and ``mem_ldst``,
-       ``mem_amo`` and ``mem_forward`` (their own targets, ``make top-lsu-stress``, ``make top-reset-miss`` and ``make
+       ``priv_csr`` (its own target and ``make top-priv``), ``priv_exc`` (``make top-priv``), and ``mem_ldst`` and
+       ``mem_forward`` (their own targets, ``make top-lsu-stress``, ``make top-reset-miss`` and ``make
        top-sweep-mem-s40d8``). The forwarding programs ``mem_fwd_merge``, ``mem_fwd_partial``, ``mem_split``,
        ``mem_sizes`` and ``mem_order`` report 100% in their own targets, ``make top-lsu-forward`` and ``make
        top-sweep-forward-s40d8``, except three runs at 66.7% (``mem_split`` with the all-hit cache and in the sweep,
@@ -87,6 +87,13 @@ Targets and measurements
        been measured.
        Note that the figure counts cycles from the program's first commit, pipeline fill included, so a back end with
        no stall at all would still report slightly less than 4.00.
+   * - Steering timing
+     - ``make synth-steer`` gives a worst setup slack of -15.4 ps at 384 MHz on the path from the head micro-ops
+       to ``o_pop_count``. Before the group cut ahead of AMO and SC data parts past the third slot, the same target
+       gave +51.4 ps. That cut is one early term in the chain that ends the group, but the mapped pop count is 67 ps
+       slower. Folding the cut into the head valid bits instead gave -48.9 ps, so the difference lies in how the
+       logic maps rather than in its depth. The cut must stay, because without it the data part can write its SQ
+       entry before that entry is allocated and never complete.
    * - Replays behind stores with late data
      - ``make top-lsu-forward`` measures 1,218 replay redirects for the 2,476 instructions of ``mem_sizes`` with an
        all-hit cache, and 0.05 instructions per cycle. A store sends its address together with its data, and loads do
@@ -154,7 +161,7 @@ Targets and measurements
        a netlist of the whole back end, its run time and its memory are not known. The mispredict probe that the
        testbench binds into ``fl_backend`` reads internal signals and is left out of the gate-level build.
    * - Units above the layout limit
-     - One layout run takes at most 40,000 cells. Rename is built from layout units of at most 23,237 cells
+     - One layout run takes at most 40,000 cells. Rename is built from layout units of at most 24,019 cells
        (``make synth-unit UNIT=fl_rename`` lists them), and ``fl_rename`` itself holds no logic. Decode (126,592
        cells, ``make synth-unit UNIT=fl_decode``) is built from three queue slices of at most 30,274 cells, the
        crack, compaction and distance logic in ``fl_decode_crack`` (27,746) and eight decoders of 956. That logic
