@@ -21,8 +21,9 @@ endif
 # Simulation flags shared by every testbench. Every build counts line,
 # branch and cover-property hits, so that make test writes the coverage data
 # and make coverage only merges it.
-SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique -j $(JOBS) -Irtl --coverage-line --coverage-user
+SIM_FLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique --verilate-jobs $(JOBS) -Irtl --coverage-line --coverage-user \
+	--output-groups 0
 
 # Each make invocation keeps its coverage files in a folder of its own, so
 # that make coverage merges only the runs it started. Sub-makes inherit the
@@ -38,24 +39,36 @@ SIM_RUN_FLAGS = +verilator+rand+reset+2 \
 
 # C++ optimization and loop unrolling of each kind of build. Unit testbenches
 # run short programs, so their C++ is lightly optimized and loops of more than
-# four passes stay loops, which builds them in half the time. One object per
-# C++ file lets the compiler cache skip every file that a small RTL change
-# leaves alone. The long runs of the top level and the load-store unit unroll
-# loops fully, because loops run them twice as slowly. The size sweeps run
-# only short programs, so they are not optimized at all.
-BUILD_LIGHT := -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-BUILD_FLAGS_unit := $(BUILD_LIGHT) --unroll-count 4 --output-groups 0
-BUILD_FLAGS_unrolled := $(BUILD_LIGHT) --unroll-count 64 --output-groups 0
-BUILD_FLAGS_top := $(BUILD_LIGHT) --unroll-count 64 --output-groups $(JOBS)
-BUILD_FLAGS_sweep := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --unroll-count 4 \
-	--output-groups $(JOBS)
+# four passes stay loops, which builds them in half the time. The long runs of
+# the top level and the load-store unit unroll loops fully, because loops run
+# them twice as slowly. The size sweeps run only short programs, so they are
+# not optimized at all.
+BUILD_LIGHT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+BUILD_OPT_unit := $(BUILD_LIGHT)
+BUILD_OPT_unrolled := $(BUILD_LIGHT)
+BUILD_OPT_top := $(BUILD_LIGHT)
+BUILD_OPT_sweep := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+BUILD_UNROLL_unit := 4
+BUILD_UNROLL_unrolled := 64
+BUILD_UNROLL_top := 64
+BUILD_UNROLL_sweep := 4
 
 # Build a Verilator testbench: $(call verilate,NAME,TOP,SOURCES,PARAMETERS[,KIND])
+# Each build compiles one object per C++ file under this make's job server, so
+# that the compilers of all builds share its -j slots and the largest build is
+# spread over every free core. A make without -j compiles with JOBS jobs. The
+# compiler cache then also skips every file that a small RTL change leaves alone.
 define verilate
 	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) $(SIM_FLAGS) $(BUILD_FLAGS_$(or $(5),unit)) $(4) --top-module $(2) --Mdir $(BUILD)/$(1) \
-		-o V$(1) $(3) > $(BUILD)/$(1)/build.log 2>&1 \
+	$(VERILATOR) $(SIM_FLAGS) --unroll-count $(BUILD_UNROLL_$(or $(5),unit)) $(4) --top-module $(2) \
+		--Mdir $(BUILD)/$(1) -o V$(1) $(3) > $(BUILD)/$(1)/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/$(1)/build.log; echo "verilate: build failed"; exit 1)
+	+@if [ -f $(BUILD)/$(1)/V$(2).mk ]; then \
+		case "$$MAKEFLAGS" in *jobserver*) jobs= ;; *) jobs="-j $(JOBS)" ;; esac; \
+		echo "verilate: compiling $(1)"; \
+		$(MAKE) -C $(BUILD)/$(1) -f V$(2).mk $$jobs $(BUILD_OPT_$(or $(5),unit)) >> $(BUILD)/$(1)/build.log 2>&1 \
+		|| { tail -40 $(BUILD)/$(1)/build.log; echo "verilate: build failed"; exit 1; }; \
+	fi
 endef
 
 UNIT_TESTS :=

@@ -902,19 +902,17 @@ The CSR unit is the only unit below 90% of its own lines. The targets apply to a
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the packages, then runs ``make -j4 elab lint test coverage JOBS=2`` on an 8-core machine and
-``make mutants`` after it. Make runs four targets at a time and each Verilator build compiles on two threads, so
-every core is busy. Because ``make test`` writes the coverage data as it runs, ``make coverage`` adds only the merge
-and the report. The builds are made cheaper as follows. Every build takes its flags from one place, the
-``verilate`` function of the ``Makefile``, which selects one of four kinds (unit, unrolled, top and sweep). Each
-top-level test waits only for the build it runs on, so the default build's long tests start while the five sweep
-builds still compile. The default top-level build, the LSU tests and the rename tests start first, and the
-top-level tests come ahead of the unit tests. The LSU runs go two at a time, as the top-level runs do.
+``.ci/run`` installs the packages and starts ``make -j 2 formal`` in the background, because the proofs need no
+build of the tests and take two cores only. Beside it, it runs ``make -j N elab lint test coverage JOBS=2`` with one
+make job per core, then ``make mutants``, and at the end it waits for the proofs and prints their log. Because
+``make test`` writes the coverage data as it runs, ``make coverage`` adds only the merge and the report.
 
-The last measured run of ``make -j4 coverage JOBS=2`` (``make test`` and the merge) took 84 min 56 s to the end of
-``make test``, from a clean build folder with an empty compiler cache. Other jobs shared the 8-core machine the whole
-time (layout, synthesis and proof runs and the simulations of other work trees), with a load average between 20 and
-32, so the figure does not show what an idle machine takes. That run had the single set of flags and the per-build
-waits but not yet the order of the top-level tests or the LSU runs side by side, and its top-level tests started
-only after about 65 minutes, once the unit tests and every sweep build had taken the four job slots. ``make elab``,
-``make lint``, ``make formal`` and ``make mutants`` were not part of it.
+Every Verilator build takes its flags from one place, the ``verilate`` function of the ``Makefile``, which selects
+one of four kinds (unit, unrolled, top and sweep) for the loop unrolling and the C++ optimization. Verilator writes
+one C++ file per part of the model, and the function compiles these files with a make that joins the job server of
+the calling make. The compilers of all builds therefore share its job slots, the largest build (the default
+top-level build) is spread over every free core, and the number of compilers in memory never exceeds the slot
+count. A make without ``-j`` compiles each build with ``JOBS`` jobs. Each top-level test waits only for the build
+it runs on, so the long tests of the default build start while the five sweep builds still compile. The default
+top-level build, the LSU tests and the rename tests start first, and the top-level tests come ahead of the unit
+tests. Every test runs ``JOBS`` simulations side by side. The measured CI time is given in the known issues.
