@@ -12,26 +12,19 @@ module fakeregfile_128x64 (
     input  logic [63:0] wmask_in
 );
 
-  logic [63:0] memory_r[128];
-
-  // Write the bits whose mask bit is set
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      memory_r[waddr_in] <= (memory_r[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // Read a row, holding the output while ren_in is low
-  // The macro does not define a read of the row being written at the same edge, so the model
-  // returns unknown data there and a wrapper that needs the new data must forward it.
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      if (wen_in && (waddr_in == raddr_in)) begin
-        rdata_out <= 'x;
-      end else begin
-        rdata_out <= memory_r[raddr_in];
-      end
-    end
-  end
+  fl_fakeregfile_model #(
+      .DEPTH(128),
+      .WIDTH(64)
+  ) u_model (
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out),
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in)
+  );
 
 endmodule
