@@ -902,10 +902,10 @@ The CSR unit is the only unit below 90% of its own lines. The targets apply to a
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the packages and starts ``make -j 2 formal`` in the background, because the proofs need no
-build of the tests and take two cores only. Beside it, it runs ``make -j N elab lint test coverage JOBS=2`` with one
-make job per core, then ``make mutants``, and at the end it waits for the proofs and prints their log. Because
-``make test`` writes the coverage data as it runs, ``make coverage`` adds only the merge and the report.
+``.ci/run`` installs the packages, then runs ``make -j N elab lint test coverage JOBS=2`` with one make job per
+core, ``make mutants`` and ``make -j 2 formal``. The proofs run last and two at a time, so that their wall-clock
+time limits hold on any machine. Because ``make test`` writes the coverage data as it runs, ``make coverage`` adds
+only the merge and the report.
 
 Every Verilator build takes its flags from one place, the ``verilate`` function of the ``Makefile``, which selects
 one of four kinds (unit, unrolled, top and sweep) for the loop unrolling and the C++ optimization. Verilator writes
