@@ -55,16 +55,22 @@ BUILD_UNROLL_sweep := 4
 
 # Build a Verilator testbench: $(call verilate,NAME,TOP,SOURCES,PARAMETERS[,KIND])
 # Each build compiles one object per C++ file under this make's job server, so
-# that the compilers of all builds share its -j slots and the largest build is
-# spread over every free core. A make without -j compiles with JOBS jobs. The
-# compiler cache then also skips every file that a small RTL change leaves alone.
+# that the compilers of all builds share its -j slots. A make without -j
+# compiles with JOBS jobs. The compiler cache then also skips every file that a
+# small RTL change leaves alone.
+# The top-level build compiles with one job per core of its own instead,
+# because every top-level test waits for it, and an equal share of the slots
+# leaves it behind the smaller builds.
+BUILD_JOBS_top := -j $(shell nproc)
+
 define verilate
 	@mkdir -p $(BUILD)/$(1)
 	$(VERILATOR) $(SIM_FLAGS) --unroll-count $(BUILD_UNROLL_$(or $(5),unit)) $(4) --top-module $(2) \
 		--Mdir $(BUILD)/$(1) -o V$(1) $(3) > $(BUILD)/$(1)/build.log 2>&1 \
 		|| (tail -40 $(BUILD)/$(1)/build.log; echo "verilate: build failed"; exit 1)
 	+@if [ -f $(BUILD)/$(1)/V$(2).mk ]; then \
-		case "$$MAKEFLAGS" in *jobserver*) jobs= ;; *) jobs="-j $(JOBS)" ;; esac; \
+		jobs="$(BUILD_JOBS_$(or $(5),unit))"; \
+		if [ -z "$$jobs" ]; then case "$$MAKEFLAGS" in *jobserver*) ;; *) jobs="-j $(JOBS)" ;; esac; fi; \
 		echo "verilate: compiling $(1)"; \
 		$(MAKE) -C $(BUILD)/$(1) -f V$(2).mk $$jobs $(BUILD_OPT_$(or $(5),unit)) >> $(BUILD)/$(1)/build.log 2>&1 \
 		|| { tail -40 $(BUILD)/$(1)/build.log; echo "verilate: build failed"; exit 1; }; \
