@@ -95,12 +95,27 @@ Targets and measurements
        reads it back soon after runs at the replay rate.
    * - CI time
      - The requirement aims at half an hour for the six CI targets. On a clean clone with an empty HOME and no other
-       large job on the 8-core machine, ``make -j 4 elab lint test coverage JOBS=2`` in ``.ci/run`` ran for 26 minutes
-       and stopped at two formal-simulation targets whose file lists were out of date. After that fix, a second run
-       that kept the first run's build folder passed the same step in 11 min 17 s, then ``make mutants`` (40 rows) in
-       6 min 36 s and ``make formal`` in 6 min 39 s. A whole run on a clean clone is therefore expected near 40
-       minutes, above the half-hour aim, but it was not measured in one piece. Most of the first step is C++
-       compilation of the Verilator builds, all of which now carry coverage instrumentation.
+       large job on the 8-core machine, ``make -j 4 elab lint test coverage JOBS=2`` in ``.ci/run`` once ran for 26
+       minutes and stopped at two formal-simulation targets. A second run that kept the first run's build folder
+       passed the same step in 11 min 17 s, then ``make mutants`` (40 rows) in 6 min 36 s and ``make formal`` in
+       6 min 39 s, so a whole run on a clean clone was expected near 40 minutes. Most of the first step is C++
+       compilation of the Verilator builds, all of which carry coverage instrumentation.
+
+       In that version the default top-level build was compiled as two translation units of about 58 MB each, on
+       two cores, while every top-level test waited for it. Each build now compiles one object per C++ file under
+       the job server of the calling make, the default top-level build with one job per core of its own, and
+       ``.ci/run`` runs the first step with one make job per core. Both versions were then started on clean clones
+       with an empty HOME while other work trees ran synthesis, layout, proofs and simulations on the same machine,
+       with a load average between 30 and 78. In the old version (``make -j 4 elab lint test coverage JOBS=2``) the
+       default top-level build took 82 s to verilate and 58 min 52 s to compile, and it was ready 61 min 38 s after
+       the start. The sweep and unit builds then held all four job slots, so no top-level test had started 100
+       minutes into the run. In the new version (``.ci/run``) the same build took 11 min 11 s to verilate under the
+       higher load, and 27 of its 105 C++ files were compiled in the next 13 minutes. Neither run reached the
+       end of the step, so the CI time of the new version is not known and these figures do not show what an
+       idle machine takes.
+
+       A run with ``make formal`` started beside the first step was also tried. Two rename proofs then reached
+       their 900 s limit after under a minute of process time, so the proofs still run last.
    * - Area split and full-design timing
      - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
        design at 384 MHz, are not recorded yet because ``make synth`` has not finished. It was not run again after the
