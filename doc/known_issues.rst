@@ -101,8 +101,8 @@ Targets and measurements
        6 min 39 s, so a whole run on a clean clone was expected near 40 minutes. Most of the first step is C++
        compilation of the Verilator builds, all of which carry coverage instrumentation.
 
-       In that version the default top-level build was compiled as two translation units of about 58 MB each, on
-       two cores, while every top-level test waited for it. Each build now compiles one object per C++ file under
+       In that version the 116 MB of C++ of the default top-level build were compiled as four translation units of
+       27 to 31 MB, on two cores, while every top-level test waited for it. Each build now compiles one object per C++ file under
        the job server of the calling make, the default top-level build with one job per core of its own, and
        ``.ci/run`` runs the first step with one make job per core. Both versions were then started on clean clones
        with an empty HOME while other work trees ran synthesis, layout, proofs and simulations on the same machine,
