@@ -910,9 +910,9 @@ only the merge and the report.
 Every Verilator build takes its flags from one place, the ``verilate`` function of the ``Makefile``, which selects
 one of four kinds (unit, unrolled, top and sweep) for the loop unrolling and the C++ optimization. Verilator writes
 one C++ file per part of the model, and the function compiles these files with a make that joins the job server of
-the calling make. The compilers of all builds therefore share its job slots, the largest build (the default
-top-level build) is spread over every free core, and the number of compilers in memory never exceeds the slot
-count. A make without ``-j`` compiles each build with ``JOBS`` jobs. Each top-level test waits only for the build
+the calling make, so the compilers of all builds share its job slots. The default top-level build is the exception.
+Every top-level test waits for it, so it compiles with one job per core of its own. A make without ``-j``
+compiles each of the other builds with ``JOBS`` jobs. Each top-level test waits only for the build
 it runs on, so the long tests of the default build start while the five sweep builds still compile. The default
 top-level build, the LSU tests and the rename tests start first, and the top-level tests come ahead of the unit
 tests. Every test runs ``JOBS`` simulations side by side. The measured CI time is given in the known issues.
