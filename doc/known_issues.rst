@@ -110,9 +110,9 @@ Targets and measurements
        default top-level build took 82 s to verilate and 58 min 52 s to compile, and it was ready 61 min 38 s after
        the start. The sweep and unit builds then held all four job slots, so no top-level test had started 100
        minutes into the run. In the new version (``.ci/run``) the same build took 11 min 11 s to verilate under the
-       higher load, and 27 of its 105 C++ files were compiled in the next 13 minutes. Neither run reached the
-       end of the step, so the CI time of the new version is not known and these figures do not show what an
-       idle machine takes.
+       higher load and 37 min 20 s to compile its 105 C++ files, and it was ready 48 min 41 s after the start.
+       Neither run reached the end of the step, so the CI time of the new version is not known and these figures
+       do not show what an idle machine takes.
 
        A run with ``make formal`` started beside the first step was also tried. Two rename proofs then reached
        their 900 s limit after under a minute of process time, so the proofs still run last.
