@@ -8,12 +8,18 @@ export PLATFORM = asap7
 export DESIGN_NAME = $(FL_TOP)
 export DESIGN_NICKNAME = $(FL_TOP)
 
-# Read the shipped build, with the clock-gate wrapper replaced by the ASAP7 cell
+# Read the shipped build, or the sources of one unit, with the clock-gate wrapper replaced by
+# the ASAP7 cell
 FL_SOURCES := $(shell sed -e 's/\#.*//' $(FL_ROOT)/rtl/fl_backend.f)
-export VERILOG_FILES = $(addprefix $(FL_ROOT)/,$(filter-out rtl/fl_clock_gate.sv,$(FL_SOURCES)))
+FL_SOURCE_FILES ?= $(addprefix $(FL_ROOT)/,$(filter-out rtl/fl_clock_gate.sv,$(FL_SOURCES)))
+export VERILOG_FILES = $(FL_SOURCE_FILES)
 export VERILOG_INCLUDE_DIRS = $(FL_ROOT)/rtl
 export CLKGATE_MAP_FILE = $(FL_ROOT)/syn/clock_gate_asap7.v
 export SDC_FILE = $(FL_ROOT)/syn/constraint.sdc
+
+# Set the parameters of one unit instance, and leave the units inside it as black boxes
+export VERILOG_TOP_PARAMS = $(FL_PARAMS)
+export SYNTH_BLACKBOXES = $(FL_BLACKBOXES)
 
 # Map each distinct module once, however many instances it has
 export SYNTH_CANONICALIZE_TCL = $(FL_ROOT)/syn/canonicalize.tcl

@@ -1,21 +1,43 @@
 # Synthesis runs with the OpenROAD flow
 
-SYNTH_TOP ?= fl_backend
+comma := ,
+SYNTH_TOP = fl_backend
 SYNTH_WORK = $(abspath $(BUILD))/synth
-SYNTH_RESULTS = $(SYNTH_WORK)/orfs/results/asap7/$(SYNTH_TOP)/base
-SYNTH_REPORTS = $(SYNTH_WORK)/orfs/reports/asap7/$(SYNTH_TOP)/base
+SYNTH_UNIT_WORK = $(SYNTH_WORK)/units
+SYNTH_NETLIST = $(SYNTH_WORK)/$(SYNTH_TOP).v
+SYNTH_STAT = $(SYNTH_WORK)/$(SYNTH_TOP)-stat.txt
 SYNTH_TIMING = $(SYNTH_WORK)/$(SYNTH_TOP)-timing.txt
 SYNTH_AREA = $(SYNTH_WORK)/$(SYNTH_TOP)-area.txt
 
 # Cap the threads of each Yosys run
-SYNTH_THREADS ?= 4
+SYNTH_THREADS ?= 1
 
 # RAM macros that fl_ram_1r1w can place, timed and counted from their Liberty files
 SYNTH_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 SYNTH_MACRO_LIBS = $(foreach macro,$(SYNTH_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 SYNTH_AREA_ARGS = $(addprefix --macro-lib ,$(SYNTH_MACRO_LIBS))
 
-.PHONY: synth synth-netlist synth-timing synth-area synth-unit synth-steer
+# Slow-corner standard cells, as the flow's synthesis counts them
+SYNTH_CELL_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
+	SEQ_RVT_SS_nldm_220123.lib)
+
+# Units of the back end, each synthesized in its own run
+SYNTH_UNIT_TABLE = syn/synth_units.txt
+SYNTH_UNIT_ROWS := $(shell awk '!/^\#/ && NF == 5 {print $$1 "-" $$2 "|" $$3 "|" $$5}' $(SYNTH_UNIT_TABLE))
+SYNTH_UNIT_IDS := $(foreach row,$(SYNTH_UNIT_ROWS),$(firstword $(subst |, ,$(row))))
+SYNTH_UNIT_NETLISTS = $(SYNTH_UNIT_IDS:%=$(SYNTH_UNIT_WORK)/%.v)
+unit_module = $(firstword $(subst -, ,$(1)))
+unit_variant = $(word 2,$(subst -, ,$(1)))
+unit_field = $(word $(2),$(subst |, ,$(filter $(1)|%,$(SYNTH_UNIT_ROWS))))
+unit_params = $(subst $(comma), ,$(filter-out -,$(call unit_field,$(1),3)))
+unit_blackboxes = $(sort $(foreach row,$(SYNTH_UNIT_ROWS),$(if $(filter $(call unit_module,$(1)),$(word 2,$(subst |, ,$(row)))),$(call unit_module,$(firstword $(subst |, ,$(row)))))))
+unit_results = $(SYNTH_UNIT_WORK)/orfs/results/asap7/$(call unit_module,$(1))/$(call unit_variant,$(1))
+
+# Files that every unit's netlist depends on besides its own sources
+SYNTH_FLOW_FILES = syn/config.mk syn/constraint.sdc syn/canonicalize.tcl syn/merge_modules.py syn/clock_gate_asap7.v
+
+.PHONY: synth synth-netlist synth-timing synth-area synth-unit synth-unit-netlist synth-steer
 
 # Report the area split and the timing even when one of them fails
 synth: synth-netlist
@@ -25,41 +47,97 @@ synth: synth-netlist
 		if [ $$status -eq 0 ]; then echo "synth: PASS: area split and timing of $(SYNTH_TOP)"; \
 		else echo "synth: FAIL: area split or timing of $(SYNTH_TOP), see above"; exit 1; fi
 
-# Synthesize with the stock flow, hierarchy kept
-synth-netlist:
-	@test -n "$(FLOW_HOME)" || { echo "synth: FAIL: FLOW_HOME is not set"; exit 1; }
-	@echo "synth: OpenROAD flow synthesis of $(SYNTH_TOP), log in $(SYNTH_WORK)/orfs/logs"
-	@mkdir -p $(SYNTH_WORK)
-	@TMPDIR=/tmp YOSYS_MAX_THREADS=$(SYNTH_THREADS) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk FL_ROOT=$(CURDIR) \
-		FL_TOP=$(SYNTH_TOP) WORK_HOME=$(SYNTH_WORK)/orfs synth > $(SYNTH_WORK)/$(SYNTH_TOP)-flow.txt 2>&1 \
-		|| { tail -30 $(SYNTH_WORK)/$(SYNTH_TOP)-flow.txt; echo "synth: FAIL: flow synthesis of $(SYNTH_TOP)"; exit 1; }
-	@echo "synth: netlist of $(SYNTH_TOP) written"
+# Synthesize every unit, then join their netlists
+synth-netlist: $(SYNTH_NETLIST)
+	@echo "synth: netlist of $(SYNTH_TOP) in $(SYNTH_NETLIST)"
 
-# Time the netlist at the slow corner
-synth-timing: synth-netlist
+$(SYNTH_NETLIST): $(SYNTH_UNIT_NETLISTS) syn/stitch_units.py
+	@test -n "$(FLOW_HOME)" || { echo "synth: FAIL: FLOW_HOME is not set"; exit 1; }
+	@python3 syn/stitch_units.py --table $(SYNTH_UNIT_TABLE) --work $(SYNTH_UNIT_WORK) --out $@.tmp
+	@mv $@.tmp $@
+
+# List the sources of a unit, so that its netlist is made again only when they change. The
+# list is made again with them too, in case the unit gained a module.
+$(SYNTH_UNIT_WORK)/%.d: | $(SYNTH_UNIT_TABLE)
+	@mkdir -p $(SYNTH_UNIT_WORK)
+	@slang -q --ignore-unknown-modules --top $(call unit_module,$*) $(addprefix -G ,$(call unit_params,$*)) -Irtl \
+		$(filter-out rtl/fl_clock_gate.sv $(MACRO_MODEL_FILES),$(RTL_FILES)) syn/clock_gate_asap7.v \
+		--Mmodule $@ --depfile-target "$(SYNTH_UNIT_WORK)/$*.v $@" --depfile-trim > /dev/null 2>&1 \
+		|| { echo "synth: FAIL: slang cannot elaborate unit $*"; rm -f $@; exit 1; }
+
+# Synthesize one unit with the units below it as black boxes. A change of the flow's
+# own files sends the unit through the flow again, which the flow's time stamps would miss.
+$(SYNTH_UNIT_WORK)/%.v: $(SYNTH_UNIT_WORK)/%.d $(SYNTH_FLOW_FILES)
+	@test -n "$(FLOW_HOME)" || { echo "synth: FAIL: FLOW_HOME is not set"; exit 1; }
+	@if [ -e $@ ] && [ -n "$(filter $(SYNTH_FLOW_FILES),$?)" ]; then \
+		rm -f $(call unit_results,$*)/1_1_yosys_canonicalize.rtlil; fi
+	@mkdir -p $(SYNTH_UNIT_WORK)/logs
+	@echo "synth: unit $* started at $$(date -u +%H:%M:%S), log in $(SYNTH_UNIT_WORK)/logs/$*.txt"
+	@start=$$(date +%s); \
+		TMPDIR=/tmp YOSYS_MAX_THREADS=$(SYNTH_THREADS) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+			FL_ROOT=$(CURDIR) FL_TOP=$(call unit_module,$*) FLOW_VARIANT=$(call unit_variant,$*) \
+			WORK_HOME=$(SYNTH_UNIT_WORK)/orfs \
+			FL_SOURCE_FILES="$$(sed -e 's/^[^:]*://' $< | tr ' ' '\n' | sed -n 's|^rtl/|$(CURDIR)/rtl/|p' | tr '\n' ' ')" \
+			FL_PARAMS="$(subst =, ,$(call unit_params,$*))" FL_BLACKBOXES="$(call unit_blackboxes,$*)" \
+			$(call unit_results,$*)/1_2_yosys.v > $(SYNTH_UNIT_WORK)/logs/$*.txt 2>&1 \
+		|| { tail -30 $(SYNTH_UNIT_WORK)/logs/$*.txt; echo "synth: FAIL: flow synthesis of unit $*"; exit 1; }; \
+		cp $(call unit_results,$*)/1_2_yosys.v $@; \
+		echo "synth: unit $* done in $$(( $$(date +%s) - start )) s"
+
+ifneq ($(filter synth synth-netlist synth-area synth-timing gate gate-sim gate-reset $(SYNTH_WORK)/%,$(MAKECMDGOALS)),)
+-include $(SYNTH_UNIT_IDS:%=$(SYNTH_UNIT_WORK)/%.d)
+endif
+
+# Count the cells of every module of the joined netlist
+$(SYNTH_STAT): $(SYNTH_NETLIST)
+	@echo "synth: counting the cells of $(SYNTH_TOP)"
+	@yosys -q -l $(SYNTH_WORK)/$(SYNTH_TOP)-stat.log \
+		-p "$(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),read_liberty -lib $(lib); )" \
+		-p "read_verilog $<; hierarchy -check -top $(SYNTH_TOP); tee -q -o $@.tmp stat \
+			$(addprefix -liberty ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))" \
+		|| { tail -20 $(SYNTH_WORK)/$(SYNTH_TOP)-stat.log; echo "synth: FAIL: cell count of $(SYNTH_TOP)"; exit 1; }
+	@mv $@.tmp $@
+
+# Time the joined netlist at the slow corner
+synth-timing: $(SYNTH_NETLIST)
 	@echo "synth: OpenSTA of $(SYNTH_TOP) at the slow corner, report in $(SYNTH_TIMING)"
-	@FL_TOP=$(SYNTH_TOP) FL_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" FL_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v FL_SDC=$(CURDIR)/syn/constraint.sdc \
-		sta -no_splash -exit syn/timing.tcl > $(SYNTH_TIMING) 2>&1 \
-		|| { tail -20 $(SYNTH_TIMING); echo "synth: FAIL: timing run of $(SYNTH_TOP)"; exit 1; }
-	@sed -n "/timing: setup summary/,/timing: worst paths/p" $(SYNTH_TIMING) | grep -v "^timing: worst paths"
-	@grep '^timing: \(PASS\|FAIL\)' $(SYNTH_TIMING) || { echo "synth: FAIL: no slack verdict in the timing report"; exit 1; }
-	@grep -q '^timing: PASS' $(SYNTH_TIMING) || { echo "synth: FAIL: $(SYNTH_TOP) has negative setup slack"; exit 1; }
-	@echo "synth: PASS: $(SYNTH_TOP) meets 384 MHz at the slow corner before placement"
+	$(call synth_sta,$(SYNTH_TOP),$(SYNTH_NETLIST),$(SYNTH_TIMING))
+
+# Time a netlist: $(call synth_sta,TOP,NETLIST,REPORT)
+define synth_sta
+	@FL_TOP=$(1) FL_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" FL_NETLIST=$(2) FL_SDC=$(CURDIR)/syn/constraint.sdc \
+		sta -no_splash -exit syn/timing.tcl > $(3) 2>&1 \
+		|| { tail -20 $(3); echo "synth: FAIL: timing run of $(1)"; exit 1; }
+	@sed -n "/timing: setup summary/,/timing: worst paths/p" $(3) | grep -v "^timing: worst paths"
+	@grep '^timing: \(PASS\|FAIL\)' $(3) || { echo "synth: FAIL: no slack verdict in the timing report"; exit 1; }
+	@grep -q '^timing: PASS' $(3) || { echo "synth: FAIL: $(1) has negative setup slack"; exit 1; }
+	@echo "synth: PASS: $(1) meets 384 MHz at the slow corner before placement"
+endef
 
 # Split the cell area by module
-synth-area: synth-netlist
+synth-area: $(SYNTH_STAT)
 	@python3 syn/area_split.py --top $(SYNTH_TOP) $(SYNTH_AREA_ARGS) --require fl_ram_1r1w \
-		$(SYNTH_REPORTS)/synth_stat.txt > $(SYNTH_AREA); \
+		$(SYNTH_STAT) > $(SYNTH_AREA); \
 		status=$$?; cat $(SYNTH_AREA); exit $$status
 
-# Synthesize and time one unit, for example make synth-unit UNIT=fl_sched
-synth-unit:
+# Synthesize one unit whole, with its own units inside it, for example make synth-unit UNIT=fl_sched
+SYNTH_UNIT_RESULTS = $(SYNTH_WORK)/orfs/results/asap7/$(UNIT)/base
+synth-unit-netlist:
 	@test -n "$(UNIT)" || { echo "synth-unit: FAIL: name the unit, for example UNIT=fl_sched"; exit 1; }
-	@$(MAKE) --no-print-directory synth-netlist SYNTH_TOP=$(UNIT)
-	@python3 syn/area_split.py --top $(UNIT) --no-limit $(SYNTH_AREA_ARGS) $(SYNTH_WORK)/orfs/reports/asap7/$(UNIT)/base/synth_stat.txt \
+	@test -n "$(FLOW_HOME)" || { echo "synth-unit: FAIL: FLOW_HOME is not set"; exit 1; }
+	@echo "synth-unit: OpenROAD flow synthesis of $(UNIT), log in $(SYNTH_WORK)/orfs/logs"
+	@mkdir -p $(SYNTH_WORK)
+	@TMPDIR=/tmp YOSYS_MAX_THREADS=$(SYNTH_THREADS) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		FL_ROOT=$(CURDIR) FL_TOP=$(UNIT) WORK_HOME=$(SYNTH_WORK)/orfs synth > $(SYNTH_WORK)/$(UNIT)-flow.txt 2>&1 \
+		|| { tail -30 $(SYNTH_WORK)/$(UNIT)-flow.txt; echo "synth-unit: FAIL: flow synthesis of $(UNIT)"; exit 1; }
+	@echo "synth-unit: netlist of $(UNIT) written"
+
+synth-unit: synth-unit-netlist
+	@python3 syn/area_split.py --top $(UNIT) --no-limit $(SYNTH_AREA_ARGS) \
+		$(SYNTH_WORK)/orfs/reports/asap7/$(UNIT)/base/synth_stat.txt \
 		> $(SYNTH_WORK)/$(UNIT)-area.txt || { cat $(SYNTH_WORK)/$(UNIT)-area.txt; exit 1; }
 	@cat $(SYNTH_WORK)/$(UNIT)-area.txt
-	@$(MAKE) --no-print-directory synth-timing SYNTH_TOP=$(UNIT)
+	$(call synth_sta,$(UNIT),$(SYNTH_UNIT_RESULTS)/1_2_yosys.v,$(SYNTH_WORK)/$(UNIT)-timing.txt)
 
 synth-steer:
 	@$(MAKE) --no-print-directory synth-unit UNIT=fl_steer

@@ -51,24 +51,36 @@ foreach path [find_timing_paths -path_delay max -group_path_count $endpoint_coun
   puts [format "%9.1f  %-70s  %s" [get_property $path slack] $start $end]
 }
 
-# Take the worst endpoint of each top-level instance from the worst endpoints overall
+# Name the top-level instance that holds a pin
+proc top_instance {name} {
+  set levels [split $name "/"]
+  if {[llength $levels] > 2} {
+    return [lindex $levels 0]
+  } elseif {[llength $levels] == 2} {
+    return "(top)"
+  }
+  return "(ports)"
+}
+
+# Take the worst endpoint of each top-level instance, and the worst path between each pair
+# of them, from the worst endpoints overall
 set unit_path_count 20000
 set unit_worst [dict create]
+set pair_worst [dict create]
 set last_slack ""
 foreach path [find_timing_paths -path_delay max -group_path_count $unit_path_count \
     -endpoint_path_count 1 -sort_by_slack] {
+  set start [get_full_name [get_property $path startpoint]]
   set end [get_full_name [get_property $path endpoint]]
-  set levels [split $end "/"]
-  if {[llength $levels] > 2} {
-    set unit [lindex $levels 0]
-  } elseif {[llength $levels] == 2} {
-    set unit "(top)"
-  } else {
-    set unit "(ports)"
-  }
   set last_slack [get_property $path slack]
-  if {![dict exists $unit_worst $unit]} {
-    dict set unit_worst $unit [list $last_slack $end]
+  set end_unit [top_instance $end]
+  set start_unit [top_instance $start]
+  if {![dict exists $unit_worst $end_unit]} {
+    dict set unit_worst $end_unit [list $last_slack $end]
+  }
+  set pair "$start_unit -> $end_unit"
+  if {$start_unit ne $end_unit && ![dict exists $pair_worst $pair]} {
+    dict set pair_worst $pair [list $last_slack $start $end]
   }
 }
 puts "timing: worst slack per top-level instance, among the $unit_path_count worst endpoints"
@@ -77,6 +89,27 @@ dict for {unit entry} $unit_worst {
 }
 if {$last_slack ne ""} {
   puts [format "timing: any endpoint not counted here has at least %.1f ps" $last_slack]
+}
+puts "timing: worst slack between top-level instances, among the same endpoints"
+dict for {pair entry} $pair_worst {
+  puts [format "%9.1f  %-48s  %s  ->  %s" [lindex $entry 0] $pair [lindex $entry 1] [lindex $entry 2]]
+}
+
+# Take the worst path that enters each hierarchical top-level instance
+# Every endpoint's worst path may stay inside its own unit, so each unit's inputs are also
+# searched on their own, which finds the worst path from outside even when it is not the
+# worst path of its endpoint.
+puts "timing: worst path into each top-level instance"
+foreach cell [get_cells *] {
+  if {![get_property $cell is_hierarchical]} {
+    continue
+  }
+  set inputs [get_pins -of_objects $cell -filter "direction == input"]
+  set paths [find_timing_paths -path_delay max -through $inputs -group_path_count 1]
+  foreach path $paths {
+    puts [format "%9.1f  %-24s  %s  ->  %s" [get_property $path slack] [get_full_name $cell] \
+      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+  }
 }
 
 # Show the worst paths in full

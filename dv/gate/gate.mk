@@ -13,13 +13,14 @@ GATE_RESET_PACKAGES := rtl/fl_pkg.sv
 # Simulation models of the RAM macros that a netlist instantiates
 GATE_MACRO_MODELS ?=
 
-# Netlist of a top from make synth or make synth-unit
-gate_netlist = $(SYNTH_WORK)/orfs/results/asap7/$(1)/base/1_2_yosys.v
+# Netlist of the back end from make synth, or of one unit from make synth-unit
+gate_netlist = $(if $(filter $(SYNTH_TOP),$(1)),$(SYNTH_NETLIST),$(SYNTH_WORK)/orfs/results/asap7/$(1)/base/1_2_yosys.v)
+gate_synth_goal = $(if $(filter $(SYNTH_TOP),$(1)),synth-netlist,synth-unit-netlist UNIT=$(1))
 
 # Synthesize a top, then check that its netlist is there
 define gate_need_netlist
 	@test -n "$(FLOW_HOME)" || { echo "$(1): FAIL: FLOW_HOME is not set"; exit 1; }
-	@$(MAKE) --no-print-directory synth-netlist SYNTH_TOP=$(2)
+	@$(MAKE) --no-print-directory $(call gate_synth_goal,$(2))
 	@test -s $(call gate_netlist,$(2)) || { echo "$(1): FAIL: no netlist of $(2)"; exit 1; }
 endef
 

@@ -1,0 +1,172 @@
+#!/usr/bin/env python3
+"""Join the unit netlists of the back end into one hierarchical netlist."""
+
+import argparse
+import os
+import re
+import sys
+
+MODULE_RE = re.compile(r"^module (\S+)\s*\(")
+INSTANCE_RE = re.compile(r"^  (\S+)\s+(\S+)\s*\($")
+PARAM_START_RE = re.compile(r"^  (\S+)\s+#\($")
+PARAM_RE = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
+PARAM_END_RE = re.compile(r"^  \)\s+(\S+)\s*\($")
+NUMBER_RE = re.compile(r"^(?:(\d+)?'s?([bdh]))?([0-9a-fA-F_]+)$")
+PLAIN_NAME_RE = re.compile(r"^[A-Za-z_][A-Za-z0-9_$]*$")
+
+
+def fail(message):
+    print(f"stitch: FAIL: {message}")
+    sys.exit(2)
+
+
+def unescape(token):
+    return token[1:] if token.startswith("\\") else token
+
+
+def escape(name):
+    return name if PLAIN_NAME_RE.match(name) else f"\\{name} "
+
+
+def parse_number(text):
+    match = NUMBER_RE.match(text.strip())
+    if not match:
+        return None
+    base = {"b": 2, "d": 10, "h": 16, None: 10}[match.group(2)]
+    return int(match.group(3).replace("_", ""), base)
+
+
+def read_table(path):
+    units = []
+    with open(path, encoding="utf-8") as table:
+        for line in table:
+            fields = line.split("#")[0].split()
+            if not fields:
+                continue
+            if len(fields) != 5:
+                fail(f"row of the unit table has {len(fields)} fields: {line.strip()}")
+            module, variant, parent, instances, parameters = fields
+            params = {}
+            if parameters != "-":
+                for pair in parameters.split(","):
+                    key, _, value = pair.partition("=")
+                    params[key] = int(value)
+            units.append({
+                "module": module,
+                "variant": variant,
+                "parent": None if parent == "-" else parent,
+                "instances": [] if instances == "-" else instances.split(","),
+                "params": params,
+                "top": module if variant == "base" else f"{module}${variant}",
+                "found": 0,
+            })
+    roots = [unit for unit in units if unit["parent"] is None]
+    if len(roots) != 1:
+        fail(f"the unit table has {len(roots)} roots, not one")
+    return units
+
+
+def stitch_unit(unit, units, path, defined):
+    # Rename the modules of a unit that has variants, so that its copies stay apart
+    with open(path, encoding="utf-8") as netlist:
+        lines = netlist.read().split("\n")
+    own = {}
+    for line in lines:
+        match = MODULE_RE.match(line)
+        if match:
+            name = unescape(match.group(1))
+            own[name] = name if unit["variant"] == "base" else f"{name}${unit['variant']}"
+    if unit["module"] not in own:
+        fail(f"{path} does not define {unit['module']}")
+    for name in own.values():
+        if name in defined:
+            fail(f"module {name} is defined twice")
+        defined.add(name)
+
+    children = {}
+    for child in units:
+        if child["parent"] == unit["module"]:
+            for instance in child["instances"]:
+                children[instance] = child
+
+    output = []
+    index = 0
+    while index < len(lines):
+        line = lines[index]
+        index += 1
+        match = MODULE_RE.match(line)
+        if match:
+            name = unescape(match.group(1))
+            output.append(line.replace(match.group(1), escape(own[name]).rstrip(), 1))
+            continue
+
+        # Point a black box at the netlist of its unit, checking its parameters
+        match = PARAM_START_RE.match(line)
+        if match:
+            cell_type = unescape(match.group(1))
+            params = {}
+            while index < len(lines) and not PARAM_END_RE.match(lines[index]):
+                param = PARAM_RE.match(lines[index])
+                if not param:
+                    fail(f"unparsed parameter line in {path}: {lines[index]}")
+                params[param.group(1)] = param.group(2)
+                index += 1
+            if index == len(lines):
+                fail(f"parameter list of a {cell_type} in {path} does not end")
+            instance = unescape(PARAM_END_RE.match(lines[index]).group(1))
+            index += 1
+            child = children.get(instance)
+            if child is None or child["module"] != cell_type:
+                fail(f"{cell_type} {instance} in {path} belongs to no unit of the table")
+            for key, value in child["params"].items():
+                if parse_number(params.get(key, "")) != value:
+                    fail(f"{instance} has {key} = {params.get(key)}, the table says {value}")
+            child["found"] += 1
+            output.append(f"  {escape(child['top'])} {escape(instance)} (")
+            continue
+
+        match = INSTANCE_RE.match(line)
+        if match:
+            cell_type = unescape(match.group(1))
+            instance = unescape(match.group(2))
+            if cell_type in own:
+                line = f"  {escape(own[cell_type])} {match.group(2)} ("
+            elif instance in children and children[instance]["module"] == cell_type:
+                children[instance]["found"] += 1
+                line = f"  {escape(children[instance]['top'])} {match.group(2)} ("
+            elif cell_type.startswith("fl_"):
+                fail(f"{cell_type} {instance} in {path} is defined nowhere")
+        output.append(line)
+    return "\n".join(output)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", required=True, help="unit table")
+    parser.add_argument("--work", required=True, help="folder of the unit netlists")
+    parser.add_argument("--out", required=True, help="joined netlist")
+    args = parser.parse_args()
+
+    units = read_table(args.table)
+    defined = set()
+    parts = []
+    for unit in units:
+        path = os.path.join(args.work, f"{unit['module']}-{unit['variant']}.v")
+        if not os.path.exists(path):
+            fail(f"no netlist {path}")
+        print(f"stitch: reading {unit['top']} from {path}")
+        parts.append(stitch_unit(unit, units, path, defined))
+
+    # Check every instance of the table was found
+    for unit in units:
+        if unit["parent"] is not None and unit["found"] != len(unit["instances"]):
+            fail(f"{unit['top']} replaced {unit['found']} of its "
+                 f"{len(unit['instances'])} instances in {unit['parent']}")
+
+    with open(args.out, "w", encoding="utf-8") as netlist:
+        netlist.write("\n".join(parts))
+    print(f"stitch: {len(units)} unit netlists joined, {len(defined)} modules, written to {args.out}")
+
+
+if __name__ == "__main__":
+    main()
