@@ -145,13 +145,19 @@ def main():
     parser.add_argument("--table", required=True, help="unit table")
     parser.add_argument("--work", required=True, help="folder of the unit netlists")
     parser.add_argument("--out", required=True, help="joined netlist")
+    parser.add_argument("--empty", action="append", default=[],
+                        help="unit, as module-variant, whose netlist without logic is read")
     args = parser.parse_args()
 
     units = read_table(args.table)
     defined = set()
     parts = []
     for unit in units:
-        path = os.path.join(args.work, f"{unit['module']}-{unit['variant']}.v")
+        name = f"{unit['module']}-{unit['variant']}"
+        if name in args.empty:
+            print(f"stitch: {name} is read without its logic")
+            name += "-empty"
+        path = os.path.join(args.work, f"{name}.v")
         if not os.path.exists(path):
             fail(f"no netlist {path}")
         print(f"stitch: reading {unit['top']} from {path}")

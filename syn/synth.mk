@@ -4,10 +4,15 @@ comma := ,
 SYNTH_TOP = fl_backend
 SYNTH_WORK = $(abspath $(BUILD))/synth
 SYNTH_UNIT_WORK = $(SYNTH_WORK)/units
-SYNTH_NETLIST = $(SYNTH_WORK)/$(SYNTH_TOP).v
-SYNTH_STAT = $(SYNTH_WORK)/$(SYNTH_TOP)-stat.txt
-SYNTH_TIMING = $(SYNTH_WORK)/$(SYNTH_TOP)-timing.txt
-SYNTH_AREA = $(SYNTH_WORK)/$(SYNTH_TOP)-area.txt
+SYNTH_NETLIST = $(SYNTH_WORK)/$(SYNTH_NAME).v
+SYNTH_STAT = $(SYNTH_WORK)/$(SYNTH_NAME)-stat.txt
+SYNTH_TIMING = $(SYNTH_WORK)/$(SYNTH_NAME)-timing.txt
+SYNTH_AREA = $(SYNTH_WORK)/$(SYNTH_NAME)-area.txt
+
+# Units left empty, for example SYNTH_EMPTY_UNITS=fl_lq-base, which times and counts the rest of
+# the back end while a long unit is still in synthesis. The results then carry the name partial.
+SYNTH_EMPTY_UNITS ?=
+SYNTH_NAME = $(SYNTH_TOP)$(if $(SYNTH_EMPTY_UNITS),-partial)
 
 # Cap the threads of each Yosys run
 SYNTH_THREADS ?= 1
@@ -26,24 +31,23 @@ SYNTH_CELL_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_
 SYNTH_UNIT_TABLE = syn/synth_units.txt
 SYNTH_UNIT_ROWS := $(shell awk '!/^\#/ && NF == 5 {print $$1 "-" $$2 "|" $$3 "|" $$5}' $(SYNTH_UNIT_TABLE))
 SYNTH_UNIT_IDS := $(foreach row,$(SYNTH_UNIT_ROWS),$(firstword $(subst |, ,$(row))))
-SYNTH_UNIT_NETLISTS = $(SYNTH_UNIT_IDS:%=$(SYNTH_UNIT_WORK)/%.v)
+SYNTH_UNIT_NETLISTS = $(foreach id,$(SYNTH_UNIT_IDS),$(SYNTH_UNIT_WORK)/$(id)$(if $(filter $(id),$(SYNTH_EMPTY_UNITS)),-empty).v)
 unit_module = $(firstword $(subst -, ,$(1)))
 unit_variant = $(word 2,$(subst -, ,$(1)))
 unit_field = $(word $(2),$(subst |, ,$(filter $(1)|%,$(SYNTH_UNIT_ROWS))))
 unit_params = $(subst $(comma), ,$(filter-out -,$(call unit_field,$(1),3)))
 unit_blackboxes = $(sort $(foreach row,$(SYNTH_UNIT_ROWS),$(if $(filter $(call unit_module,$(1)),$(word 2,$(subst |, ,$(row)))),$(call unit_module,$(firstword $(subst |, ,$(row)))))))
-unit_results = $(SYNTH_UNIT_WORK)/orfs/results/asap7/$(call unit_module,$(1))/$(call unit_variant,$(1))
+unit_results = $(SYNTH_UNIT_WORK)/orfs/results/asap7/$(call unit_module,$(1))/$(2)
 
 # Files that every unit's netlist depends on besides its own sources
 SYNTH_FLOW_FILES = syn/config.mk syn/constraint.sdc syn/canonicalize.tcl syn/merge_modules.py syn/clock_gate_asap7.v
 
 .PHONY: synth synth-netlist synth-timing synth-area synth-unit synth-unit-netlist synth-steer
 
-# Report the area split and the timing even when one of them fails
+# Report the area split and the timing even when one of them fails, side by side under make -j
 synth: synth-netlist
 	@status=0; \
-		$(MAKE) --no-print-directory synth-area || status=1; \
-		$(MAKE) --no-print-directory synth-timing || status=1; \
+		$(MAKE) --no-print-directory --output-sync=target -k synth-area synth-timing || status=1; \
 		if [ $$status -eq 0 ]; then echo "synth: PASS: area split and timing of $(SYNTH_TOP)"; \
 		else echo "synth: FAIL: area split or timing of $(SYNTH_TOP), see above"; exit 1; fi
 
@@ -53,7 +57,8 @@ synth-netlist: $(SYNTH_NETLIST)
 
 $(SYNTH_NETLIST): $(SYNTH_UNIT_NETLISTS) syn/stitch_units.py
 	@test -n "$(FLOW_HOME)" || { echo "synth: FAIL: FLOW_HOME is not set"; exit 1; }
-	@python3 syn/stitch_units.py --table $(SYNTH_UNIT_TABLE) --work $(SYNTH_UNIT_WORK) --out $@.tmp
+	@python3 syn/stitch_units.py --table $(SYNTH_UNIT_TABLE) --work $(SYNTH_UNIT_WORK) $(addprefix --empty ,$(SYNTH_EMPTY_UNITS)) \
+		--out $@.tmp
 	@mv $@.tmp $@
 
 # List the sources of a unit, so that its netlist is made again only when they change. The
@@ -65,24 +70,32 @@ $(SYNTH_UNIT_WORK)/%.d: | $(SYNTH_UNIT_TABLE)
 		--Mmodule $@ --depfile-target "$(SYNTH_UNIT_WORK)/$*.v $@" --depfile-trim > /dev/null 2>&1 \
 		|| { echo "synth: FAIL: slang cannot elaborate unit $*"; rm -f $@; exit 1; }
 
-# Synthesize one unit with the units below it as black boxes. A change of the flow's
-# own files sends the unit through the flow again, which the flow's time stamps would miss.
-$(SYNTH_UNIT_WORK)/%.v: $(SYNTH_UNIT_WORK)/%.d $(SYNTH_FLOW_FILES)
+# Synthesize one unit with the units below it as black boxes: $(call synth_unit_run,ID,VARIANT,FLOW_ARGS)
+# A change of the flow's own files sends the unit through the flow again, which the flow's time
+# stamps would miss.
+define synth_unit_run
 	@test -n "$(FLOW_HOME)" || { echo "synth: FAIL: FLOW_HOME is not set"; exit 1; }
 	@if [ -e $@ ] && [ -n "$(filter $(SYNTH_FLOW_FILES),$?)" ]; then \
-		rm -f $(call unit_results,$*)/1_1_yosys_canonicalize.rtlil; fi
+		rm -f $(call unit_results,$(1),$(2))/1_1_yosys_canonicalize.rtlil; fi
 	@mkdir -p $(SYNTH_UNIT_WORK)/logs
-	@echo "synth: unit $* started at $$(date -u +%H:%M:%S), log in $(SYNTH_UNIT_WORK)/logs/$*.txt"
+	@echo "synth: unit $(basename $(notdir $@)) started at $$(date -u +%H:%M:%S), log in $(SYNTH_UNIT_WORK)/logs/$(basename $(notdir $@)).txt"
 	@start=$$(date +%s); \
 		TMPDIR=/tmp YOSYS_MAX_THREADS=$(SYNTH_THREADS) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-			FL_ROOT=$(CURDIR) FL_TOP=$(call unit_module,$*) FLOW_VARIANT=$(call unit_variant,$*) \
-			WORK_HOME=$(SYNTH_UNIT_WORK)/orfs \
+			FL_ROOT=$(CURDIR) FL_TOP=$(call unit_module,$(1)) FLOW_VARIANT=$(2) WORK_HOME=$(SYNTH_UNIT_WORK)/orfs \
 			FL_SOURCE_FILES="$$(sed -e 's/^[^:]*://' $< | tr ' ' '\n' | sed -n 's|^rtl/|$(CURDIR)/rtl/|p' | tr '\n' ' ')" \
-			FL_PARAMS="$(subst =, ,$(call unit_params,$*))" FL_BLACKBOXES="$(call unit_blackboxes,$*)" \
-			$(call unit_results,$*)/1_2_yosys.v > $(SYNTH_UNIT_WORK)/logs/$*.txt 2>&1 \
-		|| { tail -30 $(SYNTH_UNIT_WORK)/logs/$*.txt; echo "synth: FAIL: flow synthesis of unit $*"; exit 1; }; \
-		cp $(call unit_results,$*)/1_2_yosys.v $@; \
-		echo "synth: unit $* done in $$(( $$(date +%s) - start )) s"
+			FL_PARAMS="$(subst =, ,$(call unit_params,$(1)))" FL_BLACKBOXES="$(call unit_blackboxes,$(1))" $(3) \
+			$(call unit_results,$(1),$(2))/1_2_yosys.v > $(SYNTH_UNIT_WORK)/logs/$(basename $(notdir $@)).txt 2>&1 \
+		|| { tail -30 $(SYNTH_UNIT_WORK)/logs/$(basename $(notdir $@)).txt; echo "synth: FAIL: flow synthesis of unit $(basename $(notdir $@))"; exit 1; }; \
+		cp $(call unit_results,$(1),$(2))/1_2_yosys.v $@; \
+		echo "synth: unit $(basename $(notdir $@)) done in $$(( $$(date +%s) - start )) s"
+endef
+
+$(SYNTH_UNIT_WORK)/%.v: $(SYNTH_UNIT_WORK)/%.d $(SYNTH_FLOW_FILES)
+	$(call synth_unit_run,$*,$(call unit_variant,$*))
+
+# The same unit with its logic removed and its ports kept
+$(SYNTH_UNIT_WORK)/%-empty.v: $(SYNTH_UNIT_WORK)/%.d $(SYNTH_FLOW_FILES)
+	$(call synth_unit_run,$*,$(call unit_variant,$*)-empty,SYNTH_GUT=1)
 
 ifneq ($(filter synth synth-netlist synth-area synth-timing gate gate-sim gate-reset $(SYNTH_WORK)/%,$(MAKECMDGOALS)),)
 -include $(SYNTH_UNIT_IDS:%=$(SYNTH_UNIT_WORK)/%.d)
@@ -91,11 +104,11 @@ endif
 # Count the cells of every module of the joined netlist
 $(SYNTH_STAT): $(SYNTH_NETLIST)
 	@echo "synth: counting the cells of $(SYNTH_TOP)"
-	@yosys -q -l $(SYNTH_WORK)/$(SYNTH_TOP)-stat.log \
+	@yosys -q -l $(SYNTH_WORK)/$(SYNTH_NAME)-stat.log \
 		-p "$(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),read_liberty -lib $(lib); )" \
 		-p "read_verilog $<; hierarchy -check -top $(SYNTH_TOP); tee -q -o $@.tmp stat \
 			$(addprefix -liberty ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))" \
-		|| { tail -20 $(SYNTH_WORK)/$(SYNTH_TOP)-stat.log; echo "synth: FAIL: cell count of $(SYNTH_TOP)"; exit 1; }
+		|| { tail -20 $(SYNTH_WORK)/$(SYNTH_NAME)-stat.log; echo "synth: FAIL: cell count of $(SYNTH_TOP)"; exit 1; }
 	@mv $@.tmp $@
 
 # Time the joined netlist at the slow corner

@@ -10,8 +10,9 @@ GATE_PACKAGES := $(filter %_pkg.sv,$(RTL_FILES))
 # Icarus cannot read the LSU package, and the reset testbenches need only the main one
 GATE_RESET_PACKAGES := rtl/fl_pkg.sv
 
-# Simulation models of the RAM macros that a netlist instantiates
+# Simulation models of the RAM macros that a netlist instantiates, the ROB's in the whole back end
 GATE_MACRO_MODELS ?=
+gate-sim gate-reset: GATE_MACRO_MODELS = $(MACRO_MODEL_FILES)
 
 # Netlist of the back end from make synth, or of one unit from make synth-unit
 gate_netlist = $(if $(filter $(SYNTH_TOP),$(1)),$(SYNTH_NETLIST),$(SYNTH_WORK)/orfs/results/asap7/$(1)/base/1_2_yosys.v)

@@ -82,11 +82,34 @@ make lint test elab coverage formal mutants
 merges the line, branch and cover-point data of its runs (see `doc/verification.rst`). If `ccache` is installed, the
 Verilator builds keep a compiler cache in `build/ccache`. A unit testbench rebuilt after a small RTL change, as in every planted-fault run, then compiles only
 the C++ files that changed. `make formal` runs the SymbiYosys proofs of `doc/formal.rst`. `make model` runs the
-Murphi models (needs `rumur`), `make synth` synthesizes the whole back end with the OpenROAD flow and splits
-its area by module, and `make synth-unit UNIT=name` synthesizes and times one unit (both need `FLOW_HOME`). These
-three are not part of CI. Before synthesis, instances that elaborate to the same logic (the register-file copies, for
-example) are merged into one module, so each distinct module is mapped once. `SYNTH_THREADS` (default 4) caps the
-threads of each Yosys run.
+Murphi models (needs `rumur`), `make synth` synthesizes and times the whole back end with the OpenROAD flow and splits
+its area by module (see Synthesis below), and `make synth-unit UNIT=name` synthesizes and times one unit on its own
+(both need `FLOW_HOME`). These three are not part of CI.
+
+## Synthesis
+
+`make synth` synthesizes the back end unit by unit and then works on the joined netlist. `syn/synth_units.txt` lists
+the units: every unit below `fl_backend`, with the LQ and the SQ apart from the rest of the LSU. Each unit goes
+through the stock flow's synthesis in a run of its own, with the units below it as black boxes and the parameters of
+its instance, so `make -j 4 synth` runs four units at once. `SYNTH_THREADS` (default 1) caps the threads of each
+Yosys run. Within a unit, instances that elaborate to the same logic (the two register-file copies of a subset, for
+example) are merged into one module, so each distinct module is mapped once. A unit's netlist is kept in
+`build/synth/units` and made again only when one of its own source files or a flow file in `syn/` changes. After a
+change of `syn/synth_units.txt`, delete that folder.
+
+`syn/stitch_units.py` joins the netlists by instance name into one hierarchical netlist of `fl_backend`, and fails
+when an instance's parameters differ from its row or an instance has no netlist. `make synth-area` counts the cells
+of every instance of the joined netlist with Yosys, so a unit that is instantiated four times counts four times, and
+`syn/area_split.py` fails when the register-file copies, the wakeup arrays, the bypass networks or the RAM wrapper are
+missing from the count. `make synth-timing` times the joined netlist with OpenSTA and `syn/constraint.sdc` at the
+slow corner, so paths between units are timed as well as paths inside them. Besides the worst endpoints, it lists
+the worst path between every pair of top-level instances and the worst path into each of them. Before placement only
+data paths are timed, because the reset is one unbuffered net.
+
+`SYNTH_EMPTY_UNITS` names units, by module and variant (`fl_lq-base`, for example), whose logic is removed and whose
+ports are kept. `make synth SYNTH_EMPTY_UNITS=fl_lq-base` then times and counts the rest of the back end while the
+LQ is still in synthesis, and writes its results under the name `fl_backend-partial`. Such a split overstates the share
+of the three limited structures, because the empty unit's area is missing from the total only.
 
 Spike is not available from the package registries this project builds from, so the golden commit log comes from
 QEMU's RISC-V user-mode emulator (`qemu-riscv64` from Debian's `qemu-user`), run one instruction per translation block
@@ -123,7 +146,7 @@ holds the reset for 4 cycles and requires every control output (ready, valid and
 the 64 idle cycles after it. Verilator reads the ASAP7 cell models for the combinational cells and
 `dv/gate/asap7_seq_models.v` for the flops, latches and clock gates, whose library models it cannot read. Icarus reads
 the library's own models. `make gate-csr` and `make gate-reset-csr` run the CSR unit's test and the same reset check
-on the netlist of `fl_csr` alone. `GATE_MACRO_MODELS` names the simulation models of any RAM macros in a netlist.
+on the netlist of `fl_csr` alone. Both runs of the whole back end read the simulation models of the ROB's RAM macros from `rtl/macro`.
 
 ## Measured results
 
