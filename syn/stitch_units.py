@@ -13,6 +13,10 @@ PARAM_RE = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
 PARAM_END_RE = re.compile(r"^  \)\s+(\S+)\s*\($")
 NUMBER_RE = re.compile(r"^(?:(\d+)?'s?([bdh]))?([0-9a-fA-F_]+)$")
 PLAIN_NAME_RE = re.compile(r"^[A-Za-z_][A-Za-z0-9_$]*$")
+STAT_HEADER_RE = re.compile(r"^=== (.+) ===$")
+STAT_BLACK_BOX_RE = re.compile(r"^\s*(\d+)\s+-\s+(\S+)$")
+STAT_CHILD_RE = re.compile(r"^(\s*\d+\s+-\s+)(\S+)$")
+STAT_AREA_RE = re.compile(r"^(\s*Chip area for module '\\?)([^']+)('.*)$")
 
 
 def fail(message):
@@ -140,11 +144,52 @@ def stitch_unit(unit, units, path, defined):
     return "\n".join(output)
 
 
+def merge_stat(unit, units, path, lines_out):
+    # Rename the modules of a unit's cell count and list its units as submodules
+    children = {}
+    for child in units:
+        if child["parent"] == unit["module"]:
+            children[child["top"]] = len(child["instances"])
+    child_modules = {child["module"] for child in units if child["parent"] == unit["module"]}
+
+    def rename(name):
+        return name if unit["variant"] == "base" else f"{name}${unit['variant']}"
+
+    with open(path, encoding="utf-8") as report:
+        lines = report.read().split("\n")
+    block = None
+    for line in lines:
+        header = STAT_HEADER_RE.match(line)
+        if header:
+            block = None if header.group(1) == "design hierarchy" else header.group(1)
+            if block is not None:
+                lines_out.append(f"=== {rename(block)} ===")
+            continue
+        if block is None:
+            continue
+        black_box = STAT_BLACK_BOX_RE.match(line)
+        if black_box and black_box.group(2) in child_modules:
+            continue
+        child = STAT_CHILD_RE.match(line)
+        if child and child.group(2) != "submodules":
+            line = f"{child.group(1)}{rename(child.group(2))}"
+        area = STAT_AREA_RE.match(line)
+        if area:
+            if block == unit["module"] and children:
+                lines_out.append(f"        {sum(children.values())}        - submodules")
+                for top, count in children.items():
+                    lines_out.append(f"        {count}        -   {top}")
+                lines_out.append("")
+            line = f"{area.group(1)}{rename(area.group(2))}{area.group(3)}"
+        lines_out.append(line)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", required=True, help="unit table")
     parser.add_argument("--work", required=True, help="folder of the unit netlists")
     parser.add_argument("--out", required=True, help="joined netlist")
+    parser.add_argument("--stat-out", help="joined cell count of the units, written when given")
     parser.add_argument("--empty", action="append", default=[],
                         help="unit, as module-variant, whose netlist without logic is read")
     args = parser.parse_args()
@@ -152,16 +197,25 @@ def main():
     units = read_table(args.table)
     defined = set()
     parts = []
+    stat_lines = []
     for unit in units:
         name = f"{unit['module']}-{unit['variant']}"
+        variant = unit["variant"]
         if name in args.empty:
             print(f"stitch: {name} is read without its logic")
             name += "-empty"
+            variant += "-empty"
         path = os.path.join(args.work, f"{name}.v")
         if not os.path.exists(path):
             fail(f"no netlist {path}")
         print(f"stitch: reading {unit['top']} from {path}")
         parts.append(stitch_unit(unit, units, path, defined))
+        if args.stat_out:
+            stat = os.path.join(args.work, "orfs", "reports", "asap7", unit["module"], variant,
+                                "synth_stat.txt")
+            if not os.path.exists(stat):
+                fail(f"no cell count {stat}")
+            merge_stat(unit, units, stat, stat_lines)
 
     # Check every instance of the table was found
     for unit in units:
@@ -171,6 +225,10 @@ def main():
 
     with open(args.out, "w", encoding="utf-8") as netlist:
         netlist.write("\n".join(parts))
+    if args.stat_out:
+        with open(args.stat_out, "w", encoding="utf-8") as report:
+            report.write("\n".join(stat_lines) + "\n")
+        print(f"stitch: cell counts of the units joined, written to {args.stat_out}")
     print(f"stitch: {len(units)} unit netlists joined, {len(defined)} modules, written to {args.out}")
 
 

@@ -22,11 +22,6 @@ SYNTH_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 SYNTH_MACRO_LIBS = $(foreach macro,$(SYNTH_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 SYNTH_AREA_ARGS = $(addprefix --macro-lib ,$(SYNTH_MACRO_LIBS))
 
-# Slow-corner standard cells, as the flow's synthesis counts them
-SYNTH_CELL_LIBS = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
-	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
-	SEQ_RVT_SS_nldm_220123.lib)
-
 # Units of the back end, each synthesized in its own run
 SYNTH_UNIT_TABLE = syn/synth_units.txt
 SYNTH_UNIT_ROWS := $(shell awk '!/^\#/ && NF == 5 {print $$1 "-" $$2 "|" $$3 "|" $$5}' $(SYNTH_UNIT_TABLE))
@@ -58,7 +53,7 @@ synth-netlist: $(SYNTH_NETLIST)
 $(SYNTH_NETLIST): $(SYNTH_UNIT_NETLISTS) syn/stitch_units.py
 	@test -n "$(FLOW_HOME)" || { echo "synth: FAIL: FLOW_HOME is not set"; exit 1; }
 	@python3 syn/stitch_units.py --table $(SYNTH_UNIT_TABLE) --work $(SYNTH_UNIT_WORK) $(addprefix --empty ,$(SYNTH_EMPTY_UNITS)) \
-		--out $@.tmp
+		--out $@.tmp --stat-out $(SYNTH_STAT)
 	@mv $@.tmp $@
 
 # List the sources of a unit, so that its netlist is made again only when they change. The
@@ -101,16 +96,6 @@ ifneq ($(filter synth synth-netlist synth-area synth-timing gate gate-sim gate-r
 -include $(SYNTH_UNIT_IDS:%=$(SYNTH_UNIT_WORK)/%.d)
 endif
 
-# Count the cells of every module of the joined netlist
-$(SYNTH_STAT): $(SYNTH_NETLIST)
-	@echo "synth: counting the cells of $(SYNTH_TOP)"
-	@yosys -q -l $(SYNTH_WORK)/$(SYNTH_NAME)-stat.log \
-		-p "$(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),read_liberty -lib $(lib); )" \
-		-p "read_verilog $<; hierarchy -check -top $(SYNTH_TOP); tee -q -o $@.tmp stat \
-			$(addprefix -liberty ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))" \
-		|| { tail -20 $(SYNTH_WORK)/$(SYNTH_NAME)-stat.log; echo "synth: FAIL: cell count of $(SYNTH_TOP)"; exit 1; }
-	@mv $@.tmp $@
-
 # Time the joined netlist at the slow corner
 synth-timing: $(SYNTH_NETLIST)
 	@echo "synth: OpenSTA of $(SYNTH_TOP) at the slow corner, report in $(SYNTH_TIMING)"
@@ -128,7 +113,7 @@ define synth_sta
 endef
 
 # Split the cell area by module
-synth-area: $(SYNTH_STAT)
+synth-area: $(SYNTH_NETLIST)
 	@python3 syn/area_split.py --top $(SYNTH_TOP) $(SYNTH_AREA_ARGS) --require fl_ram_1r1w \
 		$(SYNTH_STAT) > $(SYNTH_AREA); \
 		status=$$?; cat $(SYNTH_AREA); exit $$status

@@ -98,9 +98,9 @@ example) are merged into one module, so each distinct module is mapped once. A u
 change of `syn/synth_units.txt`, delete that folder.
 
 `syn/stitch_units.py` joins the netlists by instance name into one hierarchical netlist of `fl_backend`, and fails
-when an instance's parameters differ from its row or an instance has no netlist. `make synth-area` counts the cells
-of every instance of the joined netlist with Yosys, so a unit that is instantiated four times counts four times, and
-`syn/area_split.py` fails when the register-file copies, the wakeup arrays, the bypass networks or the RAM wrapper are
+when an instance's parameters differ from its row or an instance has no netlist. It joins the cell counts of the
+units' runs in the same way, and `make synth-area` splits the area of every instance of the whole from them, so a
+unit that is instantiated four times counts four times. `syn/area_split.py` fails when the register-file copies, the wakeup arrays, the bypass networks or the RAM wrapper are
 missing from the count. `make synth-timing` times the joined netlist with OpenSTA and `syn/constraint.sdc` at the
 slow corner, so paths between units are timed as well as paths inside them. Besides the worst endpoints, it lists
 the worst path between every pair of top-level instances and the worst path into each of them. Before placement only
