@@ -102,15 +102,28 @@ Targets and measurements
        minutes, above the half-hour aim, but it was not measured in one piece. Most of the first step is C++
        compilation of the Verilator builds, all of which now carry coverage instrumentation.
    * - Area split and full-design timing
-     - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
-       design at 384 MHz, are not recorded yet because ``make synth`` has not finished. It was not run again after the
-       LQ and SQ were rebuilt, so the figures below are from the last run. Before synthesis it merges
-       instances that elaborate to the same module, so the eight register-file copies, the sixteen bypass networks, the
-       eight ALUs and the other repeated units are each mapped once (253 modules instead of 1,018). At default sizes on
-       a loaded 8-core machine the run then takes about 55 minutes and 5 GB to reach technology mapping. There the load
-       queue (``fl_lq``) enters ABC as 588,882 generic gates and was still being mapped after 68 minutes, more than two
-       hours into the run, with the SQ, rename, the ROB and the four schedulers (about 12 minutes each) still
-       to come. That run then stopped without writing a netlist. The unit runs in the README give each unit's own slack.
+     - ``make synth`` now synthesizes every unit of ``syn/synth_units.txt`` in its own run and joins the netlists
+       and cell counts, but it has not finished on the whole back end, because the LQ's unit run alone did not end.
+       The figures were measured on the RTL in which the LQ still holds its entry fields and picks in ``fl_lq``
+       itself, before they move to modules of their own. On the shared 8-core machine, at a load average of 35 to 47
+       and with up to six unit runs at once of one thread each, the other 20 units took 5 to 38 minutes each (the
+       decode unit 38, each scheduler 22 to 28) and were all written within 1 h 45 min. The LQ's run was still in
+       technology mapping of ``fl_lq`` after 2 h 10 min. ``make synth SYNTH_EMPTY_UNITS=fl_lq-base`` therefore joins
+       every other unit with an LQ whose logic is removed. Its area split gives 28.6% for the register-file copies,
+       wakeup arrays and bypass networks (53,596 of 187,634 µm², 32 RAM macros of 2,637 µm² included in the total).
+       The LQ adds area to the total only, so the share of the whole is lower. Its timing at 384 MHz on the slow
+       corner before placement has a worst setup slack of −564.7 ps and a total of −506,020 ps. The failing paths
+       are listed in the next row. Joined, the netlist is 125 MB, and Yosys ran out of memory counting its cells, so
+       the counts of the unit runs are joined instead.
+   * - Failing paths of the whole back end
+     - Timed without the LQ's logic by ``make synth-timing SYNTH_EMPTY_UNITS=fl_lq-base``, four groups of paths
+       fail at 384 MHz. The SQ's drain pointer (``u_lsu/u_sq/drain_r``) reaches the cache request outputs
+       (``o_dc_req``) at −564.7 ps, against the output budget of 520 ps that the shipped SDC gives every port. A
+       path into the LSU's cache tag pool (``u_lsu/u_tags/drop_r``) fails by −533.4 ps. Paths from cluster 1
+       reach the operand ready flags of all four schedulers (``src1_ready_r`` and ``src2_ready_r``) and their
+       occupancy counts at −269.8 to −386.7 ps, and the divider state of both multiply and divide pairs at −105 ps.
+       The register named at the start of these paths is ``g_cluster[1].u_cluster/o_csr_write[6]``. None of these
+       paths has been changed in the RTL yet, and no path into or out of the LQ has been timed.
    * - Load-store unit timing
      - Each LQ order check is an instance of ``fl_lq_order``, and ``make synth-unit UNIT=fl_lq_order`` maps one in
        about 11 minutes on a loaded eight-core machine, to 13,333 cells with a setup slack of +564.8 ps at 384 MHz,
@@ -138,11 +151,13 @@ Targets and measurements
        once. The CSR unit's detailed route had 3,512 violations after its first pass, where the wakeup array had
        494.
    * - Gate-level run of the whole back end
-     - ``make gate``, ``make gate-sim`` and ``make gate-reset`` have not been run, because ``make synth`` has not yet
-       written the netlist of ``fl_backend``. The same flow has been run on the CSR unit's netlist only (``make
+     - ``make gate``, ``make gate-sim`` and ``make gate-reset`` now read the joined netlist of ``make synth`` and
+       the simulation models of the ROB's RAM macros, but they have not been run, because ``make synth`` has not
+       written a netlist with the LQ's logic. The same flow has been run on the CSR unit's netlist only (``make
        gate-csr`` and ``make gate-reset-csr``, both passing), so the Verilator build of the top-level testbench on
-       a netlist of the whole back end, its run time and its memory are not known. The mispredict probe that the
-       testbench binds into ``fl_backend`` reads internal signals and is left out of the gate-level build.
+       the joined netlist of about 1.6 million cells, its run time and its memory are not known. The mispredict
+       probe that the testbench binds into ``fl_backend`` reads internal signals and is left out of the gate-level
+       build.
    * - Units above the layout limit
      - One layout run takes at most 40,000 cells. Rename is built from layout units of at most 23,237 cells
        (``make synth-unit UNIT=fl_rename`` lists them), and ``fl_rename`` itself holds no logic. Decode (126,592

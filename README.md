@@ -164,6 +164,8 @@ All figures are at the default sizes with random initial state.
 | Unbalance degree, 20 random ALU programs | 0% to 16% | report, above 85% listed | `make top-rand-alu` |
 | Unbalance degree, dependent chains across clusters | 100% | report, above 85% listed | `make top-chain_cross` |
 | Unbalance degree, independent loads | 0.0% | report, above 85% listed | `make top-load-rate` |
+| Share of register-file copies, wakeup arrays and bypass networks in the cell area of the back end without the LQ's logic (187,634 µm², macros included), an upper bound for the whole | 28.6% | under 40% | `make synth-area SYNTH_EMPTY_UNITS=fl_lq-base` |
+| Worst setup slack at 384 MHz, slow corner, before placement: whole back end without the LQ's logic (about 1.56 million cells) | −564.7 ps | no negative slack, missed | `make synth-timing SYNTH_EMPTY_UNITS=fl_lq-base` |
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (77,962 cells) | +505 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,817 cells) | +766 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
@@ -222,5 +224,9 @@ The gate-level runs on the CSR unit's netlist pass: `make gate-csr` runs the CSR
 `make gate-reset-csr` finds all 16 control bits unknown before reset and every one known in the 16 cycles after it.
 
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
-85%. The area split of `make synth`, the timing of the whole back end, the load queue, the layout of the other units
-and the gate-level runs of the whole back end have not been measured yet (see `doc/known_issues.rst`).
+85%. `make synth` has not finished on the whole back end, because the LQ's own run did not end within 2 h 10 min on
+the loaded machine, so its figures above are of the back end with the LQ's logic removed (`SYNTH_EMPTY_UNITS`).
+They were measured on the RTL in which the LQ still holds its entry fields in `fl_lq` itself. The other 20 unit runs
+took 5 to 38 minutes each, at most six at once with one thread each, and were all done within 1 h 45 min. The
+figures of the whole with the LQ, the layout of the other units and the gate-level runs of the whole back end have
+not been measured yet (see `doc/known_issues.rst`).
