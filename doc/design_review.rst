@@ -67,7 +67,8 @@ column names the test or run that covers it. A row whose test does not exist yet
        of cell area.
      - major
      - The register-file copy is a latch array with gated row enables and write data from flops.
-     - Area split by module in ``make synth``, not measured yet (known issues).
+     - Area split by module in ``make synth``. Without the LQ's logic it gives 28.6%, an upper bound for the whole
+       (``make synth-area SYNTH_EMPTY_UNITS=fl_lq-base``). The whole has not been measured (known issues).
    * - The register-file subset, ROB and LSU exceed what one layout run routes at default sizes.
      - major
      - The register-file copy, the ROB status and payload, the LQ and the SQ are separate modules, laid out one by

@@ -647,7 +647,8 @@ are covered only by a measurement that reports a figure and fails on nothing.
    * - Committed store that never drains while the program spins on loads
      - ``lsu_store_then_spin`` in ``make test-lsu`` and ``make top-store-drain``
    * - Register file, wakeup comparators and bypass muxes at about 42% of cell area
-     - none. The area split of ``make synth`` has not been measured.
+     - ``make synth-area SYNTH_EMPTY_UNITS=fl_lq-base``, outside CI, which gives 28.6% without the LQ's logic. The
+       split of the whole back end has not been measured.
    * - Register-file subset, ROB and LSU too large for one layout run
      - none. ``make pnr`` has not been run.
    * - Kernel that starves cluster 3 under an occupancy-only bias

@@ -95,23 +95,6 @@ dict for {pair entry} $pair_worst {
   puts [format "%9.1f  %-48s  %s  ->  %s" [lindex $entry 0] $pair [lindex $entry 1] [lindex $entry 2]]
 }
 
-# Take the worst path that enters each hierarchical top-level instance
-# Every endpoint's worst path may stay inside its own unit, so each unit's inputs are also
-# searched on their own, which finds the worst path from outside even when it is not the
-# worst path of its endpoint.
-puts "timing: worst path into each top-level instance"
-foreach cell [get_cells *] {
-  if {![get_property $cell is_hierarchical]} {
-    continue
-  }
-  set inputs [get_pins -of_objects $cell -filter "direction == input"]
-  set paths [find_timing_paths -path_delay max -through $inputs -group_path_count 1]
-  foreach path $paths {
-    puts [format "%9.1f  %-24s  %s  ->  %s" [get_property $path slack] [get_full_name $cell] \
-      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
-  }
-}
-
 # Show the worst paths in full
 puts "timing: worst paths"
 report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \

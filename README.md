@@ -103,7 +103,7 @@ units' runs in the same way, and `make synth-area` splits the area of every inst
 unit that is instantiated four times counts four times. `syn/area_split.py` fails when the register-file copies, the wakeup arrays, the bypass networks or the RAM wrapper are
 missing from the count. `make synth-timing` times the joined netlist with OpenSTA and `syn/constraint.sdc` at the
 slow corner, so paths between units are timed as well as paths inside them. Besides the worst endpoints, it lists
-the worst path between every pair of top-level instances and the worst path into each of them. Before placement only
+the worst path between every pair of top-level instances, among the 20,000 worst endpoints. Before placement only
 data paths are timed, because the reset is one unbuffered net.
 
 `SYNTH_EMPTY_UNITS` names units, by module and variant (`fl_lq-base`, for example), whose logic is removed and whose
