@@ -86,6 +86,11 @@ Murphi models (needs `rumur`), `make synth` synthesizes and times the whole back
 its area by module (see Synthesis below), and `make synth-unit UNIT=name` synthesizes and times one unit on its own
 (both need `FLOW_HOME`). These three are not part of CI.
 
+Spike is not available from the package registries this project builds from, so the golden commit log comes from
+QEMU's RISC-V user-mode emulator (`qemu-riscv64` from Debian's `qemu-user`), run one instruction per translation block
+with its CPU-state log. It executes the same programs and gives every retired PC and register value, which is what
+the comparison needs. Machine-mode programs are compared with the project's reference model.
+
 ## Synthesis
 
 `make synth` synthesizes the back end unit by unit and then works on the joined netlist. `syn/synth_units.txt` lists
@@ -100,8 +105,9 @@ change of `syn/synth_units.txt`, delete that folder.
 `syn/stitch_units.py` joins the netlists by instance name into one hierarchical netlist of `fl_backend`, and fails
 when an instance's parameters differ from its row or an instance has no netlist. It joins the cell counts of the
 units' runs in the same way, and `make synth-area` splits the area of every instance of the whole from them, so a
-unit that is instantiated four times counts four times. `syn/area_split.py` fails when the register-file copies, the wakeup arrays, the bypass networks or the RAM wrapper are
-missing from the count. `make synth-timing` times the joined netlist with OpenSTA and `syn/constraint.sdc` at the
+unit that is instantiated four times counts four times. `syn/area_split.py` fails when the register-file copies,
+the wakeup arrays, the bypass networks or the RAM wrapper are missing from the count. The total includes the area
+of the RAM macros. `make synth-timing` times the joined netlist with OpenSTA and `syn/constraint.sdc` at the
 slow corner, so paths between units are timed as well as paths inside them. Besides the worst endpoints, it lists
 the worst path between every pair of top-level instances, among the 20,000 worst endpoints. Before placement only
 data paths are timed, because the reset is one unbuffered net.
@@ -110,11 +116,6 @@ data paths are timed, because the reset is one unbuffered net.
 ports are kept. `make synth SYNTH_EMPTY_UNITS=fl_lq-base` then times and counts the rest of the back end while the
 LQ is still in synthesis, and writes its results under the name `fl_backend-partial`. Such a split overstates the share
 of the three limited structures, because the empty unit's area is missing from the total only.
-
-Spike is not available from the package registries this project builds from, so the golden commit log comes from
-QEMU's RISC-V user-mode emulator (`qemu-riscv64` from Debian's `qemu-user`), run one instruction per translation block
-with its CPU-state log. It executes the same programs and gives every retired PC and register value, which is what
-the comparison needs. Machine-mode programs are compared with the project's reference model.
 
 ## Layout
 
