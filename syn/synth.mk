@@ -62,7 +62,7 @@ $(SYNTH_UNIT_WORK)/%.d: | $(SYNTH_UNIT_TABLE)
 	@mkdir -p $(SYNTH_UNIT_WORK)
 	@slang -q --ignore-unknown-modules --top $(call unit_module,$*) $(addprefix -G ,$(call unit_params,$*)) -Irtl \
 		$(filter-out rtl/fl_clock_gate.sv $(MACRO_MODEL_FILES),$(RTL_FILES)) syn/clock_gate_asap7.v \
-		--Mmodule $@ --depfile-target "$(SYNTH_UNIT_WORK)/$*.v $@" --depfile-trim > /dev/null 2>&1 \
+		--Mmodule $@ --depfile-target "$(SYNTH_UNIT_WORK)/$*.v $(SYNTH_UNIT_WORK)/$*-empty.v $@" --depfile-trim > /dev/null 2>&1 \
 		|| { echo "synth: FAIL: slang cannot elaborate unit $*"; rm -f $@; exit 1; }
 
 # Synthesize one unit with the units below it as black boxes: $(call synth_unit_run,ID,VARIANT,FLOW_ARGS)
