@@ -106,8 +106,9 @@ Targets and measurements
        and cell counts, but it has not finished on the whole back end, because the LQ's unit run alone did not end.
        The figures were measured on the RTL in which the LQ still holds its entry fields and picks in ``fl_lq``
        itself, before they move to modules of their own. On the shared 8-core machine, at a load average of 35 to 47
-       and with up to six unit runs at once of one thread each, the other 20 units took 5 to 38 minutes each (the
-       decode unit 38, each scheduler 22 to 28) and were all written within 1 h 45 min. The LQ's run was still in
+       and with up to six unit runs at once of one thread each, the other 20 units took from under a minute (the
+       top-level glue) to 97 minutes (the SQ), each scheduler 22 to 28 minutes, and were all written within 1 h 45
+       min. The LQ's run was still in
        technology mapping of ``fl_lq`` after 2 h 10 min. ``make synth SYNTH_EMPTY_UNITS=fl_lq-base`` therefore joins
        every other unit with an LQ whose logic is removed. Its area split gives 28.6% for the register-file copies,
        wakeup arrays and bypass networks (53,596 of 187,634 µm², 32 RAM macros of 2,637 µm² included in the total).

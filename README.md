@@ -228,6 +228,7 @@ The gate-level runs on the CSR unit's netlist pass: `make gate-csr` runs the CSR
 85%. `make synth` has not finished on the whole back end, because the LQ's own run did not end within 2 h 10 min on
 the loaded machine, so its figures above are of the back end with the LQ's logic removed (`SYNTH_EMPTY_UNITS`).
 They were measured on the RTL in which the LQ still holds its entry fields in `fl_lq` itself. The other 20 unit runs
-took 5 to 38 minutes each, at most six at once with one thread each, and were all done within 1 h 45 min. The
+took from under a minute (the top-level glue) to 97 minutes (the SQ), at most six at once with one thread each, and
+were all done within 1 h 45 min. The
 figures of the whole with the LQ, the layout of the other units and the gate-level runs of the whole back end have
 not been measured yet (see `doc/known_issues.rst`).
