@@ -123,8 +123,12 @@ Targets and measurements
        path into the LSU's cache tag pool (``u_lsu/u_tags/drop_r``) fails by −533.4 ps. Paths from cluster 1
        reach the operand ready flags of all four schedulers (``src1_ready_r`` and ``src2_ready_r``) and their
        occupancy counts at −269.8 to −386.7 ps, and the divider state of both multiply and divide pairs at −105 ps.
-       The register named at the start of these paths is ``g_cluster[1].u_cluster/o_csr_write[6]``. None of these
-       paths has been changed in the RTL yet, and no path into or out of the LQ has been timed.
+       The register named at the start of these paths is ``g_cluster[1].u_cluster/o_csr_write[6]``, and the same
+       register starts the worst paths into rename's busy table, the CSR unit and the other clusters, which still
+       pass. Those ends are what the kill broadcast of recovery clears, so the failing group is most likely the
+       mispredict pick and kill that ``fl_recover`` decides from the resolve registers in one cycle. The full path
+       has not been printed yet. None of these paths has been changed in the RTL, and no path into or out of the LQ
+       has been timed.
    * - Load-store unit timing
      - Each LQ order check is an instance of ``fl_lq_order``, and ``make synth-unit UNIT=fl_lq_order`` maps one in
        about 11 minutes on a loaded eight-core machine, to 13,333 cells with a setup slack of +564.8 ps at 384 MHz,
