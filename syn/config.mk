@@ -11,17 +11,24 @@ export DESIGN_NICKNAME = $(FL_TOP)
 # Size the slices that their parents instantiate at other than the default width
 # The largest slice of each is laid out: the decode queue holds 247 bits in slices of at most
 # 83, the SQ address of 61 bits is split 30 and 31, and the SQ data in two halves of 32 bits.
+# A unit run of make synth passes its own FL_PARAMS.
 FL_PARAMS_fl_decode_queue = DATA_W 83
 FL_PARAMS_fl_sq_address = WIDTH 31
 FL_PARAMS_fl_sq_data = WIDTH 32
-export VERILOG_TOP_PARAMS = $(FL_PARAMS_$(FL_TOP))
+FL_PARAMS ?= $(FL_PARAMS_$(FL_TOP))
 
-# Read the shipped build, with the clock-gate wrapper replaced by the ASAP7 cell
+# Read the shipped build, or the sources of one unit, with the clock-gate wrapper replaced by
+# the ASAP7 cell
 FL_SOURCES := $(shell sed -e 's/\#.*//' $(FL_ROOT)/rtl/fl_backend.f)
-export VERILOG_FILES = $(addprefix $(FL_ROOT)/,$(filter-out rtl/fl_clock_gate.sv,$(FL_SOURCES)))
+FL_SOURCE_FILES ?= $(addprefix $(FL_ROOT)/,$(filter-out rtl/fl_clock_gate.sv,$(FL_SOURCES)))
+export VERILOG_FILES = $(FL_SOURCE_FILES)
 export VERILOG_INCLUDE_DIRS = $(FL_ROOT)/rtl
 export CLKGATE_MAP_FILE = $(FL_ROOT)/syn/clock_gate_asap7.v
 export SDC_FILE = $(FL_ROOT)/syn/constraint.sdc
+
+# Set the parameters of one unit instance, and leave the units inside it as black boxes
+export VERILOG_TOP_PARAMS = $(FL_PARAMS)
+export SYNTH_BLACKBOXES = $(FL_BLACKBOXES)
 
 # Map each distinct module once, however many instances it has
 export SYNTH_CANONICALIZE_TCL = $(FL_ROOT)/syn/canonicalize.tcl

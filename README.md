@@ -82,16 +82,40 @@ make lint test elab coverage formal mutants
 merges the line, branch and cover-point data of its runs (see `doc/verification.rst`). If `ccache` is installed, the
 Verilator builds keep a compiler cache in `build/ccache`. A unit testbench rebuilt after a small RTL change, as in every planted-fault run, then compiles only
 the C++ files that changed. `make formal` runs the SymbiYosys proofs of `doc/formal.rst`. `make model` runs the
-Murphi models (needs `rumur`), `make synth` synthesizes the whole back end with the OpenROAD flow and splits
-its area by module, and `make synth-unit UNIT=name` synthesizes and times one unit (both need `FLOW_HOME`). These
-three are not part of CI. Before synthesis, instances that elaborate to the same logic (the register-file copies, for
-example) are merged into one module, so each distinct module is mapped once. `SYNTH_THREADS` (default 4) caps the
-threads of each Yosys run.
+Murphi models (needs `rumur`), `make synth` synthesizes and times the whole back end with the OpenROAD flow and splits
+its area by module (see Synthesis below), and `make synth-unit UNIT=name` synthesizes and times one unit on its own
+(both need `FLOW_HOME`). These three are not part of CI.
 
 Spike is not available from the package registries this project builds from, so the golden commit log comes from
 QEMU's RISC-V user-mode emulator (`qemu-riscv64` from Debian's `qemu-user`), run one instruction per translation block
 with its CPU-state log. It executes the same programs and gives every retired PC and register value, which is what
 the comparison needs. Machine-mode programs are compared with the project's reference model.
+
+## Synthesis
+
+`make synth` synthesizes the back end unit by unit and then works on the joined netlist. `syn/synth_units.txt` lists
+the units: every unit below `fl_backend`, with the LQ and the SQ apart from the rest of the LSU. Each unit goes
+through the stock flow's synthesis in a run of its own, with the units below it as black boxes and the parameters of
+its instance, so `make -j 4 synth` runs four units at once. `SYNTH_THREADS` (default 1) caps the threads of each
+Yosys run. Within a unit, instances that elaborate to the same logic (the two register-file copies of a subset, for
+example) are merged into one module, so each distinct module is mapped once. A unit's netlist is kept in
+`build/synth/units` and made again only when one of its own source files or a flow file in `syn/` changes. After a
+change of `syn/synth_units.txt`, delete that folder.
+
+`syn/stitch_units.py` joins the netlists by instance name into one hierarchical netlist of `fl_backend`, and fails
+when an instance's parameters differ from its row or an instance has no netlist. It joins the cell counts of the
+units' runs in the same way, and `make synth-area` splits the area of every instance of the whole from them, so a
+unit that is instantiated four times counts four times. `syn/area_split.py` fails when the register-file copies,
+the wakeup arrays, the bypass networks or the RAM wrapper are missing from the count. The total includes the area
+of the RAM macros. `make synth-timing` times the joined netlist with OpenSTA and `syn/constraint.sdc` at the
+slow corner, so paths between units are timed as well as paths inside them. Besides the worst endpoints, it lists
+the worst path between every pair of top-level instances, among the 20,000 worst endpoints. Before placement only
+data paths are timed, because the reset is one unbuffered net.
+
+`SYNTH_EMPTY_UNITS` names units, by module and variant (`fl_lq-base`, for example), whose logic is removed and whose
+ports are kept. `make synth SYNTH_EMPTY_UNITS=fl_lq-base` then times and counts the rest of the back end while the
+LQ is still in synthesis, and writes its results under the name `fl_backend-partial`. Such a split overstates the share
+of the three limited structures, because the empty unit's area is missing from the total only.
 
 ## Layout
 
@@ -146,7 +170,7 @@ holds the reset for 4 cycles and requires every control output (ready, valid and
 the 64 idle cycles after it. Verilator reads the ASAP7 cell models for the combinational cells and
 `dv/gate/asap7_seq_models.v` for the flops, latches and clock gates, whose library models it cannot read. Icarus reads
 the library's own models. `make gate-csr` and `make gate-reset-csr` run the CSR unit's test and the same reset check
-on the netlist of `fl_csr` alone. `GATE_MACRO_MODELS` names the simulation models of any RAM macros in a netlist.
+on the netlist of `fl_csr` alone. Both runs of the whole back end read the simulation models of the ROB's RAM macros from `rtl/macro`.
 
 ## Measured results
 
@@ -164,6 +188,8 @@ All figures are at the default sizes with random initial state.
 | Unbalance degree, 20 random ALU programs | 0% to 16% | report, above 85% listed | `make top-rand-alu` |
 | Unbalance degree, dependent chains across clusters | 100% | report, above 85% listed | `make top-chain_cross` |
 | Unbalance degree, independent loads | 5.8% | report, above 85% listed | `make top-load-rate` |
+| Share of register-file copies, wakeup arrays and bypass networks in the cell area of the back end without the LQ's logic (187,634 µm², macros included), an upper bound for the whole | 28.6% | under 40% | `make synth-area SYNTH_EMPTY_UNITS=fl_lq-base` |
+| Worst setup slack at 384 MHz, slow corner, before placement: whole back end without the LQ's logic (about 1.56 million cells) | −564.7 ps | no negative slack, missed | `make synth-timing SYNTH_EMPTY_UNITS=fl_lq-base` |
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (79,740 cells) | +327 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,817 cells) | +766 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
@@ -227,5 +253,10 @@ The gate-level runs on the CSR unit's netlist pass: `make gate-csr` runs the CSR
 `make gate-reset-csr` finds all 16 control bits unknown before reset and every one known in the 16 cycles after it.
 
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
-85%. The area split of `make synth`, the timing of the whole back end, the load queue, the layout of the other units
-and the gate-level runs of the whole back end have not been measured yet (see `doc/known_issues.rst`).
+85%. `make synth` has not finished on the whole back end, because the LQ's own run did not end within 2 h 10 min on
+the loaded machine, so its figures above are of the back end with the LQ's logic removed (`SYNTH_EMPTY_UNITS`).
+They were measured on the RTL in which the LQ still holds its entry fields in `fl_lq` itself. The other 20 unit runs
+took from under a minute (the top-level glue) to 97 minutes (the SQ), at most six at once with one thread each, and
+were all done within 1 h 45 min. The
+figures of the whole with the LQ, the layout of the other units and the gate-level runs of the whole back end have
+not been measured yet (see `doc/known_issues.rst`).
