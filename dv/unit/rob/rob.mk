@@ -11,5 +11,12 @@ test-rob:
 		echo "rob: seed $$seed"; \
 		$(BUILD)/rob/Vrob $(SIM_RUN_FLAGS) +verilator+seed+$$seed || exit 1; \
 	done
+	@echo "rob: dispatch without an allocation, expecting the assertion"
+	@if $(BUILD)/rob/Vrob $(SIM_RUN_FLAGS) +dispatch_unallocated > $(BUILD)/rob/unallocated.log 2>&1; then \
+		cat $(BUILD)/rob/unallocated.log; echo "rob: the run passed, so the assertion is missing"; exit 1; \
+	fi
+	@grep -q "fl_rob: dispatch without an allocation" $(BUILD)/rob/unallocated.log || \
+		{ cat $(BUILD)/rob/unallocated.log; echo "rob: the run failed without the dispatch assertion"; exit 1; }
+	@echo "rob: dispatch assertion fired as expected"
 
 UNIT_TESTS += test-rob

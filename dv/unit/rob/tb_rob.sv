@@ -1279,6 +1279,36 @@ module tb_rob;
     branch = '0;
     flush = 1'b0;
 
+    // Dispatch with no allocation a cycle earlier
+    // The ROB's dispatch assertion must stop this run. make test-rob runs it on its own and
+    // passes only if the assertion's message appears and the run fails.
+    if ($test$plusargs("dispatch_unallocated")) begin
+      alloc_count = '0;
+      dispatch_slot_valid = '0;
+      dispatch_uop = '0;
+      store_drained = 1'b1;
+      head_sent = 1'b0;
+      irq_valid = 1'b0;
+      irq_cause = '0;
+      wfi_wake = 1'b0;
+      priv = PRIV_M;
+      mret_illegal = 1'b0;
+      sret_illegal = 1'b0;
+      wfi_illegal = 1'b0;
+      sfence_illegal = 1'b0;
+      branch_rob_id = '0;
+      repeat (4) @(posedge clk);
+      rst_n = 1'b1;
+      repeat (4) @(posedge clk);
+      $display("rob: dispatch without an allocation");
+      dispatch_valid = 1'b1;
+      @(posedge clk);
+      dispatch_valid = 1'b0;
+      repeat (4) @(posedge clk);
+      $display("rob: the dispatch assertion did not fire");
+      $finish;
+    end
+
     // Full width after reset: eight NOPs per cycle from the first cycle
     phase = quiet("throughput", 64);
     phase.w_nop = 1;
