@@ -57,6 +57,9 @@ TEST_COST = {
     "test-alu": 1,
 }
 
+# Time limit of one eqy run in seconds
+EQY_TIMEOUT = 1800
+
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
     (r"==", "!="),
@@ -207,8 +210,15 @@ def run_one(row, build):
     return "survived", "survived"
 
 
+def elaborate(module, files, output):
+    """Elaborate one copy of a module without its assertions and return its netlist without source locations."""
+    subprocess.run(["yosys", "-q", "-p", f"read_slang --ignore-assertions --top {module} {files}; "
+                    f"prep -top {module}; write_rtlil {output}"], check=True, capture_output=True, text=True)
+    return [line for line in open(output) if not line.strip().startswith("attribute \\src ")]
+
+
 def prove_equivalent(row, work, path):
-    """Prove with eqy that the faulty module behaves exactly as the original."""
+    """Prove that the faulty module behaves exactly as the original, by identical netlists or by eqy."""
     module = os.path.splitext(os.path.basename(row["file"]))[0]
     sources = [line.split("#")[0].strip()
                for file_list in ("rtl/fl_backend.f", "rtl/macro/fl_macro_models.f")
@@ -216,12 +226,38 @@ def prove_equivalent(row, work, path):
     sources = [source for source in sources if source]
     gold = " ".join(os.path.abspath(source) for source in sources)
     gate = " ".join(os.path.abspath(source) if source != row["file"] else path for source in sources)
+
+    # Compare the elaborated netlists
+    # A fault that Yosys elaborates to the very netlist of the original is equivalent without a
+    # solver. eqy's partitioning does not finish on a module the size of the SQ or the ROB.
+    print(f"mutant {row['id']}: elaborating {module} with and without the fault", flush=True)
+    try:
+        original = elaborate(module, gold, os.path.join(work, "gold.il"))
+    except subprocess.CalledProcessError:
+        shutil.rmtree(work, ignore_errors=True)
+        return "survived", f"the original {module} does not elaborate, so nothing was proved"
+    try:
+        faulty = elaborate(module, gate, os.path.join(work, "gate.il"))
+    except subprocess.CalledProcessError:
+        shutil.rmtree(work, ignore_errors=True)
+        return "broken", "does not build, so the row must leave the table"
+    if original == faulty:
+        shutil.rmtree(work, ignore_errors=True)
+        return "killed", "proved equivalent, both copies elaborate to the same netlist"
+
+    # Run eqy on the pair
     script = os.path.join(work, "equiv.eqy")
     with open(script, "w") as handle:
         for side, files in (("gold", gold), ("gate", gate)):
             handle.write(f"[{side}]\nread_slang --ignore-assertions --top {module} {files}\nprep -top {module}\n\n")
         handle.write("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
-    result = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work, capture_output=True, text=True, timeout=3600)
+    print(f"mutant {row['id']}: the netlists differ, running eqy on {module}", flush=True)
+    try:
+        result = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work, capture_output=True, text=True,
+                                timeout=EQY_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        shutil.rmtree(work, ignore_errors=True)
+        return "survived", f"eqy did not finish in {EQY_TIMEOUT} s, which is not a proof"
     shutil.rmtree(work, ignore_errors=True)
     if "Successfully proved designs equivalent" in result.stdout and result.returncode == 0:
         return "killed", "proved equivalent by eqy"

@@ -4,11 +4,26 @@
 `dv/scripts/mutants.py draw` (half in control logic), with the one-line fault picked from the script's fixed list of
 operators and the test that must catch it. `make mutants` applies each row to a copy of the tree, never to the tree
 itself, and runs its test there. A row leaves the table only if it does not build or its line is gone. Later draws
-only add rows. A fault that survives gets a new test or a proof that it is equivalent. A row whose test is `eqy` is such a proof:
-the script runs eqy on the original and the faulty module and counts the row as caught only when eqy proves the two
-equivalent. At most two rows may carry a written waiver.
+only add rows. A fault that survives gets a new test or a proof that it is equivalent. At most two rows may carry a
+written waiver.
+
+A row whose test is `eqy` is such a proof. The script elaborates the original module and the faulty copy with slang
+and Yosys, without their assertions, and counts the row as caught when the two netlists are the same apart from
+source locations. Otherwise it runs eqy on the pair and counts the row as caught only when eqy proves the two
+equivalent. A failed or undecided proof counts as a survivor, and so does an eqy run past 30 minutes.
 
 A row with text in its `known` column survives and is a listed known issue: `make mutants` reports it and does not
 run it, so it does not fail CI, until a test catches it or a proof closes.
 
 `make mutants MUTANT_ROWS="2 15"` runs only the rows with those ids, for example after a new test for them.
+
+## Rows that survived their first tests
+
+| Row | Unit | Outcome |
+| --- | --- | --- |
+| 15 | `fl_rob` | caught by `test-rob`, whose directed case dispatches with no allocation and expects the dispatch assertion |
+| 19 | `fl_cluster` | known survivor, the netlists differ and eqy did not finish |
+| 46 | `fl_lq` | known survivor, equivalent on reading but not proved |
+| 53 | `fl_sq` | proved equivalent, both copies elaborate to the same netlist |
+
+Row 49 left the table when the SQ was split into its submodules, because its line is gone.
