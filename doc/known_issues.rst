@@ -207,12 +207,19 @@ Weaknesses found by review
        network reads past the end of its array. Simulation reads the missing bits as 0, so no test can see either
        fault. slang rejects both reads when it elaborates, which is a build failure rather than a kill, and eqy
        cannot prove them equivalent because the bits are undefined for synthesis.
-   * - Planted faults 15, 19, 46 and 53
+   * - Planted faults 19 and 46
      - They survive their tests and are listed in the fault table's ``known`` column, which ``make mutants`` reports
-       without running. Faults 15 and 19 look equivalent on reading (a register only an assertion reads, and an
-       array declaration widened past the entries used), but eqy did not close the proof on ``fl_cluster``, and
-       on ``fl_rob`` its partition step alone ran for more than 18 minutes without ending. Fault 46 sets the LQ's
-       replay-sent flag at allocation, but the flag is read only after the load's completion, which rewrites it, so
-       it also looks equivalent on reading and has not been given to eqy. Fault 53, drawn from the rebuilt SQ, widens
-       the slice of an integer loop index below four whose result is cut back to the same two bits, so it looks
-       equivalent on reading and has not been given to eqy either.
+       without running. Both look equivalent on reading, and neither is proved. Fault 19 widens the declaration of
+       ``fl_cluster``'s issue register array, whose extra entries are written with zeros and never read. The two
+       netlists differ in that array's width and in internal names, so they are not the same netlist, and eqy did
+       not finish. With eqy's default partitioning, the partition step alone ran for more than 18 minutes on
+       ``fl_rob``, and on ``fl_sq`` it had made 71,220 partitions after four minutes. With every matched net in one
+       partition and X-propagation on, the induction step on ``fl_cluster`` gave no answer in 15 minutes on a
+       heavily loaded machine, and the model of the same setup for ``fl_rob`` was stopped for lack of memory. With
+       X-propagation off, the induction failed at depths 1 and 2, and its counterexamples had matched nets that
+       differ in the assumed steps. Fault 46 sets the LQ's replay-sent flag when an entry is
+       allocated. The flag is read only together with the entry's sent flag. A load's send sets the sent flag and
+       rewrites the replay-sent flag in the same cycle, and an LR sets the sent flag at dispatch on an entry that
+       order checks never mark, so the flag is never read with its allocation value. A proof by induction needs
+       these facts as invariants, which eqy's induction over matched nets does not find, so fault 46 has not been
+       given to eqy.

@@ -74,7 +74,8 @@ Unit tests
      - ``fl_rob`` with all its units
      - commit order and width, trace records, LQ and SQ release bits, traps, interrupts in place of the oldest entry
        and after a sent atomic or a WFI, replay and serializing redirects, FENCE held for the store drain, must-be-oldest
-       entries, cracked instructions, kill and flush
+       entries, cracked instructions, kill and flush, and a dispatch with no allocation, which must stop the run
+       at the ROB's dispatch assertion
    * - ``test-ram``
      - ``fl_ram_1r1w`` and the macro models
      - every read against a model of the array, including reads of the row written at the same edge and the hold
@@ -898,6 +899,57 @@ The CSR unit is the only unit below 90% of its own lines. The targets apply to a
    * - ``review_sfence_waits_for_drain``
      - not found yet. ``top-sfence-drain`` requires that every SFENCE.VMA find stores unwritten, so the point's
        definition of the wait does not match the ROB's ports.
+
+Planted faults
+--------------
+
+``make mutants`` checks the tests themselves. Each row of ``dv/mutants/mutants.tsv`` is one line of RTL drawn at
+random, with a one-line fault from a fixed list of operators and the test that must catch it. The script copies the
+tree, applies the fault to the copy and runs the test there, so the product never carries a fault or a switch for
+one. A fault is caught when its test fails. A build error or a run that passes its time limit is not a catch, but a
+testbench's own cycle watchdog is. A row leaves the table only if it does not build or its line is gone, and later
+draws only add rows. Row 49 left the table when the SQ was split into its submodules, because its line is gone.
+
+A fault that survives gets a new test or a proof that it is equivalent. A row whose test is ``eqy`` is such a
+proof. The script elaborates the original module and the faulty copy with slang and Yosys, without their
+assertions, and counts the row as caught when the two netlists are the same apart from source locations. Otherwise
+it runs eqy on the pair and counts the row as caught only when eqy proves them equivalent. A failed or undecided
+proof, or one that runs past 30 minutes, counts as a survivor.
+
+At most two rows may carry a written waiver, and two do (rows 31 and 33). A fault that is equivalent but not
+proved stays in the table with its reason in the ``known`` column. ``make mutants`` reports such a row without
+running it, and the known-issues list names it.
+
+.. list-table:: Faults that survived their first tests
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Fault
+     - Outcome
+   * - 15
+     - ``fl_rob``
+     - sets, whenever no allocation fires, the register that lets the dispatch assertion accept a dispatch after
+       a dropped allocation
+     - caught by ``test-rob``, whose directed case dispatches with no allocation and passes only if the dispatch
+       assertion stops the run
+   * - 19
+     - ``fl_cluster``
+     - widens the declaration of the issue register array past the entries used
+     - known survivor. The extra entries are written with zeros and never read, but the netlists differ in the
+       array's width and internal names, and eqy did not finish on ``fl_cluster``.
+   * - 46
+     - ``fl_lq``
+     - sets the replay-sent flag of a new entry
+     - known survivor, equivalent but not proved, as the known-issues list explains
+   * - 53
+     - ``fl_sq``
+     - widens the slice of a loop index that is cut back to two bits
+     - proved equivalent in ``make mutants``, because both copies elaborate to the same netlist
+   * - 31, 33
+     - ``fl_steer_bias``, ``fl_decode_crack``
+     - read a bit or a lane past the end of an array
+     - waived, as the known-issues list explains
 
 Continuous integration
 ----------------------
