@@ -26,4 +26,4 @@ run it, so it does not fail CI, until a test catches it or a proof closes.
 | 46 | `fl_lq` | known survivor, equivalent on reading but not proved |
 | 53 | `fl_sq` | proved equivalent, both copies elaborate to the same netlist |
 
-Row 49 left the table when the SQ was split into its submodules, because its line is gone.
+Row 49 left the table when the SQ was rebuilt around its per-pipe search, because its line is gone.
