@@ -211,15 +211,14 @@ Weaknesses found by review
      - They survive their tests and are listed in the fault table's ``known`` column, which ``make mutants`` reports
        without running. Both look equivalent on reading, and neither is proved. Fault 19 widens the declaration of
        ``fl_cluster``'s issue register array, whose extra entries are written with zeros and never read. The two
-       netlists differ in that array's width and in internal names, so they are not the same netlist, and eqy did
-       not finish. With eqy's default partitioning, the partition step alone ran for more than 18 minutes on
-       ``fl_rob``, and on ``fl_sq`` it had made 71,220 partitions after four minutes. With every matched net in one
-       partition and X-propagation on, the induction step on ``fl_cluster`` gave no answer in 15 minutes on a
-       heavily loaded machine, and the model of the same setup for ``fl_rob`` was stopped for lack of memory. With
-       X-propagation off, the induction failed at depths 1 and 2, and its counterexamples had matched nets that
-       differ in the assumed steps. Fault 46 sets the LQ's replay-sent flag when an entry is
-       allocated. The flag is read only together with the entry's sent flag. A load's send sets the sent flag and
-       rewrites the replay-sent flag in the same cycle, and an LR sets the sent flag at dispatch on an entry that
-       order checks never mark, so the flag is never read with its allocation value. A proof by induction needs
-       these facts as invariants, which eqy's induction over matched nets does not find, so fault 46 has not been
-       given to eqy.
+       netlists differ in that array's width and in internal names, so they are not the same netlist, and eqy did not
+       finish. With eqy's default partitioning, the partition step alone ran for more than 18 minutes on ``fl_rob``, and
+       it cut ``fl_cluster`` into 7,371 first partitions and ``fl_sq`` into 71,220 before merging them. With every
+       matched net in one partition and X-propagation on, the induction step on ``fl_cluster`` gave no answer in 15
+       minutes on a heavily loaded machine, and the model of the same setup for ``fl_rob`` was stopped for lack of
+       memory. With X-propagation off, the induction failed at depths 1 and 2, and its counterexamples had matched nets
+       that differ in the assumed steps. Fault 46 sets the LQ's replay-sent flag when an entry is allocated. The flag is
+       read only together with the entry's sent flag. A load's send sets the sent flag and rewrites the replay-sent flag
+       in the same cycle, and an LR sets the sent flag at dispatch on an entry that order checks never mark, so the flag
+       is never read with its allocation value. A proof by induction needs these facts as invariants, which eqy's
+       induction over matched nets does not find, so fault 46 has not been given to eqy.
