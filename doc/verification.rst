@@ -952,6 +952,31 @@ running it, and the known-issues list names it.
      - read a bit or a lane past the end of an array
      - waived, as the known-issues list explains
 
+The runs below were made on a shared 8-core machine under a load average between 30 and 80, so their times are
+longer than on an idle machine.
+
+.. list-table:: Planted-fault runs
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Time
+   * - ``make test-rob``
+     - passed, with the dispatch assertion firing in the directed case
+     - 4 min 33 s
+   * - ``make test-rob`` on a copy with fault 15
+     - the three random seeds passed, and the directed case failed because the run passed
+     - not timed
+   * - ``make mutants MUTANT_ROWS="15"``
+     - row 15 caught
+     - 42 s
+   * - ``make mutants MUTANT_ROWS="53"``
+     - row 53 proved equivalent, both copies elaborate to the same netlist
+     - 4 min 6 s
+
+A fault that changes the design (row 34's fault on ``fl_cluster``) was elaborated the same way, and its netlist
+differs from the original, so the comparison does not pass a real fault.
+
 Continuous integration
 ----------------------
 
