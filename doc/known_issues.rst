@@ -15,6 +15,16 @@ Rules not met
    * - Access fault of a committed store
      - A cache error on a store arrives after the store has committed, so no precise exception can be raised. The
        LSU frees the entry and drops the error, as the interface specification states.
+   * - Equivalence proofs of planted faults
+     - The requirement names eqy or mcy for proving a planted fault equivalent. ``make mutants`` proves such a fault by
+       finding that Yosys elaborates both copies to the same netlist, or else by ABC's ``dsec`` on the two netlists
+       mapped to and-inverter graphs, and does not run eqy. eqy did not finish on these modules. With its default
+       partitioning, the partition step alone ran for more than 18 minutes on ``fl_rob``, and it cut ``fl_cluster`` into
+       7,371 first partitions and ``fl_sq`` into 71,220 before merging them. With every matched net in one partition and
+       X-propagation on, the induction step on ``fl_cluster`` gave no answer in 15 minutes on a heavily loaded machine,
+       and the model of the same setup for ``fl_rob`` was stopped for lack of memory. With X-propagation off, the
+       induction failed at depths 1 and 2, and its counterexamples had matched nets that differ in the assumed steps.
+       ``dsec`` proved fault 19 on ``fl_cluster`` in seconds.
 
 Tests expected to fail or not written
 -------------------------------------
@@ -207,18 +217,11 @@ Weaknesses found by review
        network reads past the end of its array. Simulation reads the missing bits as 0, so no test can see either
        fault. slang rejects both reads when it elaborates, which is a build failure rather than a kill, and eqy
        cannot prove them equivalent because the bits are undefined for synthesis.
-   * - Planted faults 19 and 46
-     - They survive their tests and are listed in the fault table's ``known`` column, which ``make mutants`` reports
-       without running. Both look equivalent on reading, and neither is proved. Fault 19 widens the declaration of
-       ``fl_cluster``'s issue register array, whose extra entries are written with zeros and never read. The two
-       netlists differ in that array's width and in internal names, so they are not the same netlist, and eqy did not
-       finish. With eqy's default partitioning, the partition step alone ran for more than 18 minutes on ``fl_rob``, and
-       it cut ``fl_cluster`` into 7,371 first partitions and ``fl_sq`` into 71,220 before merging them. With every
-       matched net in one partition and X-propagation on, the induction step on ``fl_cluster`` gave no answer in 15
-       minutes on a heavily loaded machine, and the model of the same setup for ``fl_rob`` was stopped for lack of
-       memory. With X-propagation off, the induction failed at depths 1 and 2, and its counterexamples had matched nets
-       that differ in the assumed steps. Fault 46 sets the LQ's replay-sent flag when an entry is allocated. The flag is
-       read only together with the entry's sent flag. A load's send sets the sent flag and rewrites the replay-sent flag
-       in the same cycle, and an LR sets the sent flag at dispatch on an entry that order checks never mark, so the flag
-       is never read with its allocation value. A proof by induction needs these facts as invariants, which eqy's
-       induction over matched nets does not find, so fault 46 has not been given to eqy.
+   * - Planted fault 46
+     - It survives its test and is listed in the fault table's ``known`` column, which ``make mutants`` reports without
+       running. The fault sets the LQ's replay-sent flag when an entry is allocated. The flag is read only together with
+       the entry's sent flag. A load's send sets the sent flag and rewrites the replay-sent flag in the same cycle, and
+       an LR sets the sent flag at dispatch on an entry that order checks never mark, so the flag is never read with its
+       allocation value and the fault looks equivalent. The two netlists differ, and no proof has closed. A proof by
+       induction needs these facts as invariants, and neither eqy's induction over matched nets nor ABC's ``dsec`` finds
+       them.

@@ -911,11 +911,17 @@ testbench's own cycle watchdog is. A row leaves the table only if it does not bu
 draws only add rows. Row 49 left the table when the SQ was rebuilt around its per-pipe search, because its line is
 gone.
 
-A fault that survives gets a new test or a proof that it is equivalent. A row whose test is ``eqy`` is such a
+A fault that survives gets a new test or a proof that it is equivalent. A row whose test is ``equiv`` is such a
 proof. The script elaborates the original module and the faulty copy with slang and Yosys, without their
-assertions, and counts the row as caught when the two netlists are the same apart from source locations. Otherwise
-it runs eqy on the pair and counts the row as caught only when eqy proves them equivalent. A failed or undecided
-proof, or one that runs past 30 minutes, counts as a survivor.
+assertions, and counts the row as caught when the two netlists are the same apart from source locations.
+Otherwise it maps both netlists to and-inverter graphs, with undefined values and register start values set to 0
+on both sides, and runs ABC's ``dsec``. That command proves sequential equivalence from the common start state by
+induction over corresponding registers, and the row counts as caught only when it reports the two equivalent. A
+failed or undecided proof, or one that runs past 30 minutes, counts as a survivor.
+
+eqy was tried first and did not finish on modules of this size, as the known-issues list records, so the script
+does not use it. The requirement names eqy or mcy for these proofs, so this substitution is itself a listed known
+issue.
 
 At most two rows may carry a written waiver, and two do (rows 31 and 33). A fault that is equivalent but not
 proved stays in the table with its reason in the ``known`` column. ``make mutants`` reports such a row without
@@ -937,8 +943,8 @@ running it, and the known-issues list names it.
    * - 19
      - ``fl_cluster``
      - widens the declaration of the issue register array past the entries used
-     - known survivor. The extra entries are written with zeros and never read, but the netlists differ in the
-       array's width and internal names, and eqy did not finish on ``fl_cluster``.
+     - proved equivalent by ``dsec`` in ``make mutants``. The extra entries are written with zeros and never
+       read.
    * - 46
      - ``fl_lq``
      - sets the replay-sent flag of a new entry

@@ -47,7 +47,7 @@ TEST_COST = {
     "test-sched": 5,
     "test-cluster": 5,
     "test-lsu": 4,
-    "eqy": 3,
+    "equiv": 3,
     "test-rob": 3,
     "test-decode": 3,
     "test-recover": 2,
@@ -57,8 +57,8 @@ TEST_COST = {
     "test-alu": 1,
 }
 
-# Time limit of one eqy run in seconds
-EQY_TIMEOUT = 1800
+# Time limit of one equivalence proof in seconds
+PROOF_TIMEOUT = 1800
 
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
@@ -189,7 +189,7 @@ def run_one(row, build):
         index = min(matches, key=lambda number: abs(number - index))
     lines[index] = lines[index].replace(row["old"], row["new"])
     open(path, "w").write("\n".join(lines))
-    if row["test"] == "eqy":
+    if row["test"] == "equiv":
         return prove_equivalent(row, work, path)
     # Share one compiler cache, so that the C++ files that the fault leaves unchanged are not compiled again
     environment = dict(os.environ)
@@ -217,8 +217,16 @@ def elaborate(module, files, output):
     return [line for line in open(output) if not line.strip().startswith("attribute \\src ")]
 
 
+def write_aiger(module, netlist, output):
+    """Map an elaborated netlist to an AIG whose registers all start at zero."""
+    subprocess.run(["yosys", "-q", "-p", f"read_rtlil {netlist}; hierarchy -top {module}; flatten; memory_map; "
+                    "opt -nosdff -nodffe; setundef -undriven -zero; setundef -zero; async2sync; techmap; "
+                    "opt -fast -nosdff -nodffe; dfflegalize -cell $_DFF_P_ 01; aigmap; opt_clean; "
+                    f"write_aiger -zinit {output}"], check=True, capture_output=True, text=True)
+
+
 def prove_equivalent(row, work, path):
-    """Prove that the faulty module behaves exactly as the original, by identical netlists or by eqy."""
+    """Prove that the faulty module behaves exactly as the original, by identical netlists or by ABC."""
     module = os.path.splitext(os.path.basename(row["file"]))[0]
     sources = [line.split("#")[0].strip()
                for file_list in ("rtl/fl_backend.f", "rtl/macro/fl_macro_models.f")
@@ -229,7 +237,7 @@ def prove_equivalent(row, work, path):
 
     # Compare the elaborated netlists
     # A fault that Yosys elaborates to the very netlist of the original is equivalent without a
-    # solver. eqy's partitioning does not finish on a module the size of the SQ or the ROB.
+    # solver.
     print(f"mutant {row['id']}: elaborating {module} with and without the fault", flush=True)
     try:
         original = elaborate(module, gold, os.path.join(work, "gold.il"))
@@ -245,23 +253,22 @@ def prove_equivalent(row, work, path):
         shutil.rmtree(work, ignore_errors=True)
         return "killed", "proved equivalent, both copies elaborate to the same netlist"
 
-    # Run eqy on the pair
-    script = os.path.join(work, "equiv.eqy")
-    with open(script, "w") as handle:
-        for side, files in (("gold", gold), ("gate", gate)):
-            handle.write(f"[{side}]\nread_slang --ignore-assertions --top {module} {files}\nprep -top {module}\n\n")
-        handle.write("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
-    print(f"mutant {row['id']}: the netlists differ, running eqy on {module}", flush=True)
+    # Check sequential equivalence with ABC
+    # dsec proves the two AIGs equivalent from the same start state by induction over latch
+    # correspondences, which closes in seconds where eqy's partitions do not.
+    print(f"mutant {row['id']}: the netlists differ, running ABC's dsec on {module}", flush=True)
+    for side in ("gold", "gate"):
+        write_aiger(module, os.path.join(work, f"{side}.il"), os.path.join(work, f"{side}.aig"))
     try:
-        result = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work, capture_output=True, text=True,
-                                timeout=EQY_TIMEOUT)
+        result = subprocess.run(["yosys-abc", "-c", "dsec gold.aig gate.aig"], cwd=work, capture_output=True,
+                                text=True, timeout=PROOF_TIMEOUT)
     except subprocess.TimeoutExpired:
         shutil.rmtree(work, ignore_errors=True)
-        return "survived", f"eqy did not finish in {EQY_TIMEOUT} s, which is not a proof"
+        return "survived", f"dsec did not finish in {PROOF_TIMEOUT} s, which is not a proof"
     shutil.rmtree(work, ignore_errors=True)
-    if "Successfully proved designs equivalent" in result.stdout and result.returncode == 0:
-        return "killed", "proved equivalent by eqy"
-    return "survived", "eqy did not prove it equivalent"
+    if result.returncode == 0 and re.search(r"^Networks are equivalent", result.stdout, re.MULTILINE):
+        return "killed", "proved equivalent by ABC's dsec"
+    return "survived", "dsec did not prove it equivalent"
 
 
 def run(build, only, jobs, ids=()):

@@ -7,10 +7,13 @@ itself, and runs its test there. A row leaves the table only if it does not buil
 only add rows. A fault that survives gets a new test or a proof that it is equivalent. At most two rows may carry a
 written waiver.
 
-A row whose test is `eqy` is such a proof. The script elaborates the original module and the faulty copy with slang
-and Yosys, without their assertions, and counts the row as caught when the two netlists are the same apart from
-source locations. Otherwise it runs eqy on the pair and counts the row as caught only when eqy proves the two
-equivalent. A failed or undecided proof counts as a survivor, and so does an eqy run past 30 minutes.
+A row whose test is `equiv` is such a proof. The script elaborates the original module and the faulty copy with
+slang and Yosys, without their assertions, and counts the row as caught when the two netlists are the same apart
+from source locations. Otherwise it maps both to and-inverter graphs, with undefined values and register start
+values set to 0 on both sides, and runs ABC's `dsec`, which proves sequential equivalence from that common start
+state. The row counts as caught only when `dsec` reports the two equivalent. A failed or undecided proof counts as
+a survivor, and so does a proof that runs past 30 minutes. eqy did not finish on modules of this size, so the
+script does not run it.
 
 A row with text in its `known` column survives and is a listed known issue: `make mutants` reports it and does not
 run it, so it does not fail CI, until a test catches it or a proof closes.
@@ -22,7 +25,7 @@ run it, so it does not fail CI, until a test catches it or a proof closes.
 | Row | Unit | Outcome |
 | --- | --- | --- |
 | 15 | `fl_rob` | caught by `test-rob`, whose directed case dispatches with no allocation and expects the dispatch assertion |
-| 19 | `fl_cluster` | known survivor, the netlists differ and eqy did not finish |
+| 19 | `fl_cluster` | proved equivalent by `dsec` |
 | 46 | `fl_lq` | known survivor, equivalent on reading but not proved |
 | 53 | `fl_sq` | proved equivalent, both copies elaborate to the same netlist |
 
