@@ -71,8 +71,8 @@ Built, tested at unit level and running together at the top level against QEMU a
 
 ## Use
 
-You need Verilator 5, Yosys with `read_slang`, slang, SymbiYosys with Bitwuzla, eqy, `gcc-riscv64-unknown-elf` and
-`qemu-user`. The test command is
+You need Verilator 5, Yosys with `read_slang`, slang, SymbiYosys with Bitwuzla, ABC (`yosys-abc`),
+`gcc-riscv64-unknown-elf` and `qemu-user`. The test command is
 
 ```
 make lint test elab coverage formal mutants
