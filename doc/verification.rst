@@ -979,9 +979,17 @@ longer than on an idle machine.
    * - ``make mutants MUTANT_ROWS="53"``
      - row 53 proved equivalent, both copies elaborate to the same netlist
      - 4 min 6 s
+   * - ``make mutants MUTANT_ROWS="19 53" MUTANT_JOBS=2``
+     - row 19 proved equivalent by ``dsec`` and row 53 by the same netlist
+     - 8 min 56 s
+   * - ``make mutants MUTANT_JOBS=2``, stopped after 36 minutes
+     - rows 2, 3, 5, 7, 12, 13, 14, 18, 24, 28 and 34 caught. Rows 42 and 43 ran ``test-lsu`` past its 20-minute
+       limit under the machine's load, which counts as a survivor. The other rows did not run.
+     - not complete
 
-A fault that changes the design (row 34's fault on ``fl_cluster``) was elaborated the same way, and its netlist
-differs from the original, so the comparison does not pass a real fault.
+A fault that changes the design (row 34's fault on ``fl_cluster``) was taken through the same steps. Its netlist
+differs from the original, and ``dsec`` reported the two not equivalent after 340 s, so neither step passes a real
+fault. The whole table has not been run since these changes, so the time of ``make mutants`` in CI is not known.
 
 Continuous integration
 ----------------------
