@@ -110,7 +110,9 @@ Targets and measurements
        that kept the first run's build folder passed the same step in 11 min 17 s, then ``make mutants`` (40 rows) in
        6 min 36 s and ``make formal`` in 6 min 39 s. A whole run on a clean clone is therefore expected near 40
        minutes, above the half-hour aim, but it was not measured in one piece. Most of the first step is C++
-       compilation of the Verilator builds, all of which now carry coverage instrumentation.
+       compilation of the Verilator builds, all of which now carry coverage instrumentation. Since that run, planted
+       fault 15 runs ``test-rob`` and faults 19 and 53 run their equivalence proofs, which elaborate the module twice.
+       The whole table has not been timed again.
    * - Area split and full-design timing
      - The share of the register-file copies, wakeup comparators and bypass muxes, and the setup slack of the whole
        design at 384 MHz, are not recorded yet because ``make synth`` has not finished. It was not run again after the
