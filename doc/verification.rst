@@ -917,7 +917,8 @@ assertions, and counts the row as caught when the two netlists are the same apar
 Otherwise it maps both netlists to and-inverter graphs, with undefined values and register start values set to 0
 on both sides, and runs ABC's ``dsec``. That command proves sequential equivalence from the common start state by
 induction over corresponding registers, and the row counts as caught only when it reports the two equivalent. A
-failed or undecided proof, or one that runs past 30 minutes, counts as a survivor.
+failed or undecided proof, or one that runs past 30 minutes, counts as a survivor. Because both copies start with
+every register at 0, a difference that would show only from another start state is not seen by ``dsec``.
 
 eqy was tried first and did not finish on modules of this size, as the known-issues list records, so the script
 does not use it. The requirement names eqy or mcy for these proofs, so this substitution is itself a listed known

@@ -12,8 +12,8 @@ slang and Yosys, without their assertions, and counts the row as caught when the
 from source locations. Otherwise it maps both to and-inverter graphs, with undefined values and register start
 values set to 0 on both sides, and runs ABC's `dsec`, which proves sequential equivalence from that common start
 state. The row counts as caught only when `dsec` reports the two equivalent. A failed or undecided proof counts as
-a survivor, and so does a proof that runs past 30 minutes. eqy did not finish on modules of this size, so the
-script does not run it.
+a survivor, and so does a proof that runs past 30 minutes. A difference that would show only from a start state
+other than all zeros is not seen. eqy did not finish on modules of this size, so the script does not run it.
 
 A row with text in its `known` column survives and is a listed known issue: `make mutants` reports it and does not
 run it, so it does not fail CI, until a test catches it or a proof closes.
