@@ -987,6 +987,9 @@ longer than on an idle machine.
      - rows 2, 3, 5, 7, 12, 13, 14, 18, 24, 28 and 34 caught. Rows 42 and 43 ran ``test-lsu`` past its 20-minute
        limit under the machine's load, which counts as a survivor. The other rows did not run.
      - not complete
+   * - ``make mutants MUTANT_ROWS="42 43" MUTANT_JOBS=2``
+     - rows 42 and 43 caught
+     - 6 min 45 s
 
 A fault that changes the design (row 34's fault on ``fl_cluster``) was taken through the same steps. Its netlist
 differs from the original, and ``dsec`` reported the two not equivalent after 340 s, so neither step passes a real
