@@ -257,8 +257,12 @@ def prove_equivalent(row, work, path):
     # dsec proves the two AIGs equivalent from the same start state by induction over latch
     # correspondences, which closes in seconds where eqy's partitions do not.
     print(f"mutant {row['id']}: the netlists differ, running ABC's dsec on {module}", flush=True)
-    for side in ("gold", "gate"):
-        write_aiger(module, os.path.join(work, f"{side}.il"), os.path.join(work, f"{side}.aig"))
+    try:
+        for side in ("gold", "gate"):
+            write_aiger(module, os.path.join(work, f"{side}.il"), os.path.join(work, f"{side}.aig"))
+    except subprocess.CalledProcessError:
+        shutil.rmtree(work, ignore_errors=True)
+        return "survived", "Yosys could not map the netlists for dsec, so nothing was proved"
     try:
         result = subprocess.run(["yosys-abc", "-c", "dsec gold.aig gate.aig"], cwd=work, capture_output=True,
                                 text=True, timeout=PROOF_TIMEOUT)
