@@ -990,6 +990,9 @@ longer than on an idle machine.
    * - ``make mutants MUTANT_ROWS="42 43" MUTANT_JOBS=2``
      - rows 42 and 43 caught
      - 6 min 45 s
+   * - ``make mutants MUTANT_ROWS="19"``, on the final script
+     - row 19 proved equivalent by ``dsec``
+     - 32 s
 
 A fault that changes the design (row 34's fault on ``fl_cluster``) was taken through the same steps. Its netlist
 differs from the original, and ``dsec`` reported the two not equivalent after 340 s, so neither step passes a real
