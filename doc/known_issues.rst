@@ -225,5 +225,5 @@ Weaknesses found by review
        the entry's sent flag. A load's send sets the sent flag and rewrites the replay-sent flag in the same cycle, and
        an LR sets the sent flag at dispatch on an entry that order checks never mark, so the flag is never read with its
        allocation value and the fault looks equivalent. The two netlists differ, and no proof has closed. A proof by
-       induction needs these facts as invariants, which eqy's induction over matched nets cannot find. ``dsec`` has not
-       yet been run on ``fl_lq``.
+       induction needs these facts as invariants, which eqy's induction over matched nets cannot find. ``dsec``, run on
+       ``fl_lq`` by hand with the script's steps, had given no answer after 7 minutes on a loaded machine.
