@@ -73,7 +73,8 @@ Unit tests
      - ``fl_rob`` with all its units
      - commit order and width, trace records, LQ and SQ release bits, traps, interrupts in place of the oldest entry
        and after a sent atomic or a WFI, replay and serializing redirects, FENCE held for the store drain, must-be-oldest
-       entries, cracked instructions, kill and flush
+       entries, cracked instructions, kill and flush, and a dispatch with no allocation, which must stop the run
+       at the ROB's dispatch assertion
    * - ``test-ram``
      - ``fl_ram_1r1w`` and the macro models
      - every read against a model of the array, including reads of the row written at the same edge and the hold
@@ -938,6 +939,104 @@ coverage`` has not been run again, so its figures above are still those of the e
        SFENCE.VMA that waits at the head, from the micro-ops dispatched into the ROB, and compares it with the head
        of the cycle before ``o_commit_sfence``.
      - ``make top-sfence-drain`` (8 hits in each run)
+
+Planted faults
+--------------
+
+``make mutants`` checks the tests themselves. Each row of ``dv/mutants/mutants.tsv`` is one line of RTL drawn at
+random, with a one-line fault from a fixed list of operators and the test that must catch it. The script copies the
+tree, applies the fault to the copy and runs the test there, so the product never carries a fault or a switch for
+one. A fault is caught when its test fails. A build error or a run that passes its time limit is not a catch, but a
+testbench's own cycle watchdog is. A row leaves the table only if it does not build or its line is gone, and later
+draws only add rows. Row 49 left the table when the SQ was rebuilt around its per-pipe search, because its line is
+gone.
+
+A fault that survives gets a new test or a proof that it is equivalent. A row whose test is ``equiv`` is such a
+proof. The script elaborates the original module and the faulty copy with slang and Yosys, without their
+assertions, and counts the row as caught when the two netlists are the same apart from source locations.
+Otherwise it maps both netlists to and-inverter graphs, with undefined values and register start values set to 0
+on both sides, and runs ABC's ``dsec``. That command proves sequential equivalence from the common start state by
+induction over corresponding registers, and the row counts as caught only when it reports the two equivalent. A
+failed or undecided proof, or one that runs past 30 minutes, counts as a survivor. Because both copies start with
+every register at 0, a difference that would show only from another start state is not seen by ``dsec``.
+
+eqy was tried first and did not finish on modules of this size, as the known-issues list records, so the script
+does not use it. The requirement names eqy or mcy for these proofs, so this substitution is itself a listed known
+issue.
+
+At most two rows may carry a written waiver, and two do (rows 31 and 33). A fault that is equivalent but not
+proved stays in the table with its reason in the ``known`` column. ``make mutants`` reports such a row without
+running it, and the known-issues list names it.
+
+.. list-table:: Faults that survived their first tests
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Fault
+     - Outcome
+   * - 15
+     - ``fl_rob``
+     - sets, whenever no allocation fires, the register that lets the dispatch assertion accept a dispatch after
+       a dropped allocation
+     - caught by ``test-rob``, whose directed case dispatches with no allocation and passes only if the dispatch
+       assertion stops the run
+   * - 19
+     - ``fl_cluster``
+     - widens the declaration of the issue register array past the entries used
+     - proved equivalent by ``dsec`` in ``make mutants``. The extra entries are written with zeros and never
+       read.
+   * - 46
+     - ``fl_lq``
+     - sets the replay-sent flag of a new entry
+     - known survivor, equivalent but not proved, as the known-issues list explains
+   * - 53
+     - ``fl_sq``
+     - widens the slice of a loop index that is cut back to two bits
+     - proved equivalent in ``make mutants``, because both copies elaborate to the same netlist
+   * - 31, 33
+     - ``fl_steer_bias``, ``fl_decode_crack``
+     - read a bit or a lane past the end of an array
+     - waived, as the known-issues list explains
+
+The runs below were made on a shared 8-core machine under a load average between 30 and 80, so their times are
+longer than on an idle machine.
+
+.. list-table:: Planted-fault runs
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Time
+   * - ``make test-rob``
+     - passed, with the dispatch assertion firing in the directed case
+     - 4 min 33 s
+   * - ``make test-rob`` on a copy with fault 15
+     - the three random seeds passed, and the directed case failed because the run passed
+     - not timed
+   * - ``make mutants MUTANT_ROWS="15"``
+     - row 15 caught
+     - 42 s
+   * - ``make mutants MUTANT_ROWS="53"``
+     - row 53 proved equivalent, both copies elaborate to the same netlist
+     - 4 min 6 s
+   * - ``make mutants MUTANT_ROWS="19 53" MUTANT_JOBS=2``
+     - row 19 proved equivalent by ``dsec`` and row 53 by the same netlist
+     - 8 min 56 s
+   * - ``make mutants MUTANT_JOBS=2``, stopped after 36 minutes
+     - rows 2, 3, 5, 7, 12, 13, 14, 18, 24, 28 and 34 caught. Rows 42 and 43 ran ``test-lsu`` past its 20-minute
+       limit under the machine's load, which counts as a survivor. The other rows did not run.
+     - not complete
+   * - ``make mutants MUTANT_ROWS="42 43" MUTANT_JOBS=2``
+     - rows 42 and 43 caught
+     - 6 min 45 s
+   * - ``make mutants MUTANT_ROWS="19"``, on the final script
+     - row 19 proved equivalent by ``dsec``
+     - 32 s
+
+A fault that changes the design (row 34's fault on ``fl_cluster``) was taken through the same steps. Its netlist
+differs from the original, and ``dsec`` reported the two not equivalent after 340 s, so neither step passes a real
+fault. The whole table has not been run since these changes, so the time of ``make mutants`` in CI is not known.
 
 Continuous integration
 ----------------------
