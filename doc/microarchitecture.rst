@@ -743,6 +743,52 @@ completed before it. Marks that go on their own leave one per cycle, oldest load
 store completions. A store completes a cycle after its address is written. By then the ROB holds a mark on its victim
 or on an older load, which flushes the victim.
 
+Load queue structure
+~~~~~~~~~~~~~~~~~~~~
+
+The LQ is built from modules that can each be laid out on their own. The fields written in DS sit in eight banks,
+chosen by the low three bits of the entry index. The loads of one dispatch group hold consecutive entries, so each
+bank takes at most one of them per cycle and has a single write port. This holds when ``LQ_DEPTH`` is a multiple of
+eight, and at any other depth each entry selects its writer from the eight slots instead. The fields written by the
+pipes (footprint, virtual address and forwarded lanes) are split into slices of one module, ``fl_lq_address``, with
+one write port per pipe. The entry state and the picks that start a search again or send a replay mark sit in
+``fl_lq_status``, and the resend and result picks in ``fl_lq_pick``. The picks give entry indices, and each field
+module reads its own bits at those indices.
+
+.. list-table:: LQ modules
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Contents
+   * - ``fl_lq``
+     - 1
+     - order-check keys, placement of the data writes, and the resend, retry, result and replay-mark records
+   * - ``fl_lsu_ring``
+     - 1
+     - head, tail, free count and entry classes
+   * - ``fl_lq_fields``
+     - 1
+     - ROB id, destination, size, sign, LR flag and SQ bound written in DS, with the head match of every entry
+   * - ``fl_lq_address``
+     - 7
+     - two 63-bit slices of the footprint, four 16-bit slices of the virtual address, and the forwarded lanes
+   * - ``fl_lq_status``
+     - 1
+     - entry state, the retry pick and the replay-mark pick
+   * - ``fl_lq_pick``
+     - 1
+     - the resend pick and the finished-load pick of each cluster
+   * - ``fl_lq_order``
+     - 8
+     - one order check each
+   * - ``fl_lq_data``
+     - 4
+     - two byte lanes of the load data
+
+No LQ field sits behind the RAM wrapper. Each field is read at several indices in the cycle of its pick (retry,
+resend, replay mark and four load ports), and the order checks read the footprint of every entry.
+
 Stores
 ~~~~~~
 
@@ -837,7 +883,8 @@ only some of them keeps the barrier until the killing branch leaves the ROB.
 Results and latency
 ~~~~~~~~~~~~~~~~~~~
 
-The LQ keeps one doubleword of load data per entry in ``fl_lq_data``, which has one write port per cache lane. A
+The LQ keeps one doubleword of load data per entry in four ``fl_lq_data`` slices of two byte lanes, each with one
+write port per cache lane. A
 response writes the bytes that its request asked the cache for. The tag slot of a load's first accepted request
 also holds the bytes that the load forwarded, and the response writes them with the cache bytes, so the data are
 written only from the response path. A load that forwards every byte writes on a port that no response uses in its

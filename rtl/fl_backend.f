@@ -40,6 +40,10 @@ rtl/fl_muldiv.sv
 rtl/fl_lsu_ring.sv
 rtl/fl_lq_order.sv
 rtl/fl_lq_data.sv
+rtl/fl_lq_fields.sv
+rtl/fl_lq_address.sv
+rtl/fl_lq_status.sv
+rtl/fl_lq_pick.sv
 rtl/fl_lq.sv
 rtl/fl_sq_search.sv
 rtl/fl_sq_data.sv

@@ -59,68 +59,33 @@ module fl_lq
 
   localparam int IDX_W = LSQ_IDX_W;
 
+  // Slices of the address fields and the data
+  localparam int FOOTPRINT_W = $bits(footprint_t);
+  localparam int FOOTPRINT_SLICES = 2;
+  localparam int FOOTPRINT_SLICE_W = (FOOTPRINT_W + FOOTPRINT_SLICES - 1) / FOOTPRINT_SLICES;
+  localparam int VADDR_SLICES = 4;
+  localparam int VADDR_SLICE_W = XLEN / VADDR_SLICES;
+  localparam int DATA_SLICE_BYTES = 2;
+  localparam int DATA_SLICES = DC_BYTES / DATA_SLICE_BYTES;
+
+  // Reads of the virtual address: the retry, the resend and one per load port
+  localparam int VADDR_RETRY = 0;
+  localparam int VADDR_RESEND = 1;
+  localparam int VADDR_PICK = 2;
+  localparam int VADDR_READS = VADDR_PICK + NUM_CLUSTERS;
+
   typedef logic [IDX_W-1:0] index_t;
-
-  // Find the first request at or after start, else the first from index 0
-  function automatic logic first_from(input logic [DEPTH-1:0] request, input index_t start,
-                                      output index_t first);
-    logic found;
-    found = 1'b0;
-    first = '0;
-    for (int e = DEPTH - 1; e >= 0; e--) begin
-      if (request[e] && (index_t'(e) >= start)) begin
-        found = 1'b1;
-        first = index_t'(e);
-      end
-    end
-    if (!found) begin
-      for (int e = DEPTH - 1; e >= 0; e--) begin
-        if (request[e]) begin
-          found = 1'b1;
-          first = index_t'(e);
-        end
-      end
-    end
-    return found;
-  endfunction
-
-  // Entry fields
-  rob_id_t    [DEPTH-1:0]             rob_id_r;
-  logic       [DEPTH-1:0]             rd_valid_r;
-  preg_t      [DEPTH-1:0]             prd_r;
-  mem_size_e  [DEPTH-1:0]             size_r;
-  logic       [DEPTH-1:0]             unsigned_r;
-  logic       [DEPTH-1:0]             lr_r;
-  sq_id_t     [DEPTH-1:0]             bound_r;
-  xlen_t      [DEPTH-1:0]             vaddr_r;
-  footprint_t [DEPTH-1:0]             footprint_r;
-  lanes_t     [DEPTH-1:0]             forward_r;
-
-  // Entry state
-  logic       [DEPTH-1:0]             retry_r;
-  logic       [DEPTH-1:0]             wait_store_r;
-  logic       [DEPTH-1:0]             hold_r;
-  logic       [DEPTH-1:0]             passed_r;
-  logic       [DEPTH-1:0]             fault_r;
-  logic       [DEPTH-1:0]             fault_second_r;
-  cause_t     [DEPTH-1:0]             cause_r;
-  logic       [DEPTH-1:0][HALVES-1:0] need_r;
-  logic       [DEPTH-1:0][HALVES-1:0] sent_r;
-  logic       [DEPTH-1:0][HALVES-1:0] got_r;
-  logic       [DEPTH-1:0]             done_r;
-  logic       [DEPTH-1:0]             sent_done_r;
-  logic       [DEPTH-1:0]             replay_r;
-  logic       [DEPTH-1:0]             replay_sent_r;
+  typedef logic [FOOTPRINT_SLICES*FOOTPRINT_SLICE_W-1:0] footprint_bits_t;
 
   // Pointers
-  lq_id_t                             head;
-  lq_id_t                             tail;
-  lsq_count_t                         free_count;
-  lq_id_t                             flush_tail;
+  lq_id_t                 head;
+  lq_id_t                 tail;
+  lsq_count_t             free_count;
+  lq_id_t                 flush_tail;
 
-  logic       [DEPTH-1:0]             live;
-  logic       [DEPTH-1:0]             allocate;
-  lq_id_t     [DEPTH-1:0]             id;
+  logic       [DEPTH-1:0] live;
+  logic       [DEPTH-1:0] allocate;
+  lq_id_t     [DEPTH-1:0] id;
 
   // Drop every uncommitted load on a flush
   assign flush_tail = lsq_advance(head, i_commit_count, DEPTH);
@@ -148,6 +113,182 @@ module fl_lq
   assign o_tail = tail;
   assign o_free = free_count;
 
+  // Picked entries
+  logic retry_valid;
+  index_t retry_index;
+  logic resend_valid;
+  index_t resend_index;
+  logic resend_half;
+  logic [NUM_CLUSTERS-1:0] pick_valid;
+  index_t [NUM_CLUSTERS-1:0] pick_index;
+  logic replay_valid;
+  index_t replay_index;
+
+  // Fields written at dispatch
+  logic [DEPTH-1:0] lr_written;
+  logic [DEPTH-1:0] lr;
+  cluster_t [DEPTH-1:0] subset;
+  logic [DEPTH-1:0] head_match;
+  lq_fields_t retry_fields;
+  mem_size_e resend_size;
+  rob_id_t replay_rob_id;
+  rob_id_t [NUM_CLUSTERS-1:0] pick_rob_id;
+  logic [NUM_CLUSTERS-1:0] pick_rd_valid;
+  preg_t [NUM_CLUSTERS-1:0] pick_prd;
+  mem_size_e [NUM_CLUSTERS-1:0] pick_size;
+  logic [NUM_CLUSTERS-1:0] pick_unsigned;
+
+  fl_lq_fields #(
+      .DEPTH(DEPTH)
+  ) u_fields (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .i_dispatch_valid     (i_dispatch_valid),
+      .i_dispatch_slot_valid(i_dispatch_slot_valid),
+      .i_dispatch_uop       (i_dispatch_uop),
+      .o_lr_written         (lr_written),
+      .o_lr                 (lr),
+      .o_subset             (subset),
+      .i_rob_head           (i_rob_head),
+      .o_head_match         (head_match),
+      .i_retry_index        (retry_index),
+      .o_retry              (retry_fields),
+      .i_resend_index       (resend_index),
+      .o_resend_size        (resend_size),
+      .i_replay_index       (replay_index),
+      .o_replay_rob_id      (replay_rob_id),
+      .i_pick_index         (pick_index),
+      .o_pick_rob_id        (pick_rob_id),
+      .o_pick_rd_valid      (pick_rd_valid),
+      .o_pick_prd           (pick_prd),
+      .o_pick_size          (pick_size),
+      .o_pick_unsigned      (pick_unsigned)
+  );
+
+  // Address fields written by the pipes
+  logic [PIPES-1:0] update_valid;
+  logic [PIPES-1:0] forward_valid;
+  logic [PIPES-1:0][IDX_W-1:0] update_index;
+  footprint_bits_t [PIPES-1:0] update_footprint;
+  xlen_t [PIPES-1:0] update_vaddr;
+  lanes_t [PIPES-1:0] update_forward;
+
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      update_valid[p] = i_update[p].valid;
+      forward_valid[p] = i_update[p].valid && (i_update[p].pass == PASS_DONE);
+      update_index[p] = i_update[p].index;
+      update_footprint[p] = footprint_bits_t'(i_update[p].footprint);
+      update_vaddr[p] = i_update[p].vaddr;
+      update_forward[p] = i_update[p].forward_lanes;
+    end
+  end
+
+  footprint_bits_t [DEPTH-1:0] footprint_entry;
+  footprint_bits_t retry_footprint_bits;
+  footprint_bits_t resend_footprint_bits;
+
+  for (genvar f = 0; f < FOOTPRINT_SLICES; f++) begin : g_footprint
+    localparam int LOW = f * FOOTPRINT_SLICE_W;
+
+    logic [PIPES-1:0][FOOTPRINT_SLICE_W-1:0] slice_write;
+    logic [DEPTH-1:0][FOOTPRINT_SLICE_W-1:0] slice_entry;
+    logic [1:0][FOOTPRINT_SLICE_W-1:0] slice_read;
+
+    always_comb begin
+      for (int p = 0; p < PIPES; p++) begin
+        slice_write[p] = update_footprint[p][LOW+:FOOTPRINT_SLICE_W];
+      end
+    end
+
+    fl_lq_address #(
+        .DEPTH(DEPTH),
+        .WIDTH(FOOTPRINT_SLICE_W),
+        .READS(2)
+    ) u_footprint (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .i_write_valid(update_valid),
+        .i_write_index(update_index),
+        .i_write_data (slice_write),
+        .o_entry      (slice_entry),
+        .i_read_index ({resend_index, retry_index}),
+        .o_read_data  (slice_read)
+    );
+
+    always_comb begin
+      for (int e = 0; e < DEPTH; e++) begin
+        footprint_entry[e][LOW+:FOOTPRINT_SLICE_W] = slice_entry[e];
+      end
+    end
+
+    assign retry_footprint_bits[LOW+:FOOTPRINT_SLICE_W]  = slice_read[0];
+    assign resend_footprint_bits[LOW+:FOOTPRINT_SLICE_W] = slice_read[1];
+  end
+
+  logic [VADDR_READS-1:0][IDX_W-1:0] vaddr_read_index;
+  xlen_t [VADDR_READS-1:0] vaddr_read;
+
+  always_comb begin
+    vaddr_read_index[VADDR_RETRY]  = retry_index;
+    vaddr_read_index[VADDR_RESEND] = resend_index;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      vaddr_read_index[VADDR_PICK+c] = pick_index[c];
+    end
+  end
+
+  for (genvar v = 0; v < VADDR_SLICES; v++) begin : g_vaddr
+    localparam int LOW = v * VADDR_SLICE_W;
+
+    logic [PIPES-1:0][VADDR_SLICE_W-1:0] slice_write;
+    logic [VADDR_READS-1:0][VADDR_SLICE_W-1:0] slice_read;
+
+    always_comb begin
+      for (int p = 0; p < PIPES; p++) begin
+        slice_write[p] = update_vaddr[p][LOW+:VADDR_SLICE_W];
+      end
+    end
+
+    fl_lq_address #(
+        .DEPTH(DEPTH),
+        .WIDTH(VADDR_SLICE_W),
+        .READS(VADDR_READS)
+    ) u_vaddr (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .i_write_valid(update_valid),
+        .i_write_index(update_index),
+        .i_write_data (slice_write),
+        .o_entry      (),
+        .i_read_index (vaddr_read_index),
+        .o_read_data  (slice_read)
+    );
+
+    always_comb begin
+      for (int r = 0; r < VADDR_READS; r++) begin
+        vaddr_read[r][LOW+:VADDR_SLICE_W] = slice_read[r];
+      end
+    end
+  end
+
+  // Keep the forwarded lanes of a finished pass only
+  lanes_t resend_forward;
+
+  fl_lq_address #(
+      .DEPTH(DEPTH),
+      .WIDTH(DC_BYTES),
+      .READS(1)
+  ) u_forward (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_write_valid(forward_valid),
+      .i_write_index(update_index),
+      .i_write_data (update_forward),
+      .o_entry      (),
+      .i_read_index (resend_index),
+      .o_read_data  (resend_forward)
+  );
+
   // Order checks
   // Each check marks only the oldest younger load that overlaps it, because the replay flush
   // discards every younger entry anyway. Store checks also see the loads in the search
@@ -155,10 +296,9 @@ module fl_lq
   order_check_t [PIPES-1:0] store_check;
   order_check_t [DC_LANES-1:0] load_check;
   order_key_t [DEPTH-1:0] entry_key;
-  logic [PIPES-1:0] update_valid;
-  logic [PIPES-1:0][IDX_W-1:0] update_index;
   order_key_t [PIPES-1:0] update_key;
   logic [DEPTH-1:0] open;
+  logic [DEPTH-1:0] passed;
   logic [DEPTH-1:0] store_ready;
   logic [DEPTH-1:0] load_ready;
   logic [PIPES-1:0][DEPTH-1:0] store_mark;
@@ -185,17 +325,15 @@ module fl_lq
   // Build the compare keys
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      entry_key[e] = order_key(footprint_r[e]);
+      entry_key[e] = order_key(footprint_t'(footprint_entry[e][FOOTPRINT_W-1:0]));
     end
-    open = live & ~lr_r;
-    store_ready = passed_r;
-    load_ready = passed_r & ~accepted_now_r;
+    open = live & ~lr;
+    store_ready = passed;
+    load_ready = passed & ~accepted_now_r;
     for (int p = 0; p < PIPES; p++) begin
       store_check[p].valid = i_store_check[p].valid;
       store_check[p].bound = i_store_check[p].bound;
       store_check[p].key = order_key(i_store_check[p].footprint);
-      update_valid[p] = i_update[p].valid;
-      update_index[p] = i_update[p].index;
       update_key[p] = order_key(i_update[p].footprint);
     end
     for (int l = 0; l < DC_LANES; l++) begin
@@ -254,143 +392,6 @@ module fl_lq
     end
   end
 
-
-  // Pick the oldest rejected request to send again
-  always_comb begin
-    logic [DEPTH-1:0] unsent;
-    logic found;
-    index_t pick;
-    logic half;
-    for (int e = 0; e < DEPTH; e++) begin
-      unsent[e] = live[e] && passed_r[e] && (!fault_r[e] || fault_second_r[e]) &&
-          (|(need_r[e] & ~sent_r[e]));
-    end
-    found = first_from(unsent, head.index, pick);
-    half = !(need_r[pick][0] && !sent_r[pick][0]);
-
-    o_resend = '0;
-    o_resend.valid = found;
-    o_resend.id = id[pick];
-    o_resend.half = half;
-    o_resend.req.op = DC_LOAD;
-    o_resend.req.paddr = {footprint_r[pick].dword[half], half ? 3'b000 : vaddr_r[pick][2:0]};
-    o_resend.req.size = size_r[pick];
-    o_resend.req.mask = footprint_r[pick].lanes[half];
-    o_resend.req.amo = AMO_SWAP;
-    o_resend_fill = footprint_r[pick].lanes[half] & ~forward_r[pick];
-  end
-
-  // Pick a load to search again
-  index_t retry_index;
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    retry_index = '0;
-    for (int e = DEPTH - 1; e >= 0; e--) begin
-      if (live[e] && retry_r[e]) begin
-        found = 1'b1;
-        retry_index = index_t'(e);
-      end
-    end
-    o_retry = '0;
-    o_retry.valid = found;
-    o_retry.from_queue = 1'b1;
-    o_retry.cls = lr_r[retry_index] ? UC_LR : UC_LOAD;
-    o_retry.op = lr_r[retry_index] ? OP_LR : OP_LOAD;
-    o_retry.size = size_r[retry_index];
-    o_retry.is_unsigned = unsigned_r[retry_index];
-    o_retry.vaddr = vaddr_r[retry_index];
-    o_retry.rd_valid = rd_valid_r[retry_index];
-    o_retry.prd = prd_r[retry_index];
-    o_retry.rob_id = rob_id_r[retry_index];
-    o_retry.lq_id = id[retry_index];
-    o_retry.sq_id = bound_r[retry_index];
-    o_retry.footprint = footprint_r[retry_index];
-  end
-
-  // Pick a finished load for each cluster
-  logic [DEPTH-1:0] finished;
-  index_t [NUM_CLUSTERS-1:0] pick_index;
-
-  // Hold a fault of the second part until the first part has answered, because an error on
-  // the first part takes precedence for tval. The first part is still resent meanwhile.
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      finished[e] = live[e] && !done_r[e] &&
-          ((fault_r[e] && !(fault_second_r[e] && need_r[e][0] && !got_r[e][0])) ||
-           (passed_r[e] && ((need_r[e] & ~got_r[e]) == '0)));
-    end
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      logic found;
-      found = 1'b0;
-      pick_index[c] = '0;
-      for (int e = DEPTH - 1; e >= 0; e--) begin
-        if (finished[e] && (prd_r[e].subset == cluster_t'(c))) begin
-          found = 1'b1;
-          pick_index[c] = index_t'(e);
-        end
-      end
-      o_pick[c] = '0;
-      o_pick[c].valid = found && !i_pick_block[c];
-      o_pick[c].id = id[pick_index[c]];
-      o_pick[c].rob_id = rob_id_r[pick_index[c]];
-      o_pick[c].rd_valid = rd_valid_r[pick_index[c]];
-      o_pick[c].prd = prd_r[pick_index[c]];
-      o_pick[c].size = size_r[pick_index[c]];
-      o_pick[c].is_unsigned = unsigned_r[pick_index[c]];
-      o_pick[c].fault = fault_r[pick_index[c]];
-      o_pick[c].fault_second = fault_second_r[pick_index[c]];
-      o_pick[c].cause = cause_r[pick_index[c]];
-      o_pick[c].vaddr = vaddr_r[pick_index[c]];
-      o_sent_replay[c] = replay_r[i_sent_index[c]] || mark[i_sent_index[c]];
-    end
-  end
-
-  // Pick a replay mark to send on its own
-  // Send the oldest waiting mark first. A store's completion can take another port in the
-  // cycle its mark waits here, and only a mark at or before its victim stops that load from
-  // committing with the early value.
-  index_t replay_index;
-  always_comb begin
-    logic [DEPTH-1:0] waiting;
-    logic found;
-    for (int e = 0; e < DEPTH; e++) begin
-      waiting[e] = live[e] && sent_done_r[e] && replay_r[e] && !replay_sent_r[e];
-    end
-
-    // Take the first mark at or after the head
-    found = first_from(waiting, head.index, replay_index);
-    o_replay = '0;
-    o_replay.valid = found;
-    o_replay.rob_id = rob_id_r[replay_index];
-    o_replay.replay = 1'b1;
-  end
-
-  // Write the entry fields
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < RENAME_WIDTH; s++) begin
-      if (i_dispatch_valid && i_dispatch_slot_valid[s] &&
-          (i_dispatch_uop[s].cls inside {UC_LOAD, UC_LR})) begin
-        rob_id_r[i_dispatch_uop[s].lq_id.index] <= i_dispatch_uop[s].rob_id;
-        rd_valid_r[i_dispatch_uop[s].lq_id.index] <= i_dispatch_uop[s].rd_valid;
-        prd_r[i_dispatch_uop[s].lq_id.index] <= i_dispatch_uop[s].prd;
-        size_r[i_dispatch_uop[s].lq_id.index] <= i_dispatch_uop[s].mem_size;
-        unsigned_r[i_dispatch_uop[s].lq_id.index] <= i_dispatch_uop[s].mem_unsigned;
-        lr_r[i_dispatch_uop[s].lq_id.index] <= i_dispatch_uop[s].cls == UC_LR;
-        bound_r[i_dispatch_uop[s].lq_id.index] <= i_dispatch_uop[s].sq_id;
-      end
-    end
-    for (int p = 0; p < PIPES; p++) begin
-      if (i_update[p].valid) begin
-        vaddr_r[i_update[p].index] <= i_update[p].vaddr;
-        footprint_r[i_update[p].index] <= i_update[p].footprint;
-        if (i_update[p].pass == PASS_DONE) begin
-          forward_r[i_update[p].index] <= i_update[p].forward_lanes;
-        end
-      end
-    end
-  end
-
   // Place the data writes
   // A response writes its cache bytes and the bytes that its load forwarded, on the port of
   // its lane. A fully forwarded load takes a port that no response uses, and searches again
@@ -439,159 +440,183 @@ module fl_lq
     end
   end
 
-  fl_lq_data #(
-      .DEPTH(DEPTH)
-  ) u_data (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .i_write_valid(write_valid),
-      .i_write_index(write_index),
-      .i_write_lanes(write_lanes),
-      .i_write_data (write_data),
-      .i_read_index (i_read_index),
-      .o_read_data  (o_read_data)
-  );
+  // Split the data bytes over slices with the same ports
+  for (genvar d = 0; d < DATA_SLICES; d++) begin : g_data
+    localparam int LOW = d * DATA_SLICE_BYTES;
 
-  // Step the entry state
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < DEPTH; e++) begin
-      if (i_store_event && wait_store_r[e]) begin
-        wait_store_r[e] <= 1'b0;
-        retry_r[e] <= 1'b1;
-      end
-      if ((!i_hold_active || (rob_id_r[e] == i_rob_head)) && hold_r[e]) begin
-        hold_r[e]  <= 1'b0;
-        retry_r[e] <= 1'b1;
-      end
-      if (mark[e]) begin
-        replay_r[e] <= 1'b1;
-      end
-    end
-    for (int s = 0; s < RENAME_WIDTH; s++) begin
-      if (i_dispatch_valid && i_dispatch_slot_valid[s] && (i_dispatch_uop[s].cls == UC_LR)) begin
-        done_r[i_dispatch_uop[s].lq_id.index] <= 1'b1;
-        sent_done_r[i_dispatch_uop[s].lq_id.index] <= 1'b1;
-      end
-    end
-    if (i_retry_taken) begin
-      retry_r[retry_index] <= 1'b0;
-    end
-    for (int p = 0; p < PIPES; p++) begin
-      if (i_update[p].valid) begin
-        unique case (i_update[p].pass)
-          PASS_RETRY: retry_r[i_update[p].index] <= 1'b1;
-          PASS_WAIT_STORE: begin
-            wait_store_r[i_update[p].index] <= !i_store_event;
-            retry_r[i_update[p].index] <= i_store_event;
-          end
-          PASS_HOLD: begin
-            hold_r[i_update[p].index] <= i_hold_active &&
-                (rob_id_r[i_update[p].index] != i_rob_head);
-            retry_r[i_update[p].index] <= !i_hold_active ||
-                (rob_id_r[i_update[p].index] == i_rob_head);
-          end
-          PASS_FAULT: begin
-            fault_r[i_update[p].index] <= !lr_r[i_update[p].index];
-            cause_r[i_update[p].index] <= i_update[p].cause;
-          end
-          default: begin
-            if (update_lost[p]) begin
-              retry_r[i_update[p].index] <= 1'b1;
-            end else begin
-              passed_r[i_update[p].index] <= !lr_r[i_update[p].index];
-              need_r[i_update[p].index]   <= i_update[p].need;
-            end
-          end
-        endcase
-      end
-    end
-    for (int l = 0; l < DC_LANES; l++) begin
-      if (i_accepted[l].valid) begin
-        sent_r[i_accepted[l].id.index][i_accepted[l].half] <= 1'b1;
-      end
-      if (i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic) begin
-        got_r[i_resp[l].index][i_resp[l].half] <= 1'b1;
-        if (i_resp[l].error) begin
-          fault_r[i_resp[l].index] <= 1'b1;
-          cause_r[i_resp[l].index] <= CAUSE_LOAD_ACCESS;
-          if (i_resp[l].half && !fault_r[i_resp[l].index]) begin
-            fault_second_r[i_resp[l].index] <= 1'b1;
-          end
-        end
+    logic [DC_LANES-1:0][DATA_SLICE_BYTES-1:0] slice_lanes;
+    logic [DC_LANES-1:0][DATA_SLICE_BYTES-1:0][7:0] slice_write;
+    logic [NUM_CLUSTERS-1:0][DATA_SLICE_BYTES-1:0][7:0] slice_read;
+
+    always_comb begin
+      for (int l = 0; l < DC_LANES; l++) begin
+        slice_lanes[l] = write_lanes[l][LOW+:DATA_SLICE_BYTES];
+        slice_write[l] = write_data[l][LOW+:DATA_SLICE_BYTES];
       end
     end
 
-    // Let an error on the first part win over one on the second
-    for (int l = 0; l < DC_LANES; l++) begin
-      if (i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic && i_resp[l].error &&
-          !i_resp[l].half) begin
-        fault_second_r[i_resp[l].index] <= 1'b0;
-      end
-    end
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (o_pick[c].valid) begin
-        done_r[pick_index[c]] <= 1'b1;
-      end
-      if (i_sent_valid[c]) begin
-        sent_done_r[i_sent_index[c]]   <= 1'b1;
-        replay_sent_r[i_sent_index[c]] <= o_sent_replay[c];
-      end
-    end
-    if (i_replay_taken) begin
-      replay_sent_r[replay_index] <= 1'b1;
-    end
+    fl_lq_data #(
+        .DEPTH(DEPTH),
+        .BYTES(DATA_SLICE_BYTES)
+    ) u_data (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .i_write_valid(write_valid),
+        .i_write_index(write_index),
+        .i_write_lanes(slice_lanes),
+        .i_write_data (slice_write),
+        .i_read_index (i_read_index),
+        .o_read_data  (slice_read)
+    );
 
-    // Clear new entries last, over any stale update of the entry they replace
-    for (int e = 0; e < DEPTH; e++) begin
-      if (allocate[e]) begin
-        retry_r[e] <= 1'b0;
-        wait_store_r[e] <= 1'b0;
-        hold_r[e] <= 1'b0;
-        passed_r[e] <= 1'b0;
-        fault_r[e] <= 1'b0;
-        fault_second_r[e] <= 1'b0;
-        need_r[e] <= '0;
-        sent_r[e] <= '0;
-        got_r[e] <= '0;
-        done_r[e] <= 1'b0;
-        sent_done_r[e] <= 1'b0;
-        replay_r[e] <= 1'b0;
-        replay_sent_r[e] <= 1'b0;
+    always_comb begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        o_read_data[c][LOW+:DATA_SLICE_BYTES] = slice_read[c];
       end
-    end
-    if (!rst_n) begin
-      retry_r <= '0;
-      wait_store_r <= '0;
-      hold_r <= '0;
-      passed_r <= '0;
-      fault_r <= '0;
-      fault_second_r <= '0;
-      need_r <= '0;
-      sent_r <= '0;
-      got_r <= '0;
-      done_r <= '0;
-      sent_done_r <= '0;
-      replay_r <= '0;
-      replay_sent_r <= '0;
     end
   end
 
-  // Check the handshakes
-  assert property (@(posedge clk) disable iff (!rst_n) i_retry_taken |-> o_retry.valid)
-  else $error("lq: retry taken with none offered");
-  assert property (@(posedge clk) disable iff (!rst_n) i_replay_taken |-> o_replay.valid)
-  else $error("lq: replay mark taken with none offered");
-  for (genvar l = 0; l < DC_LANES; l++) begin : g_resp_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-        i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic |->
-        live[i_resp[l].index] && sent_r[i_resp[l].index][i_resp[l].half] &&
-        !got_r[i_resp[l].index][i_resp[l].half])
-    else
-      $error(
-          "lq: response for entry %0d half %0d that is not outstanding",
-          i_resp[l].index,
-          i_resp[l].half
-      );
+  // Entry status and the picks
+  logic [DEPTH-1:0] fault;
+  logic [DEPTH-1:0] fault_second;
+  logic [DEPTH-1:0][HALVES-1:0] need;
+  logic [DEPTH-1:0][HALVES-1:0] sent;
+  logic [DEPTH-1:0][HALVES-1:0] got;
+  logic [DEPTH-1:0] done;
+  cause_t [NUM_CLUSTERS-1:0] pick_cause;
+
+  fl_lq_status #(
+      .DEPTH(DEPTH)
+  ) u_status (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_head_index  (head.index),
+      .i_live        (live),
+      .i_allocate    (allocate),
+      .i_lr_written  (lr_written),
+      .i_lr          (lr),
+      .i_head_match  (head_match),
+      .i_update      (i_update),
+      .i_update_lost (update_lost),
+      .i_accepted    (i_accepted),
+      .i_resp        (i_resp),
+      .i_mark        (mark),
+      .o_retry_valid (retry_valid),
+      .o_retry_index (retry_index),
+      .i_retry_taken (i_retry_taken),
+      .i_store_event (i_store_event),
+      .i_hold_active (i_hold_active),
+      .i_pick_valid  (pick_valid),
+      .i_pick_index  (pick_index),
+      .o_pick_cause  (pick_cause),
+      .i_sent_valid  (i_sent_valid),
+      .i_sent_index  (i_sent_index),
+      .o_sent_replay (o_sent_replay),
+      .o_replay_valid(replay_valid),
+      .o_replay_index(replay_index),
+      .i_replay_taken(i_replay_taken),
+      .o_passed      (passed),
+      .o_fault       (fault),
+      .o_fault_second(fault_second),
+      .o_need        (need),
+      .o_sent        (sent),
+      .o_got         (got),
+      .o_done        (done)
+  );
+
+  fl_lq_pick #(
+      .DEPTH(DEPTH)
+  ) u_pick (
+      .i_head_index  (head.index),
+      .i_live        (live),
+      .i_subset      (subset),
+      .i_passed      (passed),
+      .i_fault       (fault),
+      .i_fault_second(fault_second),
+      .i_need        (need),
+      .i_sent        (sent),
+      .i_got         (got),
+      .i_done        (done),
+      .o_resend_valid(resend_valid),
+      .o_resend_index(resend_index),
+      .o_resend_half (resend_half),
+      .i_pick_block  (i_pick_block),
+      .o_pick_valid  (pick_valid),
+      .o_pick_index  (pick_index)
+  );
+
+  // Send a rejected request again
+  footprint_t resend_footprint;
+
+  always_comb begin
+    resend_footprint = footprint_t'(resend_footprint_bits[FOOTPRINT_W-1:0]);
+    o_resend = '0;
+    o_resend.valid = resend_valid;
+    o_resend.id = entry_id(resend_index, head);
+    o_resend.half = resend_half;
+    o_resend.req.op = DC_LOAD;
+    o_resend.req.paddr = {
+      resend_footprint.dword[resend_half],
+      resend_half ? 3'b000 : vaddr_read[VADDR_RESEND][2:0]
+    };
+    o_resend.req.size = resend_size;
+    o_resend.req.mask = resend_footprint.lanes[resend_half];
+    o_resend.req.amo = AMO_SWAP;
+    o_resend_fill = resend_footprint.lanes[resend_half] & ~resend_forward;
+  end
+
+  // Search a load again
+  always_comb begin
+    o_retry = '0;
+    o_retry.valid = retry_valid;
+    o_retry.from_queue = 1'b1;
+    o_retry.cls = retry_fields.lr ? UC_LR : UC_LOAD;
+    o_retry.op = retry_fields.lr ? OP_LR : OP_LOAD;
+    o_retry.size = retry_fields.size;
+    o_retry.is_unsigned = retry_fields.is_unsigned;
+    o_retry.vaddr = vaddr_read[VADDR_RETRY];
+    o_retry.rd_valid = retry_fields.rd_valid;
+    o_retry.prd = retry_fields.prd;
+    o_retry.rob_id = retry_fields.rob_id;
+    o_retry.lq_id = entry_id(retry_index, head);
+    o_retry.sq_id = retry_fields.bound;
+    o_retry.footprint = footprint_t'(retry_footprint_bits[FOOTPRINT_W-1:0]);
+  end
+
+  // Give each cluster its finished load
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      o_pick[c] = '0;
+      o_pick[c].valid = pick_valid[c];
+      o_pick[c].id = entry_id(pick_index[c], head);
+      o_pick[c].rob_id = pick_rob_id[c];
+      o_pick[c].rd_valid = pick_rd_valid[c];
+      o_pick[c].prd = pick_prd[c];
+      o_pick[c].size = pick_size[c];
+      o_pick[c].is_unsigned = pick_unsigned[c];
+      o_pick[c].fault = fault[pick_index[c]];
+      o_pick[c].fault_second = fault_second[pick_index[c]];
+      o_pick[c].cause = pick_cause[c];
+      o_pick[c].vaddr = vaddr_read[VADDR_PICK+c];
+    end
+  end
+
+  // Send a replay mark on its own
+  always_comb begin
+    o_replay = '0;
+    o_replay.valid = replay_valid;
+    o_replay.rob_id = replay_rob_id;
+    o_replay.replay = 1'b1;
+  end
+
+  // Check that every pick is a live entry
+  assert property (@(posedge clk) disable iff (!rst_n) o_resend.valid |-> live[resend_index])
+  else $error("lq: resend of entry %0d outside the queue", resend_index);
+  assert property (@(posedge clk) disable iff (!rst_n) o_retry.valid |-> live[retry_index])
+  else $error("lq: retry of entry %0d outside the queue", retry_index);
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_pick_check
+    assert property (@(posedge clk) disable iff (!rst_n) o_pick[c].valid |-> live[pick_index[c]])
+    else $error("lq: cluster %0d picked entry %0d outside the queue", c, pick_index[c]);
   end
 
 endmodule

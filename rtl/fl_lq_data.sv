@@ -1,32 +1,34 @@
-// Load queue data
+// Load queue data slice
 
 module fl_lq_data
   import fl_pkg::*;
   import fl_lsu_pkg::*;
 #(
-    parameter int DEPTH = LQ_DEPTH_DEFAULT
+    parameter  int DEPTH = LQ_DEPTH_DEFAULT,
+    parameter  int BYTES = DC_BYTES,
+    localparam int IDX_W = LSQ_IDX_W
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Merged cache responses and fully forwarded loads
-    input logic       [DC_LANES-1:0]                i_write_valid,
-    input logic       [DC_LANES-1:0][LSQ_IDX_W-1:0] i_write_index,
-    input lanes_t     [DC_LANES-1:0]                i_write_lanes,
-    input lane_data_t [DC_LANES-1:0]                i_write_data,
+    // Merged cache responses and fully forwarded loads, one port per lane
+    input logic [DC_LANES-1:0]                      i_write_valid,
+    input logic [DC_LANES-1:0][IDX_W-1:0]           i_write_index,
+    input logic [DC_LANES-1:0][BYTES-1:0]           i_write_lanes,
+    input logic [DC_LANES-1:0][BYTES-1:0][     7:0] i_write_data,
 
     // Values read for the load ports
-    input  logic       [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] i_read_index,
-    output lane_data_t [NUM_CLUSTERS-1:0]                o_read_data
+    input  logic [NUM_CLUSTERS-1:0][IDX_W-1:0]           i_read_index,
+    output logic [NUM_CLUSTERS-1:0][BYTES-1:0][     7:0] o_read_data
 );
 
-  lane_data_t [DEPTH-1:0] data_r;
+  logic [DEPTH-1:0][BYTES-1:0][7:0] data_r;
 
   // Write the bytes of each port
   always_ff @(posedge clk) begin
     for (int w = 0; w < DC_LANES; w++) begin
       if (i_write_valid[w]) begin
-        for (int b = 0; b < DC_BYTES; b++) begin
+        for (int b = 0; b < BYTES; b++) begin
           if (i_write_lanes[w][b]) begin
             data_r[i_write_index[w]][b] <= i_write_data[w][b];
           end

@@ -65,6 +65,17 @@ package fl_lsu_pkg;
     logic [HALVES-1:0] need;
   } lq_update_t;
 
+  // Load queue fields written at dispatch
+  typedef struct packed {
+    rob_id_t rob_id;
+    logic rd_valid;
+    preg_t prd;
+    mem_size_e size;
+    logic is_unsigned;
+    logic lr;
+    sq_id_t bound;
+  } lq_fields_t;
+
   // Load or LR request taken by the cache
   typedef struct packed {
     logic valid;
@@ -237,6 +248,31 @@ package fl_lsu_pkg;
       SIZE_W:  return is_unsigned ? {32'd0, value[31:0]} : {{32{value[31]}}, value[31:0]};
       default: return value;
     endcase
+  endfunction
+
+  // Find the first request at or after start, else the first from index 0. A queue shorter
+  // than the index range leaves its upper requests clear.
+  function automatic logic first_from(input logic [2**LSQ_IDX_W-1:0] request,
+                                      input logic [LSQ_IDX_W-1:0] start,
+                                      output logic [LSQ_IDX_W-1:0] first);
+    logic found;
+    found = 1'b0;
+    first = '0;
+    for (int e = 2 ** LSQ_IDX_W - 1; e >= 0; e--) begin
+      if (request[e] && (LSQ_IDX_W'(e) >= start)) begin
+        found = 1'b1;
+        first = LSQ_IDX_W'(e);
+      end
+    end
+    if (!found) begin
+      for (int e = 2 ** LSQ_IDX_W - 1; e >= 0; e--) begin
+        if (request[e]) begin
+          found = 1'b1;
+          first = LSQ_IDX_W'(e);
+        end
+      end
+    end
+    return found;
   endfunction
 
   // An entry lies before a bound that is at most one lap ahead of it

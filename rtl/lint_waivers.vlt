@@ -41,6 +41,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu.sv" -match "*'atomic_resp'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lq_order.sv" -match "*'i_head'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'footprint'*"
 
+// The LQ reads its virtual addresses and forwarded lanes by index only, so those slices leave
+// their whole-array output open, and a resent request needs no translation state
+lint_off -rule PINCONNECTEMPTY -file "*/fl_lq.sv" -match "*'o_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lq.sv" -match "*'resend_footprint'*"
+
 // The footprint helpers read the page offset of the address and the doublewords and lanes of a
 // footprint, not its translation state
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'vaddr'*"

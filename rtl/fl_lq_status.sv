@@ -1,0 +1,266 @@
+// Load queue entry status
+
+module fl_lq_status
+  import fl_pkg::*;
+  import fl_lsu_pkg::*;
+#(
+    parameter  int DEPTH = LQ_DEPTH_DEFAULT,
+    localparam int IDX_W = LSQ_IDX_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Entry classes from the ring and the fields
+    input logic [IDX_W-1:0] i_head_index,
+    input logic [DEPTH-1:0] i_live,
+    input logic [DEPTH-1:0] i_allocate,
+    input logic [DEPTH-1:0] i_lr_written,
+    input logic [DEPTH-1:0] i_lr,
+    input logic [DEPTH-1:0] i_head_match,
+
+    // Pipe passes, and the passes that lost their forwarded bytes
+    input lq_update_t [PIPES-1:0] i_update,
+    input logic       [PIPES-1:0] i_update_lost,
+
+    // Requests taken and responses
+    input accept_t     [DC_LANES-1:0] i_accepted,
+    input owned_resp_t [DC_LANES-1:0] i_resp,
+
+    // Ordering marks
+    input logic [DEPTH-1:0] i_mark,
+
+    // Searches started again
+    output logic             o_retry_valid,
+    output logic [IDX_W-1:0] o_retry_index,
+    input  logic             i_retry_taken,
+    input  logic             i_store_event,
+    input  logic             i_hold_active,
+
+    // Loads picked for the load ports
+    input  logic   [NUM_CLUSTERS-1:0]            i_pick_valid,
+    input  logic   [NUM_CLUSTERS-1:0][IDX_W-1:0] i_pick_index,
+    output cause_t [NUM_CLUSTERS-1:0]            o_pick_cause,
+
+    // Completions sent, and marks sent on their own
+    input  logic [NUM_CLUSTERS-1:0]            i_sent_valid,
+    input  logic [NUM_CLUSTERS-1:0][IDX_W-1:0] i_sent_index,
+    output logic [NUM_CLUSTERS-1:0]            o_sent_replay,
+    output logic                               o_replay_valid,
+    output logic [       IDX_W-1:0]            o_replay_index,
+    input  logic                               i_replay_taken,
+
+    // Status of every entry
+    output logic [DEPTH-1:0]             o_passed,
+    output logic [DEPTH-1:0]             o_fault,
+    output logic [DEPTH-1:0]             o_fault_second,
+    output logic [DEPTH-1:0][HALVES-1:0] o_need,
+    output logic [DEPTH-1:0][HALVES-1:0] o_sent,
+    output logic [DEPTH-1:0][HALVES-1:0] o_got,
+    output logic [DEPTH-1:0]             o_done
+);
+
+  typedef logic [IDX_W-1:0] index_t;
+
+  logic   [DEPTH-1:0]             retry_r;
+  logic   [DEPTH-1:0]             wait_store_r;
+  logic   [DEPTH-1:0]             hold_r;
+  logic   [DEPTH-1:0]             passed_r;
+  logic   [DEPTH-1:0]             fault_r;
+  logic   [DEPTH-1:0]             fault_second_r;
+  cause_t [DEPTH-1:0]             cause_r;
+  logic   [DEPTH-1:0][HALVES-1:0] need_r;
+  logic   [DEPTH-1:0][HALVES-1:0] sent_r;
+  logic   [DEPTH-1:0][HALVES-1:0] got_r;
+  logic   [DEPTH-1:0]             done_r;
+  logic   [DEPTH-1:0]             sent_done_r;
+  logic   [DEPTH-1:0]             replay_r;
+  logic   [DEPTH-1:0]             replay_sent_r;
+
+  assign o_passed = passed_r;
+  assign o_fault = fault_r;
+  assign o_fault_second = fault_second_r;
+  assign o_need = need_r;
+  assign o_sent = sent_r;
+  assign o_got = got_r;
+  assign o_done = done_r;
+
+  // Pick a load to search again
+  index_t retry_index;
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    retry_index = '0;
+    for (int e = DEPTH - 1; e >= 0; e--) begin
+      if (i_live[e] && retry_r[e]) begin
+        found = 1'b1;
+        retry_index = index_t'(e);
+      end
+    end
+    o_retry_valid = found;
+    o_retry_index = retry_index;
+  end
+
+  // Pick a replay mark to send on its own
+  // Send the oldest waiting mark first. A store's completion can take another port in the
+  // cycle its mark waits here, and only a mark at or before its victim stops that load from
+  // committing with the early value.
+  index_t replay_index;
+  always_comb begin
+    logic [2**IDX_W-1:0] waiting;
+    waiting = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      waiting[e] = i_live[e] && sent_done_r[e] && replay_r[e] && !replay_sent_r[e];
+    end
+
+    // Take the first mark at or after the head
+    o_replay_valid = first_from(waiting, i_head_index, replay_index);
+    o_replay_index = replay_index;
+  end
+
+  // Read the picked and sent entries
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      o_pick_cause[c]  = cause_r[i_pick_index[c]];
+      o_sent_replay[c] = replay_r[i_sent_index[c]] || i_mark[i_sent_index[c]];
+    end
+  end
+
+  // Step the entry state
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (i_store_event && wait_store_r[e]) begin
+        wait_store_r[e] <= 1'b0;
+        retry_r[e] <= 1'b1;
+      end
+      if ((!i_hold_active || i_head_match[e]) && hold_r[e]) begin
+        hold_r[e]  <= 1'b0;
+        retry_r[e] <= 1'b1;
+      end
+      if (i_mark[e]) begin
+        replay_r[e] <= 1'b1;
+      end
+      if (i_lr_written[e]) begin
+        done_r[e] <= 1'b1;
+        sent_done_r[e] <= 1'b1;
+      end
+    end
+    if (i_retry_taken) begin
+      retry_r[retry_index] <= 1'b0;
+    end
+    for (int p = 0; p < PIPES; p++) begin
+      if (i_update[p].valid) begin
+        unique case (i_update[p].pass)
+          PASS_RETRY: retry_r[i_update[p].index] <= 1'b1;
+          PASS_WAIT_STORE: begin
+            wait_store_r[i_update[p].index] <= !i_store_event;
+            retry_r[i_update[p].index] <= i_store_event;
+          end
+          PASS_HOLD: begin
+            hold_r[i_update[p].index] <= i_hold_active && !i_head_match[i_update[p].index];
+            retry_r[i_update[p].index] <= !i_hold_active || i_head_match[i_update[p].index];
+          end
+          PASS_FAULT: begin
+            fault_r[i_update[p].index] <= !i_lr[i_update[p].index];
+            cause_r[i_update[p].index] <= i_update[p].cause;
+          end
+          default: begin
+            if (i_update_lost[p]) begin
+              retry_r[i_update[p].index] <= 1'b1;
+            end else begin
+              passed_r[i_update[p].index] <= !i_lr[i_update[p].index];
+              need_r[i_update[p].index]   <= i_update[p].need;
+            end
+          end
+        endcase
+      end
+    end
+    for (int l = 0; l < DC_LANES; l++) begin
+      if (i_accepted[l].valid) begin
+        sent_r[i_accepted[l].id.index][i_accepted[l].half] <= 1'b1;
+      end
+      if (i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic) begin
+        got_r[i_resp[l].index][i_resp[l].half] <= 1'b1;
+        if (i_resp[l].error) begin
+          fault_r[i_resp[l].index] <= 1'b1;
+          cause_r[i_resp[l].index] <= CAUSE_LOAD_ACCESS;
+          if (i_resp[l].half && !fault_r[i_resp[l].index]) begin
+            fault_second_r[i_resp[l].index] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    // Let an error on the first part win over one on the second
+    for (int l = 0; l < DC_LANES; l++) begin
+      if (i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic && i_resp[l].error &&
+          !i_resp[l].half) begin
+        fault_second_r[i_resp[l].index] <= 1'b0;
+      end
+    end
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (i_pick_valid[c]) begin
+        done_r[i_pick_index[c]] <= 1'b1;
+      end
+      if (i_sent_valid[c]) begin
+        sent_done_r[i_sent_index[c]]   <= 1'b1;
+        replay_sent_r[i_sent_index[c]] <= o_sent_replay[c];
+      end
+    end
+    if (i_replay_taken) begin
+      replay_sent_r[replay_index] <= 1'b1;
+    end
+
+    // Clear new entries last, over any stale update of the entry they replace
+    for (int e = 0; e < DEPTH; e++) begin
+      if (i_allocate[e]) begin
+        retry_r[e] <= 1'b0;
+        wait_store_r[e] <= 1'b0;
+        hold_r[e] <= 1'b0;
+        passed_r[e] <= 1'b0;
+        fault_r[e] <= 1'b0;
+        fault_second_r[e] <= 1'b0;
+        need_r[e] <= '0;
+        sent_r[e] <= '0;
+        got_r[e] <= '0;
+        done_r[e] <= 1'b0;
+        sent_done_r[e] <= 1'b0;
+        replay_r[e] <= 1'b0;
+        replay_sent_r[e] <= 1'b0;
+      end
+    end
+    if (!rst_n) begin
+      retry_r <= '0;
+      wait_store_r <= '0;
+      hold_r <= '0;
+      passed_r <= '0;
+      fault_r <= '0;
+      fault_second_r <= '0;
+      need_r <= '0;
+      sent_r <= '0;
+      got_r <= '0;
+      done_r <= '0;
+      sent_done_r <= '0;
+      replay_r <= '0;
+      replay_sent_r <= '0;
+    end
+  end
+
+  // Check the handshakes
+  assert property (@(posedge clk) disable iff (!rst_n) i_retry_taken |-> o_retry_valid)
+  else $error("lq: retry taken with none offered");
+  assert property (@(posedge clk) disable iff (!rst_n) i_replay_taken |-> o_replay_valid)
+  else $error("lq: replay mark taken with none offered");
+  for (genvar l = 0; l < DC_LANES; l++) begin : g_resp_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic |->
+        i_live[i_resp[l].index] && sent_r[i_resp[l].index][i_resp[l].half] &&
+        !got_r[i_resp[l].index][i_resp[l].half])
+    else
+      $error(
+          "lq: response for entry %0d half %0d that is not outstanding",
+          i_resp[l].index,
+          i_resp[l].half
+      );
+  end
+
+endmodule
