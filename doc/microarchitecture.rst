@@ -738,7 +738,8 @@ of all four pipes. A load or LR taken by the cache is compared in the next cycle
 passed and was not taken in the same cycle. Each of the eight checks is an instance of ``fl_lq_order`` and its own
 layout unit. It compares its key (first doubleword, byte lanes of both halves, page crossing) once with the key of
 every entry, as the load-store ordering chapter describes, and marks the first candidate from the LQ head, which is
-the first one after its own position. A mark reaches the ROB with the load's completion, or on its own if the load
+the first one after its own position. The entries are compared in four slices of 16 (``fl_lq_order_slice``), which
+synthesis maps once for all eight checks. A mark reaches the ROB with the load's completion, or on its own if the load
 completed before it. Marks that go on their own leave one per cycle, oldest load first, and take a free port ahead of
 store completions. A store completes a cycle after its address is written. By then the ROB holds a mark on its victim
 or on an older load, which flushes the victim.
@@ -771,8 +772,8 @@ module reads its own bits at those indices.
      - 1
      - ROB id, destination, size, sign, LR flag and SQ bound written in DS, with the head match of every entry
    * - ``fl_lq_address``
-     - 7
-     - two 63-bit slices of the footprint, four 16-bit slices of the virtual address, and the forwarded lanes
+     - 15
+     - six 21-bit slices of the footprint, eight byte slices of the virtual address, and the forwarded lanes
    * - ``fl_lq_status``
      - 1
      - entry state, the retry pick and the replay-mark pick
@@ -781,10 +782,13 @@ module reads its own bits at those indices.
      - the resend pick and the finished-load pick of each cluster
    * - ``fl_lq_order``
      - 8
-     - one order check each
+     - one order check each, with its pick of the oldest candidate
+   * - ``fl_lq_order_slice``
+     - 32
+     - the compare of one check with 16 entries
    * - ``fl_lq_data``
-     - 4
-     - two byte lanes of the load data
+     - 8
+     - one byte lane of the load data
 
 No LQ field sits behind the RAM wrapper. Each field is read at several indices in the cycle of its pick (retry,
 resend, replay mark and four load ports), and the order checks read the footprint of every entry.
@@ -883,7 +887,7 @@ only some of them keeps the barrier until the killing branch leaves the ROB.
 Results and latency
 ~~~~~~~~~~~~~~~~~~~
 
-The LQ keeps one doubleword of load data per entry in four ``fl_lq_data`` slices of two byte lanes, each with one
+The LQ keeps one doubleword of load data per entry in eight ``fl_lq_data`` slices of one byte lane, each with one
 write port per cache lane. A
 response writes the bytes that its request asked the cache for. The tag slot of a load's first accepted request
 also holds the bytes that the load forwarded, and the response writes them with the cache bytes, so the data are

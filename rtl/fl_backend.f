@@ -38,6 +38,7 @@ rtl/fl_mul.sv
 rtl/fl_div.sv
 rtl/fl_muldiv.sv
 rtl/fl_lsu_ring.sv
+rtl/fl_lq_order_slice.sv
 rtl/fl_lq_order.sv
 rtl/fl_lq_data.sv
 rtl/fl_lq_fields.sv

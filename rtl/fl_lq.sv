@@ -61,11 +61,11 @@ module fl_lq
 
   // Slices of the address fields and the data
   localparam int FOOTPRINT_W = $bits(footprint_t);
-  localparam int FOOTPRINT_SLICES = 2;
+  localparam int FOOTPRINT_SLICES = 6;
   localparam int FOOTPRINT_SLICE_W = (FOOTPRINT_W + FOOTPRINT_SLICES - 1) / FOOTPRINT_SLICES;
-  localparam int VADDR_SLICES = 4;
+  localparam int VADDR_SLICES = 8;
   localparam int VADDR_SLICE_W = XLEN / VADDR_SLICES;
-  localparam int DATA_SLICE_BYTES = 2;
+  localparam int DATA_SLICE_BYTES = 1;
   localparam int DATA_SLICES = DC_BYTES / DATA_SLICE_BYTES;
 
   // Reads of the virtual address: the retry, the resend and one per load port

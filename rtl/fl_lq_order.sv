@@ -25,98 +25,46 @@ module fl_lq_order
     output logic         [ DEPTH-1:0] o_mark
 );
 
-  localparam int PAGE_W = DWORD_W - PAGE_DWORD_W;
+  // Compare the entries in slices of one shape, so that synthesis maps the compare once
+  localparam int SLICE_ENTRIES = 16;
+  localparam int SLICES = (DEPTH + SLICE_ENTRIES - 1) / SLICE_ENTRIES;
+  localparam int PADDED = SLICES * SLICE_ENTRIES;
 
-  typedef logic [PAGE_DWORD_W-1:0] offset_t;
-
-  // Entry side of a compare
-  typedef struct packed {
-    logic [PAGE_W-1:0] page;
-    offset_t offset;
-    logic first_offset;
-    logic page_cross;
-    lanes_t [HALVES-1:0] lanes;
-  } entry_side_t;
-
-  // Check side of a compare, with its neighbor offsets
-  typedef struct packed {
-    logic [PAGE_W-1:0] page;
-    offset_t offset;
-    offset_t offset_prev;
-    offset_t offset_next;
-    logic has_prev;
-    logic has_next;
-    logic first_offset;
-    logic page_cross;
-    lanes_t [HALVES-1:0] lanes;
-  } check_side_t;
-
-  function automatic entry_side_t entry_side(order_key_t key);
-    entry_side_t side;
-    side.page = key.dword[DWORD_W-1:PAGE_DWORD_W];
-    side.offset = key.dword[PAGE_DWORD_W-1:0];
-    side.first_offset = key.dword[PAGE_DWORD_W-1:0] == '0;
-    side.page_cross = key.page_cross;
-    side.lanes = key.lanes;
-    return side;
-  endfunction
-
-  function automatic check_side_t check_side(order_key_t key);
-    check_side_t side;
-    side.page = key.dword[DWORD_W-1:PAGE_DWORD_W];
-    side.offset = key.dword[PAGE_DWORD_W-1:0];
-    side.offset_prev = side.offset - 1'b1;
-    side.offset_next = side.offset + 1'b1;
-    side.has_prev = side.offset != '0;
-    side.has_next = side.offset != '1;
-    side.first_offset = side.offset == '0;
-    side.page_cross = key.page_cross;
-    side.lanes = key.lanes;
-    return side;
-  endfunction
-
-  // Byte overlap of an entry and a check, one doubleword compare per alignment
-  // A half that lies in the next page is compared by its page offset alone, so a
-  // page-crossing access can be marked by an access to the same offset of another page.
-  function automatic logic overlap(entry_side_t entry, check_side_t check);
-    logic same_page;
-    logic hit;
-    same_page = entry.page == check.page;
-    hit = same_page && (entry.offset == check.offset) &&
-        (|((entry.lanes[0] & check.lanes[0]) | (entry.lanes[1] & check.lanes[1])));
-    hit = hit || (same_page && check.has_prev && (entry.offset == check.offset_prev) &&
-        (|(entry.lanes[1] & check.lanes[0])));
-    hit = hit || (same_page && check.has_next && (entry.offset == check.offset_next) &&
-        (|(entry.lanes[0] & check.lanes[1])));
-    hit = hit || (entry.page_cross && check.first_offset && (|(entry.lanes[1] & check.lanes[0])));
-    hit = hit || (check.page_cross && entry.first_offset && (|(entry.lanes[0] & check.lanes[1])));
-    hit = hit || (entry.page_cross && check.page_cross && (|(entry.lanes[1] & check.lanes[1])));
-    return hit;
-  endfunction
-
+  // Keep the lowest request, with a prefix OR of the requests below each position
   function automatic logic [DEPTH-1:0] lowest(input logic [DEPTH-1:0] request);
-    return request & (~request + 1'b1);
+    logic [DEPTH-1:0] below;
+    below = request << 1;
+    for (int shift = 1; shift < DEPTH; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return request & ~below;
   endfunction
 
-  // Prepare both sides once
-  entry_side_t [DEPTH-1:0] entry;
+  // Prepare the entries and the loads written in this cycle
   entry_side_t [PIPES-1:0] update;
-  check_side_t [CHECKS-1:0] check;
   logic [PIPES-1:0][DEPTH-1:0] update_select;
   logic [DEPTH-1:0] from_head;
+  lq_id_t [PADDED-1:0] padded_id;
+  logic [PADDED-1:0] padded_open;
+  logic [PADDED-1:0] padded_ready;
+  order_key_t [PADDED-1:0] padded_key;
 
   always_comb begin
+    padded_id = '0;
+    padded_open = '0;
+    padded_ready = '0;
+    padded_key = '0;
     for (int e = 0; e < DEPTH; e++) begin
-      entry[e] = entry_side(i_key[e]);
       from_head[e] = LSQ_IDX_W'(e) >= i_head.index;
+      padded_id[e] = i_id[e];
+      padded_open[e] = i_open[e];
+      padded_ready[e] = i_ready[e];
+      padded_key[e] = i_key[e];
     end
     for (int u = 0; u < PIPES; u++) begin
       update[u] = entry_side(i_update_key[u]);
       update_select[u] = '0;
       update_select[u][i_update_index[u]] = i_update_valid[u];
-    end
-    for (int k = 0; k < CHECKS; k++) begin
-      check[k] = check_side(i_check[k].key);
     end
   end
 
@@ -126,23 +74,42 @@ module fl_lq_order
   logic [CHECKS-1:0][DEPTH-1:0] mark_one;
 
   for (genvar k = 0; k < CHECKS; k++) begin : g_check
+    check_side_t check;
+    logic [PADDED-1:0] younger;
+    logic [PADDED-1:0] hit;
     logic [DEPTH-1:0] update_match;
     logic [DEPTH-1:0] candidate;
     logic [DEPTH-1:0] after_head;
 
+    assign check = check_side(i_check[k].key);
+
+    for (genvar s = 0; s < SLICES; s++) begin : g_slice
+      localparam int LOW = s * SLICE_ENTRIES;
+
+      fl_lq_order_slice #(
+          .ENTRIES(SLICE_ENTRIES)
+      ) u_slice (
+          .i_valid  (i_check[k].valid),
+          .i_bound  (i_check[k].bound),
+          .i_check  (check),
+          .i_id     (padded_id[LOW+:SLICE_ENTRIES]),
+          .i_open   (padded_open[LOW+:SLICE_ENTRIES]),
+          .i_ready  (padded_ready[LOW+:SLICE_ENTRIES]),
+          .i_key    (padded_key[LOW+:SLICE_ENTRIES]),
+          .o_younger(younger[LOW+:SLICE_ENTRIES]),
+          .o_hit    (hit[LOW+:SLICE_ENTRIES])
+      );
+    end
+
     always_comb begin
       update_match = '0;
       for (int u = 0; u < PIPES; u++) begin
-        if (overlap(update[u], check[k])) begin
+        if (order_overlap(update[u], check)) begin
           update_match |= update_select[u];
         end
       end
 
-      for (int e = 0; e < DEPTH; e++) begin
-        candidate[e] = i_check[k].valid && i_open[e] && !before_bound(i_id[e], i_check[k].bound) &&
-            ((i_ready[e] && overlap(entry[e], check[k])) || update_match[e]);
-      end
-
+      candidate   = younger[DEPTH-1:0] & (hit[DEPTH-1:0] | update_match);
       after_head  = candidate & from_head;
       mark_one[k] = (after_head != '0) ? lowest(after_head) : lowest(candidate);
     end

@@ -136,6 +136,75 @@ package fl_lsu_pkg;
     return key;
   endfunction
 
+  localparam int PAGE_W = DWORD_W - PAGE_DWORD_W;
+
+  typedef logic [PAGE_DWORD_W-1:0] page_offset_t;
+
+  // Entry side of an order compare
+  typedef struct packed {
+    logic [PAGE_W-1:0] page;
+    page_offset_t offset;
+    logic first_offset;
+    logic page_cross;
+    lanes_t [HALVES-1:0] lanes;
+  } entry_side_t;
+
+  // Check side of an order compare, with its neighbor offsets
+  typedef struct packed {
+    logic [PAGE_W-1:0] page;
+    page_offset_t offset;
+    page_offset_t offset_prev;
+    page_offset_t offset_next;
+    logic has_prev;
+    logic has_next;
+    logic first_offset;
+    logic page_cross;
+    lanes_t [HALVES-1:0] lanes;
+  } check_side_t;
+
+  function automatic entry_side_t entry_side(order_key_t key);
+    entry_side_t side;
+    side.page = key.dword[DWORD_W-1:PAGE_DWORD_W];
+    side.offset = key.dword[PAGE_DWORD_W-1:0];
+    side.first_offset = key.dword[PAGE_DWORD_W-1:0] == '0;
+    side.page_cross = key.page_cross;
+    side.lanes = key.lanes;
+    return side;
+  endfunction
+
+  function automatic check_side_t check_side(order_key_t key);
+    check_side_t side;
+    side.page = key.dword[DWORD_W-1:PAGE_DWORD_W];
+    side.offset = key.dword[PAGE_DWORD_W-1:0];
+    side.offset_prev = side.offset - 1'b1;
+    side.offset_next = side.offset + 1'b1;
+    side.has_prev = side.offset != '0;
+    side.has_next = side.offset != '1;
+    side.first_offset = side.offset == '0;
+    side.page_cross = key.page_cross;
+    side.lanes = key.lanes;
+    return side;
+  endfunction
+
+  // Byte overlap of an entry and a check, one doubleword compare per alignment
+  // A half that lies in the next page is compared by its page offset alone, so a
+  // page-crossing access can be marked by an access to the same offset of another page.
+  function automatic logic order_overlap(entry_side_t entry, check_side_t check);
+    logic same_page;
+    logic hit;
+    same_page = entry.page == check.page;
+    hit = same_page && (entry.offset == check.offset) &&
+        (|((entry.lanes[0] & check.lanes[0]) | (entry.lanes[1] & check.lanes[1])));
+    hit = hit || (same_page && check.has_prev && (entry.offset == check.offset_prev) &&
+        (|(entry.lanes[1] & check.lanes[0])));
+    hit = hit || (same_page && check.has_next && (entry.offset == check.offset_next) &&
+        (|(entry.lanes[0] & check.lanes[1])));
+    hit = hit || (entry.page_cross && check.first_offset && (|(entry.lanes[1] & check.lanes[0])));
+    hit = hit || (check.page_cross && entry.first_offset && (|(entry.lanes[0] & check.lanes[1])));
+    hit = hit || (entry.page_cross && check.page_cross && (|(entry.lanes[1] & check.lanes[1])));
+    return hit;
+  endfunction
+
   // Address presented to a queue search
   typedef struct packed {
     logic valid;
