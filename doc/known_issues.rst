@@ -112,24 +112,29 @@ Targets and measurements
        hours into the run, with the SQ, rename, the ROB and the four schedulers (about 12 minutes each) still
        to come. That run then stopped without writing a netlist. The unit runs in the README give each unit's own slack.
    * - Load-store unit timing
-     - Each LQ order check is an instance of ``fl_lq_order``, and ``make synth-unit UNIT=fl_lq_order`` maps one in
-       about 11 minutes on a loaded eight-core machine, to 13,333 cells with a setup slack of +564.8 ps at 384 MHz,
-       its ports budgeted as the shipped SDC sets them. ``make synth-unit UNIT=fl_lq`` finished its netlist in about
-       66 minutes on the same loaded machine, 21 of them mapping ``fl_lq`` itself. It gives 389,594 cells in all:
-       eight ``fl_lq_order`` of 13,227 cells, ``fl_lq_data`` of 63,948, ``fl_lsu_ring`` of 1,519 and 218,311 in
-       ``fl_lq`` itself. Only the order checks and the ring are within the 40,000 cells of a layout unit. ``fl_lq``
-       still holds every entry field in flip-flops with up to eight write ports, and the field reads of its resend,
-       retry, replay and four load-port picks. The address fields written by the pipes and the fields written at
-       dispatch must move into modules of their own, or behind the RAM wrapper where one index is read per cycle,
-       and the data array must be split or placed in macros, before the LQ can be laid out. Timed at the slow corner
-       by the timing step of the same target, the whole LQ has a worst setup slack of +37.9 ps at 384 MHz, on the
-       path from a pipe update through a store check's mark to ``o_sent_replay``. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``) meets timing.
+     - The LQ is built from the modules of the load queue structure in the microarchitecture chapter, and the split
+       has not yet been measured in its final shape. ``make synth-unit UNIT=fl_lq`` ran on an earlier cut of it, with
+       the footprint in two 63-bit slices, the virtual address in four 16-bit slices, the data in four slices of two
+       byte lanes and each order check in one piece. It wrote its netlist in 49 minutes on the loaded eight-core
+       machine (66 before the split) and gave 378,936 cells: 26,127 in ``fl_lq_fields``, 17,689 in ``fl_lq_status``,
+       2,602 in ``fl_lq_pick``, 1,498 in ``fl_lsu_ring``, 4,578 in the forwarded-lane slice, 13,174 per order check,
+       17,626 per address slice, 16,024 per data slice, 40,230 per footprint slice and 5,990 in ``fl_lq`` itself.
+       The first five are unchanged since. The footprint slice was above the 40,000 cells of a layout unit, and ABC
+       spent about 15 of the 49 minutes on the order check, so the footprint is now cut into six slices of 21 bits, the
+       address and the data into eight byte slices, and each order check into four 16-entry compare slices that are
+       mapped once. Those modules have not been synthesized alone, so their cell counts are not known. The run was
+       stopped before its timing step, so the LQ's setup slack after the split is not known either. Before the
+       split it was +37.9 ps at 384 MHz on the path from a pipe update through a store check's mark to
+       ``o_sent_replay``. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``) meets timing.
    * - Store queue timing and the whole LSU
      - ``make synth-unit UNIT=fl_sq`` finishes in 23 minutes on the loaded machine with two threads: 303,767 cells
        with the four-wide drain and +54.7 ps at 384 MHz on the slow corner before placement, on the path from the
-       drain pointer through the window reads and the overlap check to ``o_drain``. ``make synth-unit UNIT=fl_lsu``
-       has not been run, so the LSU's own figures and its time against the 30-minute aim are not known, and the
-       paths between the LQ, the SQ and the pipes are not timed.
+       drain pointer through the window reads and the overlap check to ``o_drain``. ``make synth-unit UNIT=fl_lsu
+       SYNTH_THREADS=4`` was started on the final LQ while the machine ran at a load average of 30 to 45. Its generic
+       synthesis took 29 minutes before technology mapping began, and ABC then took 3 to 6 minutes for each of
+       about 25 distinct modules, so the run had not ended when this was written. The LSU's time against the
+       30-minute aim, its cell count and its setup slack are therefore not known, and the paths between the LQ, the
+       SQ and the pipes are not timed.
    * - Layouts not finished
      - ``make pnr`` has laid out two of its 14 units, the word decoder and the wakeup array, and both pass (figures
        in the README). The runs of the CSR unit and the free list (``make pnr-unit UNIT=fl_csr`` and
@@ -156,10 +161,10 @@ Targets and measurements
        whole ROB, 22,025 of them in ``fl_rob_payload``, so every ROB layout unit is under the limit. Each scheduler
        (60,275 cells) is built from layout units of at most 38,556 cells, its payload (``make synth-unit
        UNIT=fl_sched``). The SQ is built from layout units of at most 31,608 cells (``make synth-unit UNIT=fl_sq``).
-       The LQ is the one unit still above the limit: ``fl_lq`` itself has 218,311 cells and ``fl_lq_data`` 63,948
-       (``make synth-unit UNIT=fl_lq``). No LQ or SQ field sits behind the RAM wrapper, because each is written at
-       several indices per cycle (up to eight at dispatch and four from the pipes) or read in the same cycle as
-       its pick.
+       The LQ's modules that have been measured are under the limit (see the load-store unit timing), but its
+       narrower footprint, address, data and order-check slices have not been synthesized yet. No LQ or SQ field
+       sits behind the RAM wrapper, because each is read at several indices in the cycle of its pick, and the LQ's
+       footprint and the SQ's addresses are also read at every entry by the order checks and searches.
    * - PC table read in RR
      - The path from the scheduler's payload read through the PC table (``fl_pc_table``) into the EX register of a
        cluster crosses three units, so no unit run times it whole. Each end meets timing in its own unit run, and the

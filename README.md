@@ -106,7 +106,7 @@ table, group control and free list, the wakeup array, the cluster's execute and 
 multiplier, the divider, the memory pipe, recovery and the CSR unit. A unit that is instantiated several times (the
 eight decoders, four free lists, eight register-file copies and four memory pipes) is laid out once. The layout
 units of the ROB, the schedulers, the SQ and decode's queue are each under the limit too (see the results below), but
-they are not in the list yet, and the LQ is still above it. The LSU's cache tags and write-back
+they are not in the list yet. The LQ is split into layout units too, but only some of them have been measured. The LSU's cache tags and write-back
 (`fl_lsu_tags`, `fl_lsu_writeback`) and the arbitration of `fl_muldiv` around the multiplier and divider are not in
 the list yet.
 
@@ -149,8 +149,8 @@ All figures are at the default sizes with random initial state.
 | Same, PC table of the 16 checkpoints with four read ports (17,272 cells) | +1154 ps | no negative slack | `make synth-unit UNIT=fl_pc_table` |
 | Same, reorder buffer (69,595 cells, 32 of them RAM macros of 2,637 µm² in all) | +578 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
 | Same, ROB payload banks alone (20,081 cells, 32 of them RAM macros) | +1144 ps | no negative slack | `make synth-unit UNIT=fl_rob_payload` |
-| Same, load queue (389,594 cells) | +38 ps | no negative slack | `make synth-unit UNIT=fl_lq` |
-| Same, one LQ order check `fl_lq_order` (13,333 cells) | +565 ps | no negative slack | `make synth-unit UNIT=fl_lq_order` |
+| Same, load queue after its split into layout units | not measured | no negative slack | `make synth-unit UNIT=fl_lq` (see the known issues) |
+| Same, whole load-store unit | not measured, run unfinished | no negative slack, run under 30 minutes | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Same, store queue with its four-wide drain (303,767 cells) | +55 ps | no negative slack | `make synth-unit UNIT=fl_sq` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (3,766 cells) | +1152 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
@@ -165,10 +165,12 @@ All figures are at the default sizes with random initial state.
 | Same, commit selection and outputs `fl_rob_commit` | 10,246 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, exception record `fl_rob_exception` | 3,824 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, pointers in `fl_rob` itself | 610 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
-| Cells of the LQ's layout units: one of eight order checks `fl_lq_order` | 13,227 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq` |
-| Same, ring pointers `fl_lsu_ring` | 1,519 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq` |
-| Same, load data `fl_lq_data` | 63,948 | at most 40,000 per layout run, missed | `make synth-unit UNIT=fl_lq` |
-| Same, entry fields and picks in `fl_lq` itself | 218,311 | at most 40,000 per layout run, missed | `make synth-unit UNIT=fl_lq` |
+| Cells of the LQ's layout units: dispatch fields `fl_lq_fields` | 26,127 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq`, earlier cut (see the known issues) |
+| Same, entry status `fl_lq_status` | 17,689 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq`, earlier cut |
+| Same, resend and result picks `fl_lq_pick` | 2,602 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq`, earlier cut |
+| Same, ring pointers `fl_lsu_ring` | 1,498 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq`, earlier cut |
+| Same, forwarded-lane slice `fl_lq_address` | 4,578 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq`, earlier cut |
+| Same, footprint, address and data slices, order checks and `fl_lq` itself | not measured | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq` |
 | Cells of the SQ's layout units: one of four searches `fl_sq_search` | 19,306 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Same, the larger of eight address slices `fl_sq_address` | 22,158 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Same, one of two 32-bit data slices `fl_sq_data` | 29,689 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
