@@ -122,8 +122,8 @@ Targets and measurements
        The first five are unchanged since. The footprint slice was above the 40,000 cells of a layout unit, and ABC
        spent about 15 of the 49 minutes on the order check, so the footprint is now cut into six slices of 21 bits, the
        address and the data into eight byte slices, and each order check into four 16-entry compare slices that are
-       mapped once. Those modules have not been synthesized alone, so their cell counts are not known. The run was
-       stopped before its timing step, so the LQ's setup slack after the split is not known either. Before the
+       mapped once. Their cell counts are not known yet, because the run of the whole LSU below had not ended. The
+       earlier run was stopped before its timing step, so the LQ's setup slack after the split is not known either. Before the
        split it was +37.9 ps at 384 MHz on the path from a pipe update through a store check's mark to
        ``o_sent_replay``. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``) meets timing.
    * - Store queue timing and the whole LSU
@@ -131,10 +131,14 @@ Targets and measurements
        with the four-wide drain and +54.7 ps at 384 MHz on the slow corner before placement, on the path from the
        drain pointer through the window reads and the overlap check to ``o_drain``. ``make synth-unit UNIT=fl_lsu
        SYNTH_THREADS=4`` was started on the final LQ while the machine ran at a load average of 30 to 45. Its generic
-       synthesis took 29 minutes before technology mapping began, and ABC then took 3 to 6 minutes for each of
-       about 25 distinct modules, so the run had not ended when this was written. The LSU's time against the
-       30-minute aim, its cell count and its setup slack are therefore not known, and the paths between the LQ, the
-       SQ and the pipes are not timed.
+       synthesis took 29 minutes before technology mapping began. ABC then mapped the LQ's modules in 39 minutes,
+       most of them in ``fl_lq_fields`` (13), ``fl_lq_status`` (7), one footprint slice (6), one address slice (3),
+       ``fl_lq`` itself (3) and one data slice (3). An order check and its compare slice took under a minute
+       each, where the undivided check had taken about 15. The rest of the LSU was still being mapped when this was
+       written, so the run had not ended. The LSU's time against the 30-minute aim, its cell count and its setup
+       slack are therefore not known, and the paths between the LQ, the SQ and the pipes are not timed. On this
+       loaded machine the generic synthesis alone is near the aim, so the aim needs either a quieter machine or a
+       smaller LSU netlist.
    * - Layouts not finished
      - ``make pnr`` has laid out two of its 14 units, the word decoder and the wakeup array, and both pass (figures
        in the README). The runs of the CSR unit and the free list (``make pnr-unit UNIT=fl_csr`` and
