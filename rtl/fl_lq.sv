@@ -556,8 +556,7 @@ module fl_lq
     o_resend.half = resend_half;
     o_resend.req.op = DC_LOAD;
     o_resend.req.paddr = {
-      resend_footprint.dword[resend_half],
-      resend_half ? 3'b000 : vaddr_read[VADDR_RESEND][2:0]
+      resend_footprint.dword[resend_half], resend_half ? 3'b000 : vaddr_read[VADDR_RESEND][2:0]
     };
     o_resend.req.size = resend_size;
     o_resend.req.mask = resend_footprint.lanes[resend_half];

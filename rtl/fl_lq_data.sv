@@ -12,14 +12,14 @@ module fl_lq_data
     input logic rst_n,
 
     // Merged cache responses and fully forwarded loads, one port per lane
-    input logic [DC_LANES-1:0]                      i_write_valid,
-    input logic [DC_LANES-1:0][IDX_W-1:0]           i_write_index,
-    input logic [DC_LANES-1:0][BYTES-1:0]           i_write_lanes,
-    input logic [DC_LANES-1:0][BYTES-1:0][     7:0] i_write_data,
+    input logic [DC_LANES-1:0]                 i_write_valid,
+    input logic [DC_LANES-1:0][IDX_W-1:0]      i_write_index,
+    input logic [DC_LANES-1:0][BYTES-1:0]      i_write_lanes,
+    input logic [DC_LANES-1:0][BYTES-1:0][7:0] i_write_data,
 
     // Values read for the load ports
-    input  logic [NUM_CLUSTERS-1:0][IDX_W-1:0]           i_read_index,
-    output logic [NUM_CLUSTERS-1:0][BYTES-1:0][     7:0] o_read_data
+    input  logic [NUM_CLUSTERS-1:0][IDX_W-1:0]      i_read_index,
+    output logic [NUM_CLUSTERS-1:0][BYTES-1:0][7:0] o_read_data
 );
 
   logic [DEPTH-1:0][BYTES-1:0][7:0] data_r;

@@ -108,8 +108,7 @@ module fl_lq_fields
 
       always_comb begin
         for (int s = 0; s < RENAME_WIDTH; s++) begin
-          bank_slots[s] = slot_load[s] &&
-              (i_dispatch_uop[s].lq_id.index[BANK_W-1:0] == BANK_W'(b));
+          bank_slots[s] = slot_load[s] && (i_dispatch_uop[s].lq_id.index[BANK_W-1:0] == BANK_W'(b));
         end
       end
 
@@ -171,7 +170,8 @@ module fl_lq_fields
     for (genvar t = s + 1; t < RENAME_WIDTH; t++) begin : g_pair
       assert property (@(posedge clk) disable iff (!rst_n) !(slot_load[s] && slot_load[t] &&
           (i_dispatch_uop[s].lq_id.index == i_dispatch_uop[t].lq_id.index)))
-      else $error("lq fields: slots %0d and %0d write entry %0d", s, t, i_dispatch_uop[s].lq_id.index);
+      else
+        $error("lq fields: slots %0d and %0d write entry %0d", s, t, i_dispatch_uop[s].lq_id.index);
     end
   end
 

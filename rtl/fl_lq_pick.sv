@@ -7,9 +7,9 @@ module fl_lq_pick
     parameter  int DEPTH = LQ_DEPTH_DEFAULT,
     localparam int IDX_W = LSQ_IDX_W
 ) (
-    input logic [IDX_W-1:0] i_head_index,
-    input logic     [DEPTH-1:0]   i_live,
-    input cluster_t [DEPTH-1:0]   i_subset,
+    input logic     [IDX_W-1:0] i_head_index,
+    input logic     [DEPTH-1:0] i_live,
+    input cluster_t [DEPTH-1:0] i_subset,
 
     // Entry status
     input logic [DEPTH-1:0]             i_passed,

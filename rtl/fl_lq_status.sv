@@ -156,7 +156,7 @@ module fl_lq_status
             retry_r[i_update[p].index] <= i_store_event;
           end
           PASS_HOLD: begin
-            hold_r[i_update[p].index] <= i_hold_active && !i_head_match[i_update[p].index];
+            hold_r[i_update[p].index]  <= i_hold_active && !i_head_match[i_update[p].index];
             retry_r[i_update[p].index] <= !i_hold_active || i_head_match[i_update[p].index];
           end
           PASS_FAULT: begin
