@@ -164,34 +164,21 @@ Targets and measurements
        mispredict pick and kill that ``fl_recover`` decides from the resolve registers in one cycle. The full path
        has not been printed yet. None of these paths has been changed in the RTL, and no path into or out of the LQ
        has been timed.
-   * - Load-store unit timing
-     - The LQ is built from the modules of the load queue structure in the microarchitecture chapter, and the split
-       has not yet been measured in its final shape. ``make synth-unit UNIT=fl_lq`` ran on an earlier cut of it, with
-       the footprint in two 63-bit slices, the virtual address in four 16-bit slices, the data in four slices of two
-       byte lanes and each order check in one piece. It wrote its netlist in 49 minutes on the loaded eight-core
-       machine (66 before the split) and gave 378,936 cells: 26,127 in ``fl_lq_fields``, 17,689 in ``fl_lq_status``,
-       2,602 in ``fl_lq_pick``, 1,498 in ``fl_lsu_ring``, 4,578 in the forwarded-lane slice, 13,174 per order check,
-       17,626 per address slice, 16,024 per data slice, 40,230 per footprint slice and 5,990 in ``fl_lq`` itself.
-       The first five are unchanged since. The footprint slice was above the 40,000 cells of a layout unit, and ABC
-       spent about 15 of the 49 minutes on the order check, so the footprint is now cut into six slices of 21 bits, the
-       address and the data into eight byte slices, and each order check into four 16-entry compare slices that are
-       mapped once. Their cell counts are not known yet, because the run of the whole LSU below had not ended. The
-       earlier run was stopped before its timing step, so the LQ's setup slack after the split is not known either. Before the
-       split it was +37.9 ps at 384 MHz on the path from a pipe update through a store check's mark to
-       ``o_sent_replay``. One memory pipe (``make synth-unit UNIT=fl_lsu_pipe``) meets timing.
-   * - Store queue timing and the whole LSU
-     - ``make synth-unit UNIT=fl_sq`` finishes in 23 minutes on the loaded machine with two threads: 303,767 cells
-       with the four-wide drain and +54.7 ps at 384 MHz on the slow corner before placement, on the path from the
-       drain pointer through the window reads and the overlap check to ``o_drain``. ``make synth-unit UNIT=fl_lsu
-       SYNTH_THREADS=4`` was started on the final LQ while the machine ran at a load average of 30 to 45. Its generic
-       synthesis took 29 minutes before technology mapping began. ABC then mapped the LQ's modules in 39 minutes,
-       most of them in ``fl_lq_fields`` (13), ``fl_lq_status`` (7), one footprint slice (6), one address slice (3),
-       ``fl_lq`` itself (3) and one data slice (3). An order check and its compare slice took under a minute
-       each, where the undivided check had taken about 15. The rest of the LSU was still being mapped when this was
-       written, so the run had not ended. The LSU's time against the 30-minute aim, its cell count and its setup
-       slack are therefore not known, and the paths between the LQ, the SQ and the pipes are not timed. On this
-       loaded machine the generic synthesis alone is near the aim, so the aim needs either a quieter machine or a
-       smaller LSU netlist.
+   * - Load-store unit timing and synthesis time
+     - ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` finished in 89 minutes on the 8-core machine at a load average
+       of 30 to 45, against the aim of 30 minutes. It gives 729,280 cells (the LQ 367,680, the SQ 303,537 and the
+       cache tag pool 23,060) and a worst setup slack of −830.4 ps at 384 MHz on the slow corner before placement.
+       Generic synthesis took 29 minutes before technology mapping began, and ABC then spent 39 minutes on the LQ's
+       modules, most of them in ``fl_lq_fields`` (13) and ``fl_lq_status`` (7). Each order check now maps in under a
+       minute, where the undivided check took about 15. The failing paths cross units. The worst runs from the SQ's
+       drain pointer into the passed and need flags of ``fl_lq_status`` (−830.4 ps). Others end at the cache request
+       port ``o_dc_req`` (−583 ps, against the 520 ps output budget of the SDC), inside the cache tag pool (−520 ps),
+       inside ``fl_sq`` (−435 ps) and at the LQ's store event register (−218 ps). The memory pipes and the write-back
+       have positive slack. Closing these paths needs a register stage between the SQ's drain offer and its users,
+       which changes the LSU's pipeline and has not been designed. An earlier cut of the LQ split (``make synth-unit
+       UNIT=fl_lq``) wrote its netlist in 49 minutes, 66 before the split, but was stopped before its timing step,
+       so the LQ's own slack after the split is not known. Before the split it was +37.9 ps. ``make synth-unit
+       UNIT=fl_sq`` alone gives +54.7 ps (303,767 cells).
    * - Layouts not finished
      - ``make pnr`` lists 29 units, and four of them have been laid out and pass (figures in the README). The free
        list and the divider ran with the current config, except that their pins were two tracks apart. The word decoder and the wakeup array ran with the earlier
@@ -226,8 +213,8 @@ Targets and measurements
        whole ROB, 22,025 of them in ``fl_rob_payload``, so every ROB layout unit is under the limit. Each scheduler
        (60,275 cells) is built from layout units of at most 38,556 cells, its payload (``make synth-unit
        UNIT=fl_sched``). The SQ is built from layout units of at most 31,608 cells (``make synth-unit UNIT=fl_sq``).
-       The LQ's modules that have been measured are under the limit (see the load-store unit timing), but its
-       narrower footprint, address, data and order-check slices have not been synthesized yet. No LQ or SQ field
+       The LQ is built from layout units of at most 26,119 cells, its dispatch fields (``make synth-unit
+       UNIT=fl_lsu`` lists them in the README). No LQ or SQ field
        sits behind the RAM wrapper, because each is read at several indices in the cycle of its pick, and the LQ's
        footprint and the SQ's addresses are also read at every entry by the order checks and searches.
    * - PC table read in RR

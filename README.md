@@ -198,8 +198,8 @@ All figures are at the default sizes with random initial state.
 | Same, PC table of the 16 checkpoints with four read ports (17,272 cells) | +1154 ps | no negative slack | `make synth-unit UNIT=fl_pc_table` |
 | Same, reorder buffer (69,595 cells, 32 of them RAM macros of 2,637 µm² in all) | +578 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
 | Same, ROB payload banks alone (20,081 cells, 32 of them RAM macros) | +1144 ps | no negative slack | `make synth-unit UNIT=fl_rob_payload` |
-| Same, load queue after its split into layout units | not measured | no negative slack | `make synth-unit UNIT=fl_lq` (see the known issues) |
-| Same, whole load-store unit | not measured, run unfinished | no negative slack, run under 30 minutes | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, whole load-store unit (729,280 cells: LQ 367,680, SQ 303,537, cache tags 23,060) | −830.4 ps | no negative slack, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Run time of that target on the 8-core machine at a load average of 30 to 45 | 89 min | under 30 min, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Same, store queue with its four-wide drain (303,767 cells) | +55 ps | no negative slack | `make synth-unit UNIT=fl_sq` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (3,766 cells) | +1152 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
@@ -214,12 +214,18 @@ All figures are at the default sizes with random initial state.
 | Same, commit selection and outputs `fl_rob_commit` | 10,246 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, exception record `fl_rob_exception` | 3,824 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, pointers in `fl_rob` itself | 610 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
-| Cells of the LQ's layout units: dispatch fields `fl_lq_fields` | 26,127 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq`, earlier cut (see the known issues) |
-| Same, entry status `fl_lq_status` | 17,689 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq`, earlier cut |
-| Same, resend and result picks `fl_lq_pick` | 2,602 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq`, earlier cut |
-| Same, ring pointers `fl_lsu_ring` | 1,498 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq`, earlier cut |
-| Same, forwarded-lane slice `fl_lq_address` | 4,578 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq`, earlier cut |
-| Same, footprint, address and data slices, order checks and `fl_lq` itself | not measured | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq` |
+| Cells of the LQ's layout units: dispatch fields `fl_lq_fields` | 26,119 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
+| Same, entry status, retry and replay picks `fl_lq_status` | 17,971 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
+| Same, one of six footprint slices `fl_lq_address` | 13,845 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
+| Same, one of eight virtual-address byte slices `fl_lq_address` | 8,908 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
+| Same, one of eight data byte slices `fl_lq_data` | 7,868 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
+| Same, control in `fl_lq` itself | 6,026 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
+| Same, forwarded-lane slice `fl_lq_address` | 4,529 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
+| Same, resend and result picks `fl_lq_pick` | 2,633 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
+| Same, one of four compare slices of an order check `fl_lq_order_slice` | 2,405 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
+| Same, pick of one of eight order checks `fl_lq_order` | 1,832 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
+| Same, ring pointers `fl_lsu_ring` | 1,508 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
+| Cells of the LSU's cache tag pool `fl_lsu_tags` | 23,060 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
 | Cells of the SQ's layout units: one of four searches `fl_sq_search` | 19,306 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Same, the larger of eight address slices `fl_sq_address` | 22,158 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Same, one of two 32-bit data slices `fl_sq_data` | 29,689 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
