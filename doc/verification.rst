@@ -948,8 +948,8 @@ random, with a one-line fault from a fixed list of operators and the test that m
 tree, applies the fault to the copy and runs the test there, so the product never carries a fault or a switch for
 one. A fault is caught when its test fails. A build error or a run that passes its time limit is not a catch, but a
 testbench's own cycle watchdog is. A row leaves the table only if it does not build or its line is gone, and later
-draws only add rows. Row 49 left the table when the SQ was rebuilt around its per-pipe search, because its line is
-gone.
+draws only add rows. Row 49 left the table when the SQ was rebuilt around its per-pipe search, and row 45 when the
+LQ's dispatch fields moved to ``fl_lq_fields``, because their lines are gone. Row 54 was drawn from that module.
 
 A fault that survives gets a new test or a proof that it is equivalent. A row whose test is ``equiv`` is such a
 proof. The script elaborates the original module and the faulty copy with slang and Yosys, without their
@@ -987,7 +987,7 @@ running it, and the known-issues list names it.
      - proved equivalent by ``dsec`` in ``make mutants``. The extra entries are written with zeros and never
        read.
    * - 46
-     - ``fl_lq``
+     - ``fl_lq_status``
      - sets the replay-sent flag of a new entry
      - known survivor, equivalent but not proved, as the known-issues list explains
    * - 53
