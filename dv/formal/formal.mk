@@ -38,12 +38,14 @@ formal-rob: $(addprefix formal-rob-,$(FORMAL_ROB_TASKS))
 	@echo "formal: reorder buffer proofs passed"
 
 # Run one proof task. SymbiYosys returns non-zero on a failed or unfinished proof.
+# Each task gets its own work folder with -d, because tasks run with --prefix share one status
+# database, and a task started with -f deletes it while another task of the file is using it.
 define formal_task
 .PHONY: formal-$(1)-$(2)
 formal-$(1)-$(2):
 	@mkdir -p $$(FORMAL_OUT)
 	@echo "formal: proving $(1) $(2)"
-	@$$(SBY) -f --prefix $$(FORMAL_OUT)/$(1) $$(FORMAL_DIR)/fv_$(1).sby $(2) > $$(FORMAL_OUT)/$(1)_$(2).log 2>&1 \
+	@$$(SBY) -f -d $$(FORMAL_OUT)/$(1)_$(2) $$(FORMAL_DIR)/fv_$(1).sby $(2) > $$(FORMAL_OUT)/$(1)_$(2).log 2>&1 \
 		|| { tail -20 $$(FORMAL_OUT)/$(1)_$(2).log; echo "formal: $(1) $(2) FAILED"; exit 1; }
 	@grep -E "summary: (Elapsed clock|engine_0)|DONE" $$(FORMAL_OUT)/$(1)_$(2).log | sed 's/^SBY [0-9:]* //'
 endef
