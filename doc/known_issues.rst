@@ -112,30 +112,15 @@ Targets and measurements
        at acceptance has not been measured. The results are correct, but a program that stores a multiply result and
        reads it back soon after runs at the replay rate.
    * - CI time
-     - The requirement aims at half an hour for the six CI targets. On a clean clone with an empty HOME and no other
-       large job on the 8-core machine, ``make -j 4 elab lint test coverage JOBS=2`` in ``.ci/run`` once ran for 26
-       minutes and stopped at two formal-simulation targets. A second run that kept the first run's build folder
-       passed the same step in 11 min 17 s, then ``make mutants`` (40 rows) in 6 min 36 s and ``make formal`` in
-       6 min 39 s, so a whole run on a clean clone was expected near 40 minutes. Most of the first step is C++
-       compilation of the Verilator builds, all of which carry coverage instrumentation.
-
-       In that version the 116 MB of C++ of the default top-level build were compiled as four translation units of
-       27 to 31 MB, on two cores, while every top-level test waited for it. Each build now compiles one object per C++ file under
-       the job server of the calling make, the default top-level build with one job per core of its own, and
-       ``.ci/run`` runs the first step with one make job per core. Both versions were then started on clean clones
-       with an empty HOME while other work trees ran synthesis, layout, proofs and simulations on the same machine,
-       with a load average between 30 and 78. In the old version (``make -j 4 elab lint test coverage JOBS=2``) the
-       default top-level build took 82 s to verilate and 58 min 52 s to compile, and it was ready 61 min 38 s after
-       the start. The sweep and unit builds then held all four job slots, so no top-level test had started 100
-       minutes into the run. In the new version (``.ci/run``) the same build took 11 min 11 s to verilate under the
-       higher load and 37 min 20 s to compile its 105 C++ files, and it was ready 48 min 41 s after the start.
-       Neither run reached the end of the step, so the CI time of the new version is not known and these figures
-       do not show what an idle machine takes.
-
-       A run with ``make formal`` started beside the first step was also tried. Two rename proofs then reached
-       their 900 s limit after under a minute of process time, so the proofs still run last.
-       Since then, planted fault 15 runs ``test-rob`` and faults 19 and 53 run their equivalence proofs, which
-       elaborate the module twice, and the whole table has not been timed again.
+     - The requirement aims at half an hour for the six CI targets. ``.ci/run`` on a clean clone with an empty HOME
+       passed ``make -j 8 elab lint test coverage JOBS=2`` in 22 min 15 s and ``make mutants`` in 9 min 5 s, with a
+       second ``make test`` of another checkout sharing the 8-core machine for most of that time (load average 11 to
+       17). That run was made before the LQ's split into layout units. Its ``make -j 2 formal`` stopped at once,
+       because two proof tasks of one file shared a status database that the second task's forced start deleted.
+       Each task now has its own work folder. With ``make formal`` near 8 minutes, a whole run is therefore near 40
+       minutes, above the aim. Each build now compiles one object per C++ file under the job server of the calling
+       make, and the default top-level build, which every top-level test waits for, compiles with one job per core
+       of its own. Most of the first step is still C++ compilation of the coverage-instrumented Verilator builds.
    * - Area split and full-design timing
      - ``make synth`` now synthesizes every unit of ``syn/synth_units.txt`` in its own run and joins the netlists
        and cell counts, but it has not finished on the whole back end, because the LQ's unit run alone did not end.

@@ -870,9 +870,9 @@ register file and the layout units are checked by ``make synth`` and ``make pnr`
 Results
 ~~~~~~~
 
-The figures below come from the run of ``make coverage`` inside ``.ci/run`` on a clean clone, which merged 298
-data files from every test target. It passed, with 37 of the 39 cover points hit and the other two reported as
-listed known misses.
+The figures below come from the run of ``make coverage`` inside ``.ci/run`` on a clean clone, which merged 314
+data files from every test target. It passed, with all 39 cover points hit. That run was made before the LQ's split
+into layout units, so the LSU's figures of the current RTL have not been measured.
 
 .. list-table:: Line and branch coverage (``make coverage``)
    :header-rows: 1
@@ -885,7 +885,7 @@ listed known misses.
      - 576 of 634 (90.9%)
    * - decode
      - 449 of 450 (99.8%)
-     - 1145 of 1150 (99.6%)
+     - 1148 of 1150 (99.8%)
    * - execute
      - 419 of 423 (99.1%)
      - 2728 of 2760 (98.8%)
@@ -902,27 +902,26 @@ listed known misses.
      - 23 of 23 (100%)
      - 377 of 384 (98.2%)
    * - rename
-     - 377 of 377 (100%)
-     - 10507 of 10594 (99.2%)
+     - 372 of 372 (100%)
+     - 10500 of 10570 (99.3%)
    * - rob
-     - 447 of 466 (95.9%)
-     - 1069 of 1188 (90.0%)
+     - 429 of 448 (95.8%)
+     - 1081 of 1200 (90.1%)
    * - sched
      - 341 of 341 (100%)
      - 5070 of 5070 (100%)
    * - steer
-     - 269 of 276 (97.5%)
-     - 710 of 730 (97.3%)
+     - 289 of 299 (96.7%)
+     - 756 of 784 (96.4%)
    * - all
-     - 3937 of 4001 (98.4%)
-     - 30804 of 31330 (98.3%)
+     - 3934 of 4001 (98.3%)
+     - 30858 of 31372 (98.4%)
 
 The CSR unit is the only unit below 90% of its own lines. The targets apply to all units together.
 
-Two points were missed in that run and have been hit since, by the targets named below. The whole of ``make
-coverage`` has not been run again, so its figures above are still those of the earlier run.
+Two points that earlier runs missed are hit by the targets below.
 
-.. list-table:: Cover points hit after the last ``make coverage``
+.. list-table:: Cover points that earlier runs missed
    :header-rows: 1
 
    * - Cover point
@@ -1036,7 +1035,9 @@ longer than on an idle machine.
 
 A fault that changes the design (row 34's fault on ``fl_cluster``) was taken through the same steps. Its netlist
 differs from the original, and ``dsec`` reported the two not equivalent after 340 s, so neither step passes a real
-fault. The whole table has not been run since these changes, so the time of ``make mutants`` in CI is not known.
+fault. The whole table then passed in ``.ci/run`` on a clean clone in 9 min 5 s, before the LQ's split moved rows
+44, 46, 47, 50 and 52 and replaced row 45 with row 54. ``make mutants MUTANT_ROWS="44 47 50 52 54"`` then caught
+all five on the split LQ.
 
 Continuous integration
 ----------------------
