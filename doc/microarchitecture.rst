@@ -815,13 +815,36 @@ full, or when an AMO, LR, SC or FENCE at the ROB head waits for the drain.
 Store queue structure
 ~~~~~~~~~~~~~~~~~~~~~
 
-The SQ is built from modules that can each be laid out on their own. Every pipe has its own search module. In T it
-compares both doublewords of the load with both doublewords of every older store whose address is known and whose
-half has not been taken by the cache, and it registers the overlapping byte lanes of each entry. In S it picks the
-youngest entry with any overlap, by ring position relative to the load's SQ bound, and sends a one-hot select to the
-data slices. The SQ then returns one ``forward_t`` per pipe with the picked store's bytes, their lanes and a wait
-flag. The wait flag is set when another older store writes a byte of the load that the picked one does not, or when
-the picked entry is an AMO or SC.
+The SQ is built from modules that can each be laid out on their own. An entry keeps its translated address as a
+first page, a second page and a page offset. The second doubleword of a split store lies at the next page offset,
+in the first page unless the store crosses a page, so the second page equals the first for every store that does
+not cross one. The byte lanes, the split flag and the page crossing follow from the low address bits and the size,
+and are not stored.
+
+Every pipe has its own search module. In T it compares the load with every older store whose address is known, and
+it registers the overlapping byte lanes of each entry. Each entry compares its first page and its second page with
+the load's once each, and its page offset with the load's offset and the two offsets next to it. Equal offsets pair
+the first halves and the second halves of the two accesses. Offsets one apart pair the second half of one with the
+first half of the other, and that pair takes the second page compare when the access that owns the second half
+crosses a page, and the first page compare otherwise. A half that the cache has taken is left out. In S the search
+picks the youngest entry with any overlap, by ring position relative to the load's SQ bound, and sends a one-hot
+select to the data slices. The SQ then returns one ``forward_t`` per pipe with the picked store's bytes, their
+lanes and a wait flag. The wait flag is set when another older store writes a byte of the load that the picked one
+does not, or when the picked entry is an AMO or SC.
+
+Until an entry has been translated whole, its second page and the top bits of its low slice hold the virtual page
+number, because a retry sends the store through the pipe again from its virtual address. A faulting entry keeps its
+faulting address there for ``tval``. A store that crosses a page is translated in two passes, and its second page
+takes the physical page only in the pass that completes it, after which the entry never passes the pipe again.
+The SQ therefore keeps no separate virtual address.
+
+The pipes write the micro-op fields and the data together with the address, because neither is read before the
+entry's first pass. Each entry therefore selects among four writers instead of the eight dispatch slots. A store's
+data is written on its first pass only, and a retried store goes through the pipe again without it. The drain
+window holds consecutive entries. At a depth that is a multiple of four, each window entry lies in a different bank
+of the entries equal modulo four, so each bank of an address or data slice is read once. At any other depth every
+window read selects from all entries. No SQ field sits behind the RAM wrapper, because the pipes write up to four
+entries of each field per cycle and the wrapper has one write port.
 
 .. list-table:: SQ modules
    :header-rows: 1
@@ -831,46 +854,42 @@ the picked entry is an AMO or SC.
      - Contents
    * - ``fl_sq``
      - 1
-     - pointers, entry state, split flags, drain window and offers, retry and completion picks
+     - pointers, entry state, the lanes of every entry, drain window and offers, retry and completion picks
    * - ``fl_sq_search``
      - 4
-     - byte overlap per entry (T), youngest pick and merged lanes (S)
+     - page and offset compares and byte overlap per entry (T), youngest pick and merged lanes (S)
    * - ``fl_sq_address``
-     - 4
-     - the low or high bits of one half's doubleword and lanes for every entry, with the drain window and retry
-       reads
+     - 3
+     - the first page and the second page of 44 bits, and the low slice of page offset, byte offset and the top
+       8 bits of the virtual address, each with the drain window read and one or two reads by index
    * - ``fl_sq_fields``
      - 1
-     - micro-op fields written in DS, with the retry and completion reads
-   * - ``fl_sq_vaddr``
-     - 1
-     - virtual address, with the drain window, retry and completion reads
+     - micro-op fields written by the pipes, with the retry and completion reads
    * - ``fl_sq_data``
      - 2
-     - one 32-bit slice of the store data, with a forwarding read per pipe and the drain window and retry reads
+     - one 32-bit slice of the store data, with a forwarding read per pipe and the drain window read
 
-``make synth-unit UNIT=fl_sq`` at default sizes gives the cells below for one instance of each module, 303,767
-cells in all, and a worst setup slack of 54.7 ps at the slow corner before placement. The worst path runs from the
-drain pointer through the window reads and the overlap check to the drain offers. ``make synth-unit
-UNIT=fl_lsu_pipe`` gives 3,766 cells and a worst setup slack of 1,152.3 ps.
+Each module synthesized on its own at default sizes gives the cells below. The address slice is synthesized with
+the parameters of its second page, the largest of the three.
 
-.. list-table:: SQ cells from ``make synth-unit UNIT=fl_sq``
+.. list-table:: SQ cells per instance
    :header-rows: 1
 
    * - Module
-     - Cells per instance
-   * - ``fl_sq`` (without its submodules, ring included)
-     - 25,594
+     - Cells
+     - Measured by
    * - ``fl_sq_search``
-     - 19,306
+     - 14,773
+     - ``make synth-unit UNIT=fl_sq_search``
    * - ``fl_sq_address``
-     - 21,461 (low slice), 22,158 (high slice)
+     - 26,211
+     - ``make synth-unit UNIT=fl_sq_address``
    * - ``fl_sq_fields``
-     - 22,725
-   * - ``fl_sq_vaddr``
-     - 31,608
+     - 15,513
+     - ``make synth-unit UNIT=fl_sq_fields``
    * - ``fl_sq_data``
-     - 29,689
+     - 22,366
+     - ``make synth-unit UNIT=fl_sq_data``
 
 Each pipe writes at most one data entry per cycle. The data part of an AMO or SC is written into the SQ a cycle after
 it leaves stage A, when the slot behind it in its pipe is empty, and its completion is sent from there. The atomic

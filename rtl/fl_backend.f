@@ -50,7 +50,6 @@ rtl/fl_sq_search.sv
 rtl/fl_sq_data.sv
 rtl/fl_sq_address.sv
 rtl/fl_sq_fields.sv
-rtl/fl_sq_vaddr.sv
 rtl/fl_sq.sv
 rtl/fl_lsu_tags.sv
 rtl/fl_lsu_pipe.sv

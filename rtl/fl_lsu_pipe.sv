@@ -193,6 +193,12 @@ module fl_lsu_pipe
     o_sq_update.footprint = t_footprint;
     o_sq_update.vaddr = t_vaddr;
     o_sq_update.data = t_data;
+    o_sq_update.cls = t_op_r.cls;
+    o_sq_update.op = t_op_r.op;
+    o_sq_update.rob_id = t_op_r.rob_id;
+    o_sq_update.rd_valid = t_op_r.rd_valid;
+    o_sq_update.prd = t_op_r.prd;
+    o_sq_update.bound = t_op_r.lq_id;
   end
 
   pipe_op_t s_op_r;

@@ -100,7 +100,8 @@ package fl_lsu_pkg;
     xlen_t vaddr;
   } pick_t;
 
-  // Store queue update from the translate stage of a pipe
+  // Store queue update from the translate stage of a pipe, with the micro-op fields that a retry
+  // and a completion read back
   typedef struct packed {
     logic valid;
     logic [LSQ_IDX_W-1:0] index;
@@ -110,6 +111,12 @@ package fl_lsu_pkg;
     footprint_t footprint;
     xlen_t vaddr;
     xlen_t data;
+    uop_class_e cls;
+    op_e op;
+    rob_id_t rob_id;
+    logic rd_valid;
+    preg_t prd;
+    lq_id_t bound;
   } sq_update_t;
 
   // Address of a load or store as the LQ order checks compare it. The second doubleword of a split

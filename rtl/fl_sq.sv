@@ -154,160 +154,150 @@ module fl_sq
   lq_id_t retry_bound;
   rob_id_t done_rob_id;
 
-  // Keep the split flags here and each half's doubleword and lanes in two slices
-  localparam int ADDRESS_W = DWORD_W + DC_BYTES;
-  localparam int LOW_W = ADDRESS_W / 2;
-  localparam int HIGH_W = ADDRESS_W - LOW_W;
+  // Keep each entry's pages in two slices and its page offset with the top of the virtual page
+  // An entry that is not yet translated whole, or that faulted, holds its virtual page number in
+  // the second page and the top bits, because a retry translates it again and a fault reports it.
+  // A translated entry holds the page of its second doubleword there, which is its first page
+  // unless it crosses one, and it never passes the pipe again.
+  localparam int ADDRESS_W = PAGE_DWORD_W + 3;
+  localparam int TOP_W = XLEN - PAGE_W - ADDRESS_W;
+  localparam int LOW_W = TOP_W + ADDRESS_W;
 
-  typedef logic [ADDRESS_W-1:0] address_t;
+  typedef logic [PAGE_W-1:0] page_t;
+  typedef logic [LOW_W-1:0] low_t;
+  typedef logic [ADDRESS_W-1:0] page_address_t;
 
-  logic [DEPTH-1:0] split_r;
-  logic [DEPTH-1:0] page_cross_r;
   logic [DEPTH-1:0][HALVES-1:0] have_r;
   logic [PIPES-1:0] address_write_valid;
   logic [PIPES-1:0][IDX_W-1:0] address_write_index;
-  address_t [HALVES-1:0][PIPES-1:0] address_write;
-  address_t [HALVES-1:0][DEPTH-1:0] entry_address;
-  address_t [HALVES-1:0][DRAIN_WIDTH-1:0] window_address;
-  address_t [HALVES-1:0] retry_address;
-  dword_t [HALVES-1:0][DEPTH-1:0] entry_dword;
-  lanes_t [HALVES-1:0][DEPTH-1:0] entry_lanes;
-  dword_t [HALVES-1:0][DRAIN_WIDTH-1:0] window_dword;
-  lanes_t [HALVES-1:0][DRAIN_WIDTH-1:0] window_lanes;
-  dword_t [HALVES-1:0] retry_dword;
-  lanes_t [HALVES-1:0] retry_lanes;
+  page_t [PIPES-1:0] page_write;
+  page_t [PIPES-1:0] second_write;
+  low_t [PIPES-1:0] low_write;
+  page_t [DEPTH-1:0] entry_page;
+  page_t [DEPTH-1:0] entry_second;
+  page_address_t [DEPTH-1:0] entry_low;
+  page_t [DRAIN_WIDTH-1:0] window_page;
+  page_t [DRAIN_WIDTH-1:0] window_second;
+  page_address_t [DRAIN_WIDTH-1:0] window_low;
+  page_t [0:0] retry_page;
+  page_t [1:0] read_second;
+  low_t [1:0] read_low;
+  index_t [1:0] read_index;
 
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
       address_write_valid[p] = i_update[p].valid;
       address_write_index[p] = i_update[p].index;
-      for (int g = 0; g < HALVES; g++) begin
-        address_write[g][p] = {i_update[p].footprint.dword[g], i_update[p].footprint.lanes[g]};
+      page_write[p] = i_update[p].footprint.dword[0][DWORD_W-1:PAGE_DWORD_W];
+      second_write[p] = i_update[p].vaddr[ADDRESS_W+:PAGE_W];
+      if (i_update[p].pass == PASS_DONE) begin
+        second_write[p] = i_update[p].footprint.dword[1][DWORD_W-1:PAGE_DWORD_W];
       end
+      low_write[p] = {i_update[p].vaddr[XLEN-1-:TOP_W], i_update[p].vaddr[ADDRESS_W-1:0]};
     end
-    for (int g = 0; g < HALVES; g++) begin
-      for (int e = 0; e < DEPTH; e++) begin
-        {entry_dword[g][e], entry_lanes[g][e]} = entry_address[g][e];
-      end
-      for (int w = 0; w < DRAIN_WIDTH; w++) begin
-        {window_dword[g][w], window_lanes[g][w]} = window_address[g][w];
-      end
-      {retry_dword[g], retry_lanes[g]} = retry_address[g];
-    end
+    read_index[0] = retry_index;
+    read_index[1] = done_index;
   end
 
-  for (genvar g = 0; g < HALVES; g++) begin : g_half
-    logic [PIPES-1:0][LOW_W-1:0] low_write;
-    logic [PIPES-1:0][HIGH_W-1:0] high_write;
-    logic [DEPTH-1:0][LOW_W-1:0] low_entry;
-    logic [DEPTH-1:0][HIGH_W-1:0] high_entry;
-    logic [DRAIN_WIDTH-1:0][LOW_W-1:0] low_window;
-    logic [DRAIN_WIDTH-1:0][HIGH_W-1:0] high_window;
-    logic [LOW_W-1:0] low_retry;
-    logic [HIGH_W-1:0] high_retry;
+  fl_sq_address #(
+      .DEPTH(DEPTH),
+      .WIDTH(PAGE_W),
+      .READS(1)
+  ) u_page (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_write_valid (address_write_valid),
+      .i_write_index (address_write_index),
+      .i_write_data  (page_write),
+      .o_entry       (entry_page),
+      .i_window_index(window_index),
+      .o_window      (window_page),
+      .i_read_index  (read_index[0]),
+      .o_read        (retry_page)
+  );
 
-    fl_sq_address #(
-        .DEPTH(DEPTH),
-        .WIDTH(LOW_W)
-    ) u_low (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .i_write_valid (address_write_valid),
-        .i_write_index (address_write_index),
-        .i_write_data  (low_write),
-        .o_entry       (low_entry),
-        .i_window_index(window_index),
-        .o_window      (low_window),
-        .i_retry_index (retry_index),
-        .o_retry       (low_retry)
-    );
+  fl_sq_address #(
+      .DEPTH(DEPTH),
+      .WIDTH(PAGE_W),
+      .READS(2)
+  ) u_second (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_write_valid (address_write_valid),
+      .i_write_index (address_write_index),
+      .i_write_data  (second_write),
+      .o_entry       (entry_second),
+      .i_window_index(window_index),
+      .o_window      (window_second),
+      .i_read_index  (read_index),
+      .o_read        (read_second)
+  );
 
-    fl_sq_address #(
-        .DEPTH(DEPTH),
-        .WIDTH(HIGH_W)
-    ) u_high (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .i_write_valid (address_write_valid),
-        .i_write_index (address_write_index),
-        .i_write_data  (high_write),
-        .o_entry       (high_entry),
-        .i_window_index(window_index),
-        .o_window      (high_window),
-        .i_retry_index (retry_index),
-        .o_retry       (high_retry)
-    );
+  fl_sq_address #(
+      .DEPTH(DEPTH),
+      .WIDTH(LOW_W),
+      .READS(2),
+      .SHARED_W(ADDRESS_W)
+  ) u_low (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_write_valid (address_write_valid),
+      .i_write_index (address_write_index),
+      .i_write_data  (low_write),
+      .o_entry       (entry_low),
+      .i_window_index(window_index),
+      .o_window      (window_low),
+      .i_read_index  (read_index),
+      .o_read        (read_low)
+  );
 
-    for (genvar p = 0; p < PIPES; p++) begin : g_pipe
-      assign {high_write[p], low_write[p]} = address_write[g][p];
-    end
-    for (genvar e = 0; e < DEPTH; e++) begin : g_entry
-      assign entry_address[g][e] = {high_entry[e], low_entry[e]};
-    end
-    for (genvar w = 0; w < DRAIN_WIDTH; w++) begin : g_window
-      assign window_address[g][w] = {high_window[w], low_window[w]};
-    end
-    assign retry_address[g] = {high_retry, low_retry};
-  end
+  // Rebuild the footprints from the pages, the offset and the size
+  // The lanes, split and page crossing follow from the low address bits and the size, as in the
+  // pipe, so they are not stored.
+  function automatic footprint_t rebuild(page_t page, page_t second, page_address_t address,
+                                         mem_size_e size);
+    footprint_t   result;
+    page_offset_t offset;
+    offset = address[ADDRESS_W-1:3];
+    result = access_footprint(xlen_t'(address), size);
+    result.dword[0] = {page, offset};
+    result.dword[1] = {second, page_offset_t'(offset + 1'b1)};
+    return result;
+  endfunction
 
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      footprint[e].split = split_r[e];
-      footprint[e].page_cross = page_cross_r[e];
+      footprint[e] = rebuild(entry_page[e], entry_second[e], entry_low[e], size_r[e]);
       footprint[e].have = have_r[e];
-      for (int g = 0; g < HALVES; g++) begin
-        footprint[e].dword[g] = entry_dword[g][e];
-        footprint[e].lanes[g] = entry_lanes[g][e];
-      end
     end
     for (int w = 0; w < DRAIN_WIDTH; w++) begin
-      window_footprint[w].split = split_r[window_index[w]];
-      window_footprint[w].page_cross = page_cross_r[window_index[w]];
+      window_footprint[w] =
+          rebuild(window_page[w], window_second[w], window_low[w], size_r[window_index[w]]);
       window_footprint[w].have = have_r[window_index[w]];
-      for (int g = 0; g < HALVES; g++) begin
-        window_footprint[w].dword[g] = window_dword[g][w];
-        window_footprint[w].lanes[g] = window_lanes[g][w];
-      end
+      window_offset[w] = window_low[w][2:0];
     end
-    retry_footprint.split = split_r[retry_index];
-    retry_footprint.page_cross = page_cross_r[retry_index];
+    retry_footprint =
+        rebuild(retry_page[0], read_second[0], read_low[0][ADDRESS_W-1:0], size_r[retry_index]);
     retry_footprint.have = have_r[retry_index];
-    for (int g = 0; g < HALVES; g++) begin
-      retry_footprint.dword[g] = retry_dword[g];
-      retry_footprint.lanes[g] = retry_lanes[g];
-    end
+    retry_vaddr = {read_low[0][LOW_W-1-:TOP_W], read_second[0], read_low[0][ADDRESS_W-1:0]};
+    done_vaddr = {read_low[1][LOW_W-1-:TOP_W], read_second[1], read_low[1][ADDRESS_W-1:0]};
   end
 
   fl_sq_fields #(
       .DEPTH(DEPTH)
   ) u_fields (
-      .clk                  (clk),
-      .i_dispatch_valid     (i_dispatch_valid),
-      .i_dispatch_slot_valid(i_dispatch_slot_valid),
-      .i_dispatch_uop       (i_dispatch_uop),
-      .i_retry_index        (retry_index),
-      .o_retry_cls          (retry_cls),
-      .o_retry_op           (retry_op),
-      .o_retry_rob_id       (retry_rob_id),
-      .o_retry_rd_valid     (retry_rd_valid),
-      .o_retry_prd          (retry_prd),
-      .o_retry_bound        (retry_bound),
-      .i_done_index         (done_index),
-      .o_done_rob_id        (done_rob_id)
-  );
-
-  fl_sq_vaddr #(
-      .DEPTH(DEPTH)
-  ) u_vaddr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .i_update       (i_update),
-      .i_window_index (window_index),
-      .o_window_offset(window_offset),
-      .i_retry_index  (retry_index),
-      .o_retry_vaddr  (retry_vaddr),
-      .i_done_index   (done_index),
-      .o_done_vaddr   (done_vaddr)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_update        (i_update),
+      .i_retry_index   (retry_index),
+      .o_retry_cls     (retry_cls),
+      .o_retry_op      (retry_op),
+      .o_retry_rob_id  (retry_rob_id),
+      .o_retry_rd_valid(retry_rd_valid),
+      .o_retry_prd     (retry_prd),
+      .o_retry_bound   (retry_bound),
+      .i_done_index    (done_index),
+      .o_done_rob_id   (done_rob_id)
   );
 
   // Search for loads
@@ -316,23 +306,42 @@ module fl_sq
   lanes_t [PIPES-1:0] forward_lanes;
   logic [PIPES-1:0] forward_conflict;
   xlen_t [PIPES-1:0] forward_data;
+  page_t [DEPTH-1:0] search_second;
+  page_offset_t [DEPTH-1:0] search_offset;
+  logic [DEPTH-1:0] search_split;
+  logic [DEPTH-1:0] search_cross;
+  lanes_t [DEPTH-1:0][HALVES-1:0] search_lanes;
 
-  assign searchable = live & addr_valid_r;
+  always_comb begin
+    searchable = live & addr_valid_r;
+    for (int e = 0; e < DEPTH; e++) begin
+      search_second[e] = entry_second[e];
+      search_offset[e] = footprint[e].dword[0][PAGE_DWORD_W-1:0];
+      search_split[e]  = footprint[e].split;
+      search_cross[e]  = footprint[e].page_cross;
+      search_lanes[e]  = footprint[e].lanes;
+    end
+  end
 
   for (genvar p = 0; p < PIPES; p++) begin : g_search
     fl_sq_search #(
         .DEPTH(DEPTH)
     ) u_search (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .i_probe     (i_probe[p]),
-        .i_head      (head),
-        .i_searchable(searchable),
-        .i_accepted  (accepted_r),
-        .i_footprint (footprint),
-        .o_select    (forward_select[p]),
-        .o_lanes     (forward_lanes[p]),
-        .o_conflict  (forward_conflict[p])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .i_probe      (i_probe[p]),
+        .i_head       (head),
+        .i_searchable (searchable),
+        .i_accepted   (accepted_r),
+        .i_page       (entry_page),
+        .i_second_page(search_second),
+        .i_offset     (search_offset),
+        .i_split      (search_split),
+        .i_page_cross (search_cross),
+        .i_lanes      (search_lanes),
+        .o_select     (forward_select[p]),
+        .o_lanes      (forward_lanes[p]),
+        .o_conflict   (forward_conflict[p])
     );
   end
 
@@ -341,11 +350,16 @@ module fl_sq
   logic [PIPES-1:0][IDX_W-1:0] data_write_index;
   xlen_t [PIPES-1:0] data_write;
   xlen_t [DRAIN_WIDTH-1:0] drain_data;
-  xlen_t retry_data;
+
+  // Write a store's data on its first pass only
+  // A retried store goes through the pipe again without its data, so the later pass must not
+  // write over it.
+  logic [DEPTH-1:0] data_written_r;
 
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
-      data_write_valid[p] = (i_update[p].valid && !i_update[p].atomic) || stdata_r[p].valid;
+      data_write_valid[p] = (i_update[p].valid && !i_update[p].atomic &&
+          !data_written_r[i_update[p].index]) || stdata_r[p].valid;
       data_write_index[p] = stdata_r[p].valid ? stdata_r[p].sq_id.index : i_update[p].index;
       data_write[p] = stdata_r[p].valid ? stdata_r[p].data : i_update[p].data;
     end
@@ -359,7 +373,6 @@ module fl_sq
     logic [PIPES-1:0][SLICE_W-1:0] slice_write;
     logic [PIPES-1:0][SLICE_W-1:0] slice_forward;
     logic [DRAIN_WIDTH-1:0][SLICE_W-1:0] slice_drain;
-    logic [SLICE_W-1:0] slice_retry;
 
     fl_sq_data #(
         .DEPTH(DEPTH),
@@ -373,9 +386,7 @@ module fl_sq
         .i_forward_select(forward_select),
         .o_forward_data  (slice_forward),
         .i_drain_index   (window_index),
-        .o_drain_data    (slice_drain),
-        .i_retry_index   (retry_index),
-        .o_retry_data    (slice_retry)
+        .o_drain_data    (slice_drain)
     );
 
     for (genvar p = 0; p < PIPES; p++) begin : g_pipe
@@ -385,7 +396,6 @@ module fl_sq
     for (genvar w = 0; w < DRAIN_WIDTH; w++) begin : g_window
       assign drain_data[w][k*SLICE_W+:SLICE_W] = slice_drain[w];
     end
-    assign retry_data[k*SLICE_W+:SLICE_W] = slice_retry;
   end
 
   // Answer each search
@@ -593,7 +603,6 @@ module fl_sq
     o_retry.op = retry_op;
     o_retry.size = size_r[retry_index];
     o_retry.vaddr = retry_vaddr;
-    o_retry.data = retry_data;
     o_retry.rob_id = retry_rob_id;
     o_retry.rd_valid = retry_rd_valid;
     o_retry.prd = retry_prd;
@@ -629,9 +638,8 @@ module fl_sq
   always_ff @(posedge clk) begin
     for (int p = 0; p < PIPES; p++) begin
       if (i_update[p].valid) begin
-        split_r[i_update[p].index] <= i_update[p].footprint.split;
-        page_cross_r[i_update[p].index] <= i_update[p].footprint.page_cross;
         have_r[i_update[p].index] <= i_update[p].footprint.have;
+        data_written_r[i_update[p].index] <= !i_update[p].atomic;
         unique case (i_update[p].pass)
           PASS_DONE: addr_valid_r[i_update[p].index] <= 1'b1;
           PASS_FAULT: begin
@@ -685,6 +693,7 @@ module fl_sq
         accepted_r[e] <= '0;
         written_r[e] <= '0;
         have_r[e] <= '0;
+        data_written_r[e] <= 1'b0;
       end
     end
     if (!rst_n) begin
@@ -694,6 +703,7 @@ module fl_sq
       stdata_pending_r <= '0;
       accepted_r <= '0;
       written_r <= '0;
+      data_written_r <= '0;
     end
   end
 
@@ -733,6 +743,18 @@ module fl_sq
         stdata_r[p].valid |-> atomic_r[stdata_r[p].sq_id.index])
     else $error("sq: pipe %0d writes a data part into entry %0d, which holds no AMO or SC", p,
                 stdata_r[p].sq_id.index);
+  end
+  for (genvar p = 0; p < PIPES; p++) begin : g_offset_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        i_update[p].valid && (i_update[p].pass == PASS_DONE) |->
+        i_update[p].footprint.dword[0][PAGE_DWORD_W-1:0] == i_update[p].vaddr[ADDRESS_W-1:3])
+    else $error("sq: pipe %0d translated entry %0d to another page offset", p, i_update[p].index);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        i_update[p].valid && (i_update[p].pass == PASS_DONE) && !i_update[p].footprint.page_cross |->
+        i_update[p].footprint.dword[1][DWORD_W-1:PAGE_DWORD_W] ==
+        i_update[p].footprint.dword[0][DWORD_W-1:PAGE_DWORD_W])
+    else
+      $error("sq: pipe %0d gave entry %0d two pages without a page crossing", p, i_update[p].index);
   end
   assert property (@(posedge clk) disable iff (!rst_n)
       i_atomic_accept |-> i_atomic_index == drain_r.index)

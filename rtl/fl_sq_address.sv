@@ -4,8 +4,10 @@ module fl_sq_address
   import fl_pkg::*;
   import fl_lsu_pkg::*;
 #(
-    parameter  int DEPTH = SQ_DEPTH_DEFAULT,
-    parameter  int WIDTH = DWORD_W,
+    parameter int DEPTH = SQ_DEPTH_DEFAULT,
+    parameter int WIDTH = PAGE_W,
+    parameter int READS = 1,
+    parameter int SHARED_W = WIDTH,
     localparam int IDX_W = LSQ_IDX_W
 ) (
     input logic clk,
@@ -17,13 +19,13 @@ module fl_sq_address
     input logic [PIPES-1:0][WIDTH-1:0] i_write_data,
 
     // Every entry, for the searches
-    output logic [DEPTH-1:0][WIDTH-1:0] o_entry,
+    output logic [DEPTH-1:0][SHARED_W-1:0] o_entry,
 
-    // Drain window and retry reads
-    input  logic [DRAIN_WIDTH-1:0][IDX_W-1:0] i_window_index,
-    output logic [DRAIN_WIDTH-1:0][WIDTH-1:0] o_window,
-    input  logic [      IDX_W-1:0]            i_retry_index,
-    output logic [      WIDTH-1:0]            o_retry
+    // Drain window, and the retry and completion reads
+    input  logic [DRAIN_WIDTH-1:0][   IDX_W-1:0] i_window_index,
+    output logic [DRAIN_WIDTH-1:0][SHARED_W-1:0] o_window,
+    input  logic [      READS-1:0][   IDX_W-1:0] i_read_index,
+    output logic [      READS-1:0][   WIDTH-1:0] o_read
 );
 
   logic [DEPTH-1:0][WIDTH-1:0] entry_r;
@@ -52,22 +54,62 @@ module fl_sq_address
     end
   end
 
-  // Read the window and retry entries
+  // Read every entry and the indexed entries
+  // Only the low SHARED_W bits go to the searches and the window, and the rest is read by index.
   always_comb begin
-    o_entry = entry_r;
-    for (int w = 0; w < DRAIN_WIDTH; w++) begin
-      o_window[w] = entry_r[i_window_index[w]];
+    for (int e = 0; e < DEPTH; e++) begin
+      o_entry[e] = entry_r[e][SHARED_W-1:0];
     end
-    o_retry = entry_r[i_retry_index];
+    for (int r = 0; r < READS; r++) begin
+      o_read[r] = entry_r[i_read_index[r]];
+    end
   end
 
-  // Check the writes
+  // Read the window
+  // The window holds consecutive entries, so at a depth that is a multiple of its width each of
+  // them falls in a different bank of the entries equal modulo the width, and each bank is read
+  // once. At any other depth every window entry is read from all entries.
+  localparam int BANK_W = $clog2(DRAIN_WIDTH);
+  localparam bit BANKED = ((DEPTH % DRAIN_WIDTH) == 0) && (DRAIN_WIDTH == 2 ** BANK_W);
+
+  if (BANKED) begin : g_banked
+    logic [DRAIN_WIDTH-1:0][SHARED_W-1:0] bank_read;
+
+    always_comb begin
+      for (int b = 0; b < DRAIN_WIDTH; b++) begin
+        logic [BANK_W-1:0] slot;
+        slot = BANK_W'(b) - i_window_index[0][BANK_W-1:0];
+        bank_read[b] = entry_r[{i_window_index[slot][IDX_W-1:BANK_W], BANK_W'(b)}][SHARED_W-1:0];
+      end
+      for (int w = 0; w < DRAIN_WIDTH; w++) begin
+        o_window[w] = bank_read[i_window_index[w][BANK_W-1:0]];
+      end
+    end
+  end else begin : g_direct
+    always_comb begin
+      for (int w = 0; w < DRAIN_WIDTH; w++) begin
+        o_window[w] = entry_r[i_window_index[w]][SHARED_W-1:0];
+      end
+    end
+  end
+
+  // Check the writes and the window
   for (genvar p = 0; p < PIPES; p++) begin : g_write_check
     for (genvar q = p + 1; q < PIPES; q++) begin : g_pair
       assert property (@(posedge clk) disable iff (!rst_n) !(i_write_valid[p] && i_write_valid[q] &&
           (i_write_index[p] == i_write_index[q])))
       else $error("sq address: pipes %0d and %0d write entry %0d together", p, q, i_write_index[p]);
     end
+  end
+  for (genvar w = 1; w < DRAIN_WIDTH; w++) begin : g_window_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(i_window_index[w]) == (int'(i_window_index[w-1]) + 1) % DEPTH)
+    else
+      $error(
+          "sq address: window entries %0d and %0d are not consecutive",
+          i_window_index[w-1],
+          i_window_index[w]
+      );
   end
 
 endmodule

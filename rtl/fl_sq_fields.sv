@@ -8,11 +8,10 @@ module fl_sq_fields
     localparam int IDX_W = LSQ_IDX_W
 ) (
     input logic clk,
+    input logic rst_n,
 
-    // Fields from DS
-    input logic                    i_dispatch_valid,
-    input logic [RENAME_WIDTH-1:0] i_dispatch_slot_valid,
-    input uop_t [RENAME_WIDTH-1:0] i_dispatch_uop,
+    // Fields from the pipes
+    input sq_update_t [PIPES-1:0] i_update,
 
     // Entry to translate again
     input  logic       [IDX_W-1:0] i_retry_index,
@@ -41,31 +40,30 @@ module fl_sq_fields
   logic    [DEPTH-1:0] write_entry;
   fields_t [DEPTH-1:0] write_fields;
 
-  fields_t [RENAME_WIDTH-1:0] slot_fields;
+  fields_t [PIPES-1:0] pipe_fields;
 
   always_comb begin
-    for (int s = 0; s < RENAME_WIDTH; s++) begin
-      slot_fields[s].rob_id = i_dispatch_uop[s].rob_id;
-      slot_fields[s].op = i_dispatch_uop[s].op;
-      slot_fields[s].cls = i_dispatch_uop[s].cls;
-      slot_fields[s].bound = i_dispatch_uop[s].lq_id;
-      slot_fields[s].rd_valid = i_dispatch_uop[s].rd_valid;
-      slot_fields[s].prd = i_dispatch_uop[s].prd;
+    for (int p = 0; p < PIPES; p++) begin
+      pipe_fields[p].rob_id = i_update[p].rob_id;
+      pipe_fields[p].op = i_update[p].op;
+      pipe_fields[p].cls = i_update[p].cls;
+      pipe_fields[p].bound = i_update[p].bound;
+      pipe_fields[p].rd_valid = i_update[p].rd_valid;
+      pipe_fields[p].prd = i_update[p].prd;
     end
   end
 
-  // Pick the slot that writes each entry
-  // Stores of one group take distinct entries, so the slots are merged without priority.
+  // Pick the pipe that writes each entry
+  // The fields are read only after the entry's first pass, so the pipes write them with the
+  // address. Two pipes never write one entry in a cycle, so they are merged without priority.
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       write_entry[e]  = 1'b0;
       write_fields[e] = '0;
-      for (int s = 0; s < RENAME_WIDTH; s++) begin
-        if (i_dispatch_valid && i_dispatch_slot_valid[s] &&
-            (i_dispatch_uop[s].cls inside {UC_STORE, UC_AMO, UC_SC}) &&
-            (i_dispatch_uop[s].sq_id.index == IDX_W'(e))) begin
+      for (int p = 0; p < PIPES; p++) begin
+        if (i_update[p].valid && (i_update[p].index == IDX_W'(e))) begin
           write_entry[e] = 1'b1;
-          write_fields[e] |= slot_fields[s];
+          write_fields[e] |= pipe_fields[p];
         end
       end
     end
@@ -91,7 +89,14 @@ module fl_sq_fields
     o_done_rob_id = fields_r[i_done_index].rob_id;
   end
 
-  // Check the read addresses
+  // Check the writes and the read addresses
+  for (genvar p = 0; p < PIPES; p++) begin : g_write_check
+    for (genvar q = p + 1; q < PIPES; q++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_n) !(i_update[p].valid && i_update[q].valid &&
+          (i_update[p].index == i_update[q].index)))
+      else $error("sq fields: pipes %0d and %0d write entry %0d together", p, q, i_update[p].index);
+    end
+  end
   assert property (@(posedge clk) (int'(i_retry_index) < DEPTH) && (int'(i_done_index) < DEPTH))
   else $error("sq fields: read beyond depth %0d", DEPTH);
 

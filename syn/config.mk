@@ -10,10 +10,11 @@ export DESIGN_NICKNAME = $(FL_TOP)
 
 # Size the slices that their parents instantiate at other than the default width
 # The largest slice of each is laid out: the decode queue holds 247 bits in slices of at most
-# 83, the SQ address of 61 bits is split 30 and 31, and the SQ data in two halves of 32 bits.
+# 83, the SQ address in two pages of 44 bits with two reads by index and a 20-bit low slice, and
+# the SQ data in two halves of 32 bits.
 # A unit run of make synth passes its own FL_PARAMS.
 FL_PARAMS_fl_decode_queue = DATA_W 83
-FL_PARAMS_fl_sq_address = WIDTH 31
+FL_PARAMS_fl_sq_address = WIDTH 44 READS 2
 FL_PARAMS_fl_sq_data = WIDTH 32
 FL_PARAMS ?= $(FL_PARAMS_$(FL_TOP))
 

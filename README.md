@@ -137,14 +137,14 @@ nothing but its own logic and RAM macros:
 | Reorder buffer | `fl_rob_payload` (with its 32 RAM macros), `fl_rob_status`, `fl_rob_dispatch`, `fl_rob_commit`, `fl_rob_exception` |
 | Scheduler | `fl_sched_payload`, `fl_sched_select`, `fl_wakeup` |
 | Execute | `fl_cluster`, `fl_regfile_copy`, `fl_mul`, `fl_div` |
-| Load-store unit | `fl_lsu_pipe`, `fl_sq_search`, `fl_sq_address`, `fl_sq_data`, `fl_sq_vaddr`, `fl_sq_fields` |
+| Load-store unit | `fl_lsu_pipe`, `fl_sq_search`, `fl_sq_address`, `fl_sq_data`, `fl_sq_fields` |
 | CSR and traps | `fl_csr` |
 
 A unit that is instantiated several times (the eight decoders, four free lists, eight register-file copies, four
 memory pipes and four SQ searches) is laid out once. The two small wakeup arrays of the dispatched micro-ops in each
 scheduler are not laid out, because they are the 28-entry array's logic with fewer entries. The decode queue and the SQ's address and
-data are split into slices narrower than their modules' default width, so the run lays out the widest slice with
-the width that its parent gives it (`VERILOG_TOP_PARAMS` in `syn/config.mk`). The parents that hold a few cells of
+data are split into slices whose parameters differ from their modules' defaults, so the run lays out the largest
+slice with the parameters that its parent gives it (`VERILOG_TOP_PARAMS` in `syn/config.mk`). The parents that hold a few cells of
 their own besides such units (`fl_decode`, `fl_rename`, `fl_rob`, `fl_sched` and `fl_sq`) are not laid out, because
 the stock flow would lay out their children with them. The LQ's layout units, each now under the limit, are not in the list yet, and
 the LSU's cache tags and write-back (`fl_lsu_tags`, `fl_lsu_writeback`) and the arbitration of `fl_muldiv` around the
@@ -226,12 +226,10 @@ All figures are at the default sizes with random initial state.
 | Same, pick of one of eight order checks `fl_lq_order` | 1,832 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
 | Same, ring pointers `fl_lsu_ring` | 1,508 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
 | Cells of the LSU's cache tag pool `fl_lsu_tags` | 23,060 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
-| Cells of the SQ's layout units: one of four searches `fl_sq_search` | 19,306 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, the larger of eight address slices `fl_sq_address` | 22,158 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, one of two 32-bit data slices `fl_sq_data` | 29,689 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, virtual addresses `fl_sq_vaddr` | 31,608 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, entry fields `fl_sq_fields` | 22,725 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, control, drain and ring in `fl_sq` itself | 25,594 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Cells of the SQ's layout units: one of four searches `fl_sq_search` | 14,773 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq_search` |
+| Same, second page, the largest of three address slices `fl_sq_address` | 26,211 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq_address` |
+| Same, one of two 32-bit data slices `fl_sq_data` | 22,366 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq_data` |
+| Same, entry fields `fl_sq_fields` | 15,513 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq_fields` |
 | Cells of the scheduler's layout units: payload `fl_sched_payload` (28 entries of 121 bits) | 38,556 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, dispatch, entry state and age matrix in `fl_sched` itself | 11,219 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, select `fl_sched_select` | 5,346 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
