@@ -162,10 +162,12 @@ Targets and measurements
        have positive slack. Closing these paths needs a register stage between the SQ's drain offer and its users,
        which changes the LSU's pipeline and has not been designed. An earlier cut of the LQ split (``make synth-unit
        UNIT=fl_lq``) wrote its netlist in 49 minutes, 66 before the split, but was stopped before its timing step,
-       so the LQ's own slack after the split is not known. Before the split it was +37.9 ps. ``make synth-unit
-       UNIT=fl_sq`` alone gives +54.7 ps (303,767 cells).
+       so the LQ's own slack after the split is not known. Before the split it was +37.9 ps. These figures were
+       measured before the SQ shrank. ``make synth-unit UNIT=fl_sq`` now gives 209,009 cells, where it gave 303,767,
+       and a worst setup slack of +135.3 ps, and its Yosys step took 8.5 minutes on one thread at a load average near
+       35. ``make synth-unit UNIT=fl_lsu`` has not been run again since.
    * - Layouts not finished
-     - ``make pnr`` lists 29 units, and four of them have been laid out and pass (figures in the README). The free
+     - ``make pnr`` lists 28 units, and four of them have been laid out and pass (figures in the README). The free
        list and the divider ran with the current config, except that their pins were two tracks apart. The word decoder and the wakeup array ran with the earlier
        settings of 40% utilization and a density of 0.60 and have not been run again. The first run of the CSR unit
        with the current config (``make pnr-unit UNIT=fl_csr``) was ended by the kernel when the shared machine ran
@@ -174,7 +176,7 @@ Targets and measurements
        result. The memory pipe's first run (``UNIT=fl_lsu_pipe``) failed in pin placement, because its
        2,345 pins did not fit on the edge of its core at two tracks apart. The config now places pins one track
        apart, which gives 3,352 places, and the memory pipe's second run passed pin placement but was stopped in
-       global placement, so its layout has not been finished. The other 22 units have not been run. On
+       global placement, so its layout has not been finished. The other 21 units have not been run. On
        the loaded machine with two threads, the 5,300-cell free list took 91 minutes and the 3,441-cell divider 54
        minutes, most of it in detailed routing, and at most two runs go at once.
    * - Gate-level run of the whole back end
@@ -197,11 +199,13 @@ Targets and measurements
        pointers. With its payload banks in 32 RAM macros, ``make synth-unit UNIT=fl_rob`` gives 69,595 cells for the
        whole ROB, 22,025 of them in ``fl_rob_payload``, so every ROB layout unit is under the limit. Each scheduler
        (60,275 cells) is built from layout units of at most 38,556 cells, its payload (``make synth-unit
-       UNIT=fl_sched``). The SQ is built from layout units of at most 31,608 cells (``make synth-unit UNIT=fl_sq``).
-       The LQ is built from layout units of at most 26,119 cells, its dispatch fields (``make synth-unit
-       UNIT=fl_lsu`` lists them in the README). No LQ or SQ field
-       sits behind the RAM wrapper, because each is read at several indices in the cycle of its pick, and the LQ's
-       footprint and the SQ's addresses are also read at every entry by the order checks and searches.
+       UNIT=fl_sched``). The SQ (209,009 cells) is built from layout units of at most 26,284 cells, its second-page
+       address slice, and ``fl_sq`` itself keeps 29,088 cells of control, drain and ring (``make synth-unit
+       UNIT=fl_sq``). The LQ is built from layout units of at most 26,119 cells, its dispatch fields (``make
+       synth-unit UNIT=fl_lsu`` lists them in the README). No LQ field sits behind the RAM wrapper, because each is
+       read at several indices in the cycle of its pick, and the footprint is also read at every entry by the order
+       checks. No SQ field sits behind it either, because the pipes write up to four entries of each per cycle and
+       the wrapper has one write port.
    * - PC table read in RR
      - The path from the scheduler's payload read through the PC table (``fl_pc_table``) into the EX register of a
        cluster crosses three units, so no unit run times it whole. Each end meets timing in its own unit run, and the

@@ -869,27 +869,26 @@ entries of each field per cycle and the wrapper has one write port.
      - 2
      - one 32-bit slice of the store data, with a forwarding read per pipe and the drain window read
 
-Each module synthesized on its own at default sizes gives the cells below. The address slice is synthesized with
-the parameters of its second page, the largest of the three.
+``make synth-unit UNIT=fl_sq`` at default sizes gives the cells below for one instance of each module, 209,009 cells
+in all, and a worst setup slack of 135.3 ps at the slow corner before placement. The worst path runs from the drain
+pointer through the window reads and the overlap check to the drain offers. ``make synth-unit UNIT=fl_lsu_pipe``
+gives 3,803 cells and a worst setup slack of 1,152.3 ps.
 
-.. list-table:: SQ cells per instance
+.. list-table:: SQ cells from ``make synth-unit UNIT=fl_sq``
    :header-rows: 1
 
    * - Module
-     - Cells
-     - Measured by
+     - Cells per instance
+   * - ``fl_sq`` (without its submodules, ring included)
+     - 29,088
    * - ``fl_sq_search``
-     - 14,773
-     - ``make synth-unit UNIT=fl_sq_search``
+     - 14,690
    * - ``fl_sq_address``
-     - 26,211
-     - ``make synth-unit UNIT=fl_sq_address``
+     - 22,591 (first page), 26,284 (second page), 11,965 (low slice)
    * - ``fl_sq_fields``
-     - 15,513
-     - ``make synth-unit UNIT=fl_sq_fields``
+     - 15,661
    * - ``fl_sq_data``
-     - 22,366
-     - ``make synth-unit UNIT=fl_sq_data``
+     - 22,330
 
 Each pipe writes at most one data entry per cycle. The data part of an AMO or SC is written into the SQ a cycle after
 it leaves stage A, when the slot behind it in its pipe is empty, and its completion is sent from there. The atomic

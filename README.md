@@ -200,9 +200,9 @@ All figures are at the default sizes with random initial state.
 | Same, ROB payload banks alone (20,081 cells, 32 of them RAM macros) | +1144 ps | no negative slack | `make synth-unit UNIT=fl_rob_payload` |
 | Same, whole load-store unit (729,280 cells: LQ 367,680, SQ 303,537, cache tags 23,060) | −830.4 ps | no negative slack, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Run time of that target on the 8-core machine at a load average of 30 to 45 | 89 min | under 30 min, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, store queue with its four-wide drain (303,767 cells) | +55 ps | no negative slack | `make synth-unit UNIT=fl_sq` |
+| Same, store queue with its four-wide drain (209,009 cells) | +135 ps | no negative slack | `make synth-unit UNIT=fl_sq` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
-| Same, one load-store pipe (3,766 cells) | +1152 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
+| Same, one load-store pipe (3,803 cells) | +1152 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
 | Same, steering (26,726 cells) | -15 ps | no negative slack, missed | `make synth-steer` |
 | Cells of rename's layout units: map table `fl_map_table` | 24,019 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, busy table `fl_busy_table` | 18,606 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
@@ -226,10 +226,11 @@ All figures are at the default sizes with random initial state.
 | Same, pick of one of eight order checks `fl_lq_order` | 1,832 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
 | Same, ring pointers `fl_lsu_ring` | 1,508 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
 | Cells of the LSU's cache tag pool `fl_lsu_tags` | 23,060 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
-| Cells of the SQ's layout units: one of four searches `fl_sq_search` | 14,773 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq_search` |
-| Same, second page, the largest of three address slices `fl_sq_address` | 26,211 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq_address` |
-| Same, one of two 32-bit data slices `fl_sq_data` | 22,366 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq_data` |
-| Same, entry fields `fl_sq_fields` | 15,513 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq_fields` |
+| Cells of the SQ's layout units: one of four searches `fl_sq_search` | 14,690 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, the largest of three address slices `fl_sq_address` (second page) | 26,284 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, one of two 32-bit data slices `fl_sq_data` | 22,330 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, entry fields `fl_sq_fields` | 15,661 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, control, drain and ring in `fl_sq` itself | 29,088 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Cells of the scheduler's layout units: payload `fl_sched_payload` (28 entries of 121 bits) | 38,556 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, dispatch, entry state and age matrix in `fl_sched` itself | 11,219 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, select `fl_sched_select` | 5,346 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
