@@ -154,11 +154,10 @@ module fl_sq
   lq_id_t retry_bound;
   rob_id_t done_rob_id;
 
-  // Keep each entry's pages in two slices and its page offset with the top of the virtual page
-  // An entry that is not yet translated whole, or that faulted, holds its virtual page number in
-  // the second page and the top bits, because a retry translates it again and a fault reports it.
-  // A translated entry holds the page of its second doubleword there, which is its first page
-  // unless it crosses one, and it never passes the pipe again.
+  // Keep two pages and the low address bits of each entry
+  // An entry not yet translated whole, or one that faulted, keeps its virtual page number in the
+  // second page and the top bits, because a retry translates it again and a fault reports it.
+  // A translated entry keeps the page of its second doubleword there instead.
   localparam int ADDRESS_W = PAGE_DWORD_W + 3;
   localparam int TOP_W = XLEN - PAGE_W - ADDRESS_W;
   localparam int LOW_W = TOP_W + ADDRESS_W;
@@ -306,7 +305,6 @@ module fl_sq
   lanes_t [PIPES-1:0] forward_lanes;
   logic [PIPES-1:0] forward_conflict;
   xlen_t [PIPES-1:0] forward_data;
-  page_t [DEPTH-1:0] search_second;
   page_offset_t [DEPTH-1:0] search_offset;
   logic [DEPTH-1:0] search_split;
   logic [DEPTH-1:0] search_cross;
@@ -315,7 +313,6 @@ module fl_sq
   always_comb begin
     searchable = live & addr_valid_r;
     for (int e = 0; e < DEPTH; e++) begin
-      search_second[e] = entry_second[e];
       search_offset[e] = footprint[e].dword[0][PAGE_DWORD_W-1:0];
       search_split[e]  = footprint[e].split;
       search_cross[e]  = footprint[e].page_cross;
@@ -334,7 +331,7 @@ module fl_sq
         .i_searchable (searchable),
         .i_accepted   (accepted_r),
         .i_page       (entry_page),
-        .i_second_page(search_second),
+        .i_second_page(entry_second),
         .i_offset     (search_offset),
         .i_split      (search_split),
         .i_page_cross (search_cross),
