@@ -109,8 +109,9 @@ Unit tests
    * - ``test-lsu-smoke``
      - ``fl_lsu``
      - 3,000 random loads and stores checked against a sequential memory, with cache stalls and misses, DTLB
-       misses, kills and flushes, at 64/48 and 16/12. Stores presented together must share no byte, and at least
-       one cycle must have two stores taken.
+       misses, kills and flushes, at 64/48, 16/12 and 16/30. The SQ depth of 30 is not a multiple of the drain
+       window, so its window reads select from all entries. Stores presented together must share no byte, and at
+       least one cycle must have two stores taken.
    * - ``refmodel-test``
      - reference model
      - every program against the QEMU log, every machine-mode program by its own checks, and 540 directed
