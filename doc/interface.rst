@@ -292,6 +292,27 @@ program order, and it never offers two stores to overlapping bytes in one cycle.
 taken in any order. The order of loads against each other and against stores at the cache is free,
 because the block resolves load ordering itself (see the load-store chapter of the microarchitecture description).
 
+Each request lane is driven through one level of lane arbitration. Its candidates come from registers, except a
+load in the last stage of its memory pipe, whose request follows that cycle's store-queue search. ``i_dc_req_ready``
+reaches no output in its cycle, so a cache model may compute ready from ``o_dc_req_valid`` and ``o_dc_req`` in the
+same cycle.
+
+.. list-table:: Source of each request
+   :header-rows: 1
+
+   * - Request
+     - Source
+   * - store drain
+     - registered offer, built in the cycle before
+   * - load sent again after a rejection
+     - registered candidate, picked in the cycle before
+   * - AMO, LR or SC at the ROB head
+     - registered request, built in the cycle before once every older store is answered
+   * - load from a memory pipe
+     - the pipe's last stage, after the store-queue search of the same cycle
+   * - ``tag``
+     - the lowest free tags, from the registered tag state
+
 DTLB port
 ---------
 

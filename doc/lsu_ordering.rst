@@ -107,13 +107,56 @@ is marked, because the flush discards every younger entry anyway.
    overlapping byte that has passed its search, with or without data. Loads in
    the search stage of the other pipes in the same cycle are compared too. AMO
    and SC address parts do the same.
-#. When a load's or LR's cache request is accepted, it marks the oldest younger
-   load to an overlapping byte that has passed its search and was not accepted
-   in the same cycle. This keeps two loads to one byte from returning values
-   out of order when another hart writes between them.
+#. In the cycle after a load's or LR's cache request is accepted, it marks the
+   oldest younger load to an overlapping byte that has passed its search,
+   unless that load's first request was accepted in the same cycle. This keeps
+   two loads to one byte from returning values out of order when another hart
+   writes between them.
 
 When a marked load reaches commit, the back end is flushed and the front end is
 redirected to that load.
+
+The second check runs one cycle after the acceptance because the LQ takes the
+accepts from a register. It reads the LQ state from before its own cycle. The
+younger loads that it must leave out and those that it must mark are these:
+
+.. list-table:: Younger overlapping loads at a load check
+   :header-rows: 1
+
+   * - Younger load
+     - Check
+     - Reason
+   * - first request accepted in the same cycle as the older load
+     - left out
+     - it read the same memory, and any bytes it forwarded were taken in that
+       cycle too
+   * - passes its search in the check's cycle
+     - not seen
+     - its request is accepted in that cycle or later, after the older load
+   * - first request accepted in an earlier cycle
+     - marked
+     - it read before the older load
+   * - holds forwarded bytes
+     - marked
+     - the store it forwarded from can be written and overwritten before the
+       older load performs
+   * - split, with its other half accepted in an earlier cycle
+     - marked
+     - its first half read before the older load
+   * - waiting for a lane, or resent and accepted in the check's cycle
+     - marked
+     - the LQ learns of an accept only a cycle later, so the mark replays a
+       load that reads in order, which costs time but never a wrong value
+   * - lost its forwarded bytes in the previous cycle
+     - marked
+     - it still counts as passed for one cycle before it searches again, and
+       the mark likewise only replays it
+
+A younger load whose first request is accepted in the cycle after the older
+load's therefore performs after it and is never marked, unless it was resent.
+A load that forwards bytes always has its first request accepted in the cycle
+of its search, or it searches again, so forwarded bytes are never older than
+that first request.
 
 Each check compares one key with every LQ entry. A key is the first doubleword
 of the access and the byte lanes of both halves, and the second doubleword of a
@@ -139,7 +182,10 @@ Stores
 A store moves to the committed part of the SQ at commit and writes the cache
 later. Each cycle the SQ offers the four oldest committed stores that the cache
 has not yet taken, and the drain places them, oldest first, on the lanes that
-no load uses. A split store offers one half at a time. A lane is forced for the
+no load uses. A split store offers one half at a time. The offers are built a
+cycle ahead from registers and include that cycle's accepts, so a store taken
+in one cycle is not offered in the next, and a store committed in one cycle can
+be offered in the next. A lane is forced for the
 oldest committed store when any of these holds:
 
 * it has been passed over by loads for 16 cycles,
@@ -148,7 +194,9 @@ oldest committed store when any of these holds:
 
 Stores that share a byte are never presented in the same cycle. A younger store
 waits until every older store to an overlapping byte has been accepted, because
-a lane can reject the older one while accepting the younger. Stores to disjoint
+a lane can reject the older one while accepting the younger. The SQ compares
+the whole younger store with each open half of the older one, so a split store
+can also wait for an older store that overlaps only its other half. Stores to disjoint
 bytes may go in one cycle and in any order, so a younger store can be taken
 while an older one is rejected. The SQ entry is freed when the store's response
 arrives, up to four entries per cycle from the head in program order.
@@ -226,7 +274,11 @@ LSU pipeline (``fl_lsu_pipe.m``)
    mispredicts kill younger entries. Another hart writes byte 1 between any two
    cycles. The drain age is scaled from 16 cycles to 2 and the half-full SQ
    threshold to 2 entries. A load whose two bytes would come from two
-   different stores waits, as in the RTL.
+   different stores waits, as in the RTL. A load, LR or AMO accepted in one
+   cycle runs its order check at the start of the next, against the loads that
+   had passed their search by then, and leaves out the loads accepted in the
+   same cycle as itself. A load that forwarded bytes and is not accepted in the
+   cycle of its search searches again, as in the RTL.
 
 The pipeline model tracks, as ghost state, where each byte of a load came from
 and how many writes that byte has seen since the value was current. It checks
@@ -246,11 +298,11 @@ What the models leave out
   load waits on unknown data only behind an AMO or SC. Waiting on a separate
   store-data micro-op is not modelled.
 * Misaligned splitting, the DTLB and its faults, exceptions and interrupts.
-* The LQ data ports and the choice of a lane for a rejected load. The pipeline
-  model keeps a rejected load's forwarded bytes, while the RTL makes a rejected
-  load that forwarded search again, which is the state of a load that has not
-  passed. No rule of either model changed with them, and ``make model`` was not
-  run again.
+* The LQ data ports and the choice of a lane for a rejected load.
+* The cycle in which the RTL still counts a load that lost its forwarded bytes
+  as passed. A check in that cycle can only add a mark.
+* Split loads, so the model has no load with one half accepted before the
+  other.
 * The one-load-result-per-cluster writeback limit, which holds results but
   does not change their order.
 * SFENCE.VMA and the AMO operation itself (the value an AMO computes).
@@ -334,6 +386,15 @@ Each counterexample below is a directed case of the LSU unit testbench
        accepted only then, so the two loads read out of order.
      - ``lsu_load_load_forward``: same sequence, checking that the younger load
        replays
+   * - Search again after a lost forward (found when the load check moved to
+       the cycle after acceptance)
+     - A younger load forwards byte 1 from a committed store, and its request is
+       rejected in the cycle in which the store drains. Another hart writes
+       byte 1, and the older load and the younger one are accepted in one
+       cycle, so the check leaves the younger one out and it returns the
+       store's byte, which is older than the older load's.
+     - ``lsu_lost_forward``: the younger load's request is held not ready while
+       the store drains and the remote write lands, then both loads go
    * - Acquire before search
      - A load younger than an ``aq`` AMO forwards from an older store before the
        AMO executes. The store drains, another hart writes the byte, and the

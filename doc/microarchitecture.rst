@@ -697,7 +697,46 @@ or SC that the cache has not taken, or when an older store writes a byte of the 
 not. A DTLB miss and the second translation of an access that crosses a page also pass again. A
 rejected cache request is sent again from its LQ entry, oldest first, on a lane that no pipe uses or else on the lane
 of a younger pipe load, which is rejected in its place. A load that forwarded bytes and whose first request was
-rejected searches again instead, because its forwarded bytes were not kept.
+rejected searches again instead, because its forwarded bytes were not kept. The LQ learns of the rejection from
+the registered accepts a cycle later, so such a load counts as passed for one cycle.
+
+Cache lanes
+~~~~~~~~~~~
+
+Every cycle the lane arbitration in ``fl_lsu`` chooses up to four requests from these candidates, in this order of
+priority: the atomic at the ROB head on lane 0, a forced store on lane 3, the oldest rejected load, the load in S of
+each pipe on its own lane, and the drain offers on the lanes left. All but the pipe loads come from registers that
+were filled a cycle ahead.
+
+.. list-table:: Lane candidates
+   :header-rows: 1
+
+   * - Candidate
+     - Register
+     - Filled from
+   * - atomic
+     - ``atomic_req_r`` in ``fl_lsu``
+     - the atomic's fields and its data read at the drain pointer, once the older stores are written
+   * - drain offers
+     - ``offer_r`` in ``fl_sq``
+     - the drain window with the accepts of the cycle applied
+   * - rejected load
+     - ``resend_r`` in ``fl_lq``
+     - the oldest passed load with an untaken half, its footprint and the forwarded lanes
+   * - pipe load
+     - none
+     - stage S of the pipe, after the SQ's forwarding answer
+
+The resend pick skips the entry on offer, the entries whose requests were taken in the previous cycle and the
+loads being taken back for a lost forward, because the LQ sets a half's ``sent`` flag only a cycle after the cache
+takes it. It also skips the loads of a cluster named by the LQ's ``i_resend_block``, which ``fl_lsu`` now holds
+low. A kill or flush in the pick's cycle clears the registered candidate.
+
+The lanes' ready reaches only registers in its cycle: the tag pool, the SQ's drain window and ``accepted`` flags,
+the atomic's state, and the accept record that ``fl_lsu`` keeps for the LQ (``load_accept_r``) together with the
+store event (``store_event_r``). The LQ sets ``sent``, runs its load order checks and takes back lost forwards from
+that record in the next cycle, and wakes loads that wait for a store from the registered event. A load that
+starts waiting in the cycle of an event is woken by the event's register a cycle later.
 
 Queues
 ~~~~~~
@@ -742,7 +781,7 @@ Ordering checks
 
 A store, AMO or SC in S compares its address with every younger load that has passed, and with the loads in S
 of all four pipes. A load or LR taken by the cache is compared in the next cycle with every younger load that has
-passed and was not taken in the same cycle. Each of the eight checks is an instance of ``fl_lq_order`` and its own
+passed, except the loads whose first request was taken in the same cycle. Each of the eight checks is an instance of ``fl_lq_order`` and its own
 layout unit. It compares its key (first doubleword, byte lanes of both halves, page crossing) once with the key of
 every entry, as the load-store ordering chapter describes, and marks the first candidate from the LQ head, which is
 the first one after its own position. The entries are compared in four slices of 16 (``fl_lq_order_slice``), which
@@ -771,7 +810,8 @@ module reads its own bits at those indices.
      - Contents
    * - ``fl_lq``
      - 1
-     - order-check keys, placement of the data writes, and the resend, retry, result and replay-mark records
+     - order-check keys, placement of the data writes, the registered resend candidate, and the retry, result and
+       replay-mark records
    * - ``fl_lsu_ring``
      - 1
      - head, tail, free count and entry classes
@@ -803,11 +843,20 @@ resend, replay mark and four load ports), and the order checks read the footprin
 Stores
 ~~~~~~
 
-The SQ looks at a window of four committed entries from its drain pointer and offers every store in it that the
-cache has not taken, one half of a split store at a time. A store is held back while an older store in the window
-has an untaken half on one of its bytes. The offers are packed oldest first and placed on the lanes that no load or
-resent load uses, so a burst of stores drains at up to four per cycle. The drain pointer steps past the leading
-entries that are fully taken or atomic, and the head frees up to four written stores per cycle.
+The SQ keeps the four oldest committed stores that the cache has not fully taken in a registered window of
+slots, starting at its drain pointer, with the halves of each that are still open. Every store in the window with
+an open half is offered, one half of a split store at a time. A store is held back while an older store in the
+window has an open half that shares a byte with either of its halves. The offers are packed oldest first into
+registers and placed on the lanes that no load or resent load uses, so a burst of stores drains at up to four per
+cycle.
+
+The window and the offers for the next cycle are built in the current one. Four reads at the entries behind the
+window, at ``fill_r``, line up with the slots as eight sources, and each source is compared with the three that
+follow it. None of this waits for the lanes' ready. When the accepts arrive, the slots with no open half left at
+the front are dropped, the drain pointer steps past them, and the window shifts by that count, taking the sources
+behind it. A store taken in one cycle is therefore never offered in the next, and the window refills without a
+gap. An atomic entry enters with no open half and is stepped past. The head frees up to four written stores per
+cycle.
 
 The oldest offer is forced onto lane 3, even over a load, when it has waited 16 cycles, when the SQ is at least half
 full, or when an AMO, LR, SC or FENCE at the ROB head waits for the drain.
@@ -831,7 +880,7 @@ the picked entry is an AMO or SC.
      - Contents
    * - ``fl_sq``
      - 1
-     - pointers, entry state, split flags, drain window and offers, retry and completion picks
+     - pointers, entry state, split flags, registered drain window and offers, retry and completion picks
    * - ``fl_sq_search``
      - 4
      - byte overlap per entry (T), youngest pick and merged lanes (S)
@@ -875,7 +924,8 @@ UNIT=fl_lsu_pipe`` gives 3,766 cells and a worst setup slack of 1,152.3 ps.
 Each pipe writes at most one data entry per cycle. The data part of an AMO or SC is written into the SQ a cycle after
 it leaves stage A, when the slot behind it in its pipe is empty, and its completion is sent from there. The atomic
 sent at the ROB head reads its data at the drain pointer, because once the SQ holds no committed store its entry is
-the oldest.
+the oldest and the window is empty. The LSU registers the atomic's request in the cycle before it can be sent, so
+the SQ passes a data part written in that cycle straight through.
 
 Atomics and fences
 ~~~~~~~~~~~~~~~~~~

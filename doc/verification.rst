@@ -989,10 +989,6 @@ running it, and the known-issues list names it.
      - ``fl_lq_status``
      - sets the replay-sent flag of a new entry
      - known survivor, equivalent but not proved, as the known-issues list explains
-   * - 53
-     - ``fl_sq``
-     - widens the slice of a loop index that is cut back to two bits
-     - proved equivalent in ``make mutants``, because both copies elaborate to the same netlist
    * - 31, 33
      - ``fl_steer_bias``, ``fl_decode_crack``
      - read a bit or a lane past the end of an array
@@ -1037,7 +1033,8 @@ A fault that changes the design (row 34's fault on ``fl_cluster``) was taken thr
 differs from the original, and ``dsec`` reported the two not equivalent after 340 s, so neither step passes a real
 fault. The whole table then passed in ``.ci/run`` on a clean clone in 9 min 5 s, before the LQ's split moved rows
 44, 46, 47, 50 and 52 and replaced row 45 with row 54. ``make mutants MUTANT_ROWS="44 47 50 52 54"`` then caught
-all five on the split LQ.
+all five on the split LQ. Row 53, a loop index slice in the SQ's drain offers, left the table when the offers moved
+into registers, because its line is gone.
 
 Continuous integration
 ----------------------

@@ -21,16 +21,18 @@ module fl_lq
     // Search results from the pipes
     input lq_update_t [PIPES-1:0] i_update,
 
-    // Ordering checks: store addresses in the search stage, and load requests taken
+    // Ordering checks: store addresses in the search stage, and load requests taken in the
+    // previous cycle
     input probe_t  [PIPES-1:0]    i_store_check,
     input accept_t [DC_LANES-1:0] i_accepted,
 
     // Cache responses
     input owned_resp_t [DC_LANES-1:0] i_resp,
 
-    // Requests sent again after a rejection
-    output resend_t o_resend,
-    output lanes_t  o_resend_fill,
+    // Requests sent again after a rejection, and clusters whose loads may not be sent
+    output resend_t                    o_resend,
+    output lanes_t                     o_resend_fill,
+    input  logic    [NUM_CLUSTERS-1:0] i_resend_block,
 
     // Searches started again
     output pipe_op_t o_retry,
@@ -304,32 +306,32 @@ module fl_lq
   logic [PIPES-1:0][DEPTH-1:0] store_mark;
   logic [DC_LANES-1:0][DEPTH-1:0] load_mark;
   logic [DEPTH-1:0] mark;
-  accept_t [DC_LANES-1:0] accepted_r;
-  logic [DEPTH-1:0] accepted_now_r;
+  logic [DEPTH-1:0] accepted;
+  logic [DEPTH-1:0][HALVES-1:0] sent;
 
-  always_ff @(posedge clk) begin
-    accepted_r <= i_accepted;
-    accepted_now_r <= '0;
+  // Decode the loads taken in the previous cycle
+  always_comb begin
+    accepted = '0;
     for (int l = 0; l < DC_LANES; l++) begin
       if (i_accepted[l].valid) begin
-        accepted_now_r[i_accepted[l].id.index] <= 1'b1;
-      end
-    end
-    if (!rst_n) begin
-      for (int l = 0; l < DC_LANES; l++) begin
-        accepted_r[l].valid <= 1'b0;
+        accepted[i_accepted[l].id.index] = 1'b1;
       end
     end
   end
 
   // Build the compare keys
+  // A load check leaves out the loads whose first request was taken in the same cycle,
+  // because they read the same memory. A load with an earlier half already taken, or whose
+  // resend is taken in the check's own cycle, is still marked.
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       entry_key[e] = order_key(footprint_t'(footprint_entry[e][FOOTPRINT_W-1:0]));
     end
     open = live & ~lr;
     store_ready = passed;
-    load_ready = passed & ~accepted_now_r;
+    for (int e = 0; e < DEPTH; e++) begin
+      load_ready[e] = passed[e] && !(accepted[e] && (sent[e] == '0));
+    end
     for (int p = 0; p < PIPES; p++) begin
       store_check[p].valid = i_store_check[p].valid;
       store_check[p].bound = i_store_check[p].bound;
@@ -338,10 +340,10 @@ module fl_lq
     end
     for (int l = 0; l < DC_LANES; l++) begin
       load_check[l] = '0;
-      load_check[l].valid = accepted_r[l].valid;
-      load_check[l].bound = lsq_advance(accepted_r[l].id, count_t'(1), DEPTH);
-      load_check[l].key.dword = accepted_r[l].dword;
-      load_check[l].key.lanes[0] = accepted_r[l].lanes;
+      load_check[l].valid = i_accepted[l].valid;
+      load_check[l].bound = lsq_advance(i_accepted[l].id, count_t'(1), DEPTH);
+      load_check[l].key.dword = i_accepted[l].dword;
+      load_check[l].key.lanes[0] = i_accepted[l].lanes;
     end
   end
 
@@ -395,8 +397,7 @@ module fl_lq
   // Place the data writes
   // A response writes its cache bytes and the bytes that its load forwarded, on the port of
   // its lane. A fully forwarded load takes a port that no response uses, and searches again
-  // if none is left. A load whose forwarded bytes did not go out with an accepted request
-  // searches again too, because only the tag slot of that request holds them.
+  // if none is left.
   logic       [DC_LANES-1:0] write_valid;
   index_t     [DC_LANES-1:0] write_index;
   lanes_t     [DC_LANES-1:0] write_lanes;
@@ -411,15 +412,8 @@ module fl_lq
       write_data[l]  = i_resp[l].data;
     end
     for (int p = 0; p < PIPES; p++) begin
-      logic accepted;
       logic placed;
-      accepted = 1'b0;
-      placed   = 1'b0;
-      for (int l = 0; l < DC_LANES; l++) begin
-        if (i_accepted[l].valid && (i_accepted[l].id.index == i_update[p].index)) begin
-          accepted = 1'b1;
-        end
-      end
+      placed = 1'b0;
       update_lost[p] = 1'b0;
       if (i_update[p].valid && (i_update[p].pass == PASS_DONE)) begin
         if (i_update[p].need == '0) begin
@@ -433,10 +427,32 @@ module fl_lq
             end
           end
           update_lost[p] = !placed;
-        end else begin
-          update_lost[p] = (i_update[p].forward_lanes != '0) && !accepted;
         end
       end
+    end
+  end
+
+  // Search again a load whose forwarded bytes did not go out with an accepted request
+  // Only the tag slot of that request holds them. The accept is known a cycle after the
+  // pass, so the load counts as passed for that cycle and is taken back in the next.
+  logic   [PIPES-1:0] forward_sent_r;
+  index_t [PIPES-1:0] forward_sent_index_r;
+  logic   [PIPES-1:0] late_lost;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PIPES; p++) begin
+      forward_sent_r[p] <= i_update[p].valid && (i_update[p].pass == PASS_DONE) &&
+          (i_update[p].need != '0) && (i_update[p].forward_lanes != '0);
+      forward_sent_index_r[p] <= i_update[p].index;
+    end
+    if (!rst_n) begin
+      forward_sent_r <= '0;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      late_lost[p] = forward_sent_r[p] && !accepted[forward_sent_index_r[p]];
     end
   end
 
@@ -480,7 +496,6 @@ module fl_lq
   logic [DEPTH-1:0] fault;
   logic [DEPTH-1:0] fault_second;
   logic [DEPTH-1:0][HALVES-1:0] need;
-  logic [DEPTH-1:0][HALVES-1:0] sent;
   logic [DEPTH-1:0][HALVES-1:0] got;
   logic [DEPTH-1:0] done;
   cause_t [NUM_CLUSTERS-1:0] pick_cause;
@@ -498,6 +513,8 @@ module fl_lq
       .i_head_match  (head_match),
       .i_update      (i_update),
       .i_update_lost (update_lost),
+      .i_late_lost   (late_lost),
+      .i_late_index  (forward_sent_index_r),
       .i_accepted    (i_accepted),
       .i_resp        (i_resp),
       .i_mark        (mark),
@@ -524,6 +541,25 @@ module fl_lq
       .o_done        (done)
   );
 
+  // Skip the entry on offer, the loads taken last cycle and those taken back
+  // The status shows a request as sent only a cycle after it is taken, and the registered
+  // candidate is offered a cycle after it is picked, so each of these would go out twice.
+  logic [DEPTH-1:0] resend_skip;
+  resend_t resend_r;
+  lanes_t resend_fill_r;
+
+  always_comb begin
+    resend_skip = accepted;
+    if (resend_r.valid) begin
+      resend_skip[resend_r.id.index] = 1'b1;
+    end
+    for (int p = 0; p < PIPES; p++) begin
+      if (forward_sent_r[p]) begin
+        resend_skip[forward_sent_index_r[p]] = 1'b1;
+      end
+    end
+  end
+
   fl_lq_pick #(
       .DEPTH(DEPTH)
   ) u_pick (
@@ -537,6 +573,8 @@ module fl_lq
       .i_sent        (sent),
       .i_got         (got),
       .i_done        (done),
+      .i_resend_skip (resend_skip),
+      .i_resend_block(i_resend_block),
       .o_resend_valid(resend_valid),
       .o_resend_index(resend_index),
       .o_resend_half (resend_half),
@@ -545,24 +583,38 @@ module fl_lq
       .o_pick_index  (pick_index)
   );
 
-  // Send a rejected request again
+  // Register the oldest rejected request for the next cycle
   footprint_t resend_footprint;
+  resend_t resend_nxt;
+  lanes_t resend_fill_nxt;
 
   always_comb begin
     resend_footprint = footprint_t'(resend_footprint_bits[FOOTPRINT_W-1:0]);
-    o_resend = '0;
-    o_resend.valid = resend_valid;
-    o_resend.id = entry_id(resend_index, head);
-    o_resend.half = resend_half;
-    o_resend.req.op = DC_LOAD;
-    o_resend.req.paddr = {
+    resend_nxt = '0;
+    resend_nxt.valid = resend_valid && !i_flush &&
+        !(i_branch.kill && !before_bound(entry_id(resend_index, head), i_branch.lq_tail));
+    resend_nxt.id = entry_id(resend_index, head);
+    resend_nxt.half = resend_half;
+    resend_nxt.req.op = DC_LOAD;
+    resend_nxt.req.paddr = {
       resend_footprint.dword[resend_half], resend_half ? 3'b000 : vaddr_read[VADDR_RESEND][2:0]
     };
-    o_resend.req.size = resend_size;
-    o_resend.req.mask = resend_footprint.lanes[resend_half];
-    o_resend.req.amo = AMO_SWAP;
-    o_resend_fill = resend_footprint.lanes[resend_half] & ~resend_forward;
+    resend_nxt.req.size = resend_size;
+    resend_nxt.req.mask = resend_footprint.lanes[resend_half];
+    resend_nxt.req.amo = AMO_SWAP;
+    resend_fill_nxt = resend_footprint.lanes[resend_half] & ~resend_forward;
   end
+
+  always_ff @(posedge clk) begin
+    resend_r <= resend_nxt;
+    resend_fill_r <= resend_fill_nxt;
+    if (!rst_n) begin
+      resend_r.valid <= 1'b0;
+    end
+  end
+
+  assign o_resend = resend_r;
+  assign o_resend_fill = resend_fill_r;
 
   // Search a load again
   always_comb begin
@@ -609,8 +661,16 @@ module fl_lq
   end
 
   // Check that every pick is a live entry
-  assert property (@(posedge clk) disable iff (!rst_n) o_resend.valid |-> live[resend_index])
-  else $error("lq: resend of entry %0d outside the queue", resend_index);
+  assert property (@(posedge clk) disable iff (!rst_n) o_resend.valid |-> live[o_resend.id.index])
+  else $error("lq: resend of entry %0d outside the queue", o_resend.id.index);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_resend.valid |-> !sent[o_resend.id.index][o_resend.half])
+  else
+    $error(
+        "lq: resend of entry %0d half %0d, which the cache has taken",
+        o_resend.id.index,
+        o_resend.half
+    );
   assert property (@(posedge clk) disable iff (!rst_n) o_retry.valid |-> live[retry_index])
   else $error("lq: retry of entry %0d outside the queue", retry_index);
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_pick_check

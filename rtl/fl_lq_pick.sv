@@ -20,6 +20,10 @@ module fl_lq_pick
     input logic [DEPTH-1:0][HALVES-1:0] i_got,
     input logic [DEPTH-1:0]             i_done,
 
+    // Entries not to resend in this cycle, and clusters whose loads wait
+    input logic [       DEPTH-1:0] i_resend_skip,
+    input logic [NUM_CLUSTERS-1:0] i_resend_block,
+
     // Oldest rejected request
     output logic             o_resend_valid,
     output logic [IDX_W-1:0] o_resend_index,
@@ -40,7 +44,7 @@ module fl_lq_pick
     unsent = '0;
     for (int e = 0; e < DEPTH; e++) begin
       unsent[e] = i_live[e] && i_passed[e] && (!i_fault[e] || i_fault_second[e]) &&
-          (|(i_need[e] & ~i_sent[e]));
+          (|(i_need[e] & ~i_sent[e])) && !i_resend_skip[e] && !i_resend_block[i_subset[e]];
     end
     o_resend_valid = first_from(unsent, i_head_index, pick);
     o_resend_index = pick;

@@ -18,11 +18,14 @@ module fl_lq_status
     input logic [DEPTH-1:0] i_lr,
     input logic [DEPTH-1:0] i_head_match,
 
-    // Pipe passes, and the passes that lost their forwarded bytes
-    input lq_update_t [PIPES-1:0] i_update,
-    input logic       [PIPES-1:0] i_update_lost,
+    // Pipe passes, the passes that lost their forwarded bytes, and the passes of the previous
+    // cycle whose forwarded bytes found no accepted request
+    input lq_update_t [PIPES-1:0]            i_update,
+    input logic       [PIPES-1:0]            i_update_lost,
+    input logic       [PIPES-1:0]            i_late_lost,
+    input logic       [PIPES-1:0][IDX_W-1:0] i_late_index,
 
-    // Requests taken and responses
+    // Requests taken in the previous cycle, and responses
     input accept_t     [DC_LANES-1:0] i_accepted,
     input owned_resp_t [DC_LANES-1:0] i_resp,
 
@@ -174,6 +177,13 @@ module fl_lq_status
         endcase
       end
     end
+    for (int p = 0; p < PIPES; p++) begin
+      if (i_late_lost[p]) begin
+        retry_r[i_late_index[p]]  <= 1'b1;
+        passed_r[i_late_index[p]] <= 1'b0;
+        need_r[i_late_index[p]]   <= '0;
+      end
+    end
     for (int l = 0; l < DC_LANES; l++) begin
       if (i_accepted[l].valid) begin
         sent_r[i_accepted[l].id.index][i_accepted[l].half] <= 1'b1;
@@ -246,6 +256,18 @@ module fl_lq_status
   end
 
   // Check the handshakes
+  // A response can come in the cycle after its request was taken, before the sent flag is set.
+  logic [DEPTH-1:0][HALVES-1:0] outstanding;
+
+  always_comb begin
+    outstanding = sent_r;
+    for (int l = 0; l < DC_LANES; l++) begin
+      if (i_accepted[l].valid) begin
+        outstanding[i_accepted[l].id.index][i_accepted[l].half] = 1'b1;
+      end
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) i_retry_taken |-> o_retry_valid)
   else $error("lq: retry taken with none offered");
   assert property (@(posedge clk) disable iff (!rst_n) i_replay_taken |-> o_replay_valid)
@@ -253,7 +275,7 @@ module fl_lq_status
   for (genvar l = 0; l < DC_LANES; l++) begin : g_resp_check
     assert property (@(posedge clk) disable iff (!rst_n)
         i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic |->
-        i_live[i_resp[l].index] && sent_r[i_resp[l].index][i_resp[l].half] &&
+        i_live[i_resp[l].index] && outstanding[i_resp[l].index][i_resp[l].half] &&
         !got_r[i_resp[l].index][i_resp[l].half])
     else
       $error(

@@ -155,6 +155,7 @@ module fl_lsu
   forward_t [PIPES-1:0] forward;
   xlen_t atomic_data;
   accept_t [DC_LANES-1:0] load_accept;
+  accept_t [DC_LANES-1:0] load_accept_r;
   owned_resp_t [DC_LANES-1:0] owned_resp;
   resend_t resend;
   lanes_t resend_fill;
@@ -179,8 +180,15 @@ module fl_lsu
   logic [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] sent_index;
   logic [NUM_CLUSTERS-1:0] sent_replay;
 
+  // Register what the lanes' ready decides before it reaches the LQ
   always_ff @(posedge clk) begin
     store_event_r <= store_event && rst_n;
+    load_accept_r <= load_accept;
+    if (!rst_n) begin
+      for (int l = 0; l < DC_LANES; l++) begin
+        load_accept_r[l].valid <= 1'b0;
+      end
+    end
   end
 
   fl_lq #(
@@ -197,13 +205,14 @@ module fl_lsu
       .i_dispatch_uop       (i_dispatch_uop),
       .i_update             (lq_update),
       .i_store_check        (store_check),
-      .i_accepted           (load_accept),
+      .i_accepted           (load_accept_r),
       .i_resp               (owned_resp),
       .o_resend             (resend),
       .o_resend_fill        (resend_fill),
+      .i_resend_block       ('0),
       .o_retry              (lq_retry),
       .i_retry_taken        (lq_retry_taken),
-      .i_store_event        (store_event || store_event_r),
+      .i_store_event        (store_event_r),
       .i_hold_active        (barrier_active_r),
       .i_rob_head           (i_rob_head),
       .i_pick_block         (pick_block),
@@ -335,8 +344,29 @@ module fl_lsu
   logic atomic_respond;
   owned_resp_t atomic_resp;
 
+  // Build the atomic's request a cycle ahead, once the older stores are written
+  // The SQ reads the atomic's data at the drain pointer, which reaches the atomic's entry at
+  // least a cycle before the last older store is answered.
+  dc_req_t atomic_req_r;
+  logic atomic_req_valid_r;
+
+  always_ff @(posedge clk) begin
+    atomic_req_valid_r <= (atomic_state_r == ATOMIC_WAIT) && o_store_drained && !i_flush;
+    atomic_req_r <= '0;
+    atomic_req_r.op <= (atomic_r.cls == UC_LR) ? DC_LR : (atomic_r.cls == UC_SC) ? DC_SC : DC_AMO;
+    atomic_req_r.paddr <= {atomic_r.footprint.dword[0], atomic_r.vaddr[2:0]};
+    atomic_req_r.size <= atomic_r.size;
+    atomic_req_r.mask <= atomic_r.footprint.lanes[0];
+    atomic_req_r.data <= to_lanes(atomic_data, atomic_r.vaddr[2:0]);
+    atomic_req_r.amo <= amo_of(atomic_r.op);
+    if (!rst_n) begin
+      atomic_req_valid_r <= 1'b0;
+    end
+  end
+
   always_comb begin
-    atomic_ready = (atomic_state_r == ATOMIC_WAIT) && o_store_drained && !i_head_closed;
+    atomic_ready = (atomic_state_r == ATOMIC_WAIT) && atomic_req_valid_r && o_store_drained &&
+        !i_head_closed;
     atomic_respond = 1'b0;
     atomic_resp = '0;
     for (int l = 0; l < DC_LANES; l++) begin
@@ -449,12 +479,7 @@ module fl_lsu
     // Give the atomic lane 0 and a forced store the last lane
     if (atomic_ready) begin
       lane_used[0] = 1'b1;
-      o_dc_req[0].op = (atomic_r.cls == UC_LR) ? DC_LR : (atomic_r.cls == UC_SC) ? DC_SC : DC_AMO;
-      o_dc_req[0].paddr = {atomic_r.footprint.dword[0], atomic_r.vaddr[2:0]};
-      o_dc_req[0].size = atomic_r.size;
-      o_dc_req[0].mask = atomic_r.footprint.lanes[0];
-      o_dc_req[0].data = to_lanes(atomic_data, atomic_r.vaddr[2:0]);
-      o_dc_req[0].amo = amo_of(atomic_r.op);
+      o_dc_req[0] = atomic_req_r;
       lane_owner[0].store = atomic_r.cls != UC_LR;
       lane_owner[0].atomic = 1'b1;
       lane_owner[0].id = (atomic_r.cls == UC_LR) ? atomic_r.lq_id : atomic_r.sq_id;

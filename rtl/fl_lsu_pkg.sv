@@ -253,6 +253,16 @@ package fl_lsu_pkg;
     dc_req_t req;
   } resend_t;
 
+  // Committed store held in the SQ's drain window, with the halves the cache has not taken
+  typedef struct packed {
+    sq_id_t id;
+    logic [HALVES-1:0] open;
+    footprint_t footprint;
+    logic [2:0] offset;
+    mem_size_e size;
+    xlen_t data;
+  } drain_slot_t;
+
   // Bytes of an access within its first doubleword
   function automatic lanes_t access_lanes(mem_size_e size);
     unique case (size)

@@ -110,14 +110,10 @@ module fl_sq
       .o_allocate   (allocate)
   );
 
-  // Drain window
-  lsq_count_t                               committed;
-  sq_id_t     [DRAIN_WIDTH-1:0]             window_id;
-  index_t     [DRAIN_WIDTH-1:0]             window_index;
-  logic       [DRAIN_WIDTH-1:0]             window_valid;
-  logic       [DRAIN_WIDTH-1:0][HALVES-1:0] window_open;
-  logic       [DRAIN_WIDTH-1:0]             window_half;
-  logic       [DRAIN_WIDTH-1:0]             window_offer;
+  // Reads that refill the drain window, from the entry behind it
+  sq_id_t                     fill_r;
+  sq_id_t   [DRAIN_WIDTH-1:0] window_id;
+  index_t   [DRAIN_WIDTH-1:0] window_index;
 
   // Delay the data parts of AMO and SC to the cycle their pipe has no address write
   // The slot behind a data part in its pipe is always empty, so each pipe then writes at most one
@@ -398,101 +394,235 @@ module fl_sq
     end
   end
 
-  // The atomic's entry is the oldest, so once the SQ holds no committed store it sits at the
-  // drain pointer and the first drain read gives its data.
-  assign o_atomic_data = drain_data[0];
+  // Pass the atomic's data through a data part written in this cycle
+  // The window is empty once no committed store is left, so the first read is at the drain
+  // pointer, which holds the atomic. The LSU registers this value before it sends the atomic.
+  always_comb begin
+    o_atomic_data = drain_data[0];
+    for (int p = 0; p < PIPES; p++) begin
+      if (stdata_r[p].valid && (stdata_r[p].sq_id.index == window_index[0])) begin
+        o_atomic_data = stdata_r[p].data;
+      end
+    end
+  end
 
-  // Look at the oldest committed stores not yet accepted
-  // A younger store is held back while an older store in the window still has an unaccepted
-  // half on a shared byte, because a lane can reject the older one and take the younger.
+  // Drain window
+  // The oldest committed stores that the cache has not fully taken sit in four slots, and
+  // their offers to the lanes are registered. The next window is built from the slots that
+  // stay and the entries read behind them, with this cycle's accepts applied, so a store
+  // taken now is never offered again and the window refills without a gap.
+  localparam int DRAIN_SLOT_W = $clog2(DRAIN_WIDTH);
+  localparam int SOURCES = 2 * DRAIN_WIDTH;
+
+  typedef logic [DRAIN_SLOT_W:0] slot_count_t;
+
+  drain_slot_t [DRAIN_WIDTH-1:0] slot_r;
+  slot_count_t slot_count_r;
+  resend_t [DRAIN_WIDTH-1:0] offer_r;
+  logic [DRAIN_WIDTH-1:0][DRAIN_SLOT_W-1:0] offer_slot_r;
+
+  assign o_drain = offer_r;
+
+  // Compare one half of an older store with both halves of a younger one
+  function automatic logic half_overlap(dword_t dword, lanes_t lanes,
+                                        dword_t [HALVES-1:0] younger_dword,
+                                        lanes_t [HALVES-1:0] younger_lanes, logic younger_split);
+    logic hit;
+    hit = 1'b0;
+    for (int h = 0; h < HALVES; h++) begin
+      if ((h == 0 || younger_split) && (dword == younger_dword[h]) &&
+          (|(lanes & younger_lanes[h]))) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  // Read the entries behind the window
+  drain_slot_t [DRAIN_WIDTH-1:0] fill;
 
   always_comb begin
-    committed = lsq_distance(drain_r, commit_r, DEPTH);
     for (int w = 0; w < DRAIN_WIDTH; w++) begin
-      window_id[w] = lsq_advance(drain_r, count_t'(w), DEPTH);
+      window_id[w] = lsq_advance(fill_r, count_t'(w), DEPTH);
       window_index[w] = window_id[w].index;
-      window_valid[w] = LSQ_COUNT_W'(w) < committed;
-      for (int g = 0; g < HALVES; g++) begin
-        window_open[w][g] = window_valid[w] && !atomic_r[window_index[w]] &&
-            !accepted_r[window_index[w]][g] && (g == 0 || window_footprint[w].split);
-      end
-      window_half[w]  = !window_open[w][0];
-      window_offer[w] = |window_open[w];
     end
+  end
 
-    // Hold back stores that share a byte with an older open half
-    for (int w = 1; w < DRAIN_WIDTH; w++) begin
-      for (int v = 0; v < w; v++) begin
+  always_comb begin
+    for (int w = 0; w < DRAIN_WIDTH; w++) begin
+      fill[w].id = window_id[w];
+      fill[w].open[0] = !atomic_r[window_index[w]];
+      fill[w].open[1] = !atomic_r[window_index[w]] && window_footprint[w].split;
+      fill[w].footprint = window_footprint[w];
+      fill[w].offset = window_offset[w];
+      fill[w].size = size_r[window_index[w]];
+      fill[w].data = drain_data[w];
+    end
+  end
+
+  // Line up the slots and the reads behind them, and compare each with the three that follow
+  // None of this waits for the lanes' ready.
+  drain_slot_t [SOURCES-1:0] source;
+  logic [SOURCES-1:0] source_valid;
+  logic [SOURCES-1:0][DRAIN_WIDTH-1:1][HALVES-1:0] source_overlap;
+  lsq_count_t ahead;
+
+  always_comb begin
+    int younger;
+    ahead = lsq_distance(drain_r, commit_nxt, DEPTH);
+    for (int k = 0; k < SOURCES; k++) begin
+      source[k] = '0;
+      source_valid[k] = LSQ_COUNT_W'(k) < ahead;
+      for (int j = 0; j < DRAIN_WIDTH; j++) begin
+        if ((k == j) && (slot_count_t'(j) < slot_count_r)) begin
+          source[k] = slot_r[j];
+        end
+        if ((k >= j) && (slot_count_t'(k - j) == slot_count_r)) begin
+          source[k] = fill[j];
+        end
+      end
+    end
+    for (int k = 0; k < SOURCES; k++) begin
+      for (int d = 1; d < DRAIN_WIDTH; d++) begin
         for (int g = 0; g < HALVES; g++) begin
-          if (window_open[v][g] &&
-              (window_footprint[v].dword[g] == window_footprint[w].dword[window_half[w]]) &&
-              |(window_footprint[v].lanes[g] & window_footprint[w].lanes[window_half[w]])) begin
-            window_offer[w] = 1'b0;
-          end
+          younger = (k + d < SOURCES) ? k + d : k;
+          source_overlap[k][d][g] = (k + d < SOURCES) && half_overlap(
+            source[k].footprint.dword[g],
+            source[k].footprint.lanes[g],
+            source[younger].footprint.dword,
+            source[younger].footprint.lanes,
+            source[younger].footprint.split
+          );
         end
       end
     end
   end
 
-  // Pack the offers oldest first
-  logic [DRAIN_WIDTH-1:0][$clog2(DRAIN_WIDTH)-1:0] offer_slot;
-  logic [DRAIN_WIDTH-1:0]                          slot_accept;
-
-  always_comb begin
-    int offers;
-    offers = 0;
-    o_drain = '0;
-    offer_slot = '0;
-    for (int w = 0; w < DRAIN_WIDTH; w++) begin
-      if (window_offer[w]) begin
-        offer_slot[offers] = w[$clog2(DRAIN_WIDTH)-1:0];
-        o_drain[offers].valid = 1'b1;
-        o_drain[offers].id = window_id[w];
-        o_drain[offers].half = window_half[w];
-        o_drain[offers].req.op = DC_STORE;
-        o_drain[offers].req.paddr = {
-          window_footprint[w].dword[window_half[w]], window_half[w] ? 3'b000 : window_offset[w]
-        };
-        o_drain[offers].req.size = size_r[window_index[w]];
-        o_drain[offers].req.mask = window_footprint[w].lanes[window_half[w]];
-        o_drain[offers].req.data = drain_data[w];
-        o_drain[offers].req.amo = AMO_SWAP;
-        offers++;
-      end
-    end
-  end
-
-  always_comb begin
-    slot_accept = '0;
-    for (int k = 0; k < DRAIN_WIDTH; k++) begin
-      if (o_drain[k].valid && i_drain_accept[k]) begin
-        slot_accept[offer_slot[k]] = 1'b1;
-      end
-    end
-  end
-
-  // Step past the leading entries that are fully accepted or atomic
-  logic   [DRAIN_WIDTH-1:0] window_done;
-  count_t                   drain_step;
+  // Apply the accepts, step past the finished slots and shift the window
+  logic [DRAIN_WIDTH-1:0] slot_accept;
+  logic [DRAIN_WIDTH-1:0][HALVES-1:0] slot_open;
+  logic [SOURCES-1:0][HALVES-1:0] source_open;
+  count_t drain_step;
+  drain_slot_t [DRAIN_WIDTH-1:0] slot_nxt;
+  logic [DRAIN_WIDTH-1:0] slot_valid_nxt;
+  logic [DRAIN_WIDTH-1:0][DRAIN_WIDTH-1:0][HALVES-1:0] pair_overlap;
+  slot_count_t slot_count_nxt;
+  sq_id_t fill_nxt;
 
   always_comb begin
     logic counting;
+    slot_accept = '0;
+    for (int k = 0; k < DRAIN_WIDTH; k++) begin
+      if (offer_r[k].valid && i_drain_accept[k]) begin
+        slot_accept[offer_slot_r[k]] = 1'b1;
+      end
+    end
+
+    // Count the leading slots with no half left
     counting   = 1'b1;
     drain_step = '0;
     for (int w = 0; w < DRAIN_WIDTH; w++) begin
-      window_done[w] = window_valid[w];
-      for (int g = 0; g < HALVES; g++) begin
-        if (window_open[w][g] && !(slot_accept[w] && (window_half[w] == g[0]))) begin
-          window_done[w] = 1'b0;
-        end
+      slot_open[w] = slot_r[w].open;
+      if (slot_accept[w]) begin
+        slot_open[w][!slot_r[w].open[0]] = 1'b0;
       end
-      if (counting && window_done[w]) begin
+      if (counting && (slot_count_t'(w) < slot_count_r) && (slot_open[w] == '0)) begin
         drain_step = drain_step + 1'b1;
       end else begin
         counting = 1'b0;
       end
     end
     drain_nxt = lsq_advance(drain_r, drain_step, DEPTH);
+
+    for (int k = 0; k < SOURCES; k++) begin
+      source_open[k] = source[k].open;
+      for (int j = 0; j < DRAIN_WIDTH; j++) begin
+        if ((k == j) && (slot_count_t'(j) < slot_count_r)) begin
+          source_open[k] = slot_open[j];
+        end
+      end
+    end
+
+    // Shift by the step
+    slot_nxt = '0;
+    slot_valid_nxt = '0;
+    pair_overlap = '0;
+    for (int s = 0; s <= DRAIN_WIDTH; s++) begin
+      if (drain_step == count_t'(s)) begin
+        for (int w = 0; w < DRAIN_WIDTH; w++) begin
+          slot_nxt[w] = source[w+s];
+          slot_nxt[w].open = source_open[w+s];
+          slot_valid_nxt[w] = source_valid[w+s];
+          for (int v = 0; v < w; v++) begin
+            pair_overlap[v][w] = source_overlap[v+s][w-v];
+          end
+        end
+      end
+    end
+
+    slot_count_nxt = '0;
+    for (int w = 0; w < DRAIN_WIDTH; w++) begin
+      slot_count_nxt = slot_count_nxt + slot_count_t'(slot_valid_nxt[w]);
+    end
+    fill_nxt = lsq_advance(drain_nxt, count_t'(slot_count_nxt), DEPTH);
+  end
+
+  // Offer the open slots, oldest first
+  // A younger store is held back while an older slot still has an open half on a shared
+  // byte, because a lane can reject the older one and take the younger.
+  resend_t [DRAIN_WIDTH-1:0] offer_nxt;
+  logic [DRAIN_WIDTH-1:0][DRAIN_SLOT_W-1:0] offer_slot_nxt;
+
+  always_comb begin
+    logic [DRAIN_WIDTH-1:0] slot_offer;
+    logic half;
+    int offers;
+    for (int w = 0; w < DRAIN_WIDTH; w++) begin
+      slot_offer[w] = slot_valid_nxt[w] && (slot_nxt[w].open != '0);
+      for (int v = 0; v < w; v++) begin
+        if (|(slot_nxt[v].open & pair_overlap[v][w])) begin
+          slot_offer[w] = 1'b0;
+        end
+      end
+    end
+
+    half = 1'b0;
+    offers = 0;
+    offer_nxt = '0;
+    offer_slot_nxt = '0;
+    for (int w = 0; w < DRAIN_WIDTH; w++) begin
+      if (slot_offer[w]) begin
+        half = !slot_nxt[w].open[0];
+        offer_slot_nxt[offers] = w[DRAIN_SLOT_W-1:0];
+        offer_nxt[offers].valid = 1'b1;
+        offer_nxt[offers].id = slot_nxt[w].id;
+        offer_nxt[offers].half = half;
+        offer_nxt[offers].req.op = DC_STORE;
+        offer_nxt[offers].req.paddr = {
+          slot_nxt[w].footprint.dword[half], half ? 3'b000 : slot_nxt[w].offset
+        };
+        offer_nxt[offers].req.size = slot_nxt[w].size;
+        offer_nxt[offers].req.mask = slot_nxt[w].footprint.lanes[half];
+        offer_nxt[offers].req.data = slot_nxt[w].data;
+        offer_nxt[offers].req.amo = AMO_SWAP;
+        offers++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_r <= slot_nxt;
+    offer_r <= offer_nxt;
+    offer_slot_r <= offer_slot_nxt;
+    slot_count_r <= slot_count_nxt;
+    fill_r <= fill_nxt;
+    if (!rst_n) begin
+      slot_count_r <= '0;
+      fill_r <= '0;
+      for (int k = 0; k < DRAIN_WIDTH; k++) begin
+        offer_r[k].valid <= 1'b0;
+      end
+    end
   end
 
   // Force a lane for a store passed over too long or a queue half full
@@ -714,6 +844,17 @@ module fl_sq
       head, commit_r, DEPTH
   ))
   else $error("sq: drain pointer outside the committed stores");
+  assert property (@(posedge clk) disable iff (!rst_n) fill_r == lsq_advance(
+      drain_r, count_t'(slot_count_r), DEPTH
+  ))
+  else $error("sq: drain window refill pointer out of step");
+  for (genvar w = 0; w < DRAIN_WIDTH; w++) begin : g_slot_check
+    assert property (@(posedge clk) disable iff (!rst_n) (slot_count_t'(w) < slot_count_r) |->
+        (slot_r[w].id == lsq_advance(
+        drain_r, count_t'(w), DEPTH
+    )) && ((slot_r[w].open & accepted_r[slot_r[w].id.index]) == '0))
+    else $error("sq: drain slot %0d does not match entry %0d", w, slot_r[w].id.index);
+  end
   for (genvar k = 1; k < DRAIN_WIDTH; k++) begin : g_drain_check
     assert property (@(posedge clk) disable iff (!rst_n) o_drain[k].valid |-> o_drain[k-1].valid)
     else $error("sq: drain offer %0d without offer %0d", k, k - 1);

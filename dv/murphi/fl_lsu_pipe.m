@@ -25,6 +25,7 @@ const
   FENCE_BEFORE_SEARCH : true;
   DRAIN_FORCE : true;
   DRAIN_OVERLAP_ORDER : true;
+  LOST_FORWARD_SEARCH : true;
 
 type
   rob_t : 0..ROB_SIZE-1;
@@ -507,7 +508,9 @@ end;
 --
 -- Entries a and b (if below ROB_SIZE) are in the search stage of the two
 -- pipes. Searches use the state from before the cycle, and requests are
--- accepted on lanes with ready high.
+-- accepted on lanes with ready high. The order check of a load, LR or AMO
+-- accepted in the cycle runs after every search and accept of the cycle, on
+-- the state that the LQ's check reads in the next cycle.
 ruleset a : issue_t; b : issue_t; ready : ready_t do
   rule "cycle"
     (a = ROB_SIZE & b = ROB_SIZE) |
@@ -515,6 +518,8 @@ ruleset a : issue_t; b : issue_t; ready : ready_t do
   ==>
   var
     issued : array [rob_t] of boolean;
+    accepted_now : array [rob_t] of boolean;
+    forwarded : array [rob_t] of boolean;
     was_passed : array [rob_t] of boolean;
     candidate : array [rob_t] of boolean;
     taken : array [slot_t] of boolean;
@@ -529,7 +534,6 @@ ruleset a : issue_t; b : issue_t; ready : ready_t do
     k : csq_t;
     load_took_lane : boolean;
     load_presented : boolean;
-    accepted_now : array [rob_t] of boolean;
     drain_presented : boolean;
     oldest_wait : 0..SQ_SIZE;
     unsent_older : boolean;
@@ -537,6 +541,8 @@ ruleset a : issue_t; b : issue_t; ready : ready_t do
   begin
     for j : rob_t do
       issued[j] := (j = a | j = b);
+      forwarded[j] := false;
+      accepted_now[j] := false;
     end;
 
     for t : slot_t do
@@ -602,6 +608,14 @@ ruleset a : issue_t; b : issue_t; ready : ready_t do
                   wait := true;
                 end;
               end;
+            end;
+          end;
+        end;
+
+        for byte : byte_t do
+          if !isundefined(rob[j].src[byte].kind) then
+            if rob[j].src[byte].kind != SRC_MEM then
+              forwarded[j] := true;
             end;
           end;
         end;
@@ -715,9 +729,6 @@ ruleset a : issue_t; b : issue_t; ready : ready_t do
     -- Accept requests, lane 0 first
     drain_presented := false;
     load_presented := false;
-    for j : rob_t do
-      accepted_now[j] := false;
-    end;
     for l : lane_t do
       if lane_kind[l] != REQ_NONE then
         pick := SLOTS;
@@ -794,7 +805,6 @@ ruleset a : issue_t; b : issue_t; ready : ready_t do
             end;
 
             -- Read order on one address
-            accepted_now[i] := true;
             if rob[i].kind = K_LR | rob[i].kind = K_AMO then
               for byte : byte_t do
                 if covers(rob[i].shape, byte) then
@@ -802,15 +812,7 @@ ruleset a : issue_t; b : issue_t; ready : ready_t do
                 end;
               end;
             end;
-            if is_load(rob[i].kind) | rob[i].kind = K_AMO then
-              if LOAD_ORDER_AT_ACCEPT then
-                for o : rob_t do
-                  candidate[o] := o > i & o < rob_count & rob[o].kind = K_LOAD &
-                    rob[o].state != M_ISSUE & !accepted_now[o];
-                end;
-                mark_oldest(i, rob[i].shape, candidate);
-              end;
-            end;
+            accepted_now[i] := true;
 
             -- Acquire
             if is_atomic(rob[i].kind) & rob[i].aq then
@@ -820,6 +822,29 @@ ruleset a : issue_t; b : issue_t; ready : ready_t do
             end;
           end;
         end;
+      end;
+    end;
+
+    -- Order checks of the requests accepted in this cycle
+    -- Loads accepted in the same cycle read the same memory and are left out.
+    if LOAD_ORDER_AT_ACCEPT then
+      for j : rob_t do
+        if accepted_now[j] & (is_load(rob[j].kind) | rob[j].kind = K_AMO) then
+          for o : rob_t do
+            candidate[o] := o > j & o < rob_count & rob[o].kind = K_LOAD &
+              rob[o].state != M_ISSUE & !accepted_now[o];
+          end;
+          mark_oldest(j, rob[j].shape, candidate);
+        end;
+      end;
+    end;
+
+    -- Search again a load whose forwarded bytes found no accepted request
+    for j : rob_t do
+      if LOST_FORWARD_SEARCH & issued[j] & forwarded[j] & rob[j].kind = K_LOAD &
+         rob[j].state = M_SEND then
+        rob[j].state := M_ISSUE;
+        undefine rob[j].src;
       end;
     end;
 

@@ -19,7 +19,8 @@ MURPHI_FAULTS := \
   fl_lsu_pipe:ACQUIRE_BEFORE_SEARCH \
   fl_lsu_pipe:FENCE_BEFORE_SEARCH \
   fl_lsu_pipe:DRAIN_FORCE \
-  fl_lsu_pipe:DRAIN_OVERLAP_ORDER
+  fl_lsu_pipe:DRAIN_OVERLAP_ORDER \
+  fl_lsu_pipe:LOST_FORWARD_SEARCH
 
 .PHONY: model model-faults
 .SECONDARY: $(addprefix $(MURPHI_OUT)/,$(MURPHI_MODELS))

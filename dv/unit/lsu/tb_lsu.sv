@@ -2382,6 +2382,35 @@ module tb_lsu;
     join
   endtask
 
+  // A younger load forwards a byte from a committed store and its first request
+  // is rejected. The store drains and another hart writes the byte before an
+  // older load of the byte and the younger load reach the cache.
+  task automatic directed_lost_forward();
+    u64_t address;
+    address = page_address(3, 16);
+    listing.push_back(memory_instr(K_STORE, SIZE_B, address + 1, 64'h3c, 0, 0));
+    listing.push_back(memory_instr(K_LOAD, SIZE_D, address, 0, 1, 2));
+    listing.push_back(memory_instr(K_LOAD, SIZE_H, address, 0, 2, 1));
+    hold_stores = 1;
+    hold_load_mask = 8'h03;
+    fork
+      begin
+        wait_dispatched(2, AGU_DELAY + 2);
+        open_gate(1);
+        wait_until_committed(0);
+        wait_cycles(6);
+        hold_stores = 0;
+        while (answered_stores == 0) @(posedge clk);
+        remote_write(translate(address + 1), 8'hc3);
+        $display("lsu %s: remote write after the store drained", run.name);
+        wait_cycles(1);
+        open_gate(2);
+        hold_load_mask = -1;
+      end
+      run_program();
+    join
+  endtask
+
   // Store, acquire AMO or FENCE, and a load of the stored bytes, with a
   // remote write while the AMO or FENCE waits for the drain
   task automatic directed_forward_barrier(bit use_fence);
@@ -2728,6 +2757,7 @@ module tb_lsu;
       "lsu_two_lane_tags_4": directed_two_lane_tags(4);
       "lsu_load_load_retry": directed_load_load_retry();
       "lsu_load_load_forward": directed_load_load_forward();
+      "lsu_lost_forward": directed_lost_forward();
       "lsu_acquire_forward": directed_forward_barrier(0);
       "lsu_fence_forward": directed_forward_barrier(1);
       "lsu_store_then_spin": directed_store_then_spin();

@@ -27,6 +27,6 @@ run it, so it does not fail CI, until a test catches it or a proof closes.
 | 15 | `fl_rob` | caught by `test-rob`, whose directed case dispatches with no allocation and expects the dispatch assertion |
 | 19 | `fl_cluster` | proved equivalent by `dsec` |
 | 46 | `fl_lq_status` | known survivor, equivalent on reading but not proved |
-| 53 | `fl_sq` | proved equivalent, both copies elaborate to the same netlist |
 
-Row 49 left the table when the SQ was rebuilt around its per-pipe search, because its line is gone.
+Row 49 left the table when the SQ was rebuilt around its per-pipe search, and row 53 when the SQ's drain offers
+moved into registers, because their lines are gone.
