@@ -608,6 +608,9 @@ and resets. To repeat one run, start ``build/lsu_default/Vlsu_default +test=NAME
      - older load rejected by the cache, younger accepted, remote write, older accepted
    * - ``lsu_load_load_forward``
      - younger load forwards from a committed store, the store drains, remote write, older load accepted
+   * - ``lsu_lost_forward``
+     - younger load forwards a byte from a committed store while the cache rejects its request, the store drains,
+       remote write, then the older load of the byte and the younger load released together
    * - ``lsu_acquire_forward``
      - store, AMO with ``aq``, load of the stored bytes, remote write while the AMO waits for the drain
    * - ``lsu_fence_forward``
