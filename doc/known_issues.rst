@@ -90,8 +90,9 @@ Targets and measurements
        The rest of a partly placed group is offered alone in the next cycle rather than with younger micro-ops, but
        that costs little. Over the whole run, the rests that were placed whole left 1,707 LQ entries unused for one
        cycle, on average 0.4 entries against the 58.5 in use. Steering single sources by load rank spreads these
-       loads over the clusters (unbalance 5.8%), so the memory issue ports are not the limit. Dealing the loads of a
-       group to the ranked clusters one at a time instead of two at a time was tried and measured 2.68, with 93%
+       loads over the clusters (unbalance 4.9% to 5.8% over the runs measured), so the memory issue ports are not
+       the limit. Dealing the loads of a group to the ranked clusters one at a time instead of two at a time was
+       tried and measured 2.68, with 93%
        unbalance, so it was not kept. Placing only whole groups would raise this kernel's figure, but the micro-ops
        ahead of a load or store that does not fit would then wait with it, and the effect on other programs has not
        been measured.

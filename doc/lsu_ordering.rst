@@ -136,7 +136,7 @@ younger loads that it must leave out and those that it must mark are these:
    * - first request accepted in an earlier cycle
      - marked
      - it read before the older load
-   * - holds forwarded bytes
+   * - forwarded every byte, so it sent no request
      - marked
      - the store it forwarded from can be written and overwritten before the
        older load performs
