@@ -92,10 +92,9 @@ Targets and measurements
        cycle, on average 0.4 entries against the 58.5 in use. Steering single sources by load rank spreads these
        loads over the clusters (unbalance 4.9% to 5.8% over the runs measured), so the memory issue ports are not
        the limit. Dealing the loads of a group to the ranked clusters one at a time instead of two at a time was
-       tried and measured 2.68, with 93%
-       unbalance, so it was not kept. Placing only whole groups would raise this kernel's figure, but the micro-ops
-       ahead of a load or store that does not fit would then wait with it, and the effect on other programs has not
-       been measured.
+       tried and measured 2.68, with 93% unbalance, so it was not kept. Placing only whole groups would raise this
+       kernel's figure, but the micro-ops ahead of a load or store that does not fit would then wait with it, and the
+       effect on other programs has not been measured.
        Note that the figure counts cycles from the program's first commit, pipeline fill included, so a back end with
        no stall at all would still report slightly less than 4.00.
    * - Steering timing
