@@ -159,11 +159,20 @@ Targets and measurements
        drain pointer into the passed and need flags of ``fl_lq_status`` (−830.4 ps). Others end at the cache request
        port ``o_dc_req`` (−583 ps, against the 520 ps output budget of the SDC), inside the cache tag pool (−520 ps),
        inside ``fl_sq`` (−435 ps) and at the LQ's store event register (−218 ps). The memory pipes and the write-back
-       have positive slack. Closing these paths needs a register stage between the SQ's drain offer and its users,
-       which changes the LSU's pipeline and has not been designed. An earlier cut of the LQ split (``make synth-unit
-       UNIT=fl_lq``) wrote its netlist in 49 minutes, 66 before the split, but was stopped before its timing step,
-       so the LQ's own slack after the split is not known. Before the split it was +37.9 ps. ``make synth-unit
-       UNIT=fl_sq`` alone gives +54.7 ps (303,767 cells).
+       have positive slack. These figures were measured before the lane candidates were registered.
+
+       The drain offers, the resend candidate and the atomic request now come from registers, and the LQ takes the
+       cache's accepts and the store event from registers in ``fl_lsu``, as the microarchitecture description's
+       section on cache lanes gives. ``make synth-unit UNIT=fl_lq`` then wrote its netlist in 38 minutes and gives
+       370,495 cells and a worst setup slack of −25.6 ps. Its four failing endpoints are the outputs
+       ``o_sent_replay``, reached from the store check input through an order check in one cycle, a path from port
+       to port that pays both 520 ps budgets of the SDC. Inside the LSU that path starts at the pipe's S-stage
+       registers and ends at the write-back's registers, so it is not known to fail there. The accepts reach the
+       entry status with +294.1 ps and the registered resend candidate with +608.1 ps. ``make synth-unit
+       UNIT=fl_lsu`` has not been run again, so the slack of the whole LSU after the change is not known. The cache
+       requests still depend in their cycle on the load request of each pipe's S stage, which follows the SQ search,
+       and the lanes' ready still reaches the cache tag pool. Before the change, ``make synth-unit UNIT=fl_sq``
+       alone gave +54.7 ps (303,767 cells) and the LQ before its split +37.9 ps.
    * - Layouts not finished
      - ``make pnr`` lists 29 units, and four of them have been laid out and pass (figures in the README). The free
        list and the divider ran with the current config, except that their pins were two tracks apart. The word decoder and the wakeup array ran with the earlier
