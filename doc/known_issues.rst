@@ -147,8 +147,8 @@ Targets and measurements
        register starts the worst paths into rename's busy table, the CSR unit and the other clusters, which still
        pass. Those ends are what the kill broadcast of recovery clears, so the failing group is most likely the
        mispredict pick and kill that ``fl_recover`` decides from the resolve registers in one cycle. The full path
-       has not been printed yet. None of these paths has been changed in the RTL, and no path into or out of the LQ
-       has been timed.
+       has not been printed yet. No path into or out of the LQ has been timed. The LSU's two paths were measured
+       before its lane candidates and accepts were registered (next row), and this run has not been made again.
    * - Load-store unit timing and synthesis time
      - ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` finished in 89 minutes on the 8-core machine at a load average
        of 30 to 45, against the aim of 30 minutes. It gives 729,280 cells (the LQ 367,680, the SQ 303,537 and the
