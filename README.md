@@ -198,7 +198,8 @@ All figures are at the default sizes with random initial state.
 | Same, PC table of the 16 checkpoints with four read ports (17,272 cells) | +1154 ps | no negative slack | `make synth-unit UNIT=fl_pc_table` |
 | Same, reorder buffer (69,595 cells, 32 of them RAM macros of 2,637 µm² in all) | +578 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
 | Same, ROB payload banks alone (20,081 cells, 32 of them RAM macros) | +1144 ps | no negative slack | `make synth-unit UNIT=fl_rob_payload` |
-| Same, whole load-store unit (729,280 cells: LQ 367,680, SQ 303,537, cache tags 23,060) | −830.4 ps | no negative slack, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, whole load-store unit before its lane candidates were registered (729,280 cells: LQ 367,680, SQ 303,537, cache tags 23,060) | −830.4 ps | no negative slack, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, load queue with registered accepts and resend candidate (370,495 cells) | −25.6 ps | no negative slack, missed | `make synth-unit UNIT=fl_lq` |
 | Run time of that target on the 8-core machine at a load average of 30 to 45 | 89 min | under 30 min, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Same, store queue with its four-wide drain (303,767 cells) | +55 ps | no negative slack | `make synth-unit UNIT=fl_sq` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
