@@ -779,16 +779,16 @@ one word serves both halves.
 Ordering checks
 ~~~~~~~~~~~~~~~
 
-A store, AMO or SC in S compares its address with every younger load that has passed, and with the loads in S
-of all four pipes. A load or LR taken by the cache is compared in the next cycle with every younger load that has
-passed, except the loads whose first request was taken in the same cycle. Each of the eight checks is an instance of ``fl_lq_order`` and its own
-layout unit. It compares its key (first doubleword, byte lanes of both halves, page crossing) once with the key of
-every entry, as the load-store ordering chapter describes, and marks the first candidate from the LQ head, which is
-the first one after its own position. The entries are compared in four slices of 16 (``fl_lq_order_slice``), which
-synthesis maps once for all eight checks. A mark reaches the ROB with the load's completion, or on its own if the load
-completed before it. Marks that go on their own leave one per cycle, oldest load first, and take a free port ahead of
-store completions. A store completes a cycle after its address is written. By then the ROB holds a mark on its victim
-or on an older load, which flushes the victim.
+A store, AMO or SC in S compares its address with every younger load that has passed, and with the loads in S of
+all four pipes. A load or LR taken by the cache is compared in the next cycle with every younger load that has
+passed, except the loads whose first request was taken in the same cycle. Each of the eight checks is an instance
+of ``fl_lq_order`` and its own layout unit. It compares its key (first doubleword, byte lanes of both halves, page
+crossing) once with the key of every entry, as the load-store ordering chapter describes, and marks the first
+candidate from the LQ head, which is the first one after its own position. The entries are compared in four slices
+of 16 (``fl_lq_order_slice``), which synthesis maps once for all eight checks. A mark reaches the ROB with the
+load's completion, or on its own if the load completed before it. Marks that go on their own leave one per cycle,
+oldest load first, and take a free port ahead of store completions. A store completes a cycle after its address is
+written. By then the ROB holds a mark on its victim or on an older load, which flushes the victim.
 
 Load queue structure
 ~~~~~~~~~~~~~~~~~~~~
