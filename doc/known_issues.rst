@@ -147,8 +147,8 @@ Targets and measurements
        register starts the worst paths into rename's busy table, the CSR unit and the other clusters, which still
        pass. Those ends are what the kill broadcast of recovery clears, so the failing group is most likely the
        mispredict pick and kill that ``fl_recover`` decides from the resolve registers in one cycle. The full path
-       has not been printed yet. None of these paths has been changed in the RTL, and no path into or out of the LQ
-       has been timed.
+       has not been printed yet. No path into or out of the LQ has been timed. The LSU's two paths were measured
+       before its lane candidates and accepts were registered (next row), and this run has not been made again.
    * - Load-store unit timing and synthesis time
      - ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` finished in 89 minutes on the 8-core machine at a load average
        of 30 to 45, against the aim of 30 minutes. It gives 729,280 cells (the LQ 367,680, the SQ 303,537 and the
@@ -159,13 +159,22 @@ Targets and measurements
        drain pointer into the passed and need flags of ``fl_lq_status`` (−830.4 ps). Others end at the cache request
        port ``o_dc_req`` (−583 ps, against the 520 ps output budget of the SDC), inside the cache tag pool (−520 ps),
        inside ``fl_sq`` (−435 ps) and at the LQ's store event register (−218 ps). The memory pipes and the write-back
-       have positive slack. Closing these paths needs a register stage between the SQ's drain offer and its users,
-       which changes the LSU's pipeline and has not been designed. An earlier cut of the LQ split (``make synth-unit
-       UNIT=fl_lq``) wrote its netlist in 49 minutes, 66 before the split, but was stopped before its timing step,
-       so the LQ's own slack after the split is not known. Before the split it was +37.9 ps. These figures were
-       measured before the SQ shrank. ``make synth-unit UNIT=fl_sq`` now gives 209,009 cells, where it gave 303,767,
-       and a worst setup slack of +135.3 ps, and its Yosys step took 8.5 minutes on one thread at a load average near
-       35. ``make synth-unit UNIT=fl_lsu`` has not been run again since.
+       have positive slack. These figures were measured before the lane candidates were registered and before the
+       SQ shrank. ``make synth-unit UNIT=fl_sq`` now gives 209,009 cells, where it gave 303,767, and a worst setup
+       slack of +135.3 ps, and its Yosys step took 8.5 minutes on one thread at a load average near 35.
+
+       The drain offers, the resend candidate and the atomic request now come from registers, and the LQ takes the
+       cache's accepts and the store event from registers in ``fl_lsu``, as the microarchitecture description's
+       section on cache lanes gives. ``make synth-unit UNIT=fl_lq`` then wrote its netlist in 38 minutes and gives
+       370,495 cells and a worst setup slack of −25.6 ps. Its four failing endpoints are the outputs
+       ``o_sent_replay``, reached from the store check input through an order check in one cycle, a path from port
+       to port that pays both 520 ps budgets of the SDC. Inside the LSU that path starts at the pipe's S-stage
+       registers and ends at the write-back's registers, so it is not known to fail there. The accepts reach the
+       entry status with +294.1 ps and the registered resend candidate with +608.1 ps. ``make synth-unit
+       UNIT=fl_lsu`` has not been run again, so the slack of the whole LSU after the change is not known. The cache
+       requests still depend in their cycle on the load request of each pipe's S stage, which follows the SQ search,
+       and the lanes' ready still reaches the cache tag pool. Before the change, ``make synth-unit UNIT=fl_sq``
+       alone gave +54.7 ps (303,767 cells) and the LQ before its split +37.9 ps.
    * - Layouts not finished
      - ``make pnr`` lists 28 units, and four of them have been laid out and pass (figures in the README). The free
        list and the divider ran with the current config, except that their pins were two tracks apart. The word decoder and the wakeup array ran with the earlier
