@@ -111,6 +111,13 @@ Targets and measurements
        ready is marked when the store executes. How the replays divide between this check and the load order check
        at acceptance has not been measured. The results are correct, but a program that stores a multiply result and
        reads it back soon after runs at the replay rate.
+   * - Replays of loads of one doubleword
+     - ``make top-lsu-split`` measures 387 replay redirects for the 1,137 instructions of ``lsu_split_mix``, which
+       stores nothing, with hits answered in one to six cycles, and 0.11 instructions per cycle. ``make
+       top-lsu-remote`` measures 278 for the 2,250 instructions of ``lsu_remote_order`` with an all-hit cache. The
+       order check at acceptance marks a younger load to an overlapping byte once it has passed its search, as the
+       ordering chapter specifies, so loads of one doubleword that the cache takes out of program order replay even
+       when no store or remote write came between them. The results are correct.
    * - CI time
      - The requirement aims at half an hour for the six CI targets. ``.ci/run`` on a clean clone with an empty HOME
        passed ``make -j 8 elab lint test coverage JOBS=2`` in 22 min 15 s and ``make mutants`` in 9 min 5 s, with a

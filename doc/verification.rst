@@ -512,6 +512,12 @@ unrolled, because it runs the long programs.
    * - ``+dc_reset_noise``
      - 0
      - drive random answers during reset, which the block must ignore
+   * - ``+dc_same_dword``
+     - 0
+     - loads of one doubleword on several lanes of a cycle share their bank and are all ready
+   * - ``+dc_remote_page``, ``+dc_remote_dwords``
+     - none, 8
+     - another agent writes a new value into the first doublewords of this page before every cycle
    * - ``+tlb_miss``, ``+tlb_fault_page``
      - 0, none
      - percentage of DTLB misses, and a page number whose accesses fault
@@ -538,6 +544,104 @@ unrolled, because it runs the long programs.
 
 At a second reset the cache model abandons its outstanding requests and restores the program image, because the
 program and its golden trace start again from the beginning.
+
+Load-store programs
+-------------------
+
+The programs below are aimed at the load path from the cache response to the cluster's load port, at the faults of
+split loads, at late answers of killed loads, at the store-queue search of each half of a split access, and at the
+order check of two loads of one doubleword. Each runs under several cache settings in a target of its own, which
+``make test`` runs. The user-mode programs are compared with the QEMU log and the reference model, and the
+fault program checks itself and is compared with the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Cases
+   * - ``lsu_load_burst.S``
+     - 2,048 independent loads of every size and sign from one base register, each reading its own doubleword of a
+       4 KiB table in a pass, so that misses answered out of order give one cluster several load results in a
+       cycle
+   * - ``lsu_split_mix.S``
+     - split loads of every size and sign at every offset that crosses a doubleword, inside a page and over a page
+       edge, among aligned loads of the doublewords on both sides
+   * - ``fault/lsu_fault_page.S``
+     - split loads of every size that enter a faulting page, an aligned load and split loads that start in it, a
+       split store that enters it and must write neither part, and two loads of the page on a mispredicted path
+   * - ``lsu_kill_miss.S``
+     - 32 rounds of eight loads on a wrong path behind a branch that waits for a divide, two of them split, then
+       eight loads of other data into the same registers on the correct path
+   * - ``lsu_fwd_halves.S``
+     - full and partial forwarding, bytes that only several stores cover together, each half of a split load from
+       its own store, each half of a split store against a load of its doubleword, split stores and loads that share
+       no byte, and a store over one page edge with loads at the same page offset of the next edge, each with early
+       store data and with data from a multiply chain
+   * - ``lsu_remote_order.S``
+     - pairs of loads of one doubleword of the remote page, the older one with a late address, both early, the older
+       one or two ALU steps late, four in a row, and a late older load behind a late younger one, among loads of
+       other data
+
+A split load or store whose second part alone lies in the page of ``+tlb_fault_page`` takes a page fault in the
+reference model with the page's first byte as tval, which is the first byte of the part that faults.
+
+With ``+dc_remote_page``, the cache model writes a counter, one higher before every cycle, into each remote
+doubleword. A committed load of a remote doubleword must be an aligned ``ld``. It may return any value from the one
+that the previous committed load of that doubleword returned up to the current counter, and the reference model then
+takes the value that the block read. The golden log's value of such a load is not compared, so a program never
+reads a register that it loaded from the remote page.
+
+The checker counts the cases below and fails a run that asks for a minimum and does not reach it. It matches each
+committed load with the last answer to its doubleword, so a count is exact only for programs that read each
+doubleword once in a window of loads, as ``lsu_load_burst.S`` does. A split load is recognized by its masks, the
+first part ending at byte 7 and the second starting at byte 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Case counted
+   * - ``+cluster_burst_min``
+     - cycles in which answers arrived for two or more loads that then committed on one cluster
+   * - ``+split_orders_min``
+     - split loads whose first part was answered first, and those whose second part was answered while the first
+       was still outstanding, each
+   * - ``+replay_min``
+     - replay redirects
+   * - ``+remote_changes_min``
+     - remote loads that returned a newer value than the previous load of their doubleword
+   * - ``+remote_pairs_min``
+     - loads of one remote doubleword taken in one cycle, and in consecutive cycles, each
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Program
+     - Stimulus
+   * - ``top-lsu-burst``
+     - ``lsu_load_burst``
+     - 50% misses up to 24 cycles, hits up to 6 cycles and 10% stalls, with at least 100 bursts. The
+       ``top-rand-mem`` stimulus with one bank, with at least 20. An all-hit cache answering in one cycle.
+   * - ``top-lsu-split``
+     - ``lsu_split_mix``
+     - hits up to 6 cycles, with at least 50 split loads answered in each order. The ``top-rand-mem`` stimulus
+       with two banks, with at least 20 in each order. An all-hit cache answering in one cycle.
+   * - ``top-lsu-fault-page``
+     - ``fault/lsu_fault_page``
+     - the faulting page with the stressed front end and cache, and with a clean run
+   * - ``top-lsu-kill-miss``
+     - ``lsu_kill_miss``
+     - every round mispredicted, with 80% misses up to 160 cycles, and with 60% misses, two banks and the
+       ``top-rand-mem`` stimulus
+   * - ``top-lsu-fwd-halves``
+     - ``lsu_fwd_halves``
+     - an all-hit cache answering in one cycle, and the ``top-rand-mem`` stimulus with eight banks and with one
+   * - ``top-lsu-remote``
+     - ``lsu_remote_order``
+     - loads of one doubleword sharing a cycle with an all-hit cache and with 20% stalls, each with at least one pair
+       taken in one cycle and one in consecutive cycles, and the ``top-rand-mem`` stimulus with one bank. The first
+       and last runs must see a replay, and every run 64 remote loads with a newer value.
 
 Load-store unit test
 --------------------

@@ -13,19 +13,20 @@ module fl_tb_checker
     input logic rst_n,
 
     // Transfers seen at the ports
-    input logic                                                 i_bundle_valid,
-    input logic                                                 i_bundle_ready,
-    input logic                                                 i_redirect_valid,
-    input logic          [                        DC_LANES-1:0] i_dc_req_valid,
-    input logic          [                        DC_LANES-1:0] i_dc_req_ready,
-    input dc_req_t       [                        DC_LANES-1:0] i_dc_req,
-    input logic          [                        DC_LANES-1:0] i_dc_resp_valid,
-    input dc_resp_t      [                        DC_LANES-1:0] i_dc_resp,
-    input logic          [                        DC_LANES-1:0] i_tlb_req_valid,
-    input tlb_flush_t                                           i_tlb_flush,
-    input irq_t                                                 i_irq,
-    input trace_commit_t [                    COMMIT_WIDTH-1:0] i_trace_commit,
-    input trace_write_t  [NUM_CLUSTERS*RESULTS_PER_CLUSTER-1:0] i_trace_write
+    input logic                                                  i_bundle_valid,
+    input logic                                                  i_bundle_ready,
+    input logic                                                  i_redirect_valid,
+    input redirect_kind_e                                        i_redirect_kind,
+    input logic           [                        DC_LANES-1:0] i_dc_req_valid,
+    input logic           [                        DC_LANES-1:0] i_dc_req_ready,
+    input dc_req_t        [                        DC_LANES-1:0] i_dc_req,
+    input logic           [                        DC_LANES-1:0] i_dc_resp_valid,
+    input dc_resp_t       [                        DC_LANES-1:0] i_dc_resp,
+    input logic           [                        DC_LANES-1:0] i_tlb_req_valid,
+    input tlb_flush_t                                            i_tlb_flush,
+    input irq_t                                                  i_irq,
+    input trace_commit_t  [                    COMMIT_WIDTH-1:0] i_trace_commit,
+    input trace_write_t   [NUM_CLUSTERS*RESULTS_PER_CLUSTER-1:0] i_trace_write
 );
 
   localparam int PREGS = NUM_CLUSTERS * (2 ** PREG_IDX_W);
@@ -66,6 +67,11 @@ module fl_tb_checker
   int drain_cycles;
   int drain_limit;
   int store_bound;
+  int replay_min;
+  int split_orders_min;
+  int cluster_burst_min;
+  int remote_changes_min;
+  int remote_pairs_min;
 
   // Reference state
   fl_ref_model model;
@@ -90,6 +96,20 @@ module fl_tb_checker
   bit store_outstanding[DC_TAGS];
   longint unsigned stores_checked;
   longint unsigned atomics_checked;
+
+  // Loads of the remote doublewords, the last value committed from each,
+  // and how often a load saw a newer value than the load before it
+  u64_t remote_seen[u64_t];
+  longint unsigned remote_loads;
+  longint unsigned remote_changes;
+
+  // Load answers by doubleword, and load results that reached one cluster
+  // from answers of one cycle
+  dc_req_t tag_request[DC_TAGS];
+  longint unsigned load_answered[u64_t];
+  int cluster_results[longint unsigned];
+  longint unsigned cluster_bursts;
+  longint unsigned replays;
 
   // Run state
   bit in_reset;
@@ -125,6 +145,11 @@ module fl_tb_checker
     drain_cycles = plusarg_int("drain", 50);
     drain_limit = plusarg_int("drain_limit", 5000);
     store_bound = plusarg_int("store_bound", 0);
+    replay_min = plusarg_int("replay_min", 0);
+    split_orders_min = plusarg_int("split_orders_min", 0);
+    cluster_burst_min = plusarg_int("cluster_burst_min", 0);
+    remote_changes_min = plusarg_int("remote_changes_min", 0);
+    remote_pairs_min = plusarg_int("remote_pairs_min", 0);
     if (has_golden) read_golden();
     in_reset = 0;
     resets = 0;
@@ -174,6 +199,13 @@ module fl_tb_checker
     store_pending = 0;
     atomic_queue.delete();
     foreach (store_outstanding[i]) store_outstanding[i] = 0;
+    remote_seen.delete();
+    remote_loads   = 0;
+    remote_changes = 0;
+    load_answered.delete();
+    cluster_results.delete();
+    cluster_bursts = 0;
+    replays = 0;
     done = 0;
     stopped_early = 0;
     retired = 0;
@@ -240,7 +272,7 @@ module fl_tb_checker
   endfunction
 
   // Compare with the next line of the golden trace
-  function automatic void check_golden(trace_commit_t commit, fl_commit_t expected);
+  function automatic void check_golden(trace_commit_t commit, fl_commit_t expected, bit remote);
     trace_line_t line;
     u32_t word;
     bit amo;
@@ -259,7 +291,7 @@ module fl_tb_checker
     expect_equal("golden word", u64_t'(commit.word), u64_t'(word), commit.pc);
     expect_equal("golden rd", commit.rd_valid ? u64_t'(commit.rd) : 64'd0, u64_t'(line.rd),
                  commit.pc);
-    if (line.rd != 0) begin
+    if (line.rd != 0 && !remote) begin
       expect_equal("golden value", last_value[commit.prd], line.value, commit.pc);
     end
 
@@ -414,6 +446,59 @@ module fl_tb_checker
     end
   endfunction
 
+  // A load of a remote doubleword may return any value that the doubleword
+  // held from the value of the previous committed load of it up to now. The
+  // model then takes the value that the block read.
+  function automatic bit check_remote(trace_commit_t commit, inout fl_commit_t expected,
+                                      u64_t addr);
+    u64_t index;
+    u64_t seen;
+    u64_t previous;
+    index = addr >> 3;
+    if (remote_dwords == 0 || commit.trap || expected.expanded[6:0] != OPC_LOAD) return 0;
+    if (index < remote_first || index >= remote_first + u64_t'(remote_dwords)) return 0;
+    checks++;
+    if (expected.expanded[14:12] != 3'b011 || addr[2:0] != 0 || !commit.rd_valid) begin
+      fail($sformatf(
+           "load at pc %h of remote doubleword %h is not an aligned ld with a destination",
+           commit.pc,
+           addr
+           ));
+      return 0;
+    end
+    seen = last_value[commit.prd];
+    previous = remote_seen.exists(index) ? remote_seen[index] : 64'd0;
+    remote_loads++;
+    if (seen < previous || seen > remote_value + 1) begin
+      fail($sformatf(
+           "load at pc %h of remote doubleword %h read %0d, expected %0d to %0d",
+           commit.pc,
+           addr,
+           seen,
+           previous,
+           remote_value + 1
+           ));
+    end
+    if (seen != previous) remote_changes++;
+    remote_seen[index] = seen;
+    model.set_reg(int'(expected.rd), seen);
+    expected.rd_value = seen;
+    return 1;
+  endfunction
+
+  // Count the loads of one cluster whose answers arrived in one cycle
+  function automatic void count_cluster_result(trace_commit_t commit, fl_commit_t expected,
+                                               u64_t addr);
+    longint unsigned key;
+    if (commit.trap || expected.expanded[6:0] != OPC_LOAD || !load_answered.exists(addr >> 3)) begin
+      return;
+    end
+    key = (load_answered[addr>>3] << 2) | longint'(commit.cluster);
+    if (!cluster_results.exists(key)) cluster_results[key] = 0;
+    cluster_results[key]++;
+    if (cluster_results[key] == 2) cluster_bursts++;
+  endfunction
+
   // Check one commit record against the reference model
   function automatic void check_commit(trace_commit_t commit);
     fl_commit_t expected;
@@ -421,6 +506,7 @@ module fl_tb_checker
     bit fetch_fault;
     bit cache_fault;
     bit exit_call;
+    bit remote;
     bit is_store;
     bit compressed;
     u32_t word;
@@ -457,6 +543,8 @@ module fl_tb_checker
       expected = model.step();
       note_counter_writes(commit);
     end
+    remote = check_remote(commit, expected, access_addr);
+    count_cluster_result(commit, expected, access_addr);
 
     // Instruction, trap and cause
     expect_equal("pc", commit.pc, expected.pc, commit.pc);
@@ -507,7 +595,7 @@ module fl_tb_checker
     // The golden trace has no traps other than the exit call
     exit_call = commit.trap && !commit.irq && expected.expanded == ECALL &&
         model.get_reg(17) == u64_t'(EXIT_SYSCALL);
-    if (has_golden && (!commit.trap || exit_call)) check_golden(commit, expected);
+    if (has_golden && (!commit.trap || exit_call)) check_golden(commit, expected, remote);
 
     // Measurements
     if (!commit.trap) begin
@@ -576,6 +664,41 @@ module fl_tb_checker
              share, unbalanced_groups, groups, UNBALANCE_WINDOW, GROUP_LOW, GROUP_HIGH);
     $display("%s: clusters: %0d %0d %0d %0d", test_name, cluster_total[0], cluster_total[1],
              cluster_total[2], cluster_total[3]);
+    report_cases();
+  endfunction
+
+  // Fail when a case that the run asks for was not reached
+  function automatic void expect_reached(string what, longint unsigned count, int minimum);
+    if (minimum <= 0) return;
+    checks++;
+    if (count < longint'(minimum)) begin
+      fail($sformatf("%s reached %0d times, fewer than %0d", what, count, minimum));
+    end
+  endfunction
+
+  // Report the load-store cases of the run
+  function automatic void report_cases();
+    $display("%s: %0d replay redirects", test_name, replays);
+    $display("%s: %0d cycles with answers of two or more loads of one cluster", test_name,
+             cluster_bursts);
+    $display("%s: split loads answered first part first %0d, together %0d, second part first %0d",
+             test_name, split_in_order, split_together, split_reversed);
+    if (remote_dwords != 0) begin
+      $display("%s: %0d remote loads, %0d saw a newer value than the load before", test_name,
+               remote_loads, remote_changes);
+      $display("%s: remote loads of one doubleword taken in one cycle %0d, in the next cycle %0d",
+               test_name, remote_same_cycle, remote_next_cycle);
+    end
+    expect_reached("replay redirect", replays, replay_min);
+    expect_reached("two load results of one cluster in one cycle", cluster_bursts,
+                   cluster_burst_min);
+    expect_reached("split load answered first part first", split_in_order, split_orders_min);
+    expect_reached("split load answered second part first", split_reversed, split_orders_min);
+    expect_reached("remote load newer than the one before", remote_changes, remote_changes_min);
+    expect_reached("remote loads of one doubleword taken in one cycle", remote_same_cycle,
+                   remote_pairs_min);
+    expect_reached("remote loads of one doubleword taken in consecutive cycles", remote_next_cycle,
+                   remote_pairs_min);
   endfunction
 
   // Check the stores and atomics that the cache takes in this cycle
@@ -583,9 +706,14 @@ module fl_tb_checker
     u64_t addr;
     store_byte_t expected;
 
-    // Tags of answered stores are free again
+    // Tags of answered stores are free again, and load answers are noted
     for (int lane = 0; lane < DC_LANES; lane++) begin
-      if (i_dc_resp_valid[lane]) store_outstanding[i_dc_resp[lane].tag] = 0;
+      if (i_dc_resp_valid[lane]) begin
+        store_outstanding[i_dc_resp[lane].tag] = 0;
+        if (tag_request[i_dc_resp[lane].tag].op == DC_LOAD) begin
+          load_answered[u64_t'(tag_request[i_dc_resp[lane].tag].paddr>>3)] = cycle;
+        end
+      end
     end
 
     // Two stores to one byte are never offered together
@@ -608,6 +736,7 @@ module fl_tb_checker
 
     for (int lane = 0; lane < DC_LANES; lane++) begin
       if (!(i_dc_req_valid[lane] && i_dc_req_ready[lane])) continue;
+      tag_request[i_dc_req[lane].tag] = i_dc_req[lane];
       case (i_dc_req[lane].op)
         // Each byte must be the oldest committed one not yet written there
         DC_STORE: begin
@@ -707,6 +836,7 @@ module fl_tb_checker
 
         checks++;
         if (i_redirect_valid && i_bundle_ready) fail("bundle ready in a redirect cycle");
+        if (i_redirect_valid && i_redirect_kind == REDIRECT_REPLAY) replays++;
         for (int i = IRQ_HISTORY - 1; i > 0; i--) irq_history[i] = irq_history[i-1];
         irq_history[0] = i_irq;
         for (int i = LINE_HISTORY - 1; i > 0; i--) line_history[i] = line_history[i-1];

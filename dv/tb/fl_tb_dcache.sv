@@ -39,6 +39,7 @@ module fl_tb_dcache
   int banks;
   bit reset_noise;
   logic [63:0] error_page;
+  bit same_dword;
 
   fl_tb_random random;
   pending_t pending[$];
@@ -47,6 +48,13 @@ module fl_tb_dcache
   logic [DC_LANES-1:0] stall;
   bit in_reset;
   bit running;
+
+  // Request of each outstanding tag, and the last take and answer of the
+  // first part of a split load, by doubleword
+  dc_req_t requested[DC_TAGS];
+  longint unsigned first_taken[logic [63:0]];
+  longint unsigned first_answered[logic [63:0]];
+  longint unsigned remote_taken[logic [63:0]];
 
   // Reservation of LR and SC
   bit reservation_valid;
@@ -71,6 +79,11 @@ module fl_tb_dcache
     banks = plusarg_int("dc_banks", 8);
     reset_noise = plusarg_int("dc_reset_noise", 0) != 0;
     error_page = plusarg_hex("dc_error_page", '1);
+    same_dword = plusarg_int("dc_same_dword", 0) != 0;
+    remote_first = plusarg_hex("dc_remote_page", '1) << 9;
+    remote_dwords = (plusarg_hex("dc_remote_page", '1) == '1) ? 0 :
+        plusarg_int("dc_remote_dwords", 8);
+    remote_value = '0;
     if (!(banks inside {1, 2, 4, 8})) $fatal(1, "data cache: +dc_banks must be 1, 2, 4 or 8");
     random = new(plusarg_int("seed", 1), 2);
     data_memory = new();
@@ -95,7 +108,13 @@ module fl_tb_dcache
     return paddr[3+:BANK_W] & BANK_W'(banks - 1);
   endfunction
 
-  // Drop a lane's ready on a stall or when an older lane uses its bank
+  function automatic bit same_dword_loads(dc_req_t first, dc_req_t second);
+    return same_dword && first.op == DC_LOAD && second.op == DC_LOAD &&
+        first.paddr[PADDR_W-1:3] == second.paddr[PADDR_W-1:3];
+  endfunction
+
+  // Drop a lane's ready on a stall or when an older lane uses its bank. With
+  // +dc_same_dword, loads of one doubleword share the bank's read.
   always_comb begin
     for (int lane = 0; lane < DC_LANES; lane++) begin
       o_req_ready[lane] = rst_n && !stall[lane];
@@ -104,12 +123,65 @@ module fl_tb_dcache
                 i_req[older].paddr
             ) == bank(
                 i_req[lane].paddr
+            ) && !same_dword_loads(
+                i_req[older], i_req[lane]
             )) begin
           o_req_ready[lane] = 1'b0;
         end
       end
     end
   end
+
+  // Load masks that only the first or the second part of a split load has
+  function automatic bit first_part(dc_req_t req);
+    return req.op == DC_LOAD && req.mask[7] && !req.mask[0];
+  endfunction
+
+  function automatic bit second_part(dc_req_t req);
+    return req.op == DC_LOAD && req.mask[0] && !req.mask[7];
+  endfunction
+
+  function automatic bit remote_dword(logic [63:0] index);
+    return remote_dwords > 0 && index >= remote_first && index < remote_first + 64'(remote_dwords);
+  endfunction
+
+  // Write a new value into every remote doubleword, as another agent would
+  // between two cycles
+  function automatic void write_remote();
+    if (remote_dwords == 0) return;
+    remote_value++;
+    for (int i = 0; i < remote_dwords; i++) begin
+      data_memory.write_dword(remote_first + 64'(i), remote_value, '1);
+      if (reservation_valid && reservation_word == remote_first + 64'(i)) reservation_valid = 0;
+    end
+  endfunction
+
+  // Note how loads of one remote doubleword were taken relative to each other
+  function automatic void note_remote_load(dc_req_t req);
+    logic [63:0] index;
+    index = 64'(req.paddr >> 3);
+    if (req.op != DC_LOAD || !remote_dword(index)) return;
+    if (remote_taken.exists(index) && remote_taken[index] == cycle) remote_same_cycle++;
+    else if (remote_taken.exists(index) && remote_taken[index] + 1 == cycle) remote_next_cycle++;
+    remote_taken[index] = cycle;
+  endfunction
+
+  // Count the order in which the parts of split loads are answered. The
+  // first part of the doubleword before a second part is still outstanding
+  // when the second is answered first.
+  function automatic void note_split_answer(dc_req_t req);
+    logic [63:0] index;
+    index = 64'(req.paddr >> 3);
+    if (first_part(req)) first_answered[index] = cycle;
+    if (!second_part(req) || !first_taken.exists(index - 1)) return;
+    if (!first_answered.exists(index - 1) || first_answered[index-1] < first_taken[index-1]) begin
+      split_reversed++;
+    end else if (first_answered[index-1] == cycle) begin
+      split_together++;
+    end else if (cycle - first_answered[index-1] < 64) begin
+      split_in_order++;
+    end
+  endfunction
 
   // Operand of an access, taken from its byte lanes and sign-extended
   function automatic logic [63:0] operand(dc_req_t req, logic [63:0] dword);
@@ -177,6 +249,9 @@ module fl_tb_dcache
     requests++;
     if (outstanding[req.tag]) fail($sformatf("cache request reuses outstanding tag %0d", req.tag));
     outstanding[req.tag] = 1'b1;
+    requested[req.tag]   = req;
+    if (first_part(req)) first_taken[index] = cycle;
+    note_remote_load(req);
     if (!error_access(req, answer)) begin
       case (req.op)
         DC_STORE: write(index, req.data, req.mask);
@@ -193,7 +268,7 @@ module fl_tb_dcache
           if (answer.data == 0) write(index, req.data, req.mask);
           reservation_valid = 0;
         end
-        default: ;
+        default:  ;
       endcase
     end
     if (random.chance(miss_percent)) begin
@@ -227,6 +302,7 @@ module fl_tb_dcache
       else
         $fatal(1, "data cache: answer for tag %0d, which is not outstanding", pending[due[i]].tag);
       arriving[pending[due[i]].tag] = 1'b1;
+      note_split_answer(requested[pending[due[i]].tag]);
       valid[lanes[sent]] = 1'b1;
       responses[lanes[sent]] = '{
           tag: pending[due[i]].tag,
@@ -279,6 +355,7 @@ module fl_tb_dcache
         running  = 1;
         // A tag is free again in the cycle its answer arrives
         outstanding &= ~arriving;
+        write_remote();
         for (int lane = 0; lane < DC_LANES; lane++) begin
           if (i_req_valid[lane] && o_req_ready[lane]) take(i_req[lane]);
           else if (i_req_valid[lane] && !stall[lane]) bank_conflicts++;
@@ -293,6 +370,10 @@ module fl_tb_dcache
   final begin
     $display("%s: data cache took %0d requests (%0d misses, %0d writes), %0d bank conflicts",
              test_name, requests, misses, stores, bank_conflicts);
+    if (remote_dwords != 0) begin
+      $display("%s: data cache rewrote %0d remote doublewords %0d times", test_name, remote_dwords,
+               remote_value);
+    end
     if (abandoned != 0)
       $display("%s: data cache abandoned %0d requests at reset", test_name, abandoned);
     if (error_page != '1) begin

@@ -18,6 +18,19 @@ package fl_tb_pkg;
   // copies it when a redirect leaves its own path.
   fl_ref_model committed;
 
+  // Doublewords that another agent rewrites every cycle, set by the cache
+  // model and read by the checker
+  u64_t remote_first = '0;
+  int remote_dwords = 0;
+  u64_t remote_value = '0;
+
+  // Cases that the cache model saw, for the checker's final counts
+  longint unsigned split_in_order = 0;
+  longint unsigned split_together = 0;
+  longint unsigned split_reversed = 0;
+  longint unsigned remote_same_cycle = 0;
+  longint unsigned remote_next_cycle = 0;
+
   // Report a failed check, stopping once enough have been seen
   function automatic void fail(string message);
     error_count++;
@@ -140,6 +153,20 @@ package fl_tb_pkg;
     return 1;
   endfunction
 
+  // A plain load or store whose second part alone lies in the page. Its
+  // fault reports the page's first byte, which is the second part's first.
+  function automatic bit split_enters_page(fl_ref_model model, u64_t page);
+    u32_t word;
+    bit   compressed;
+    u64_t addr;
+    u64_t last;
+    bit   is_store;
+    fetch_word(model, model.pc, word, compressed);
+    if (!(word[6:0] inside {OPC_LOAD, OPC_STORE}) || !data_access(model, addr, is_store)) return 0;
+    last = addr + (u64_t'(1) << word[13:12]) - 1;
+    return (addr >> 12) != page && (last >> 12) == page;
+  endfunction
+
   // Arm the faults that the plusargs inject for the next step of a model.
   // The front end and the checker both call this, so their paths agree.
   function automatic void arm_faults(fl_ref_model model);
@@ -160,6 +187,8 @@ package fl_tb_pkg;
             model, addr, is_store
         ) && (addr >> 12) == injected_fault_page) begin
       model.inject_fault(is_store ? EXC_STORE_PAGE : EXC_LOAD_PAGE);
+    end else if (injected_fault_page != '1 && split_enters_page(model, injected_fault_page)) begin
+      model.inject_fault(is_store ? EXC_STORE_PAGE : EXC_LOAD_PAGE, 1, injected_fault_page << 12);
     end else if (injected_error_page != '1 && cache_error_fault(model, cause, tval)) begin
       model.inject_fault(cause, 1, tval);
     end

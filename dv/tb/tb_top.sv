@@ -132,6 +132,7 @@ module tb_top;
       .i_bundle_valid  (bundle_valid),
       .i_bundle_ready  (bundle_ready),
       .i_redirect_valid(redirect_valid),
+      .i_redirect_kind (redirect_kind),
       .i_dc_req_valid  (dc_req_valid),
       .i_dc_req_ready  (dc_req_ready),
       .i_dc_req        (dc_req),

@@ -99,3 +99,101 @@ refmodel-test: $(REFMODEL_SIM) progs
 	echo "refmodel-test: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 UNIT_TESTS += refmodel-test
+
+# Top-level load-store programs, each under its own cache settings. This file
+# is read before tb.mk, so prerequisites name the build and programs directly
+# and recipes use the run helpers of tb.mk and fault.mk.
+lsu_top_needs = $(BUILD)/tb_default/Vtb_default \
+	$(foreach p,$(1),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace) \
+	$(foreach p,$(2),$(PROG_DIR)/$(p).mp)
+
+# Loads whose answers bunch on one cluster's load port, with misses that
+# return out of order, and with an all-hit cache
+LSU_BURST_RUNS := burst_miss burst_banks_1 burst_hit
+LSU_BURST_JOBS = \
+	$(call tb_job,top-lsu-burst,default,burst_miss,lsu_load_burst,+dc_miss=50 +dc_miss_latency=24 \
+	  +dc_hit_latency=6 +dc_stall=10 $(TB_CLEAN) +cluster_burst_min=100 +seed=31) \
+	$(call tb_job,top-lsu-burst,default,burst_banks_1,lsu_load_burst,+dc_banks=1 \
+	  $(TB_RAND_MEM_STRESS) +cluster_burst_min=20 +seed=32) \
+	$(call tb_job,top-lsu-burst,default,burst_hit,lsu_load_burst,+dc_hit_latency=1 $(TB_CLEAN) +seed=33)
+.PHONY: top-lsu-burst
+top-lsu-burst: $(call lsu_top_needs,lsu_load_burst)
+	@$(call tb_execute,top-lsu-burst,$(LSU_BURST_JOBS),$(LSU_BURST_RUNS))
+
+# Split loads whose parts are answered in both orders
+LSU_SPLIT_RUNS := split_latency split_busy split_hit
+LSU_SPLIT_JOBS = \
+	$(call tb_job,top-lsu-split,default,split_latency,lsu_split_mix,+dc_hit_latency=6 $(TB_CLEAN) \
+	  +split_orders_min=50 +seed=41) \
+	$(call tb_job,top-lsu-split,default,split_busy,lsu_split_mix,+dc_banks=2 $(TB_RAND_MEM_STRESS) \
+	  +split_orders_min=20 +seed=42) \
+	$(call tb_job,top-lsu-split,default,split_hit,lsu_split_mix,+dc_hit_latency=1 $(TB_CLEAN) +seed=43)
+.PHONY: top-lsu-split
+top-lsu-split: $(call lsu_top_needs,lsu_split_mix)
+	@$(call tb_execute,top-lsu-split,$(LSU_SPLIT_JOBS),$(LSU_SPLIT_RUNS))
+
+# Wrong-path loads that miss for up to 160 cycles, killed at every round
+LSU_KILL_LIST := +mispredict_list=$(PROG_DIR)/lsu_kill_miss.mp +mispredict_min=32
+LSU_KILL_RUNS := kill_miss kill_busy
+LSU_KILL_JOBS = \
+	$(call tb_job,top-lsu-kill-miss,default,kill_miss,lsu_kill_miss,+dc_miss=80 +dc_miss_latency=160 \
+	  $(TB_CLEAN) $(LSU_KILL_LIST) +seed=61) \
+	$(call tb_job,top-lsu-kill-miss,default,kill_busy,lsu_kill_miss,+dc_miss=60 +dc_banks=2 \
+	  $(TB_RAND_MEM_STRESS) $(LSU_KILL_LIST) +seed=62)
+.PHONY: top-lsu-kill-miss
+top-lsu-kill-miss: $(call lsu_top_needs,lsu_kill_miss,lsu_kill_miss)
+	@$(call tb_execute,top-lsu-kill-miss,$(LSU_KILL_JOBS),$(LSU_KILL_RUNS))
+
+# Forwarding to split loads, with an all-hit cache and a busy one
+LSU_FWD_RUNS := fwd_hit fwd_banks_8 fwd_banks_1
+LSU_FWD_JOBS = \
+	$(call tb_job,top-lsu-fwd-halves,default,fwd_hit,lsu_fwd_halves,+dc_hit_latency=1 $(TB_CLEAN)) \
+	$(call tb_job,top-lsu-fwd-halves,default,fwd_banks_8,lsu_fwd_halves,+dc_banks=8 \
+	  $(TB_RAND_MEM_STRESS) +seed=71) \
+	$(call tb_job,top-lsu-fwd-halves,default,fwd_banks_1,lsu_fwd_halves,+dc_banks=1 \
+	  $(TB_RAND_MEM_STRESS) +seed=72)
+.PHONY: top-lsu-fwd-halves
+top-lsu-fwd-halves: $(call lsu_top_needs,lsu_fwd_halves)
+	@$(call tb_execute,top-lsu-fwd-halves,$(LSU_FWD_JOBS),$(LSU_FWD_RUNS))
+
+# Loads of one doubleword that the cache rewrites every cycle. Loads of one
+# doubleword may share a cycle in the first two runs.
+LSU_REMOTE_ARGS = +dc_remote_page=$$REMOTE_PAGE +remote_changes_min=64
+LSU_REMOTE_RUNS := remote_hit remote_stall remote_miss
+LSU_REMOTE_JOBS = \
+	$(call tb_job,top-lsu-remote,default,remote_hit,lsu_remote_order,+dc_hit_latency=1 +dc_same_dword=1 \
+	  $(TB_CLEAN) $(LSU_REMOTE_ARGS) +remote_pairs_min=1 +replay_min=1 +seed=81) \
+	$(call tb_job,top-lsu-remote,default,remote_stall,lsu_remote_order,+dc_stall=20 +dc_hit_latency=3 \
+	  +dc_same_dword=1 $(TB_CLEAN) $(LSU_REMOTE_ARGS) +remote_pairs_min=1 +seed=82) \
+	$(call tb_job,top-lsu-remote,default,remote_miss,lsu_remote_order,+dc_banks=1 $(TB_RAND_MEM_STRESS) \
+	  $(LSU_REMOTE_ARGS) +replay_min=1 +seed=83)
+.PHONY: top-lsu-remote
+top-lsu-remote: $(call lsu_top_needs,lsu_remote_order)
+	@REMOTE_PAGE=$(call tb_fault_page,lsu_remote_order,remote); \
+	test -n "$$REMOTE_PAGE" || { echo "top-lsu-remote: the program has no remote"; exit 1; }; \
+	export REMOTE_PAGE; echo "top-lsu-remote: page $$REMOTE_PAGE is rewritten every cycle"; \
+	$(call tb_execute,top-lsu-remote,$(LSU_REMOTE_JOBS),$(LSU_REMOTE_RUNS))
+
+# Page faults at both edges of a page and inside it, checked by the program
+# and the reference model
+LSU_FAULT_ARGS = +tlb_fault_page=$$FAULT_PAGE +mispredict_list=$(PROG_DIR)/fault/lsu_fault_page.mp \
+	+mispredict_min=1
+LSU_FAULT_RUNS := fault_stress fault_clean
+LSU_FAULT_JOBS = \
+	$(call fault_job,top-lsu-fault-page,fault_stress,lsu_fault_page,$(TB_STRESS) $(LSU_FAULT_ARGS) \
+	  +seed=51) \
+	$(call fault_job,top-lsu-fault-page,fault_clean,lsu_fault_page,$(TB_CLEAN) $(LSU_FAULT_ARGS) +seed=52)
+.SECONDARY: $(PROG_DIR)/fault/lsu_fault_page.elf
+.PHONY: top-lsu-fault-page
+top-lsu-fault-page: $(BUILD)/tb_default/Vtb_default $(PROG_DIR)/fault/lsu_fault_page.hex \
+	$(PROG_DIR)/fault/lsu_fault_page.mp
+	@FAULT_PAGE=$(call tb_fault_page,fault/lsu_fault_page,fault_page); \
+	test -n "$$FAULT_PAGE" || { echo "top-lsu-fault-page: the program has no fault_page"; exit 1; }; \
+	export FAULT_PAGE; echo "top-lsu-fault-page: page $$FAULT_PAGE faults"; \
+	$(call tb_execute,top-lsu-fault-page,$(LSU_FAULT_JOBS),$(LSU_FAULT_RUNS))
+
+# Targets of this file that fail on the current RTL, each with its reason
+LSU_TOP_KNOWN_FAIL :=
+LSU_TOP_TESTS := top-lsu-burst top-lsu-split top-lsu-kill-miss top-lsu-fwd-halves top-lsu-remote \
+	top-lsu-fault-page
+TOP_TESTS += $(filter-out $(LSU_TOP_KNOWN_FAIL),$(LSU_TOP_TESTS))
