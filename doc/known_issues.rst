@@ -112,9 +112,10 @@ Targets and measurements
        at acceptance has not been measured. The results are correct, but a program that stores a multiply result and
        reads it back soon after runs at the replay rate.
    * - Replays of loads of one doubleword
-     - ``make top-lsu-split`` measures 387 replay redirects for the 1,137 instructions of ``lsu_split_mix``, which
+     - ``make top-lsu-split`` measures 128 replay redirects for the 385 instructions of ``lsu_split_mix``, which
        stores nothing, with hits answered in one to six cycles, and 0.11 instructions per cycle. ``make
-       top-lsu-remote`` measures 278 for the 2,250 instructions of ``lsu_remote_order`` with an all-hit cache. The
+       top-lsu-remote`` measures 112 for the 850 instructions of ``lsu_remote_order`` with an all-hit cache, and
+       ``make top-lsu-kill-miss`` 48 for the 562 instructions of ``lsu_kill_miss``, which stores nothing either. The
        order check at acceptance marks a younger load to an overlapping byte once it has passed its search, as the
        ordering chapter specifies, so loads of one doubleword that the cache takes out of program order replay even
        when no store or remote write came between them. The results are correct.

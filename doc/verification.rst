@@ -570,7 +570,7 @@ fault program checks itself and is compared with the reference model.
      - split loads of every size that enter a faulting page, an aligned load and split loads that start in it, a
        split store that enters it and must write neither part, and two loads of the page on a mispredicted path
    * - ``lsu_kill_miss.S``
-     - 32 rounds of eight loads on a wrong path behind a branch that waits for a divide, two of them split, then
+     - 24 rounds of eight loads on a wrong path behind a branch that waits for a divide, two of them split, then
        eight loads of other data into the same registers on the correct path
    * - ``lsu_fwd_halves.S``
      - full and partial forwarding, bytes that only several stores cover together, each half of a split load from
@@ -642,6 +642,12 @@ first part ending at byte 7 and the second starting at byte 0.
      - loads of one doubleword sharing a cycle with an all-hit cache and with 20% stalls, each with at least one pair
        taken in one cycle and one in consecutive cycles, and the ``top-rand-mem`` stimulus with one bank. The first
        and last runs must see a replay, and every run 64 remote loads with a newer value.
+
+Every run of these six targets passes on the current RTL, and each target takes under 20 seconds with ``JOBS=2``.
+``burst_miss`` counts 293 bursts, ``split_latency`` 593 split loads answered first part first and 400 second part
+first, and ``remote_hit`` 247 pairs of remote loads taken in one cycle, 813 in consecutive cycles and 112 replays.
+A run of ``burst_miss`` with one value of its golden log changed by hand failed at that value, and a run of
+``remote_hit`` with the cache model's counter running backwards failed at the first remote load.
 
 Load-store unit test
 --------------------

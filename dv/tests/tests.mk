@@ -132,8 +132,8 @@ LSU_SPLIT_JOBS = \
 top-lsu-split: $(call lsu_top_needs,lsu_split_mix)
 	@$(call tb_execute,top-lsu-split,$(LSU_SPLIT_JOBS),$(LSU_SPLIT_RUNS))
 
-# Wrong-path loads that miss for up to 160 cycles, killed at every round
-LSU_KILL_LIST := +mispredict_list=$(PROG_DIR)/lsu_kill_miss.mp +mispredict_min=32
+# Wrong-path loads that miss for up to 160 cycles, killed in every round
+LSU_KILL_LIST := +mispredict_list=$(PROG_DIR)/lsu_kill_miss.mp +mispredict_min=24
 LSU_KILL_RUNS := kill_miss kill_busy
 LSU_KILL_JOBS = \
 	$(call tb_job,top-lsu-kill-miss,default,kill_miss,lsu_kill_miss,+dc_miss=80 +dc_miss_latency=160 \

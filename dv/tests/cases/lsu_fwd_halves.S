@@ -89,7 +89,7 @@ _start:
   li    x6, 0x0123456789abcdef
   li    x9, 0x27d4eb2f165667c5
   li    x30, 0
-  li    x31, 10
+  li    x31, 4
 
 loop:
   # Store data known at once

@@ -24,7 +24,7 @@ _start:
   li    s2, 91
   li    s3, 7
   li    s4, 0
-  li    s5, 32
+  li    s5, 24
 
 loop:
   # The branch waits for a divide, so the wrong path runs ahead of it

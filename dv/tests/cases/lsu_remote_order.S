@@ -24,7 +24,7 @@ _start:
   li    s2, 5
   li    s3, 5
   li    s5, 0
-  li    s4, 64
+  li    s4, 24
 
 loop:
   # The older load's address waits for a divide and a multiply

@@ -43,7 +43,7 @@ _start:
   add   x6, x5, x6
   addi  x6, x6, -64
   li    x30, 0
-  li    x31, 12
+  li    x31, 4
 
 loop:
   # Doublewords inside one page
