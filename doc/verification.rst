@@ -644,8 +644,10 @@ first part ending at byte 7 and the second starting at byte 0.
        and last runs must see a replay, and every run 64 remote loads with a newer value.
 
 Every run of these six targets passes on the current RTL, and each target takes under 20 seconds with ``JOBS=2``.
-``burst_miss`` counts 293 bursts, ``split_latency`` 593 split loads answered first part first and 400 second part
-first, and ``remote_hit`` 247 pairs of remote loads taken in one cycle, 813 in consecutive cycles and 112 replays.
+In ``make top-lsu-burst`` the run ``burst_miss`` counts 293 bursts. In ``make top-lsu-split`` the run
+``split_latency`` counts 593 split loads answered first part first and 400 second part first. In ``make
+top-lsu-remote`` the run ``remote_hit`` counts 247 pairs of remote loads taken in one cycle, 813 in consecutive
+cycles and 112 replays.
 A run of ``burst_miss`` with one value of its golden log changed by hand failed at that value, and a run of
 ``remote_hit`` with the cache model's counter running backwards failed at the first remote load.
 
