@@ -132,10 +132,10 @@ ports that every destination register lies in the subset of the cluster that exe
 register-write port writes only its own cluster's subset, and that nothing moves during reset. A cycle watchdog
 fails a run that stops committing.
 
-The programs live in ``dv/tests/cases``, except the access-fault programs, which pass only with their faults
-injected and therefore sit in ``dv/tests/cases/fault``. ``dv/tb/tb.mk``, ``dv/tb/priv.mk``, ``dv/tb/recover.mk``
-and ``dv/tb/fault.mk`` list the top-level targets, the parameter sweeps and the tests that are expected to fail,
-which ``make test-known`` runs.
+The programs live in ``dv/tests/cases``, except the access-fault and page-fault programs, which pass only with
+their faults injected and therefore sit in ``dv/tests/cases/fault``. ``dv/tb/tb.mk``, ``dv/tb/priv.mk``,
+``dv/tb/recover.mk``, ``dv/tb/fault.mk`` and, for the load-store programs, ``dv/tests/tests.mk`` list the top-level
+targets, the parameter sweeps and the tests that are expected to fail, which ``make test-known`` runs.
 
 Front end, recovery and interrupts
 ----------------------------------
@@ -642,8 +642,13 @@ first part ending at byte 7 and the second starting at byte 0.
      - loads of one doubleword sharing a cycle with an all-hit cache and with 20% stalls, each with at least one pair
        taken in one cycle and one in consecutive cycles, and the ``top-rand-mem`` stimulus with one bank. The first
        and last runs must see a replay, and every run 64 remote loads with a newer value.
+   * - ``top-lsu-sweep-s40d8``
+     - ``lsu_load_burst``, ``lsu_split_mix``, ``lsu_kill_miss``, ``lsu_remote_order``
+     - the first run of each of the targets above, with a 16-entry load queue and a 12-entry store queue, at least
+       20 bursts and 20 split loads in each order, and misses of up to 100 cycles in ``lsu_kill_miss``
 
-Every run of these six targets passes on the current RTL, and each target takes under 20 seconds with ``JOBS=2``.
+Every run of these seven targets passes on the current RTL. With ``JOBS=2`` each of the first six takes under 20
+seconds and ``top-lsu-sweep-s40d8``, whose build is not optimized, under a minute.
 In ``make top-lsu-burst`` the run ``burst_miss`` counts 293 bursts. In ``make top-lsu-split`` the run
 ``split_latency`` counts 593 split loads answered first part first and 400 second part first. In ``make
 top-lsu-remote`` the run ``remote_hit`` counts 247 pairs of remote loads taken in one cycle, 813 in consecutive

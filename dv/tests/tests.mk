@@ -192,8 +192,28 @@ top-lsu-fault-page: $(BUILD)/tb_default/Vtb_default $(PROG_DIR)/fault/lsu_fault_
 	export FAULT_PAGE; echo "top-lsu-fault-page: page $$FAULT_PAGE faults"; \
 	$(call tb_execute,top-lsu-fault-page,$(LSU_FAULT_JOBS),$(LSU_FAULT_RUNS))
 
+# The burst, split, kill and remote-order programs again with the smallest
+# load and store queues (16 and 12 entries)
+LSU_SWEEP_RUNS := burst_s40d8 split_s40d8 kill_s40d8 remote_s40d8
+LSU_SWEEP_JOBS = \
+	$(call tb_job,top-lsu-sweep-s40d8,s40d8,burst_s40d8,lsu_load_burst,+dc_miss=50 +dc_miss_latency=24 \
+	  +dc_hit_latency=6 +dc_stall=10 $(TB_CLEAN) +cluster_burst_min=20 +seed=91) \
+	$(call tb_job,top-lsu-sweep-s40d8,s40d8,split_s40d8,lsu_split_mix,+dc_hit_latency=6 $(TB_CLEAN) \
+	  +split_orders_min=20 +seed=92) \
+	$(call tb_job,top-lsu-sweep-s40d8,s40d8,kill_s40d8,lsu_kill_miss,+dc_miss=80 +dc_miss_latency=100 \
+	  $(TB_CLEAN) $(LSU_KILL_LIST) +seed=93) \
+	$(call tb_job,top-lsu-sweep-s40d8,s40d8,remote_s40d8,lsu_remote_order,+dc_hit_latency=1 \
+	  +dc_same_dword=1 $(TB_CLEAN) $(LSU_REMOTE_ARGS) +remote_pairs_min=1 +seed=94)
+.PHONY: top-lsu-sweep-s40d8
+top-lsu-sweep-s40d8: $(BUILD)/tb_s40d8/Vtb_s40d8 \
+	$(call lsu_top_needs,lsu_load_burst lsu_split_mix lsu_kill_miss lsu_remote_order,lsu_kill_miss)
+	@REMOTE_PAGE=$(call tb_fault_page,lsu_remote_order,remote); \
+	test -n "$$REMOTE_PAGE" || { echo "top-lsu-sweep-s40d8: the program has no remote"; exit 1; }; \
+	export REMOTE_PAGE; \
+	$(call tb_execute,top-lsu-sweep-s40d8,$(LSU_SWEEP_JOBS),$(LSU_SWEEP_RUNS))
+
 # Targets of this file that fail on the current RTL, each with its reason
 LSU_TOP_KNOWN_FAIL :=
 LSU_TOP_TESTS := top-lsu-burst top-lsu-split top-lsu-kill-miss top-lsu-fwd-halves top-lsu-remote \
-	top-lsu-fault-page
+	top-lsu-fault-page top-lsu-sweep-s40d8
 TOP_TESTS += $(filter-out $(LSU_TOP_KNOWN_FAIL),$(LSU_TOP_TESTS))

@@ -1,4 +1,4 @@
-# Forwarding to split loads from split and aligned stores, with early and late data
+# Forwarding to the halves of split loads
   .option norvc
   .data
   .balign 4096

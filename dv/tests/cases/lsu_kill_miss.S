@@ -1,4 +1,4 @@
-# Wrong-path loads killed while their misses are outstanding
+# Killed wrong-path misses
   .option norvc
   .data
   .balign 4096

@@ -1,4 +1,4 @@
-# Independent loads whose answers bunch on one cluster's load port
+# Independent loads bunched on one load port
   .option norvc
   .data
   .balign 4096

@@ -1,4 +1,4 @@
-# Two loads of one doubleword while another agent rewrites it every cycle
+# Load order under remote writes
   .option norvc
   .data
   .balign 4096

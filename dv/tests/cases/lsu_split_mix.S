@@ -1,4 +1,4 @@
-# Split loads of every size across doublewords and a page, among aligned loads
+# Split loads among aligned loads
   .option norvc
   .data
   .balign 4096

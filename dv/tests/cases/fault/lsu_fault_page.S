@@ -1,4 +1,4 @@
-# Loads and stores at the edges of a page whose translation faults
+# Page faults of split accesses
 # The DTLB answers every lookup of fault_page with a page fault. A split
 # access that only enters the page faults on its second part and reports the
 # page's first byte, and one that starts in the page reports its own address.
