@@ -117,8 +117,8 @@ Targets and measurements
        top-lsu-remote`` measures 112 for the 850 instructions of ``lsu_remote_order`` with an all-hit cache, and
        ``make top-lsu-kill-miss`` 48 for the 562 instructions of ``lsu_kill_miss``, which stores nothing either. The
        order check at acceptance marks a younger load to an overlapping byte once it has passed its search, as the
-       ordering chapter specifies, so loads of one doubleword that the cache takes out of program order replay even
-       when no store or remote write came between them. The results are correct.
+       Replay section of the load-store ordering chapter specifies, so loads of one doubleword that the cache takes
+       out of program order replay even when no store or remote write came between them. The results are correct.
    * - CI time
      - The requirement aims at half an hour for the six CI targets. ``.ci/run`` on a clean clone with an empty HOME
        passed ``make -j 8 elab lint test coverage JOBS=2`` in 22 min 15 s and ``make mutants`` in 9 min 5 s, with a
