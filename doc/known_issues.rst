@@ -171,8 +171,13 @@ Targets and measurements
        entry status with +294.1 ps and the registered resend candidate with +608.1 ps. ``make synth-unit
        UNIT=fl_lsu`` has not been run again, so the slack of the whole LSU after the change is not known. The cache
        requests still depend in their cycle on the load request of each pipe's S stage, which follows the SQ search,
-       and the lanes' ready still reaches the cache tag pool. Before the change, ``make synth-unit UNIT=fl_sq``
-       alone gave +54.7 ps (303,767 cells) and the LQ before its split +37.9 ps.
+       and the lanes' ready still reaches the cache tag pool. ``make synth-unit UNIT=fl_sq`` gives +639.3 ps
+       (326,747 cells), where it gave +54.7 ps (303,767 cells) before the change, and the LQ before its split gave
+       +37.9 ps.
+   * - SQ control past one layout run
+     - ``make synth-unit UNIT=fl_sq`` gives 44,372 cells for ``fl_sq`` without its submodules, ring included,
+       against the 40,000 cells of one layout run. The registered drain window added about 18,800 of them. The
+       window, its refill reads and its offers can move into a module of their own, which has not been done.
    * - Layouts not finished
      - ``make pnr`` lists 29 units, and four of them have been laid out and pass (figures in the README). The free
        list and the divider ran with the current config, except that their pins were two tracks apart. The word decoder and the wakeup array ran with the earlier

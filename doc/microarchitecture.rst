@@ -898,10 +898,12 @@ the picked entry is an AMO or SC.
      - 2
      - one 32-bit slice of the store data, with a forwarding read per pipe and the drain window and retry reads
 
-``make synth-unit UNIT=fl_sq`` at default sizes gives the cells below for one instance of each module, 303,767
-cells in all, and a worst setup slack of 54.7 ps at the slow corner before placement. The worst path runs from the
-drain pointer through the window reads and the overlap check to the drain offers. ``make synth-unit
-UNIT=fl_lsu_pipe`` gives 3,766 cells and a worst setup slack of 1,152.3 ps.
+``make synth-unit UNIT=fl_sq`` at default sizes gives the cells below for one instance of each module, 326,747
+cells in all, and a worst setup slack of +639.3 ps at the slow corner before placement, on a path from the ring's
+tail to the retry output. The registered drain offers are reached with +734.3 ps and the refill pointer from the
+accept inputs with +1263.4 ps. The control of ``fl_sq`` itself grew past the 40,000 cells of one layout run with
+the drain window, as the known-issues list states. ``make synth-unit UNIT=fl_lsu_pipe`` gives 3,766 cells and a
+worst setup slack of 1,152.3 ps.
 
 .. list-table:: SQ cells from ``make synth-unit UNIT=fl_sq``
    :header-rows: 1
@@ -909,17 +911,17 @@ UNIT=fl_lsu_pipe`` gives 3,766 cells and a worst setup slack of 1,152.3 ps.
    * - Module
      - Cells per instance
    * - ``fl_sq`` (without its submodules, ring included)
-     - 25,594
+     - 44,372
    * - ``fl_sq_search``
-     - 19,306
+     - 19,675
    * - ``fl_sq_address``
-     - 21,461 (low slice), 22,158 (high slice)
+     - 22,155
    * - ``fl_sq_fields``
-     - 22,725
+     - 22,895
    * - ``fl_sq_vaddr``
-     - 31,608
+     - 32,608
    * - ``fl_sq_data``
-     - 29,689
+     - 29,776
 
 Each pipe writes at most one data entry per cycle. The data part of an AMO or SC is written into the SQ a cycle after
 it leaves stage A, when the slot behind it in its pipe is empty, and its completion is sent from there. The atomic

@@ -201,7 +201,7 @@ All figures are at the default sizes with random initial state.
 | Same, whole load-store unit before its lane candidates were registered (729,280 cells: LQ 367,680, SQ 303,537, cache tags 23,060) | −830.4 ps | no negative slack, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Same, load queue with registered accepts and resend candidate (370,495 cells) | −25.6 ps | no negative slack, missed | `make synth-unit UNIT=fl_lq` |
 | Run time of that target on the 8-core machine at a load average of 30 to 45 | 89 min | under 30 min, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, store queue with its four-wide drain (303,767 cells) | +55 ps | no negative slack | `make synth-unit UNIT=fl_sq` |
+| Same, store queue with its registered four-wide drain window (326,747 cells) | +639 ps | no negative slack | `make synth-unit UNIT=fl_sq` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (3,766 cells) | +1152 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
 | Same, steering (26,726 cells) | -15 ps | no negative slack, missed | `make synth-steer` |
@@ -227,12 +227,12 @@ All figures are at the default sizes with random initial state.
 | Same, pick of one of eight order checks `fl_lq_order` | 1,832 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
 | Same, ring pointers `fl_lsu_ring` | 1,508 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
 | Cells of the LSU's cache tag pool `fl_lsu_tags` | 23,060 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
-| Cells of the SQ's layout units: one of four searches `fl_sq_search` | 19,306 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, the larger of eight address slices `fl_sq_address` | 22,158 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, one of two 32-bit data slices `fl_sq_data` | 29,689 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, virtual addresses `fl_sq_vaddr` | 31,608 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, entry fields `fl_sq_fields` | 22,725 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, control, drain and ring in `fl_sq` itself | 25,594 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Cells of the SQ's layout units: one of four searches `fl_sq_search` | 19,675 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, the larger of eight address slices `fl_sq_address` | 22,155 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, one of two 32-bit data slices `fl_sq_data` | 29,776 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, virtual addresses `fl_sq_vaddr` | 32,608 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, entry fields `fl_sq_fields` | 22,895 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, control, drain window and ring in `fl_sq` itself | 44,372 | at most 40,000 per layout run, missed | `make synth-unit UNIT=fl_sq` |
 | Cells of the scheduler's layout units: payload `fl_sched_payload` (28 entries of 121 bits) | 38,556 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, dispatch, entry state and age matrix in `fl_sched` itself | 11,219 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, select `fl_sched_select` | 5,346 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
