@@ -360,8 +360,13 @@ cluster has four read lanes, two per operand, given to the selected micro-ops in
 no lane for a source is withdrawn in that cycle before its tag is broadcast. A single-cycle result broadcasts its tag
 at select, so a dependent in the same cluster issues in the next cycle. An entry is freed at issue, and the payload
 is read in RR. A branch kill stays out of the wakeup-select loop: a micro-op killed in its select cycle still uses
-its port, its lanes and its tag broadcast in that cycle and is dropped in RR. Only micro-ops that the same kill
-removes can name its register.
+its port, its lanes and its tag broadcast in that cycle and is dropped in RR. A multiply or divide whose tag is due
+in the cycle of its kill also broadcasts it. Only micro-ops that the same kill removes can name its register.
+
+The kill also stays off the entry fields and the count. A micro-op written in DS takes its entry whether or not the
+kill of that cycle removes it, and only its valid bit depends on the kill. The occupancy count that rename reads
+is formed for a kill of each checkpoint from the registered masks and the micro-ops in DS, and the kill only chooses
+one of these counts, so the count stays exact.
 
 The multiplier of a cluster pair accepts one micro-op per cycle, and the two clusters of the pair take turns of three
 cycles each. The operands are registered at the shared unit's input after the bypass in EX, so the three multiplier
@@ -372,7 +377,10 @@ multiply in every cycle of its own turn. With shorter turns, each multiply would
 turn and the pair would lose part of the multiplier's rate. The divider takes one divide
 at a time under the same turns. When it is done, it tells the owning scheduler, which keeps ALU 1 free in that cycle and
 broadcasts the divide's tag, and the quotient arrives two cycles later. A multiply killed after its select still
-keeps ALU 1 free three cycles later, and a divide result may take that slot. A multiply or divide whose destination is
+keeps ALU 1 free three cycles later, and a divide result may take that slot, unless the kill comes in that cycle
+itself. The divider registers the kill and stops a killed divide one cycle after the kill, so it can still announce
+its tag in the cycle of its kill but never writes its quotient after it. A quotient that leaves in the cycle of the
+kill is dropped by the cluster, which tracks the divide's mask itself. A multiply or divide whose destination is
 x0 has no effect, so decode turns it into a no-op and every divide result has a real tag.
 
 Entry format

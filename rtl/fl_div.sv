@@ -48,8 +48,9 @@ module fl_div
   xlen_t remainder_r;
   logic [STEP_W-1:0] steps_r;
 
+  bmask_t kill_mask_r;
+  logic load;
   logic start;
-  logic arrival_killed;
   logic is_div_op;
   logic killed;
   logic word_op;
@@ -66,9 +67,17 @@ module fl_div
   xlen_t value;
 
   assign is_div_op = i_req.op inside {OP_DIV, OP_DIVU, OP_REM, OP_REMU, OP_DIVW, OP_DIVUW, OP_REMW, OP_REMUW};
-  assign arrival_killed = bmask_killed(i_req.bmask, i_branch, i_flush);
-  assign start = i_req.valid && is_div_op && (state_r == DIV_WAIT) && !arrival_killed;
-  assign killed = bmask_killed(bmask_r, i_branch, i_flush);
+  // Stop a killed division one cycle after its kill
+  // The kill is registered as a mask, so it stays off the done announcement and the state.
+  // A division killed in the cycle it is announced still broadcasts its tag, which only
+  // micro-ops of the same kill can name, and its result is never written.
+  assign start = i_req.valid && is_div_op && (state_r == DIV_WAIT) && !i_flush;
+
+  // Load the operands in every waiting cycle
+  // The request valid carries the cluster's kill, so only the state waits for it. The
+  // loads of the waiting cycles before the request arrives are overwritten or unused.
+  assign load = (state_r == DIV_WAIT);
+  assign killed = i_flush || ((bmask_r & kill_mask_r) != '0);
 
   // Prepare the operands
   always_comb begin
@@ -131,14 +140,16 @@ module fl_div
   // Control state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_r  <= DIV_IDLE;
-      arrive_r <= '0;
-      bmask_r  <= '0;
-      owner_r  <= 1'b0;
+      state_r     <= DIV_IDLE;
+      arrive_r    <= '0;
+      bmask_r     <= '0;
+      owner_r     <= 1'b0;
+      kill_mask_r <= '0;
     end else begin
-      state_r  <= state_nxt;
+      state_r     <= state_nxt;
+      kill_mask_r <= i_branch.kill ? bmask_t'(1) << i_branch.kill_id : '0;
       arrive_r <= {arrive_r[0], i_issue} & {2{!i_flush}};
-      if (start) begin
+      if (load) begin
         owner_r <= i_owner;
         bmask_r <= bmask_cleared(i_req.bmask, i_branch);
       end else begin
@@ -149,7 +160,7 @@ module fl_div
 
   // Datapath state
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (load) begin
       op_r <= i_req.op;
       rd_valid_r <= i_req.rd_valid;
       prd_r <= i_req.prd;

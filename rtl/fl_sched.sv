@@ -133,6 +133,7 @@ module fl_sched
   logic [WRITE_PORTS-1:0] port_match2;
   logic [WRITE_PORTS-1:0] port_late_match1;
   logic [WRITE_PORTS-1:0] port_late_match2;
+  entry_vector_t entry_place;
   entry_vector_t entry_write;
   logic [SCHED_DEPTH-1:0][PORT_W-1:0] entry_port;
 
@@ -173,9 +174,11 @@ module fl_sched
   logic [PORTS-1:0] pick_live;
   logic [PORTS-1:0] issued_live;
   logic [PORTS:0] issued_count_is;
-  logic [ENTRY_COUNT_W-1:0] survivor_count;
+  logic [ENTRY_COUNT_W-1:0] valid_count;
   logic [PORT_W:0] port_write_count;
   logic [SCHED_COUNT_W-1:0] occupancy_base;
+  logic [MAX_CHECKPOINTS-1:0][SCHED_COUNT_W-1:0] occupancy_kept;
+  logic [SCHED_COUNT_W-1:0] occupancy_survive;
   logic [PORTS:0][SCHED_COUNT_W-1:0] occupancy_less;
 
   // Compact own slots onto the write ports
@@ -210,19 +213,28 @@ module fl_sched
   end
 
   // Place the ports in free entries, lowest first
+  // Placement ignores this cycle's kill, so the kill stays off the entry fields. A killed
+  // port still claims its entry, which then stays empty.
   always_comb begin
     logic [ENTRY_COUNT_W-1:0] free_rank;
     free_rank   = '0;
-    entry_write = '0;
+    entry_place = '0;
     entry_port  = '0;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
       for (int k = 0; k < WRITE_PORTS; k++) begin
-        if (!entry_valid_r[i] && free_rank == ENTRY_COUNT_W'(k) && port_write[k]) begin
-          entry_write[i] = 1'b1;
+        if (!entry_valid_r[i] && free_rank == ENTRY_COUNT_W'(k) && port_valid[k]) begin
+          entry_place[i] = 1'b1;
           entry_port[i]  = PORT_W'(k);
         end
       end
       free_rank = free_rank + ENTRY_COUNT_W'(!entry_valid_r[i]);
+    end
+  end
+
+  // Write the placed ports that survive the kill
+  always_comb begin
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      entry_write[i] = entry_place[i] && port_write[entry_port[i]];
     end
   end
 
@@ -258,10 +270,11 @@ module fl_sched
   // Own tags in their broadcast cycle
   // The comparators take a pick's tag without the flush gate, because a flush drops every
   // entry anyway. A micro-op picked in the cycle of its kill still broadcasts its tag, and
-  // only micro-ops that the same kill removes can name that register.
+  // only micro-ops that the same kill removes can name that register. A multiply or divide
+  // result announced in the cycle of its kill broadcasts for the same reason, which keeps
+  // the kill out of the wakeup-select loop.
   always_comb begin
-    mul_live = mul_tag_r[MUL_DELAY-1].live &&
-        !bmask_killed(mul_tag_r[MUL_DELAY-1].bmask, i_branch, drop_all);
+    mul_live = mul_tag_r[MUL_DELAY-1].live && !drop_all;
     own_tag[PORT_ALU0].valid = pick_wake[PORT_ALU0];
     own_tag[PORT_ALU0].tag = pick_prd[PORT_ALU0];
     if (mul_live) begin
@@ -408,7 +421,7 @@ module fl_sched
   always_comb begin
     for (int i = 0; i < SCHED_DEPTH; i++) begin
       entry_valid_nxt[i] = (entry_valid_r[i] && !issued[i] && !entry_kill[i]) || entry_write[i];
-      if (entry_write[i]) begin
+      if (entry_place[i]) begin
         src1_ready_nxt[i] = port_uop[entry_port[i]].src1_ready ||
             !port_uop[entry_port[i]].src1_valid || port_match1[entry_port[i]] ||
             port_late_match1[entry_port[i]];
@@ -432,11 +445,11 @@ module fl_sched
     pair = 0;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
       for (int j = i + 1; j < SCHED_DEPTH; j++) begin
-        if (entry_write[i] && entry_write[j]) begin
+        if (entry_place[i] && entry_place[j]) begin
           older_nxt[pair] = entry_port[i] < entry_port[j];
-        end else if (entry_write[i]) begin
+        end else if (entry_place[i]) begin
           older_nxt[pair] = 1'b0;
-        end else if (entry_write[j]) begin
+        end else if (entry_place[j]) begin
           older_nxt[pair] = 1'b1;
         end else begin
           older_nxt[pair] = older_r[pair];
@@ -448,15 +461,37 @@ module fl_sched
 
   // Count the entries
   // Rename takes its credits from this count, so it must grow only by the writes. The count
-  // less each possible number of issues is formed before select ends, and the issues only
-  // choose one. The AND-OR choice keeps synthesis from sharing one subtractor behind a mux.
+  // left by a kill of each checkpoint is formed from the entries and ports alone, and the
+  // kill only chooses one, because a population count behind the kill missed the cycle.
+  // Likewise the count less each possible number of issues is formed before select ends,
+  // and the issues only choose one. The AND-OR choice keeps synthesis from sharing one
+  // subtractor behind a mux.
   always_comb begin
-    survivor_count   = ENTRY_COUNT_W'($countones(entry_valid_r & ~entry_kill));
+    valid_count   = ENTRY_COUNT_W'($countones(entry_valid_r));
     port_write_count = (PORT_W + 1)'($countones(port_write));
-    occupancy_base   = SCHED_COUNT_W'(survivor_count) + SCHED_COUNT_W'(port_write_count);
+    occupancy_base   = SCHED_COUNT_W'(valid_count) + SCHED_COUNT_W'($countones(port_valid));
+    for (int b = 0; b < MAX_CHECKPOINTS; b++) begin
+      logic [ENTRY_COUNT_W-1:0] entries_hit;
+      logic [PORT_W:0] ports_hit;
+      entries_hit = '0;
+      ports_hit   = '0;
+      for (int i = 0; i < SCHED_DEPTH; i++) begin
+        entries_hit = entries_hit + ENTRY_COUNT_W'(entry_valid_r[i] && payload_r[i].bmask[b]);
+      end
+      for (int k = 0; k < WRITE_PORTS; k++) begin
+        ports_hit = ports_hit + (PORT_W + 1)'(port_valid[k] && port_uop[k].bmask[b]);
+      end
+      occupancy_kept[b] = occupancy_base - SCHED_COUNT_W'(entries_hit) - SCHED_COUNT_W'(ports_hit);
+    end
+
+    // Choose the kill's count
+    occupancy_survive = i_branch.kill ? occupancy_kept[i_branch.kill_id] : occupancy_base;
     for (int n = 0; n <= PORTS; n++) begin
-      occupancy_less[n]  = occupancy_base - SCHED_COUNT_W'(n);
+      occupancy_less[n]  = occupancy_survive - SCHED_COUNT_W'(n);
       issued_count_is[n] = ($countones(issued_live) == n);
+    end
+    if (drop_all) begin
+      occupancy_less = '0;
     end
     occupancy_nxt = '0;
     for (int n = 0; n <= PORTS; n++) begin
@@ -472,7 +507,7 @@ module fl_sched
   ) u_payload (
       .clk           (clk),
       .rst_n         (rst_n),
-      .i_write       (entry_write),
+      .i_write       (entry_place),
       .i_write_port  (entry_port),
       .i_port_payload(port_payload),
       .i_clear       (i_branch.clear),

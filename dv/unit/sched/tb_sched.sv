@@ -804,8 +804,8 @@ module tb_sched
       if (mul_q[m].selected == now - MUL_TAG_DELAY) mul_now = m;
     end
     exp_reserved = mul_now >= 0 || div_done.valid;
-    exp_mul_live = mul_now >= 0 && mul_q[mul_now].live && !exp_drop &&
-        !(exp_kill && mul_q[mul_now].bmask[branch.id]);
+    // A kill in the broadcast cycle itself leaves the multiply's tag on the port
+    exp_mul_live = mul_now >= 0 && mul_q[mul_now].live && !exp_drop;
 
     // Eligible entries and the ports that run them
     // A kill in this cycle does not hold a micro-op back from select. It is dropped in RR.
