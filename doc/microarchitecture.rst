@@ -507,7 +507,8 @@ in EX during the kill is dropped by its cluster and never reaches the recovery u
    * - ``clear``
      - checkpoints whose branches resolved correctly, whose bits are cleared from every mask
    * - ``kill``, ``kill_id``
-     - a mispredicted branch, which kills every micro-op whose mask has bit ``kill_id``
+     - a mispredicted branch, which kills every micro-op whose mask has bit ``kill_id``. ``kill_id`` is not gated
+       and has no meaning without ``kill``.
    * - ``rob_id``
      - the mispredicted branch, so the ROB tail moves to the entry after it
    * - ``lq_tail``, ``sq_tail``

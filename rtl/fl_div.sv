@@ -148,7 +148,7 @@ module fl_div
     end else begin
       state_r     <= state_nxt;
       kill_mask_r <= i_branch.kill ? bmask_t'(1) << i_branch.kill_id : '0;
-      arrive_r <= {arrive_r[0], i_issue} & {2{!i_flush}};
+      arrive_r    <= {arrive_r[0], i_issue} & {2{!i_flush}};
       if (load) begin
         owner_r <= i_owner;
         bmask_r <= bmask_cleared(i_req.bmask, i_branch);

@@ -91,11 +91,13 @@ module fl_recover
   end
 
   // Read the victim's checkpoint
+  // The number is sent ungated, because every user reads it only with the kill, and a gate
+  // here would add a level to the widest net of the back end.
   ckpt_id_t kill_id;
   lq_id_t   lq_tail;
   sq_id_t   sq_tail;
 
-  assign kill_id = kill ? victim.ckpt : '0;
+  assign kill_id = victim.ckpt;
 
   fl_ckpt #(
       .NUM_CHECKPOINTS(NUM_CHECKPOINTS)

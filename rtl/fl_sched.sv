@@ -93,6 +93,11 @@ module fl_sched
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A mask meets the decoded kill
+  function automatic logic mask_hit(input bmask_t mask, input bmask_t kill_mask);
+    return (mask & kill_mask) != '0;
+  endfunction
+
   // Entry state
   entry_vector_t entry_valid_r;
   entry_vector_t entry_valid_nxt;
@@ -138,6 +143,7 @@ module fl_sched
   logic [SCHED_DEPTH-1:0][PORT_W-1:0] entry_port;
 
   // Wakeup, kill and select
+  bmask_t kill_mask;
   wakeup_t [RESULTS_PER_CLUSTER-1:0] own_tag;
   preg_t [SCHED_DEPTH-1:0] entry_src1;
   preg_t [SCHED_DEPTH-1:0] entry_src2;
@@ -200,12 +206,17 @@ module fl_sched
     end
   end
 
+  // Decode the kill once
+  // Every mask check below takes the one-hot mask, which keeps the kill's checkpoint number
+  // off the select pins of a multiplexer in every entry.
+  assign kill_mask = i_branch.kill ? bmask_t'(1) << i_branch.kill_id : '0;
+
   // Drop killed incoming micro-ops
   // Reset drops everything like a flush, so nothing is written or issued during reset.
   always_comb begin
     drop_all = i_flush || !rst_n;
     for (int k = 0; k < WRITE_PORTS; k++) begin
-      port_write[k] = port_valid[k] && !bmask_killed(port_uop[k].bmask, i_branch, drop_all);
+      port_write[k] = port_valid[k] && !drop_all && !mask_hit(port_uop[k].bmask, kill_mask);
       port_payload[k] = payload_of(port_uop[k]);
       port_src1[k] = port_uop[k].psrc1;
       port_src2[k] = port_uop[k].psrc2;
@@ -349,7 +360,7 @@ module fl_sched
   always_comb begin
     alu1_reserved = mul_tag_r[MUL_DELAY-1].reserve || i_div_done.valid;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
-      entry_kill[i] = bmask_killed(payload_r[i].bmask, i_branch, drop_all);
+      entry_kill[i] = drop_all || mask_hit(payload_r[i].bmask, kill_mask);
       entry_eligible[i] = entry_valid_r[i] && src1_ready_r[i] && src2_ready_r[i] &&
           (!oldest_only_r[i] || payload_r[i].rob_id == i_rob_head);
       request_alu0[i] = entry_eligible[i] && (class_r[i].alu || class_r[i].alu0_only);
@@ -410,8 +421,8 @@ module fl_sched
     mul_tag_nxt[0].bmask = bmask_cleared(pick_mul_bmask, i_branch);
     for (int d = 1; d < MUL_DELAY; d++) begin
       mul_tag_nxt[d] = mul_tag_r[d-1];
-      mul_tag_nxt[d].live = mul_tag_r[d-1].live &&
-          !bmask_killed(mul_tag_r[d-1].bmask, i_branch, drop_all);
+      mul_tag_nxt[d].live = mul_tag_r[d-1].live && !drop_all &&
+          !mask_hit(mul_tag_r[d-1].bmask, kill_mask);
       mul_tag_nxt[d].bmask = bmask_cleared(mul_tag_r[d-1].bmask, i_branch);
     end
   end
@@ -467,9 +478,9 @@ module fl_sched
   // and the issues only choose one. The AND-OR choice keeps synthesis from sharing one
   // subtractor behind a mux.
   always_comb begin
-    valid_count   = ENTRY_COUNT_W'($countones(entry_valid_r));
+    valid_count = ENTRY_COUNT_W'($countones(entry_valid_r));
     port_write_count = (PORT_W + 1)'($countones(port_write));
-    occupancy_base   = SCHED_COUNT_W'(valid_count) + SCHED_COUNT_W'($countones(port_valid));
+    occupancy_base = SCHED_COUNT_W'(valid_count) + SCHED_COUNT_W'($countones(port_valid));
     for (int b = 0; b < MAX_CHECKPOINTS; b++) begin
       logic [ENTRY_COUNT_W-1:0] entries_hit;
       logic [PORT_W:0] ports_hit;
@@ -485,7 +496,10 @@ module fl_sched
     end
 
     // Choose the kill's count
-    occupancy_survive = i_branch.kill ? occupancy_kept[i_branch.kill_id] : occupancy_base;
+    occupancy_survive = i_branch.kill ? '0 : occupancy_base;
+    for (int b = 0; b < MAX_CHECKPOINTS; b++) begin
+      occupancy_survive = occupancy_survive | (occupancy_kept[b] & {SCHED_COUNT_W{kill_mask[b]}});
+    end
     for (int n = 0; n <= PORTS; n++) begin
       occupancy_less[n]  = occupancy_survive - SCHED_COUNT_W'(n);
       issued_count_is[n] = ($countones(issued_live) == n);
@@ -519,8 +533,8 @@ module fl_sched
   // Hand the payload to the cluster in RR
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      o_issue[p].valid = (|issue_grant_r[p]) &&
-          !bmask_killed(issue_payload[p].bmask, i_branch, drop_all);
+      o_issue[p].valid = (|issue_grant_r[p]) && !drop_all &&
+          !mask_hit(issue_payload[p].bmask, kill_mask);
       o_issue[p].cls = issue_payload[p].cls;
       o_issue[p].op = issue_payload[p].op;
       o_issue[p].mem_size = issue_payload[p].mem_size;
