@@ -191,9 +191,9 @@ All figures are at the default sizes with random initial state.
 | Share of register-file copies, wakeup arrays and bypass networks in the cell area of the back end without the LQ's logic (187,634 µm², macros included), an upper bound for the whole | 28.6% | under 40% | `make synth-area SYNTH_EMPTY_UNITS=fl_lq-base` |
 | Worst setup slack at 384 MHz, slow corner, before placement: whole back end without the LQ's logic (about 1.56 million cells) | −564.7 ps | no negative slack, missed | `make synth-timing SYNTH_EMPTY_UNITS=fl_lq-base` |
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (79,740 cells) | +327 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
-| Same, recovery with its checkpoint store (28,817 cells) | +766 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
+| Same, recovery with its checkpoint store (28,850 cells) | +755 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
-| Same, scheduler with its wakeup arrays (60,275 cells) | +222 ps | no negative slack | `make synth-unit UNIT=fl_sched` |
+| Same, scheduler with its wakeup arrays (64,581 cells) | +172 ps | no negative slack | `make synth-unit UNIT=fl_sched` |
 | Same, cluster execute and bypass (23,761 cells) | +308 ps | no negative slack | `make synth-unit UNIT=fl_cluster` |
 | Same, PC table of the 16 checkpoints with four read ports (17,272 cells) | +1154 ps | no negative slack | `make synth-unit UNIT=fl_pc_table` |
 | Same, reorder buffer (69,595 cells, 32 of them RAM macros of 2,637 µm² in all) | +578 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
@@ -233,8 +233,8 @@ All figures are at the default sizes with random initial state.
 | Same, entry fields `fl_sq_fields` | 22,725 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Same, control, drain and ring in `fl_sq` itself | 25,594 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Cells of the scheduler's layout units: payload `fl_sched_payload` (28 entries of 121 bits) | 38,556 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
-| Same, dispatch, entry state and age matrix in `fl_sched` itself | 11,219 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
-| Same, select `fl_sched_select` | 5,346 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
+| Same, dispatch, entry state, age matrix and occupancy counts in `fl_sched` itself | 15,743 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
+| Same, select `fl_sched_select` | 5,128 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, wakeup array of the entries `fl_wakeup` | 4,040 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, each of the two wakeup arrays of the dispatched micro-ops `fl_wakeup` | 557 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Worst setup slack at 384 MHz, slow corner, before placement: decode with its queue (126,592 cells) | +338 ps | no negative slack | `make synth-unit UNIT=fl_decode` |
@@ -246,7 +246,8 @@ All figures are at the default sizes with random initial state.
 These layout runs have finished, each on the loaded 8-core machine with two threads, and every net is routed in
 each. Cells and area count every placed cell except tap, filler and decap cells. Slacks are the worst over all paths
 at each corner, and the run time is the wall time of the whole flow. The free list and the divider were laid out
-with the current `syn/config.mk`, except that their pins were two tracks apart. The word decoder and the wakeup array were laid out before the cells were spread
+with the current `syn/config.mk`, except that their pins were two tracks apart, and the divider before it registered
+the branch kill. The word decoder and the wakeup array were laid out before the cells were spread
 and padded, at 40% utilization and a density of 0.60 with the platform's routing script, and have not been run again
 with the current config.
 
