@@ -137,18 +137,29 @@ Targets and measurements
        are listed in the next row. Joined, the netlist is 125 MB, and Yosys ran out of memory counting its cells, so
        the counts of the unit runs are joined instead.
    * - Failing paths of the whole back end
-     - Timed without the LQ's logic by ``make synth-timing SYNTH_EMPTY_UNITS=fl_lq-base``, four groups of paths
-       fail at 384 MHz. The SQ's drain pointer (``u_lsu/u_sq/drain_r``) reaches the cache request outputs
+     - Timed without the LQ's logic by ``make synth-timing SYNTH_EMPTY_UNITS=fl_lq-base``, on the RTL before the
+       changes described below, four groups of paths fail at 384 MHz. Two of them are in the LSU. The SQ's drain
+       pointer (``u_lsu/u_sq/drain_r``) reaches the cache request outputs
        (``o_dc_req``) at −564.7 ps, against the output budget of 520 ps that the shipped SDC gives every port. A
-       path into the LSU's cache tag pool (``u_lsu/u_tags/drop_r``) fails by −533.4 ps. Paths from cluster 1
-       reach the operand ready flags of all four schedulers (``src1_ready_r`` and ``src2_ready_r``) and their
-       occupancy counts at −269.8 to −386.7 ps, and the divider state of both multiply and divide pairs at −105 ps.
-       The register named at the start of these paths is ``g_cluster[1].u_cluster/o_csr_write[6]``, and the same
-       register starts the worst paths into rename's busy table, the CSR unit and the other clusters, which still
-       pass. Those ends are what the kill broadcast of recovery clears, so the failing group is most likely the
-       mispredict pick and kill that ``fl_recover`` decides from the resolve registers in one cycle. The full path
-       has not been printed yet. None of these paths has been changed in the RTL, and no path into or out of the LQ
-       has been timed.
+       path into the LSU's cache tag pool (``u_lsu/u_tags/drop_r``) fails by −533.4 ps. No path into or out of
+       the LQ has been timed.
+
+       The other failing paths ran from a cluster's resolve register through the mispredict pick of ``fl_recover``
+       into every scheduler and both dividers, and they have been closed. In each scheduler the kill's checkpoint
+       number chose a mask bit in every entry and port, and the result gated the tag of a multiply or divide due in
+       that cycle, the placement of new entries and a population count of the surviving entries, so it reached the
+       operand ready flags and the occupancy count. The divider chose its own mask bit the same way for its state
+       and its done signal. Each scheduler now decodes the kill once into a one-hot mask, places new entries and
+       broadcasts a due multiply or divide tag whatever the kill of that cycle, and forms the occupancy count for
+       a kill of each checkpoint before the kill arrives. The divider registers the kill. Timed with the whole
+       LSU's logic removed, the worst setup slack of the rest of the back end went from −386.2 ps (total
+       −60,976 ps, every one of the 30 worst endpoints a ready flag or occupancy count of a scheduler) to +74.5 ps,
+       at a ready flag of cluster 3's scheduler, followed by the counts of decode's queues at +80.8 ps. That run
+       joined the unit netlists with ``syn/stitch_units.py`` from the unit table without its LQ and SQ rows and
+       with ``fl_lsu-base`` emptied, and timed them with OpenSTA and ``syn/constraint.sdc`` as ``make
+       synth-timing`` does. It is not a make target, because ``make synth-timing`` cannot empty ``fl_lsu-base``
+       while the table names the LQ and the SQ as units below it. The units other than the schedulers, the
+       multiply and divide pairs and recovery were the netlists of the RTL before these changes.
    * - Load-store unit timing and synthesis time
      - ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` finished in 89 minutes on the 8-core machine at a load average
        of 30 to 45, against the aim of 30 minutes. It gives 729,280 cells (the LQ 367,680, the SQ 303,537 and the
@@ -225,7 +236,10 @@ Targets and measurements
        because ``fl_rob`` has no size parameter. Under a load average of 34 to 41 on the shared machine
        ``make -j 2 formal`` took 20 min 19 s, against the 5 minutes planned (about 7.4 minutes of process time on two
        cores). The proofs read the RTL with its own assertions ignored, because ``read_slang`` does not take the
-       ``|->`` and ``|=>`` forms that several units use.
+       ``|->`` and ``|=>`` forms that several units use. At a load average of 30 to 40, the induction step of the
+       scheduler proof (``make formal-sched``) did not finish within its limit of 1,500 s, both on the current RTL
+       and on the RTL before the scheduler kept the branch kill off its entry fields and count, while its base case
+       passed at depth 4 on both. ``make formal-sim-sched`` passes on the current RTL.
 
 Weaknesses found by review
 --------------------------
