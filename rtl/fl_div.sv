@@ -67,16 +67,17 @@ module fl_div
   xlen_t value;
 
   assign is_div_op = i_req.op inside {OP_DIV, OP_DIVU, OP_REM, OP_REMU, OP_DIVW, OP_DIVUW, OP_REMW, OP_REMUW};
-  // Stop a killed division one cycle after its kill
-  // The kill is registered as a mask, so it stays off the done announcement and the state.
-  // A division killed in the cycle it is announced still broadcasts its tag, which only
-  // micro-ops of the same kill can name, and its result is never written.
   assign start = i_req.valid && is_div_op && (state_r == DIV_WAIT) && !i_flush;
 
   // Load the operands in every waiting cycle
   // The request valid carries the cluster's kill, so only the state waits for it. The
   // loads of the waiting cycles before the request arrives are overwritten or unused.
   assign load = (state_r == DIV_WAIT);
+
+  // Stop a killed division one cycle after its kill
+  // The kill is registered as a mask, so it stays off the done announcement and the state.
+  // A division killed in the cycle it is announced still broadcasts its tag, which only
+  // micro-ops of the same kill can name, and its result is never written.
   assign killed = i_flush || ((bmask_r & kill_mask_r) != '0);
 
   // Prepare the operands
