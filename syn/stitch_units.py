@@ -198,9 +198,15 @@ def main():
     defined = set()
     parts = []
     stat_lines = []
+    emptied = {unit["module"] for unit in units if f"{unit['module']}-{unit['variant']}" in args.empty}
     for unit in units:
         name = f"{unit['module']}-{unit['variant']}"
         variant = unit["variant"]
+        # Leave out a unit whose parent is read without its logic, since nothing instantiates it
+        if unit["parent"] in emptied:
+            print(f"stitch: {name} is left out with its parent {unit['parent']}")
+            unit["left_out"] = True
+            continue
         if name in args.empty:
             print(f"stitch: {name} is read without its logic")
             name += "-empty"
@@ -219,6 +225,8 @@ def main():
 
     # Check every instance of the table was found
     for unit in units:
+        if unit.get("left_out"):
+            continue
         if unit["parent"] is not None and unit["found"] != len(unit["instances"]):
             fail(f"{unit['top']} replaced {unit['found']} of its "
                  f"{len(unit['instances'])} instances in {unit['parent']}")
@@ -229,7 +237,7 @@ def main():
         with open(args.stat_out, "w", encoding="utf-8") as report:
             report.write("\n".join(stat_lines) + "\n")
         print(f"stitch: cell counts of the units joined, written to {args.stat_out}")
-    print(f"stitch: {len(units)} unit netlists joined, {len(defined)} modules, written to {args.out}")
+    print(f"stitch: {len(parts)} unit netlists joined, {len(defined)} modules, written to {args.out}")
 
 
 if __name__ == "__main__":

@@ -114,7 +114,8 @@ data paths are timed, because the reset is one unbuffered net.
 
 `SYNTH_EMPTY_UNITS` names units, by module and variant (`fl_lq-base`, for example), whose logic is removed and whose
 ports are kept. `make synth SYNTH_EMPTY_UNITS=fl_lq-base` then times and counts the rest of the back end while the
-LQ is still in synthesis, and writes its results under the name `fl_backend-partial`. Such a split overstates the share
+LQ is still in synthesis, and writes its results under the name `fl_backend-partial`. The units below an empty unit are left
+out, so `SYNTH_EMPTY_UNITS="fl_lq-base fl_sq-base fl_lsu-base"` times the back end without the whole LSU. Such a split overstates the share
 of the three limited structures, because the empty unit's area is missing from the total only.
 
 ## Layout
