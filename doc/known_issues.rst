@@ -144,22 +144,23 @@ Targets and measurements
        path into the LSU's cache tag pool (``u_lsu/u_tags/drop_r``) fails by −533.4 ps. No path into or out of
        the LQ has been timed.
 
-       The other failing paths ran from a cluster's resolve register through the mispredict pick of ``fl_recover``
-       into every scheduler and both dividers, and they have been closed. In each scheduler the kill's checkpoint
-       number chose a mask bit in every entry and port, and the result gated the tag of a multiply or divide due in
-       that cycle, the placement of new entries and a population count of the surviving entries, so it reached the
-       operand ready flags and the occupancy count. The divider chose its own mask bit the same way for its state
-       and its done signal. Each scheduler now decodes the kill once into a one-hot mask, places new entries and
-       broadcasts a due multiply or divide tag whatever the kill of that cycle, and forms the occupancy count for
-       a kill of each checkpoint before the kill arrives. The divider registers the kill. Timed with the whole
-       LSU's logic removed, the worst setup slack of the rest of the back end went from −386.2 ps (total
-       −60,976 ps, every one of the 30 worst endpoints a ready flag or occupancy count of a scheduler) to +74.5 ps,
-       at a ready flag of cluster 3's scheduler, followed by the counts of decode's queues at +80.8 ps. That run
-       joined the unit netlists with ``syn/stitch_units.py`` from the unit table without its LQ and SQ rows and
-       with ``fl_lsu-base`` emptied, and timed them with OpenSTA and ``syn/constraint.sdc`` as ``make
-       synth-timing`` does. It is not a make target, because ``make synth-timing`` cannot empty ``fl_lsu-base``
-       while the table names the LQ and the SQ as units below it. The units other than the schedulers, the
-       multiply and divide pairs and recovery were the netlists of the RTL before these changes.
+       The other two groups have been closed. They started at a cluster's resolve register, which shares its flop
+       with ``o_csr_write`` after synthesis, and ran through the mispredict pick of ``fl_recover`` into the branch
+       broadcast. From there the kill's checkpoint number gated the multiplier's broadcast owner, and through it
+       the divider's done signal, the scheduler's ALU 1 reservation, select and the wakeup comparators, so it
+       reached every operand ready flag (−386.2 ps at worst). It also gated the placement of new entries and a
+       population count of the surviving entries, which reached the occupancy counts, and it reached the
+       divider's state directly (−104.8 ps). The multiplier's broadcast owner, the divider's done signal and a
+       scheduler's tag of a multiply or divide due in the cycle of a kill now ignore that kill, and the divider
+       registers it. Each scheduler decodes the kill once into a one-hot mask, places new entries whatever the
+       kill, and forms the occupancy count for a kill of each checkpoint before the kill arrives. Timed with the
+       whole LSU's logic removed by ``make synth-timing SYNTH_EMPTY_UNITS="fl_lq-base fl_sq-base fl_lsu-base"``,
+       the rest of the back end has a worst setup slack of +74.5 ps. The same join of the RTL before these
+       changes gave −386.2 ps and a total of −60,976 ps over 250 failing endpoints, all of them ready flags and
+       occupancy counts of the schedulers and the state of the two dividers. The worst path now starts at the
+       ROB's serializing commit record and runs through the flush, the multiplier's broadcast owner, the
+       divider's done signal and select into a ready flag of cluster 3's scheduler. The worst path through the
+       branch broadcast ends in the ROB's payload banks at +421.2 ps.
    * - Load-store unit timing and synthesis time
      - ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` finished in 89 minutes on the 8-core machine at a load average
        of 30 to 45, against the aim of 30 minutes. It gives 729,280 cells (the LQ 367,680, the SQ 303,537 and the

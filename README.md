@@ -191,6 +191,7 @@ All figures are at the default sizes with random initial state.
 | Unbalance degree, independent loads | 5.8% | report, above 85% listed | `make top-load-rate` |
 | Share of register-file copies, wakeup arrays and bypass networks in the cell area of the back end without the LQ's logic (187,634 µm², macros included), an upper bound for the whole | 28.6% | under 40% | `make synth-area SYNTH_EMPTY_UNITS=fl_lq-base` |
 | Worst setup slack at 384 MHz, slow corner, before placement: whole back end without the LQ's logic (about 1.56 million cells) | −564.7 ps | no negative slack, missed | `make synth-timing SYNTH_EMPTY_UNITS=fl_lq-base` |
+| Same, back end without the LSU's logic | +74.5 ps | no negative slack | `make synth-timing SYNTH_EMPTY_UNITS="fl_lq-base fl_sq-base fl_lsu-base"` |
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (79,740 cells) | +327 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,850 cells) | +755 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
