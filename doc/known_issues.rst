@@ -145,18 +145,31 @@ Targets and measurements
        are listed in the next row. Joined, the netlist is 125 MB, and Yosys ran out of memory counting its cells, so
        the counts of the unit runs are joined instead.
    * - Failing paths of the whole back end
-     - Timed without the LQ's logic by ``make synth-timing SYNTH_EMPTY_UNITS=fl_lq-base``, four groups of paths
-       fail at 384 MHz. The SQ's drain pointer (``u_lsu/u_sq/drain_r``) reaches the cache request outputs
+     - Timed without the LQ's logic by ``make synth-timing SYNTH_EMPTY_UNITS=fl_lq-base``, on the RTL before the
+       changes described below, four groups of paths fail at 384 MHz. Two of them are in the LSU. The SQ's drain
+       pointer (``u_lsu/u_sq/drain_r``) reaches the cache request outputs
        (``o_dc_req``) at −564.7 ps, against the output budget of 520 ps that the shipped SDC gives every port. A
-       path into the LSU's cache tag pool (``u_lsu/u_tags/drop_r``) fails by −533.4 ps. Paths from cluster 1
-       reach the operand ready flags of all four schedulers (``src1_ready_r`` and ``src2_ready_r``) and their
-       occupancy counts at −269.8 to −386.7 ps, and the divider state of both multiply and divide pairs at −105 ps.
-       The register named at the start of these paths is ``g_cluster[1].u_cluster/o_csr_write[6]``, and the same
-       register starts the worst paths into rename's busy table, the CSR unit and the other clusters, which still
-       pass. Those ends are what the kill broadcast of recovery clears, so the failing group is most likely the
-       mispredict pick and kill that ``fl_recover`` decides from the resolve registers in one cycle. The full path
-       has not been printed yet. No path into or out of the LQ has been timed. The LSU's two paths were measured
+       path into the LSU's cache tag pool (``u_lsu/u_tags/drop_r``) fails by −533.4 ps. No path into or out of
+       the LQ has been timed. The LSU's two paths were measured
        before its lane candidates and accepts were registered (next row), and this run has not been made again.
+
+       The other two groups have been closed. They started at a cluster's resolve register, which shares its flop
+       with ``o_csr_write`` after synthesis, and ran through the mispredict pick of ``fl_recover`` into the branch
+       broadcast. From there the kill's checkpoint number gated the multiplier's broadcast owner, and through it
+       the divider's done signal, the scheduler's ALU 1 reservation, select and the wakeup comparators, so it
+       reached every operand ready flag (−386.2 ps at worst). It also gated the placement of new entries and a
+       population count of the surviving entries, which reached the occupancy counts, and it reached the
+       divider's state directly (−104.8 ps). The multiplier's broadcast owner, the divider's done signal and a
+       scheduler's tag of a multiply or divide due in the cycle of a kill now ignore that kill, and the divider
+       registers it. Each scheduler decodes the kill once into a one-hot mask, places new entries whatever the
+       kill, and forms the occupancy count for a kill of each checkpoint before the kill arrives. Timed with the
+       whole LSU's logic removed by ``make synth-timing SYNTH_EMPTY_UNITS="fl_lq-base fl_sq-base fl_lsu-base"``,
+       the rest of the back end has a worst setup slack of +74.5 ps. The same join of the RTL before these
+       changes gave −386.2 ps and a total of −60,976 ps over 250 failing endpoints, all of them ready flags and
+       occupancy counts of the schedulers and the state of the two dividers. The worst path now starts at the
+       ROB's serializing commit record and runs through the flush, the multiplier's broadcast owner, the
+       divider's done signal and select into a ready flag of cluster 3's scheduler. The worst path through the
+       branch broadcast ends in the ROB's payload banks at +421.2 ps.
    * - Load-store unit timing and synthesis time
      - ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` finished in 89 minutes on the 8-core machine at a load average
        of 30 to 45, against the aim of 30 minutes. It gives 729,280 cells (the LQ 367,680, the SQ 303,537 and the
@@ -251,7 +264,10 @@ Targets and measurements
        because ``fl_rob`` has no size parameter. Under a load average of 34 to 41 on the shared machine
        ``make -j 2 formal`` took 20 min 19 s, against the 5 minutes planned (about 7.4 minutes of process time on two
        cores). The proofs read the RTL with its own assertions ignored, because ``read_slang`` does not take the
-       ``|->`` and ``|=>`` forms that several units use.
+       ``|->`` and ``|=>`` forms that several units use. At a load average of 30 to 40, the induction step of the
+       scheduler proof (``make formal-sched``) did not finish within its limit of 1,500 s, both on the current RTL
+       and on the RTL before the scheduler kept the branch kill off its entry fields and count, while its base case
+       passed at depth 4 on both. ``make formal-sim-sched`` passes on the current RTL.
 
 Weaknesses found by review
 --------------------------

@@ -93,6 +93,11 @@ module fl_sched
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A mask meets the decoded kill
+  function automatic logic mask_hit(input bmask_t mask, input bmask_t kill_mask);
+    return (mask & kill_mask) != '0;
+  endfunction
+
   // Entry state
   entry_vector_t entry_valid_r;
   entry_vector_t entry_valid_nxt;
@@ -133,10 +138,12 @@ module fl_sched
   logic [WRITE_PORTS-1:0] port_match2;
   logic [WRITE_PORTS-1:0] port_late_match1;
   logic [WRITE_PORTS-1:0] port_late_match2;
+  entry_vector_t entry_place;
   entry_vector_t entry_write;
   logic [SCHED_DEPTH-1:0][PORT_W-1:0] entry_port;
 
   // Wakeup, kill and select
+  bmask_t kill_mask;
   wakeup_t [RESULTS_PER_CLUSTER-1:0] own_tag;
   preg_t [SCHED_DEPTH-1:0] entry_src1;
   preg_t [SCHED_DEPTH-1:0] entry_src2;
@@ -173,9 +180,11 @@ module fl_sched
   logic [PORTS-1:0] pick_live;
   logic [PORTS-1:0] issued_live;
   logic [PORTS:0] issued_count_is;
-  logic [ENTRY_COUNT_W-1:0] survivor_count;
+  logic [ENTRY_COUNT_W-1:0] valid_count;
   logic [PORT_W:0] port_write_count;
   logic [SCHED_COUNT_W-1:0] occupancy_base;
+  logic [MAX_CHECKPOINTS-1:0][SCHED_COUNT_W-1:0] occupancy_kept;
+  logic [SCHED_COUNT_W-1:0] occupancy_survive;
   logic [PORTS:0][SCHED_COUNT_W-1:0] occupancy_less;
 
   // Compact own slots onto the write ports
@@ -197,12 +206,17 @@ module fl_sched
     end
   end
 
+  // Decode the kill once
+  // Every mask check below takes the one-hot mask, which keeps the kill's checkpoint number
+  // off the select pins of a multiplexer in every entry.
+  assign kill_mask = i_branch.kill ? bmask_t'(1) << i_branch.kill_id : '0;
+
   // Drop killed incoming micro-ops
   // Reset drops everything like a flush, so nothing is written or issued during reset.
   always_comb begin
     drop_all = i_flush || !rst_n;
     for (int k = 0; k < WRITE_PORTS; k++) begin
-      port_write[k] = port_valid[k] && !bmask_killed(port_uop[k].bmask, i_branch, drop_all);
+      port_write[k] = port_valid[k] && !drop_all && !mask_hit(port_uop[k].bmask, kill_mask);
       port_payload[k] = payload_of(port_uop[k]);
       port_src1[k] = port_uop[k].psrc1;
       port_src2[k] = port_uop[k].psrc2;
@@ -210,19 +224,28 @@ module fl_sched
   end
 
   // Place the ports in free entries, lowest first
+  // Placement ignores this cycle's kill, so the kill stays off the entry fields. A killed
+  // port still claims its entry, which then stays empty.
   always_comb begin
     logic [ENTRY_COUNT_W-1:0] free_rank;
     free_rank   = '0;
-    entry_write = '0;
+    entry_place = '0;
     entry_port  = '0;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
       for (int k = 0; k < WRITE_PORTS; k++) begin
-        if (!entry_valid_r[i] && free_rank == ENTRY_COUNT_W'(k) && port_write[k]) begin
-          entry_write[i] = 1'b1;
+        if (!entry_valid_r[i] && free_rank == ENTRY_COUNT_W'(k) && port_valid[k]) begin
+          entry_place[i] = 1'b1;
           entry_port[i]  = PORT_W'(k);
         end
       end
       free_rank = free_rank + ENTRY_COUNT_W'(!entry_valid_r[i]);
+    end
+  end
+
+  // Write the placed ports that survive the kill
+  always_comb begin
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      entry_write[i] = entry_place[i] && port_write[entry_port[i]];
     end
   end
 
@@ -258,10 +281,11 @@ module fl_sched
   // Own tags in their broadcast cycle
   // The comparators take a pick's tag without the flush gate, because a flush drops every
   // entry anyway. A micro-op picked in the cycle of its kill still broadcasts its tag, and
-  // only micro-ops that the same kill removes can name that register.
+  // only micro-ops that the same kill removes can name that register. A multiply or divide
+  // result announced in the cycle of its kill broadcasts for the same reason, which keeps
+  // the kill out of the wakeup-select loop.
   always_comb begin
-    mul_live = mul_tag_r[MUL_DELAY-1].live &&
-        !bmask_killed(mul_tag_r[MUL_DELAY-1].bmask, i_branch, drop_all);
+    mul_live = mul_tag_r[MUL_DELAY-1].live && !drop_all;
     own_tag[PORT_ALU0].valid = pick_wake[PORT_ALU0];
     own_tag[PORT_ALU0].tag = pick_prd[PORT_ALU0];
     if (mul_live) begin
@@ -336,7 +360,7 @@ module fl_sched
   always_comb begin
     alu1_reserved = mul_tag_r[MUL_DELAY-1].reserve || i_div_done.valid;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
-      entry_kill[i] = bmask_killed(payload_r[i].bmask, i_branch, drop_all);
+      entry_kill[i] = drop_all || mask_hit(payload_r[i].bmask, kill_mask);
       entry_eligible[i] = entry_valid_r[i] && src1_ready_r[i] && src2_ready_r[i] &&
           (!oldest_only_r[i] || payload_r[i].rob_id == i_rob_head);
       request_alu0[i] = entry_eligible[i] && (class_r[i].alu || class_r[i].alu0_only);
@@ -397,8 +421,8 @@ module fl_sched
     mul_tag_nxt[0].bmask = bmask_cleared(pick_mul_bmask, i_branch);
     for (int d = 1; d < MUL_DELAY; d++) begin
       mul_tag_nxt[d] = mul_tag_r[d-1];
-      mul_tag_nxt[d].live = mul_tag_r[d-1].live &&
-          !bmask_killed(mul_tag_r[d-1].bmask, i_branch, drop_all);
+      mul_tag_nxt[d].live = mul_tag_r[d-1].live && !drop_all &&
+          !mask_hit(mul_tag_r[d-1].bmask, kill_mask);
       mul_tag_nxt[d].bmask = bmask_cleared(mul_tag_r[d-1].bmask, i_branch);
     end
   end
@@ -408,7 +432,7 @@ module fl_sched
   always_comb begin
     for (int i = 0; i < SCHED_DEPTH; i++) begin
       entry_valid_nxt[i] = (entry_valid_r[i] && !issued[i] && !entry_kill[i]) || entry_write[i];
-      if (entry_write[i]) begin
+      if (entry_place[i]) begin
         src1_ready_nxt[i] = port_uop[entry_port[i]].src1_ready ||
             !port_uop[entry_port[i]].src1_valid || port_match1[entry_port[i]] ||
             port_late_match1[entry_port[i]];
@@ -432,11 +456,11 @@ module fl_sched
     pair = 0;
     for (int i = 0; i < SCHED_DEPTH; i++) begin
       for (int j = i + 1; j < SCHED_DEPTH; j++) begin
-        if (entry_write[i] && entry_write[j]) begin
+        if (entry_place[i] && entry_place[j]) begin
           older_nxt[pair] = entry_port[i] < entry_port[j];
-        end else if (entry_write[i]) begin
+        end else if (entry_place[i]) begin
           older_nxt[pair] = 1'b0;
-        end else if (entry_write[j]) begin
+        end else if (entry_place[j]) begin
           older_nxt[pair] = 1'b1;
         end else begin
           older_nxt[pair] = older_r[pair];
@@ -448,15 +472,40 @@ module fl_sched
 
   // Count the entries
   // Rename takes its credits from this count, so it must grow only by the writes. The count
-  // less each possible number of issues is formed before select ends, and the issues only
-  // choose one. The AND-OR choice keeps synthesis from sharing one subtractor behind a mux.
+  // left by a kill of each checkpoint is formed from the entries and ports alone, and the
+  // kill only chooses one, because a population count behind the kill missed the cycle.
+  // Likewise the count less each possible number of issues is formed before select ends,
+  // and the issues only choose one. The AND-OR choice keeps synthesis from sharing one
+  // subtractor behind a mux.
   always_comb begin
-    survivor_count   = ENTRY_COUNT_W'($countones(entry_valid_r & ~entry_kill));
+    valid_count = ENTRY_COUNT_W'($countones(entry_valid_r));
     port_write_count = (PORT_W + 1)'($countones(port_write));
-    occupancy_base   = SCHED_COUNT_W'(survivor_count) + SCHED_COUNT_W'(port_write_count);
+    occupancy_base = SCHED_COUNT_W'(valid_count) + SCHED_COUNT_W'($countones(port_valid));
+    for (int b = 0; b < MAX_CHECKPOINTS; b++) begin
+      logic [ENTRY_COUNT_W-1:0] entries_hit;
+      logic [PORT_W:0] ports_hit;
+      entries_hit = '0;
+      ports_hit   = '0;
+      for (int i = 0; i < SCHED_DEPTH; i++) begin
+        entries_hit = entries_hit + ENTRY_COUNT_W'(entry_valid_r[i] && payload_r[i].bmask[b]);
+      end
+      for (int k = 0; k < WRITE_PORTS; k++) begin
+        ports_hit = ports_hit + (PORT_W + 1)'(port_valid[k] && port_uop[k].bmask[b]);
+      end
+      occupancy_kept[b] = occupancy_base - SCHED_COUNT_W'(entries_hit) - SCHED_COUNT_W'(ports_hit);
+    end
+
+    // Choose the kill's count
+    occupancy_survive = i_branch.kill ? '0 : occupancy_base;
+    for (int b = 0; b < MAX_CHECKPOINTS; b++) begin
+      occupancy_survive = occupancy_survive | (occupancy_kept[b] & {SCHED_COUNT_W{kill_mask[b]}});
+    end
     for (int n = 0; n <= PORTS; n++) begin
-      occupancy_less[n]  = occupancy_base - SCHED_COUNT_W'(n);
+      occupancy_less[n]  = occupancy_survive - SCHED_COUNT_W'(n);
       issued_count_is[n] = ($countones(issued_live) == n);
+    end
+    if (drop_all) begin
+      occupancy_less = '0;
     end
     occupancy_nxt = '0;
     for (int n = 0; n <= PORTS; n++) begin
@@ -472,7 +521,7 @@ module fl_sched
   ) u_payload (
       .clk           (clk),
       .rst_n         (rst_n),
-      .i_write       (entry_write),
+      .i_write       (entry_place),
       .i_write_port  (entry_port),
       .i_port_payload(port_payload),
       .i_clear       (i_branch.clear),
@@ -484,8 +533,8 @@ module fl_sched
   // Hand the payload to the cluster in RR
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      o_issue[p].valid = (|issue_grant_r[p]) &&
-          !bmask_killed(issue_payload[p].bmask, i_branch, drop_all);
+      o_issue[p].valid = (|issue_grant_r[p]) && !drop_all &&
+          !mask_hit(issue_payload[p].bmask, kill_mask);
       o_issue[p].cls = issue_payload[p].cls;
       o_issue[p].op = issue_payload[p].op;
       o_issue[p].mem_size = issue_payload[p].mem_size;
