@@ -11,7 +11,7 @@
   .equ ROUNDS, 48
 
   .macro round delay
-  slti  x0, x0, 0x14 | (\delay << 5)
+  raise LINE_MTI, \delay
   mul   t3, t3, t4
   mul   t3, t3, t4
   amoadd.d t0, t4, (a0)
@@ -40,8 +40,7 @@ _start:
   li    t4, 1
   la    a0, counter
   la    a1, reserved
-  la    t0, mhandler
-  csrw  mtvec, t0
+  set_vectors mhandler
   li    t0, 0x80
   csrw  mie, t0
   csrsi mstatus, 8
@@ -58,19 +57,11 @@ _start:
   expect t0, ROUNDS
   ld    t0, 0(a1)
   expect t0, ROUNDS
-  li    a0, 0
-  li    a7, 93
-  ecall
-
-fail:
-  csrci mstatus, 8
-  mv    a0, s11
-  li    a7, 93
-  ecall
+  exit_and_fail masked=1
 
   .balign 4
 mhandler:
-  slti  x0, x0, 4
+  lower LINE_MTI
   csrr  t5, mcause
   bgez  t5, unexpected
   csrr  t5, mepc

@@ -13,7 +13,7 @@
 
   # One round: doorbell with the given delay, a slow chain, then the fault
   .macro round delay
-  slti  x0, x0, 0x14 | (\delay << 5)
+  raise LINE_MTI, \delay
   mul   t3, t3, t4
   mul   t3, t3, t4
   mul   t3, t3, t4
@@ -40,8 +40,7 @@ _start:
   li    s11, 0
   li    t3, 3
   li    t4, 5
-  la    t0, mhandler
-  csrw  mtvec, t0
+  set_vectors mhandler
   li    t0, 0x80
   csrw  mie, t0
   csrsi mstatus, 8
@@ -58,15 +57,7 @@ _start:
   expect s5, ROUNDS
   addi  s11, s11, 1
   beqz  s6, fail
-  li    a0, 0
-  li    a7, 93
-  ecall
-
-fail:
-  csrci mstatus, 8
-  mv    a0, s11
-  li    a7, 93
-  ecall
+  exit_and_fail masked=1
 
   # Count faults in s3 and interrupts in s5, and the interrupts taken in
   # place of the faulting instruction in s6
@@ -82,7 +73,7 @@ mhandler:
   csrw  mepc, t0
   mret
 1:
-  slti  x0, x0, 4
+  lower LINE_MTI
   csrr  t0, mepc
   bne   t0, a1, 2f
   addi  s6, s6, 1

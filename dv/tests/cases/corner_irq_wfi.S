@@ -11,7 +11,7 @@
   .equ ROUNDS, 64
 
   .macro round delay
-  slti  x0, x0, 0x14 | (\delay << 5)
+  raise LINE_MTI, \delay
   mul   t3, t3, t4
   mul   t3, t3, t4
   mul   t3, t3, t4
@@ -33,8 +33,7 @@ _start:
   li    s11, 1
   li    t3, 3
   li    t4, 5
-  la    t0, mhandler
-  csrw  mtvec, t0
+  set_vectors mhandler
   li    t0, 0x80
   csrw  mie, t0
   csrsi mstatus, 8
@@ -50,28 +49,20 @@ _start:
   expect s6, ROUNDS
   sub   t0, s5, s6
   bltz  t0, fail
-  li    a0, 0
-  li    a7, 93
-  ecall
-
-fail:
-  csrci mstatus, 8
-  mv    a0, s11
-  li    a7, 93
-  ecall
+  exit_and_fail masked=1
 
   # Count interrupts in s5 and wake-ups in s6. An interrupt before the WFI
   # raises the line again after 40 cycles.
   .balign 4
 mhandler:
-  slti  x0, x0, 4
+  lower LINE_MTI
   csrr  t0, mcause
   bgez  t0, unexpected
   addi  s5, s5, 1
   csrr  t0, mepc
   beq   t0, a1, in_place_of_wfi
   beq   t0, a2, 1f
-  slti  x0, x0, 0x14 | (40 << 5)
+  raise LINE_MTI, 40
   mret
 1:
   addi  s6, s6, 1

@@ -7,42 +7,11 @@
 
 #include "trap.inc"
 
-  .equ LINE_MTI, 4
-  .equ LINE_SEI, 1
-
-  .macro wait_for reg, count
-  li    t2, 4000
-1:
-  li    t6, \count
-  beq   \reg, t6, 2f
-  addi  t2, t2, -1
-  bnez  t2, 1b
-  j     fail
-2:
-  .endm
-
   .macro idle
   li    t2, 200
 1:
   addi  t2, t2, -1
   bnez  t2, 1b
-  .endm
-
-  .macro enter_mode mpp
-  li    t0, 0x1800
-  csrc  mstatus, t0
-  li    t0, \mpp << 11
-  csrs  mstatus, t0
-  la    t0, 1f
-  csrw  mepc, t0
-  mret
-1:
-  .endm
-
-  .macro back_to_m
-  la    s9, 1f
-  ecall
-1:
   .endm
 
   .text
@@ -52,10 +21,7 @@ _start:
   li    s5, 0
   li    s9, 0
   li    s11, 0
-  la    t0, mhandler
-  csrw  mtvec, t0
-  la    t0, shandler
-  csrw  stvec, t0
+  set_vectors mhandler, shandler
   li    t0, 0x222
   csrw  mideleg, t0
   li    t0, 0x2a2
@@ -99,7 +65,7 @@ t_sti:
   expect_label s3, t_sti
 
   # The external line reaches S as SEI
-  slti  x0, x0, LINE_SEI | 0x10 | (8 << 5)
+  raise LINE_SEI, 8
   wait_for s5, 4
   expect s2, 0x8000000000000009
 
@@ -107,7 +73,7 @@ t_sti:
   csrci sstatus, 2
   back_to_m
   enter_mode 0
-  slti  x0, x0, LINE_SEI | 0x10 | (8 << 5)
+  raise LINE_SEI, 8
   wait_for s5, 5
   expect s2, 0x8000000000000009
   srli  t1, s6, 8
@@ -120,7 +86,7 @@ t_sti:
   csrs  mie, t0
   enter_mode 1
   csrci sstatus, 2
-  slti  x0, x0, LINE_MTI | 0x10 | (8 << 5)
+  raise LINE_MTI, 8
   wait_for s4, 1
   expect s2, 0x8000000000000007
   srli  t1, s6, 11
@@ -162,7 +128,7 @@ mhandler:
   andi  t0, s2, 0x3f
   li    t1, 7
   bne   t0, t1, 3f
-  slti  x0, x0, LINE_MTI
+  lower LINE_MTI
 3:
   csrci mip, 2
   csrr  t1, mcause
@@ -180,7 +146,7 @@ shandler:
   andi  t0, s2, 0x3f
   li    t1, 9
   bne   t0, t1, 1f
-  slti  x0, x0, LINE_SEI
+  lower LINE_SEI
 1:
   li    t1, 5
   bne   t0, t1, 2f

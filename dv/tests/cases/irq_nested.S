@@ -18,8 +18,7 @@ _start:
   li    s7, 0
   li    s8, 0
   li    s11, 0
-  la    t0, mhandler
-  csrw  mtvec, t0
+  set_vectors mhandler
   li    t0, 0x880
   csrw  mie, t0
   csrsi mstatus, 8
@@ -27,7 +26,7 @@ _start:
   # Each round waits for both handlers
   li    s10, ROUNDS
 round:
-  slti  x0, x0, 0x14 | (12 << 5)
+  raise LINE_MTI, 12
   li    t2, 4000
 1:
   bne   s5, s8, 2f
@@ -47,15 +46,7 @@ round:
   csrci mstatus, 8
   expect s5, ROUNDS
   expect s6, ROUNDS
-  li    a0, 0
-  li    a7, 93
-  ecall
-
-fail:
-  csrci mstatus, 8
-  mv    a0, s11
-  li    a7, 93
-  ecall
+  exit_and_fail masked=1
 
   .balign 4
 mhandler:
@@ -70,11 +61,11 @@ mhandler:
   bne   t0, t1, unexpected
 
   # Timer: lower its line, save state, then let the external line in
-  slti  x0, x0, 4
+  lower LINE_MTI
   csrr  s2, mepc
   csrr  s3, mstatus
   csrsi mstatus, 8
-  slti  x0, x0, 0x18
+  raise LINE_MEI
   addi  t3, s5, 1
   li    t2, 4000
 1:
@@ -93,7 +84,7 @@ mhandler:
   # interrupt the timer handler anywhere after the enable, so it leaves t2
   # and t3 alone.
 external:
-  slti  x0, x0, 8
+  lower LINE_MEI
   csrr  t4, mstatus
   srli  t5, t4, 7
   andi  t5, t5, 1

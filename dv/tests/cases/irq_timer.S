@@ -9,26 +9,6 @@
 
 #include "trap.inc"
 
-  .equ LINE_MEI, 8
-  .equ LINE_MTI, 4
-  .equ LINE_MSI, 2
-
-  .macro raise lines, delay=0
-  slti  x0, x0, \lines | 0x10 | (\delay << 5)
-  .endm
-
-  # Spin until s5 reaches a count, failing after a bound
-  .macro wait_count count
-  li    t2, 4000
-1:
-  li    t6, \count
-  beq   s5, t6, 2f
-  addi  t2, t2, -1
-  bnez  t2, 1b
-  j     fail
-2:
-  .endm
-
   # Spin for a while, then check that nothing was taken
   .macro idle_count count
   li    t2, 300
@@ -44,15 +24,14 @@ _start:
   li    s5, 0
   li    s7, 0
   li    s11, 0
-  la    t0, mhandler
-  csrw  mtvec, t0
+  set_vectors mhandler
 
   # Timer interrupt while running
   li    t0, 0x80
   csrw  mie, t0
   csrsi mstatus, 8
   raise LINE_MTI, 20
-  wait_count 1
+  wait_for s5, 1
   expect s2, 0x8000000000000007
   andi  t1, s4, 0x80
   expect t1, 0x80
@@ -97,10 +76,10 @@ t_after_wfi:
   li    t0, 0x888
   csrw  mie, t0
   raise LINE_MSI, 5
-  wait_count 5
+  wait_for s5, 5
   expect s2, 0x8000000000000003
   raise LINE_MEI, 5
-  wait_count 6
+  wait_for s5, 6
   expect s2, 0x800000000000000b
 
   # Priority among three lines raised together: MEI, MSI, MTI
@@ -109,7 +88,7 @@ t_after_wfi:
   raise LINE_MEI | LINE_MSI | LINE_MTI
   idle_count 6
   csrsi mstatus, 8
-  wait_count 9
+  wait_for s5, 9
   expect s7, 0x0b0307
 
   # Vectored mode sends interrupt 7 to base + 28
@@ -118,20 +97,12 @@ t_after_wfi:
   csrw  mtvec, t0
   li    s10, 0
   raise LINE_MTI, 10
-  wait_count 10
+  wait_for s5, 10
   expect s10, 7
   expect s2, 0x8000000000000007
 
   csrci mstatus, 8
-  li    a0, 0
-  li    a7, 93
-  ecall
-
-fail:
-  csrci mstatus, 8
-  mv    a0, s11
-  li    a7, 93
-  ecall
+  exit_and_fail masked=1
 
   # Lower the taken line early, so it is low well before the return
   .balign 4
@@ -142,15 +113,15 @@ mhandler:
   andi  t0, s2, 0x3f
   li    t1, 11
   bne   t0, t1, 1f
-  slti  x0, x0, LINE_MEI
+  lower LINE_MEI
 1:
   li    t1, 7
   bne   t0, t1, 2f
-  slti  x0, x0, LINE_MTI
+  lower LINE_MTI
 2:
   li    t1, 3
   bne   t0, t1, 3f
-  slti  x0, x0, LINE_MSI
+  lower LINE_MSI
 3:
   csrr  s3, mepc
   csrr  s6, mstatus

@@ -17,32 +17,13 @@
   li    s2, 0
   .endm
 
-  .macro enter_mode mpp
-  li    t0, 0x1800
-  csrc  mstatus, t0
-  li    t0, \mpp << 11
-  csrs  mstatus, t0
-  la    t0, 1f
-  csrw  mepc, t0
-  mret
-1:
-  .endm
-
-  .macro back_to_m
-  la    s9, 1f
-  ecall
-1:
-  li    s2, 0
-  .endm
-
   .text
   .globl _start
 _start:
   li    s2, 0
   li    s9, 0
   li    s11, 0
-  la    t0, mhandler
-  csrw  mtvec, t0
+  set_vectors mhandler
 
   # Identification registers
   csrr  t1, misa
@@ -203,7 +184,7 @@ c_time:
 c_cycle_s_off:
   rdcycle t1
   expect_illegal c_cycle_s_off
-  back_to_m
+  back_to_m clear=1
   li    t0, 5
   csrw  mcounteren, t0
   enter_mode 1
@@ -218,7 +199,7 @@ c_machine_from_s:
 c_inhibit_from_s:
   csrr  t1, mcountinhibit
   expect_illegal c_inhibit_from_s
-  back_to_m
+  back_to_m clear=1
 
   # From U, both enables apply
   enter_mode 0
@@ -230,7 +211,7 @@ c_cycle_u:
 c_super_from_u:
   csrr  t1, sscratch
   expect_illegal c_super_from_u
-  back_to_m
+  back_to_m clear=1
 
   # satp is illegal in S under TVM
   li    t0, 0x100000
@@ -241,7 +222,7 @@ c_satp_tvm:
   expect_illegal c_satp_tvm
   csrr  t1, sscratch
   expect s2, 0
-  back_to_m
+  back_to_m clear=1
   li    t0, 0x100000
   csrc  mstatus, t0
 

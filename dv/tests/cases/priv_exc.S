@@ -7,35 +7,13 @@
 
 #include "trap.inc"
 
-  # Enter S or U mode at the next instruction
-  .macro enter_mode mpp
-  li    t0, 0x1800
-  csrc  mstatus, t0
-  li    t0, \mpp << 11
-  csrs  mstatus, t0
-  la    t0, 1f
-  csrw  mepc, t0
-  mret
-1:
-  .endm
-
-  # Return to M from S or U through an ECALL that resumes at the next instruction
-  .macro back_to_m
-  la    s9, 1f
-  ecall
-1:
-  .endm
-
   .text
   .globl _start
 _start:
   li    s8, 0
   li    s9, 0
   li    s11, 0
-  la    t0, mhandler
-  csrw  mtvec, t0
-  la    t0, shandler
-  csrw  stvec, t0
+  set_vectors mhandler, shandler
 
   # Illegal instructions in M: tval holds the word
 t_unknown:

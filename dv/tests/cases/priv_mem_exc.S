@@ -7,28 +7,12 @@
 
 #include "trap.inc"
 
-  # The access at the label must trap with the cause and the address in a1
-  .macro expect_trap label, cause, level
-  addi  s11, s11, 1
-  li    t6, \cause
-  bne   s2, t6, fail
-  la    t6, \label
-  bne   s3, t6, fail
-  bne   s4, a1, fail
-  li    t6, \level
-  bne   s5, t6, fail
-  li    s2, 0
-  .endm
-
   .text
   .globl _start
 _start:
   li    s2, 0
   li    s11, 0
-  la    t0, mhandler
-  csrw  mtvec, t0
-  la    t0, shandler
-  csrw  stvec, t0
+  set_vectors mhandler, shandler
   la    a0, data
   li    t1, 0x1122334455667788
   sd    t1, 0(a0)
@@ -82,12 +66,7 @@ m_amoswap_d:
   # Delegated from U, both causes reach S
   li    t0, 0x50
   csrw  medeleg, t0
-  li    t0, 0x1800
-  csrc  mstatus, t0
-  la    t0, in_u
-  csrw  mepc, t0
-  mret
-in_u:
+  enter_mode 0
   addi  a1, a0, 2
 u_lr_w:
   lr.w  t2, (a1)

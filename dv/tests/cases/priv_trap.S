@@ -14,8 +14,7 @@ _start:
   li    s8, 0
   li    s9, 0
   li    s11, 0
-  la    t0, mhandler
-  csrw  mtvec, t0
+  set_vectors mhandler
   la    t0, svec
   ori   t0, t0, 1
   csrw  stvec, t0
@@ -41,14 +40,7 @@ t_ebreak:
   expect_label s4, t_ebreak
 
   # MRET into S mode
-  li    t0, 0x1800
-  csrc  mstatus, t0
-  li    t0, 0x0800
-  csrs  mstatus, t0
-  la    t0, in_s
-  csrw  mepc, t0
-  mret
-in_s:
+  enter_mode 1
   # A machine CSR from S traps to M with MPP = S
   csrr  t1, mstatus
   expect s2, 2
@@ -76,12 +68,7 @@ back_in_m:
   li    t0, 0x2
   csrw  mie, t0
   csrw  mcounteren, zero
-  li    t0, 0x1800
-  csrc  mstatus, t0
-  la    t0, in_u
-  csrw  mepc, t0
-  mret
-in_u:
+  enter_mode 0
   # Supervisor CSRs, disabled counters, SRET and WFI trap to M from U
   csrr  t1, sscratch
   expect s2, 2

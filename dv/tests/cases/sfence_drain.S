@@ -20,8 +20,7 @@
   .globl _start
 _start:
   li    s11, 0
-  la    t0, mhandler
-  csrw  mtvec, t0
+  set_vectors mhandler
 
   # Map the first 2 MiB to itself and link the levels
   identity_map

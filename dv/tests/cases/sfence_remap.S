@@ -10,17 +10,6 @@
   .equ WINDOW_PTE, LEVEL0 + (WINDOW >> 12) * 8
   .equ ALIAS, 0x200000
 
-  # The access at the label must trap with the cause and the address in a1
-  .macro expect_trap label, cause
-  addi  s11, s11, 1
-  li    t6, \cause
-  bne   s2, t6, fail
-  la    t6, \label
-  bne   s3, t6, fail
-  bne   s4, a1, fail
-  li    s2, 0
-  .endm
-
   # Point the window at a page with the given bits, then fence
   .macro map_window page, bits
   la    t0, \page
@@ -36,8 +25,7 @@
 _start:
   li    s2, 0
   li    s11, 0
-  la    t0, mhandler
-  csrw  mtvec, t0
+  set_vectors mhandler
 
   # Map the first 2 MiB to itself and link the levels
   identity_map

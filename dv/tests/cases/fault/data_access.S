@@ -11,26 +11,6 @@
 
 #include "../trap.inc"
 
-  # An access that must trap, followed by one that must not execute
-  .macro trap_site label, insn:vararg
-\label:
-  \insn
-  addi  s9, s9, 1
-  .endm
-
-  # The access at the label trapped with the cause, the address in a1 and the level
-  .macro expect_trap label, cause, level
-  addi  s11, s11, 1
-  li    t6, \cause
-  bne   s2, t6, fail
-  la    t6, \label
-  bne   s3, t6, fail
-  bne   s4, a1, fail
-  li    t6, \level
-  bne   s5, t6, fail
-  li    s2, 0
-  .endm
-
   # Stores to the error page, none of which may trap
   .macro error_stores base, count
   li    t3, \count
@@ -52,10 +32,7 @@ _start:
   li    s6, 0
   li    s9, 0
   li    s11, 0
-  la    t0, mhandler
-  csrw  mtvec, t0
-  la    t0, shandler
-  csrw  stvec, t0
+  set_vectors mhandler, shandler
   la    a0, ok_page
   la    a2, err_page
   li    t1, 0x0123456789abcdef
@@ -139,12 +116,7 @@ mp_skip_errors:
   # Delegate both causes and fault in U mode
   li    t0, 0xa0
   csrw  medeleg, t0
-  li    t0, 0x1800
-  csrc  mstatus, t0
-  la    t0, in_u
-  csrw  mepc, t0
-  mret
-in_u:
+  enter_mode 0
   addi  a1, a2, 320
   trap_site u_lh, lh t2, 320(a2)
   expect_trap u_lh, 5, 1

@@ -32,10 +32,7 @@ _start:
   li    s8, 0
   li    s9, 0
   li    s11, 0
-  la    t0, mhandler
-  csrw  mtvec, t0
-  la    t0, shandler
-  csrw  stvec, t0
+  set_vectors mhandler, shandler
 
   # Fault in M mode, through a call and a return on every round
   li    s7, ROUNDS
@@ -50,12 +47,7 @@ _start:
   # Delegate the cause and fault in U mode
   li    t0, 0x2
   csrw  medeleg, t0
-  li    t0, 0x1800
-  csrc  mstatus, t0
-  la    t0, in_u
-  csrw  mepc, t0
-  mret
-in_u:
+  enter_mode 0
   li    s7, ROUNDS
 2:
   jal   ra, fault_routine

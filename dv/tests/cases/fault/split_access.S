@@ -11,24 +11,6 @@
 
 #include "../trap.inc"
 
-  # An access that must trap, followed by one that must not execute
-  .macro trap_site label, insn:vararg
-\label:
-  \insn
-  addi  s9, s9, 1
-  .endm
-
-  # The access at the label took a load access fault with tval a1
-  .macro expect_load_fault label
-  addi  s11, s11, 1
-  li    t6, 5
-  bne   s2, t6, fail
-  la    t6, \label
-  bne   s3, t6, fail
-  bne   s4, a1, fail
-  li    s2, 0
-  .endm
-
   .text
   .globl _start
 _start:
@@ -36,8 +18,7 @@ _start:
   li    s6, 0
   li    s9, 0
   li    s11, 0
-  la    t0, mhandler
-  csrw  mtvec, t0
+  set_vectors mhandler
   la    a2, err_page
   li    t0, 4096
   add   a3, a2, t0
@@ -45,24 +26,24 @@ _start:
   # Split loads that leave the page fault on their first part
   addi  a1, a3, -2
   trap_site leave_w, lw t2, -2(a3)
-  expect_load_fault leave_w
+  expect_trap leave_w, 5
   addi  a1, a3, -5
   trap_site leave_d, ld t2, -5(a3)
-  expect_load_fault leave_d
+  expect_trap leave_d, 5
 
   # A split load inside the page faults on its first part as well
   addi  a1, a2, 7
   trap_site inside_h, lh t2, 7(a2)
-  expect_load_fault inside_h
+  expect_trap inside_h, 5
 
   # Split loads that enter the page fault on their second part only
   mv    a1, a2
   trap_site enter_d, ld t2, -4(a2)
-  expect_load_fault enter_d
+  expect_trap enter_d, 5
   trap_site enter_h, lhu t2, -1(a2)
-  expect_load_fault enter_h
+  expect_trap enter_h, 5
   trap_site enter_w, lwu t2, -3(a2)
-  expect_load_fault enter_w
+  expect_trap enter_w, 5
 
   # Loads next to the page do not fault
   ld    t2, -8(a2)
