@@ -61,9 +61,6 @@ module fv_lsu_tags_sim
       if (&u_wrapper.outstanding_r) begin
         full <= full + 1;
       end
-      if (hold != '1) begin
-        $error("fv_lsu_tags_sim: checks %b failed", hold);
-      end
     end
   end
 
@@ -93,6 +90,15 @@ module fv_lsu_tags_sim
     end
     $display("fv_lsu_tags_sim: %0d cycles checked, passed", checks);
     $finish;
+  end
+
+  // Check every proved bit
+  // Each bit is the expression that the proof asserts, so the proof and this run check the same
+  // property, here as a concurrent assertion.
+  for (genvar k = 0; k < TAGS_CHECKS; k++) begin : g_hold
+    hold_check :
+    assert property (@(posedge clk) disable iff (!rst_n) hold[k])
+    else $error("fv_lsu_tags_sim: check %0d failed", k);
   end
 
 endmodule

@@ -78,9 +78,6 @@ module fv_rename_sim
           least_free[c] <= int'(u_wrapper.free_count[c]);
         end
       end
-      if (hold != '1) begin
-        $error("fv_rename_sim: checks %b failed", hold);
-      end
     end
   end
 
@@ -122,6 +119,15 @@ module fv_rename_sim
     end
     $display("fv_rename_sim: %0d cycles checked, passed", checks);
     $finish;
+  end
+
+  // Check every proved bit
+  // Each bit is the expression that the proof asserts, so the proof and this run check the same
+  // property, here as a concurrent assertion.
+  for (genvar k = 0; k < RENAME_CHECKS; k++) begin : g_hold
+    hold_check :
+    assert property (@(posedge clk) disable iff (!rst_n) hold[k])
+    else $error("fv_rename_sim: check %0d failed", k);
   end
 
 endmodule

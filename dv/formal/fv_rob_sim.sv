@@ -65,9 +65,6 @@ module fv_rob_sim
       if (u_wrapper.free < ROB_COUNT_W'(RENAME_WIDTH)) begin
         full <= full + 1;
       end
-      if (hold != '1) begin
-        $error("fv_rob_sim: checks %b failed", hold);
-      end
     end
   end
 
@@ -100,6 +97,15 @@ module fv_rob_sim
     end
     $display("fv_rob_sim: %0d cycles checked, passed", checks);
     $finish;
+  end
+
+  // Check every proved bit
+  // Each bit is the expression that the proof asserts, so the proof and this run check the same
+  // property, here as a concurrent assertion.
+  for (genvar k = 0; k < ROB_CHECKS; k++) begin : g_hold
+    hold_check :
+    assert property (@(posedge clk) disable iff (!rst_n) hold[k])
+    else $error("fv_rob_sim: check %0d failed", k);
   end
 
 endmodule

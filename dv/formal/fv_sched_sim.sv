@@ -70,9 +70,6 @@ module fv_sched_sim
       if (int'(u_wrapper.wait_r) > longest) begin
         longest <= int'(u_wrapper.wait_r);
       end
-      if (hold != '1) begin
-        $error("fv_sched_sim: checks %b failed", hold);
-      end
     end
   end
 
@@ -101,6 +98,15 @@ module fv_sched_sim
     end
     $display("fv_sched_sim: %0d cycles checked, passed", checks);
     $finish;
+  end
+
+  // Check every proved bit
+  // Each bit is the expression that the proof asserts, so the proof and this run check the same
+  // property, here as a concurrent assertion.
+  for (genvar k = 0; k < SCHED_CHECKS; k++) begin : g_hold
+    hold_check :
+    assert property (@(posedge clk) disable iff (!rst_n) hold[k])
+    else $error("fv_sched_sim: check %0d failed", k);
   end
 
 endmodule
