@@ -646,9 +646,12 @@ and resets. To repeat one run, start ``build/lsu_default/Vlsu_default +test=NAME
 Design review coverage
 ----------------------
 
-The table below pairs each row of the design review with the tests that exercise its failing case. A test is named
-only where its stimulus builds the case and its checker would see the failure. Two rows have no test, and two more
-are covered only by a measurement that reports a figure and fails on nothing.
+The table below pairs each row of the design review with the tests that exercise its failing case, in the order of
+the review. A test is named only where its stimulus builds the case and its checker would see the failure. Five rows
+have no test in ``make test``. Three of them (the steering chain, the area split and the layout units) are checked
+only by runs outside CI, and two (the checkpoint set again by a restore, and the record of a killed faulting load)
+have no directed test at all. Two more rows are covered only by a measurement that reports a figure and fails on
+nothing.
 
 .. list-table::
    :header-rows: 1
@@ -680,7 +683,8 @@ are covered only by a measurement that reports a figure and fails on nothing.
      - ``make synth-area SYNTH_EMPTY_UNITS=fl_lq-base``, outside CI, which gives 28.6% without the LQ's logic. The
        split of the whole back end has not been measured.
    * - Register-file subset, ROB and LSU too large for one layout run
-     - none. ``make pnr`` has not been run.
+     - no test. The cell count of every layout unit comes from ``make synth-unit``, and ``make pnr-unit`` has laid
+       out four of the 29 units of ``make pnr`` (the README gives their figures), both outside CI.
    * - Kernel that starves cluster 3 under an occupancy-only bias
      - only ``make top-unbalance``, which reports the unbalance degree of the kernel and fails on nothing
    * - Load after an acquiring AMO reading data the lock protects
@@ -693,6 +697,18 @@ are covered only by a measurement that reports a figure and fails on nothing.
      - ``lsu_lr_remote_write`` in ``make test-lsu``
    * - Load after FENCE taking its bytes from the store queue early
      - ``lsu_fence_forward`` in ``make test-lsu``
+   * - Data part of an AMO or SC writing the SQ entry of an older committed store while its address part waits in
+       rename
+     - ``make test-steer`` (data parts in the last and the middle slots) and ``make top-amo-cut``, with the
+       assertions of steering, rename and the SQ on data parts in every LSU and top-level run
+   * - Checkpoint freed by an AUIPC clear and set again by the restore of a younger mispredict
+     - none. The assertions of ``fl_rename_group`` on cleared and restored masks run in every rename and top-level
+       test, but no test builds the case on purpose.
+   * - Exception record of a killed wrong-path load reported for a younger correct-path fault
+     - none. No test lets a wrong-path load fault ahead of a faulting correct-path access.
+   * - ROB payload window held across a drain and a refill two cycles later
+     - ``make test-rob`` and ``make test-ram`` in random traffic only. No test drains the ROB and refills it at
+       fixed distances.
 
 Coverage
 --------
@@ -728,7 +744,9 @@ to ``build/coverage/annotated``.
 data, and when the data, the merged file or a line of it cannot be read. A cover point that no test reaches yet is
 listed with its reason in ``dv/coverage/known_misses.tsv``, and the known-issues list names it. The report prints
 such a point as a known miss and does not fail on it, and it says so when a listed point is hit after all. It also
-fails when an RTL file in the data belongs to none of its units.
+fails when an RTL file in the data belongs to none of its units, and when a file of the shipped build that holds an
+``always`` block has no data, because a module that no build instantiates would otherwise drop out of the figures.
+Files of declarations and instances alone (the packages, ``fl_backend`` and the macro shells) get no coverage points.
 
 Exclusions
 ~~~~~~~~~~

@@ -24,6 +24,7 @@ coverage: test
 	$(PYTHON) $(COVER_DIR)/coverage_report.py --info $(COVERAGE_OUT)/merged.info \
 		--data $(COVERAGE_OUT)/merged.dat --exclusions $(COVER_DIR)/exclusions.tsv \
 		--line-target $(COVERAGE_LINE_TARGET) --branch-target $(COVERAGE_BRANCH_TARGET) \
-		--known $(COVER_DIR)/known_misses.tsv --report $(COVERAGE_OUT)/report.txt $(COVER_TOP_SOURCES)
+		--known $(COVER_DIR)/known_misses.tsv --rtl "$(RTL_FILES)" --report $(COVERAGE_OUT)/report.txt \
+		$(COVER_TOP_SOURCES)
 # Drop the data of earlier runs, which no later merge reads
 	@find $(COVERAGE_OUT)/data -mindepth 1 -maxdepth 1 ! -name $(COVERAGE_RUN) -exec rm -rf {} +

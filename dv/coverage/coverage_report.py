@@ -8,28 +8,29 @@ import re
 import sys
 from collections import defaultdict
 
-# Units of the back end by RTL file
-UNITS = {
-    "decode": ["fl_decoder.sv", "fl_decode_queue.sv", "fl_decode_crack.sv", "fl_decode.sv"],
-    "steer": ["fl_steer_bias.sv", "fl_steer.sv"],
-    "rename": ["fl_freelist.sv", "fl_map_table.sv", "fl_busy_table.sv", "fl_rename_group.sv",
-               "fl_rename.sv"],
-    "recover": ["fl_ckpt.sv", "fl_recover.sv"],
-    "rob": ["fl_ram_1r1w.sv", "fl_rob_status.sv", "fl_rob_payload.sv", "fl_rob_dispatch.sv",
-            "fl_rob_exception.sv", "fl_rob_commit.sv", "fl_rob.sv", "fl_fakeregfile_model.sv",
-            "fakeregfile_32x46.sv", "fakeregfile_64x64.sv", "fakeregfile_128x64.sv"],
-    "csr": ["fl_csr.sv"],
-    "sched": ["fl_wakeup.sv", "fl_sched_select.sv", "fl_sched_payload.sv", "fl_sched.sv"],
-    "regfile": ["fl_clock_gate.sv", "fl_regfile_copy.sv", "fl_regfile_subset.sv"],
-    "execute": ["fl_alu.sv", "fl_bru.sv", "fl_bypass.sv", "fl_pc_table.sv", "fl_cluster.sv"],
-    "muldiv": ["fl_mul.sv", "fl_div.sv", "fl_muldiv.sv"],
-    "lsu": ["fl_lsu_pkg.sv", "fl_lsu_ring.sv", "fl_lq_order_slice.sv", "fl_lq_order.sv", "fl_lq_data.sv", "fl_lq_fields.sv",
-            "fl_lq_address.sv", "fl_lq_status.sv", "fl_lq_pick.sv", "fl_lq.sv",
-            "fl_sq_search.sv", "fl_sq_data.sv", "fl_sq_address.sv", "fl_sq_fields.sv", "fl_sq_vaddr.sv",
-            "fl_sq.sv", "fl_lsu_tags.sv", "fl_lsu_pipe.sv", "fl_lsu_writeback.sv", "fl_lsu.sv"],
-    "top": ["fl_pkg.sv", "fl_backend.sv"],
-}
-UNIT_OF = {name: unit for unit, names in UNITS.items() for name in names}
+# Units of the back end by RTL file name pattern, first match wins
+UNITS = [
+    ("decode", ["fl_decode*.sv"]),
+    ("steer", ["fl_steer*.sv"]),
+    ("rename", ["fl_freelist.sv", "fl_map_table.sv", "fl_busy_table.sv", "fl_rename*.sv"]),
+    ("recover", ["fl_ckpt.sv", "fl_recover.sv"]),
+    ("rob", ["fl_ram_*.sv", "fl_rob*.sv", "fl_fakeregfile_model.sv", "fakeregfile_*.sv"]),
+    ("csr", ["fl_csr*.sv"]),
+    ("sched", ["fl_wakeup.sv", "fl_sched*.sv"]),
+    ("regfile", ["fl_clock_gate.sv", "fl_regfile*.sv"]),
+    ("execute", ["fl_alu.sv", "fl_bru.sv", "fl_bypass.sv", "fl_pc_table.sv", "fl_cluster.sv"]),
+    ("muldiv", ["fl_mul.sv", "fl_div.sv", "fl_muldiv.sv"]),
+    ("lsu", ["fl_lsu*.sv", "fl_lq*.sv", "fl_sq*.sv"]),
+    ("top", ["fl_pkg.sv", "fl_backend.sv"]),
+]
+
+
+def unit_of(name):
+    """The unit of an RTL file, or None."""
+    for unit, patterns in UNITS:
+        if any(fnmatch.fnmatch(os.path.basename(name), pattern) for pattern in patterns):
+            return unit
+    return None
 
 
 def fail(message):
@@ -116,6 +117,7 @@ def main():
     parser.add_argument("--branch-target", type=float, required=True)
     parser.add_argument("--report", required=True)
     parser.add_argument("--known", required=True)
+    parser.add_argument("--rtl", default="", help="space-separated RTL files that must all be in the data")
     parser.add_argument("cover_sources", nargs="+")
     args = parser.parse_args()
 
@@ -128,6 +130,21 @@ def main():
     if not lines:
         fail(f"{args.info} holds no RTL file")
     print(f"coverage: {len(lines)} RTL files in the data")
+
+    # Check that no RTL file with procedural code is missing from the data
+    # A module that no build instantiates would otherwise drop out of the figures without a word.
+    # Files of declarations and instances alone get no coverage points from Verilator.
+    covered = {os.path.basename(name) for name in set(lines) | set(branches)}
+    absent = []
+    for path in args.rtl.split():
+        if not os.path.isfile(path):
+            fail(f"{path} is missing")
+        with open(path) as source:
+            procedural = re.search(r"^\s*always", source.read(), re.MULTILINE)
+        if procedural and os.path.basename(path) not in covered:
+            absent.append(path)
+    if absent:
+        fail(f"no data for {', '.join(absent)}")
 
     # Drop the excluded lines and branches
     excluded = defaultdict(int)
@@ -149,9 +166,9 @@ def main():
     unit_branches = defaultdict(lambda: [0, 0])
     file_rows = []
     for name in sorted(set(lines) | set(branches)):
-        if os.path.basename(name) not in UNIT_OF:
+        unit = unit_of(name)
+        if unit is None:
             fail(f"{name} belongs to no unit of the report")
-        unit = UNIT_OF[os.path.basename(name)]
         hit_lines = total_lines = hit_branches = total_branches = 0
         for number, count in lines[name].items():
             reason = excluded_by(name, number)
