@@ -93,9 +93,10 @@ include $(wildcard dv/formal/*.mk)
 include syn/synth.mk
 include $(wildcard dv/gate/*.mk)
 
-# Start the longest builds first, and the top-level tests ahead of the unit
-# tests, so that a parallel run does not end waiting for them
-TEST_FIRST := $(call tb_bin,default) $(filter test-lsu test-rename,$(UNIT_TESTS))
+# Start the longest builds first, then the programs and the top-level tests
+# ahead of the other unit tests, so that a parallel run does not end waiting
+# for them
+TEST_FIRST := $(call tb_bin,default) $(TB_PROGRAMS) $(filter test-lsu,$(UNIT_TESTS))
 test: $(TEST_FIRST) $(TOP_TESTS) $(UNIT_TESTS)
 	@echo "test: all $(words $(UNIT_TESTS) $(TOP_TESTS)) test targets passed"
 
@@ -109,10 +110,12 @@ MUTANT_JOBS ?= 4
 mutants:
 	python3 dv/scripts/mutants.py run --build $(BUILD) --jobs $(MUTANT_JOBS) $(if $(MUTANT_ROWS),--rows "$(MUTANT_ROWS)")
 
-# Verilator and slang on the shipped build
+# Verilator and slang on the shipped build, and Verilator on the reference model,
+# whose simulation build takes the common flags
 lint:
 	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint_waivers.vlt $(RTL_FILES) --top-module fl_backend
 	slang --top fl_backend -Irtl $(RTL_FILES)
+	$(VERILATOR) --lint-only -Wall --timing $(REFMODEL_SRCS) --top-module tb_ref_model
 	@echo "lint: Verilator and slang passed"
 
 # Yosys structural checks on the whole design

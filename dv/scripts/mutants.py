@@ -195,7 +195,7 @@ def run_one(row, build):
     environment = dict(os.environ)
     environment.setdefault("CCACHE_DIR", os.path.join(build, "ccache"))
     try:
-        result = subprocess.run(["make", "-C", work, row["test"], "BUILD=build", "JOBS=2"],
+        result = subprocess.run(["make", "-C", work, row["test"], "BUILD=build", "JOBS=2", "STOP_AT_FAILURE=1"],
                                 capture_output=True, text=True, timeout=1200, env=environment)
     except subprocess.TimeoutExpired:
         return "survived", "timed out, which is not a kill"

@@ -44,7 +44,7 @@ refmodel-test: $(foreach p,$(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS),$(PROG_DIR)/
 refmodel-priv: $(REFMODEL_SIM) $(foreach p,$(PRIV_REF_USER),$(PROG_DIR)/$(p).hex $(PROG_DIR)/$(p).trace)
 	@passed=0; failed=0; \
 	for p in $(PRIV_REF_USER); do \
-	  if $(REFMODEL_SIM) +verilator+quiet +name=$$p +hex=$(PROG_DIR)/$$p.hex \
+	  if $(REFMODEL_SIM) $(SIM_RUN_FLAGS) +verilator+quiet +name=$$p +hex=$(PROG_DIR)/$$p.hex \
 	      +trace=$(PROG_DIR)/$$p.trace; \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); echo "refmodel-priv: $$p failed"; fi; \
 	done; \

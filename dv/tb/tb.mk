@@ -33,14 +33,20 @@ $(foreach config,$(TB_CONFIGS),$(eval $(call tb_config,$(config))))
 tb-build: $(TB_BINS)
 
 # Each test waits only for the builds it runs on
-tb_needs = $(foreach config,$(1),$(call tb_bin,$(config))) \
-	$(foreach p,$(2),$(PROG_DIR)/$(p).hex $(if $(filter $(p),$(MACHINE_PROGS)),,$(PROG_DIR)/$(p).trace))
+tb_programs = $(foreach p,$(1),$(PROG_DIR)/$(p).hex $(if $(filter $(p),$(MACHINE_PROGS)),,$(PROG_DIR)/$(p).trace))
+tb_needs = $(foreach config,$(1),$(call tb_bin,$(config))) $(call tb_programs,$(2))
 
 # Programs: every case, and random ALU programs on fixed seeds
 TB_CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.S))))
 TB_RAND_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
 TB_RAND_PROGS := $(addprefix rand_alu_,$(TB_RAND_SEEDS))
 .SECONDARY: $(foreach p,$(TB_RAND_PROGS),$(PROG_DIR)/$(p).S $(PROG_DIR)/$(p).elf)
+
+# Every program of the top-level tests, which make test builds right after it
+# starts the default build. Queued behind the unit builds instead, they would
+# keep the top-level tests waiting once that build is done.
+TB_PROGRAMS = $(call tb_programs,$(TB_CASES) $(TB_RAND_PROGS) $(RAND_MIX_PROGS) $(RAND_ORDER_PROGS) \
+	$(PRIV_USER_PROGS) $(BR_RAND_PROGS) $(PRIV_RAND_PROGS))
 
 # Stimulus: bubbles, partial bundles and a busy cache, or a clean run. The testbench takes the
 # first of repeated plusargs, so a run's own settings go ahead of these.

@@ -73,28 +73,25 @@ $(PROG_DIR)/%.trace: $(PROG_DIR)/%.elf $(SCRIPT_DIR)/qemu_trace.py $(SCRIPT_DIR)
 .SECONDARY: $(foreach p,$(RAND_PROGS) $(RAND_MIX_PROGS) $(RAND_ORDER_PROGS),$(PROG_DIR)/$(p).S) \
   $(foreach p,$(GOLDEN_PROGS) $(MACHINE_PROGS),$(PROG_DIR)/$(p).elf)
 
-REFMODEL_DIR := $(BUILD)/refmodel_tb
-REFMODEL_SIM := $(REFMODEL_DIR)/Vtb_ref_model
+REFMODEL_SIM := $(BUILD)/refmodel_tb/Vrefmodel_tb
 REFMODEL_SRCS := dv/model/fl_ref_model.sv dv/model/tb_ref_model.sv
 
 $(REFMODEL_SIM): $(REFMODEL_SRCS)
-	@mkdir -p $(REFMODEL_DIR)
-	$(VERILATOR) --binary --timing --assert -Wall -j 2 --top-module tb_ref_model \
-	  -Mdir $(REFMODEL_DIR) -o Vtb_ref_model $(REFMODEL_SRCS)
+	$(call verilate,refmodel_tb,tb_ref_model,$(REFMODEL_SRCS),)
 
 # Compare with every golden trace, then run the self-checking programs and the directed cases
 refmodel-test: $(REFMODEL_SIM) progs
 	@passed=0; failed=0; \
 	for p in $(GOLDEN_PROGS); do \
-	  if $(REFMODEL_SIM) +verilator+quiet +name=$$p +hex=$(PROG_DIR)/$$p.hex \
+	  if $(REFMODEL_SIM) $(SIM_RUN_FLAGS) +verilator+quiet +name=$$p +hex=$(PROG_DIR)/$$p.hex \
 	      +trace=$(PROG_DIR)/$$p.trace; \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
 	for p in $(MACHINE_PROGS); do \
-	  if $(REFMODEL_SIM) +verilator+quiet +name=$$p +hex=$(PROG_DIR)/$$p.hex; \
+	  if $(REFMODEL_SIM) $(SIM_RUN_FLAGS) +verilator+quiet +name=$$p +hex=$(PROG_DIR)/$$p.hex; \
 	  then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	done; \
-	if $(REFMODEL_SIM) +verilator+quiet +name=directed +directed; \
+	if $(REFMODEL_SIM) $(SIM_RUN_FLAGS) +verilator+quiet +name=directed +directed; \
 	then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	echo "refmodel-test: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0

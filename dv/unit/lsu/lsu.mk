@@ -42,12 +42,15 @@ $(foreach config,$(LSU_CONFIGS),$(eval $(call lsu_config,$(config))))
 
 # Run a list of CONFIG/TEST/SEED side by side, then print each result in
 # order and the count: $(call lsu_execute,TARGET,RUNS)
+# With STOP_AT_FAILURE set, a failing run stops xargs from starting more, as
+# a planted fault needs only one failing run to count as caught.
 lsu_job = run={}; config=$${run%%/*}; rest=$${run\#*/}; test=$${rest%%/*}; seed=$${rest\#*/}; \
 	log=$(BUILD)/lsu_logs/$$config-$$test-$$seed; rm -f $$log.rc; echo "$(1): $$run started"; \
 	if [ -x $(BUILD)/lsu_$$config/Vlsu_$$config ]; then \
 	  $(BUILD)/lsu_$$config/Vlsu_$$config $(SIM_RUN_FLAGS) +verilator+seed+$$seed \
-	    +test=$$test +seed=$$seed > $$log.log 2>&1; echo $$? > $$log.rc; \
-	else echo "no build" > $$log.log; echo 1 > $$log.rc; fi
+	    +test=$$test +seed=$$seed > $$log.log 2>&1; status=$$?; \
+	else echo "no build" > $$log.log; status=1; fi; \
+	echo $$status > $$log.rc; $(if $(STOP_AT_FAILURE),[ $$status -eq 0 ] || exit 255)
 lsu_execute = mkdir -p $(BUILD)/lsu_logs; echo "$(1): $(words $(2)) runs, $(JOBS) at a time"; \
 	printf '%s\n' $(2) | xargs -P $(JOBS) -I{} sh -c '$(call lsu_job,$(1))'; \
 	passed=0; failed=0; \
