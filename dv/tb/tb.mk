@@ -4,8 +4,8 @@ TB_SOURCES := $(RTL_FILES) dv/model/fl_ref_model.sv dv/tb/fl_tb_pkg.sv dv/tb/fl_
 	dv/tb/fl_tb_dcache.sv dv/tb/fl_tb_dtlb.sv dv/tb/fl_tb_irq.sv dv/tb/fl_tb_checker.sv \
 	dv/tb/fl_tb_recover_probe.sv dv/tb/fl_tb_sfence_check.sv dv/tb/tb_top.sv
 
-# The default build runs the long programs, so it unrolls every loop. The
-# sweep builds run short programs and are not optimized.
+# The default build runs the long programs and compiles with jobs of its own.
+# The sweep builds run short programs and are not optimized.
 tb_build_kind = $(if $(filter default,$(1)),top,sweep)
 
 # Builds: the default sizes and the ends of each range, the smallest

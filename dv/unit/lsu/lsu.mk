@@ -32,11 +32,10 @@ LSU_ACTIVE := $(filter-out $(LSU_KNOWN_FAIL),$(LSU_RUNS))
 lsu_bin = $(BUILD)/lsu_$(1)/Vlsu_$(1)
 lsu_configs_of = $(sort $(foreach run,$(1),$(firstword $(subst /, ,$(run)))))
 
-# The class-heavy testbench runs long random programs, so its loops are unrolled
 define lsu_config
 $(call lsu_bin,$(1)): $(LSU_SOURCES) $(COVER_LSU_SOURCES)
 	@echo "lsu: building $(1) $(or $(LSU_FLAGS_$(1)),with the default queues)"
-	$$(call verilate,lsu_$(1),tb_lsu,$(LSU_SOURCES) $(COVER_LSU_SOURCES),$(LSU_FLAGS_$(1)),unrolled)
+	$$(call verilate,lsu_$(1),tb_lsu,$(LSU_SOURCES) $(COVER_LSU_SOURCES),$(LSU_FLAGS_$(1)))
 endef
 $(foreach config,$(LSU_CONFIGS),$(eval $(call lsu_config,$(config))))
 
