@@ -487,9 +487,8 @@ keeps both parts in one group removes the cut, and the program must still pass t
 
 The size sweeps (``top-sweep-*``) run every program of their list against its golden trace, but only for its first
 800 instructions (2,000 in ``top-sweep-mem-s40d8``). ``top-sweep-forward-s40d8`` runs its short programs to the end.
-Their builds are compiled without C++ optimization, and Verilator keeps every loop of more than four passes as a
-loop, which halves their C++. Every size of the sweep list is kept. The default build is optimized and fully
-unrolled, because it runs the long programs.
+Their builds are compiled without C++ optimization. Every size of the sweep list is kept. The default build, which
+runs the long programs, is optimized.
 
 .. list-table:: Cache, DTLB and reset settings
    :header-rows: 1
@@ -723,7 +722,7 @@ rerun is needed, and the tests run exactly as in ``make test``. The formal wrapp
 
 A line counts as reached when any instance in any run executes it, so the unit tests and the top-level tests add up.
 A branch is each arm of an ``if``, a ``case`` and a ``?:`` as Verilator counts them, so the arms inside a loop
-that a build unrolls count once per pass. Only the files of ``rtl/`` are
+that a build unrolls (one of four passes or fewer) count once per pass. Only the files of ``rtl/`` are
 counted. The report prints the figures per unit and writes the figures per file and the hits of every cover point
 to ``build/coverage/report.txt``. Annotated sources, where ``%000000`` marks a line that no run reached, are written
 to ``build/coverage/annotated``.
@@ -881,9 +880,11 @@ cover file is compiled into the top-level builds and into the unit build of the 
      - ``review_load_behind_fence``
      - a load younger than a FENCE generates its address before the FENCE leaves the ROB
 
-Three rows of the design review have no cover point, because no simulation event shows them. The latch-array
-register file and the layout units are checked by ``make synth`` and ``make pnr``, and the cluster balance of the
-3/4 ``addi`` kernel is the unbalance degree that ``make test`` reports.
+Seven rows of the design review have no cover point. In three of them no simulation event shows the case. The
+latch-array register file and the layout units are checked by ``make synth`` and ``make pnr``, and the cluster
+balance of the 3/4 ``addi`` kernel is the unbalance degree that ``make test`` reports. The four rows of the third
+review (the AMO or SC data part, the checkpoint set again by a restore, the record of a killed faulting load and the
+ROB payload window) have no cover point yet.
 
 Results
 ~~~~~~~
@@ -1060,17 +1061,27 @@ all five on the split LQ.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the packages, then runs ``make -j N elab lint test coverage JOBS=2`` with one make job per
-core, ``make mutants`` and ``make -j 2 formal``. The proofs run last and two at a time, so that their wall-clock
-time limits hold on any machine. Because ``make test`` writes the coverage data as it runs, ``make coverage`` adds
-only the merge and the report.
+``.ci/run`` installs the packages and runs ``make -j N elab lint test coverage JOBS=2`` with one make job per core.
+It then runs ``make mutants`` with ``make -j 2 formal`` beside it. The time limits of the proofs leave room for a
+full machine, because the longest proof took less than half of its limit at a load average of 34 to 41 (formal
+chapter, Results). Because ``make test`` writes the coverage data as it runs, ``make coverage`` adds only the
+merge and the report.
 
-Every Verilator build takes its flags from one place, the ``verilate`` function of the ``Makefile``, which selects
-one of four kinds (unit, unrolled, top and sweep) for the loop unrolling and the C++ optimization. Verilator writes
-one C++ file per part of the model, and the function compiles these files with a make that joins the job server of
-the calling make, so the compilers of all builds share its job slots. The default top-level build is the exception.
-Every top-level test waits for it, so it compiles with one job per core of its own. A make without ``-j``
-compiles each of the other builds with ``JOBS`` jobs. Each top-level test waits only for the build
-it runs on, so the long tests of the default build start while the five sweep builds still compile. The default
-top-level build, the LSU tests and the rename tests start first, and the top-level tests come ahead of the unit
-tests. Every test runs ``JOBS`` simulations side by side. The measured CI time is given in the known issues.
+Every Verilator build, the reference model's included, takes its flags from one place, the ``verilate`` function of
+the ``Makefile``. Every build keeps loops of more than four passes as loops, which gives a quarter of the C++ of
+full unrolling and also runs faster. The kind of a build selects only its C++ optimization (``-O1`` for the unit
+and top-level builds, none for the size sweeps). Verilator writes one C++ file per part of the model, and the
+function compiles these files with a make that joins the job server of the calling make, so the compilers of all
+builds share its job slots. The default top-level build is the exception. Every top-level test waits for it, so it
+compiles with one job per core of its own. A make without ``-j`` compiles each of the other builds with ``JOBS``
+jobs.
+
+Each top-level test waits only for the build it runs on, so the long tests of the default build start while the
+five sweep builds still compile. ``make test`` starts the default top-level build first, then the programs of the
+top-level tests and the LSU builds, and then the top-level tests ahead of the other unit tests. Queued behind the
+unit builds, the programs would keep the top-level tests waiting once their build is done. Every test runs ``JOBS``
+simulations side by side.
+
+A planted-fault run passes ``STOP_AT_FAILURE=1``, so that ``test-lsu`` starts no more runs after the first one that
+fails. One failing run is enough to catch the fault, and a fault that survives still runs every run. The measured
+CI time is given in the known issues.
