@@ -88,10 +88,9 @@ include $(wildcard dv/formal/*.mk)
 include syn/synth.mk
 include $(wildcard dv/gate/*.mk)
 
-# Start the longest builds first, then the programs and the top-level tests
-# ahead of the other unit tests, so that a parallel run does not end waiting
-# for them
-TEST_FIRST := $(call tb_bin,default) $(TB_PROGRAMS) $(filter test-lsu,$(UNIT_TESTS))
+# Start the longest builds first, and the top-level tests ahead of the unit
+# tests, so that a parallel run does not end waiting for them
+TEST_FIRST := $(call tb_bin,default) $(filter test-lsu test-rename,$(UNIT_TESTS))
 test: $(TEST_FIRST) $(TOP_TESTS) $(UNIT_TESTS)
 	@echo "test: all $(words $(UNIT_TESTS) $(TOP_TESTS)) test targets passed"
 

@@ -1077,10 +1077,8 @@ compiles with one job per core of its own. A make without ``-j`` compiles each o
 jobs.
 
 Each top-level test waits only for the build it runs on, so the long tests of the default build start while the
-five sweep builds still compile. ``make test`` starts the default top-level build first, then the programs of the
-top-level tests and the LSU builds, and then the top-level tests ahead of the other unit tests. Queued behind the
-unit builds, the programs would keep the top-level tests waiting once their build is done. Every test runs ``JOBS``
-simulations side by side.
+five sweep builds still compile. The default top-level build, the LSU tests and the rename tests start first, and
+the top-level tests come ahead of the unit tests. Every test runs ``JOBS`` simulations side by side.
 
 A planted-fault run passes ``STOP_AT_FAILURE=1``, so that ``test-lsu`` starts no more runs after the first one that
 fails. One failing run is enough to catch the fault, and a fault that survives still runs every run. The measured

@@ -42,12 +42,6 @@ TB_RAND_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20
 TB_RAND_PROGS := $(addprefix rand_alu_,$(TB_RAND_SEEDS))
 .SECONDARY: $(foreach p,$(TB_RAND_PROGS),$(PROG_DIR)/$(p).S $(PROG_DIR)/$(p).elf)
 
-# Every program of the top-level tests, which make test builds right after it
-# starts the default build. Queued behind the unit builds instead, they would
-# keep the top-level tests waiting once that build is done.
-TB_PROGRAMS = $(call tb_programs,$(TB_CASES) $(TB_RAND_PROGS) $(RAND_MIX_PROGS) $(RAND_ORDER_PROGS) \
-	$(PRIV_USER_PROGS) $(BR_RAND_PROGS) $(PRIV_RAND_PROGS))
-
 # Stimulus: bubbles, partial bundles and a busy cache, or a clean run. The testbench takes the
 # first of repeated plusargs, so a run's own settings go ahead of these.
 TB_STRESS := +fe_bubble=15 +fe_partial=30 +dc_stall=15 +dc_miss=10 +tlb_miss=5
