@@ -359,7 +359,9 @@ process time is the CPU time of SymbiYosys and its solvers.
 The time limits are 900 s for each rename task and for the reorder buffer, 1,500 s for the scheduler and 300 s for
 the tag pool. ``make -j 2 formal`` runs the nine tasks two at a time and took 20 min 19 s under that load. The
 process times add up to about 14.8 minutes, or about 7.4 minutes on two otherwise idle cores, of which the six
-rename tasks take 6.8 minutes. Process times grow under load as well, so an idle machine is expected to need less. The
+rename tasks take 6.8 minutes. Process times grow under load as well, so an idle machine is expected to need less. A later
+``make -j 2 formal`` beside a clean build of ``make test``, at a load average of 13 to 37, took 19 min 21 s and
+passed every task, the scheduler proof in 692 s and the cache tag pool in 147 s. The
 reorder buffer proof was also run once at depth 9, where an entry allocated after a kill can commit. It passed in 16
 min 33 s (6 min 24 s of process time) and stays out of ``make formal`` for its time.
 

@@ -112,15 +112,31 @@ Targets and measurements
        at acceptance has not been measured. The results are correct, but a program that stores a multiply result and
        reads it back soon after runs at the replay rate.
    * - CI time
-     - The requirement aims at half an hour for the six CI targets. ``.ci/run`` on a clean clone with an empty HOME
-       passed ``make -j 8 elab lint test coverage JOBS=2`` in 22 min 15 s and ``make mutants`` in 9 min 5 s, with a
-       second ``make test`` of another checkout sharing the 8-core machine for most of that time (load average 11 to
-       17). That run was made before the LQ's split into layout units. Its ``make -j 2 formal`` stopped at once,
-       because two proof tasks of one file shared a status database that the second task's forced start deleted.
-       Each task now has its own work folder. With ``make formal`` near 8 minutes, a whole run is therefore near 40
-       minutes, above the aim. Each build now compiles one object per C++ file under the job server of the calling
-       make, and the default top-level build, which every top-level test waits for, compiles with one job per core
-       of its own. Most of the first step is still C++ compilation of the coverage-instrumented Verilator builds.
+     - The requirement aims at half an hour for the six CI targets. The last whole ``.ci/run`` on a clean clone,
+       made before the LQ's split into layout units, passed ``make -j 8 elab lint test coverage JOBS=2`` in 22 min
+       15 s and ``make mutants`` in 9 min 5 s at a load average of 11 to 17, and ``make -j 2 formal`` alone took 20
+       min 19 s at a load average of 34 to 41, so a whole run took more than 40 minutes. ``.ci/run`` now runs the
+       proofs beside the planted faults, and every Verilator build keeps loops of more than four passes as loops.
+       A whole ``.ci/run`` has not been made since these changes, so whether the aim is met is not known.
+
+       Two clean builds of ``make -j 3 elab lint test coverage JOBS=2``, one of the tree before these changes and
+       one after, ran side by side on the shared machine at a load average of 30 to 36. The default top-level
+       build took 16.5 minutes before (1,488,896 lines of C++) and 12.9 minutes after (601,737 lines). The LSU
+       test's default build was still compiling after 22.5 minutes before (1,071,666 lines) and took 13.3 minutes
+       after (243,559 lines). A random run of ``make test-lsu`` (seed 1) took 28.3 s of CPU time on the fully
+       unrolled build and 11.7 s after, to the same end time. ``make -j 2 formal`` took 19 min 21 s beside the
+       second build and a later test run, at a load average of 13 to 37, and passed every task within half of its
+       limit (the scheduler proof in 692 s of 1,500 s, the cache tag pool in 147 s of 300 s).
+
+       Neither run reached its first top-level test before it was stopped, 28 and 34 minutes after its start. At
+       a few make jobs the rest of the first step is limited by the order in which make starts jobs. Make starts
+       the jobs that are ready as it walks the prerequisites of ``make test``, and a target whose prerequisites
+       are still being made waits for a later walk. The images and golden traces of the programs, and with them
+       every top-level test, therefore wait until every unit test and sweep build has been started, while the
+       default top-level build has long been done. Listing the programs first did not change this, because only
+       their sources and objects were ready on the first walk. Holding the unit tests until the default
+       top-level build is done, or making the programs in a make of their own ahead of it, would let the
+       top-level tests start with their build. Neither has been tried.
    * - Area split and full-design timing
      - ``make synth`` now synthesizes every unit of ``syn/synth_units.txt`` in its own run and joins the netlists
        and cell counts, but it has not finished on the whole back end, because the LQ's unit run alone did not end.

@@ -891,7 +891,10 @@ Results
 
 The figures below come from the run of ``make coverage`` inside ``.ci/run`` on a clean clone, which merged 314
 data files from every test target. It passed, with all 39 cover points hit. That run was made before the LQ's split
-into layout units, so the LSU's figures of the current RTL have not been measured.
+into layout units, so the LSU's figures of the current RTL have not been measured. It was also made with fully
+unrolled builds. Every build now keeps loops of more than four passes as loops, so only the branches of loops of
+four passes or fewer count once per pass, and the totals are smaller. A whole ``make coverage`` has not been run
+since.
 
 .. list-table:: Line and branch coverage (``make coverage``)
    :header-rows: 1
