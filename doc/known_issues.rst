@@ -134,9 +134,10 @@ Targets and measurements
        are still being made waits for a later walk. The images and golden traces of the programs, and with them
        every top-level test, therefore wait until every unit test and sweep build has been started, while the
        default top-level build has long been done. Listing the programs first did not change this, because only
-       their sources and objects were ready on the first walk. Holding the unit tests until the default
-       top-level build is done, or making the programs in a make of their own ahead of it, would let the
-       top-level tests start with their build. Neither has been tried.
+       their sources and objects were ready on the first walk. Holding the other unit tests until the default
+       top-level build was done was tried with a warm compiler cache, where that build was done in under two
+       minutes, and the images again waited behind the unit tests and sweep builds, so it was not kept. Making
+       the programs in a make of their own, ahead of every build, has not been tried.
    * - Area split and full-design timing
      - ``make synth`` now synthesizes every unit of ``syn/synth_units.txt`` in its own run and joins the netlists
        and cell counts, but it has not finished on the whole back end, because the LQ's unit run alone did not end.
