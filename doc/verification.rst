@@ -488,9 +488,8 @@ keeps both parts in one group removes the cut, and the program must still pass t
 
 The size sweeps (``top-sweep-*``) run every program of their list against its golden trace, but only for its first
 800 instructions (2,000 in ``top-sweep-mem-s40d8``). ``top-sweep-forward-s40d8`` runs its short programs to the end.
-Their builds are compiled without C++ optimization, and Verilator keeps every loop of more than four passes as a
-loop, which halves their C++. Every size of the sweep list is kept. The default build is optimized and fully
-unrolled, because it runs the long programs.
+Their builds are compiled without C++ optimization. Every size of the sweep list is kept. The default build, which
+runs the long programs, is optimized.
 
 .. list-table:: Cache, DTLB and reset settings
    :header-rows: 1
@@ -767,9 +766,12 @@ and resets. To repeat one run, start ``build/lsu_default/Vlsu_default +test=NAME
 Design review coverage
 ----------------------
 
-The table below pairs each row of the design review with the tests that exercise its failing case. A test is named
-only where its stimulus builds the case and its checker would see the failure. Two rows have no test, and two more
-are covered only by a measurement that reports a figure and fails on nothing.
+The table below pairs each row of the design review with the tests that exercise its failing case, in the order of
+the review. A test is named only where its stimulus builds the case and its checker would see the failure. Five rows
+have no test in ``make test``. Three of them (the steering chain, the area split and the layout units) are checked
+only by runs outside CI, and two (the checkpoint set again by a restore, and the record of a killed faulting load)
+have no directed test at all. Two more rows are covered only by a measurement that reports a figure and fails on
+nothing.
 
 .. list-table::
    :header-rows: 1
@@ -801,7 +803,8 @@ are covered only by a measurement that reports a figure and fails on nothing.
      - ``make synth-area SYNTH_EMPTY_UNITS=fl_lq-base``, outside CI, which gives 28.6% without the LQ's logic. The
        split of the whole back end has not been measured.
    * - Register-file subset, ROB and LSU too large for one layout run
-     - none. ``make pnr`` has not been run.
+     - no test. The cell count of every layout unit comes from ``make synth-unit``, and ``make pnr-unit`` has laid
+       out four of the 29 units of ``make pnr`` (the README gives their figures), both outside CI.
    * - Kernel that starves cluster 3 under an occupancy-only bias
      - only ``make top-unbalance``, which reports the unbalance degree of the kernel and fails on nothing
    * - Load after an acquiring AMO reading data the lock protects
@@ -814,6 +817,18 @@ are covered only by a measurement that reports a figure and fails on nothing.
      - ``lsu_lr_remote_write`` in ``make test-lsu``
    * - Load after FENCE taking its bytes from the store queue early
      - ``lsu_fence_forward`` in ``make test-lsu``
+   * - Data part of an AMO or SC writing the SQ entry of an older committed store while its address part waits in
+       rename
+     - ``make test-steer`` (data parts in the last and the middle slots) and ``make top-amo-cut``, with the
+       assertions of steering, rename and the SQ on data parts in every LSU and top-level run
+   * - Checkpoint freed by an AUIPC clear and set again by the restore of a younger mispredict
+     - none. The assertions of ``fl_rename_group`` on cleared and restored masks run in every rename and top-level
+       test, but no test builds the case on purpose.
+   * - Exception record of a killed wrong-path load reported for a younger correct-path fault
+     - none. No test lets a wrong-path load fault ahead of a faulting correct-path access.
+   * - ROB payload window held across a drain and a refill two cycles later
+     - ``make test-rob`` and ``make test-ram`` in random traffic only. No test drains the ROB and refills it at
+       fixed distances.
 
 Coverage
 --------
@@ -828,7 +843,7 @@ rerun is needed, and the tests run exactly as in ``make test``. The formal wrapp
 
 A line counts as reached when any instance in any run executes it, so the unit tests and the top-level tests add up.
 A branch is each arm of an ``if``, a ``case`` and a ``?:`` as Verilator counts them, so the arms inside a loop
-that a build unrolls count once per pass. Only the files of ``rtl/`` are
+that a build unrolls (one of four passes or fewer) count once per pass. Only the files of ``rtl/`` are
 counted. The report prints the figures per unit and writes the figures per file and the hits of every cover point
 to ``build/coverage/report.txt``. Annotated sources, where ``%000000`` marks a line that no run reached, are written
 to ``build/coverage/annotated``.
@@ -849,7 +864,9 @@ to ``build/coverage/annotated``.
 data, and when the data, the merged file or a line of it cannot be read. A cover point that no test reaches yet is
 listed with its reason in ``dv/coverage/known_misses.tsv``, and the known-issues list names it. The report prints
 such a point as a known miss and does not fail on it, and it says so when a listed point is hit after all. It also
-fails when an RTL file in the data belongs to none of its units.
+fails when an RTL file in the data belongs to none of its units, and when a file of the shipped build that holds an
+``always`` block has no data, because a module that no build instantiates would otherwise drop out of the figures.
+Files of declarations and instances alone (the packages, ``fl_backend`` and the macro shells) get no coverage points.
 
 Exclusions
 ~~~~~~~~~~
@@ -984,16 +1001,21 @@ cover file is compiled into the top-level builds and into the unit build of the 
      - ``review_load_behind_fence``
      - a load younger than a FENCE generates its address before the FENCE leaves the ROB
 
-Three rows of the design review have no cover point, because no simulation event shows them. The latch-array
-register file and the layout units are checked by ``make synth`` and ``make pnr``, and the cluster balance of the
-3/4 ``addi`` kernel is the unbalance degree that ``make test`` reports.
+Seven rows of the design review have no cover point. In three of them no simulation event shows the case. The
+latch-array register file and the layout units are checked by ``make synth`` and ``make pnr``, and the cluster
+balance of the 3/4 ``addi`` kernel is the unbalance degree that ``make test`` reports. The four rows of the third
+review (the AMO or SC data part, the checkpoint set again by a restore, the record of a killed faulting load and the
+ROB payload window) have no cover point yet.
 
 Results
 ~~~~~~~
 
 The figures below come from the run of ``make coverage`` inside ``.ci/run`` on a clean clone, which merged 314
 data files from every test target. It passed, with all 39 cover points hit. That run was made before the LQ's split
-into layout units, so the LSU's figures of the current RTL have not been measured.
+into layout units, so the LSU's figures of the current RTL have not been measured. It was also made with fully
+unrolled builds. Every build now keeps loops of more than four passes as loops, so only the branches of loops of
+four passes or fewer count once per pass, and the totals are smaller. A whole ``make coverage`` has not been run
+since.
 
 .. list-table:: Line and branch coverage (``make coverage``)
    :header-rows: 1
@@ -1160,17 +1182,25 @@ into registers, because its line is gone.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the packages, then runs ``make -j N elab lint test coverage JOBS=2`` with one make job per
-core, ``make mutants`` and ``make -j 2 formal``. The proofs run last and two at a time, so that their wall-clock
-time limits hold on any machine. Because ``make test`` writes the coverage data as it runs, ``make coverage`` adds
-only the merge and the report.
+``.ci/run`` installs the packages and runs ``make -j N elab lint test coverage JOBS=2`` with one make job per core.
+It then runs ``make mutants`` with ``make -j 2 formal`` beside it. The time limits of the proofs leave room for a
+full machine, because the longest proof took less than half of its limit at a load average of 34 to 41 (formal
+chapter, Results). Because ``make test`` writes the coverage data as it runs, ``make coverage`` adds only the
+merge and the report.
 
-Every Verilator build takes its flags from one place, the ``verilate`` function of the ``Makefile``, which selects
-one of four kinds (unit, unrolled, top and sweep) for the loop unrolling and the C++ optimization. Verilator writes
-one C++ file per part of the model, and the function compiles these files with a make that joins the job server of
-the calling make, so the compilers of all builds share its job slots. The default top-level build is the exception.
-Every top-level test waits for it, so it compiles with one job per core of its own. A make without ``-j``
-compiles each of the other builds with ``JOBS`` jobs. Each top-level test waits only for the build
-it runs on, so the long tests of the default build start while the five sweep builds still compile. The default
-top-level build, the LSU tests and the rename tests start first, and the top-level tests come ahead of the unit
-tests. Every test runs ``JOBS`` simulations side by side. The measured CI time is given in the known issues.
+Every Verilator build, the reference model's included, takes its flags from one place, the ``verilate`` function of
+the ``Makefile``. Every build keeps loops of more than four passes as loops, which gives a quarter of the C++ of
+full unrolling and also runs faster. The kind of a build selects only its C++ optimization (``-O1`` for the unit
+and top-level builds, none for the size sweeps). Verilator writes one C++ file per part of the model, and the
+function compiles these files with a make that joins the job server of the calling make, so the compilers of all
+builds share its job slots. The default top-level build is the exception. Every top-level test waits for it, so it
+compiles with one job per core of its own. A make without ``-j`` compiles each of the other builds with ``JOBS``
+jobs.
+
+Each top-level test waits only for the build it runs on, so the long tests of the default build start while the
+five sweep builds still compile. The default top-level build, the LSU tests and the rename tests start first, and
+the top-level tests come ahead of the unit tests. Every test runs ``JOBS`` simulations side by side.
+
+A planted-fault run passes ``STOP_AT_FAILURE=1``, so that ``test-lsu`` starts no more runs after the first one that
+fails. One failing run is enough to catch the fault, and a fault that survives still runs every run. The measured
+CI time is given in the known issues.

@@ -4,8 +4,8 @@ TB_SOURCES := $(RTL_FILES) dv/model/fl_ref_model.sv dv/tb/fl_tb_pkg.sv dv/tb/fl_
 	dv/tb/fl_tb_dcache.sv dv/tb/fl_tb_dtlb.sv dv/tb/fl_tb_irq.sv dv/tb/fl_tb_checker.sv \
 	dv/tb/fl_tb_recover_probe.sv dv/tb/fl_tb_sfence_check.sv dv/tb/tb_top.sv
 
-# The default build runs the long programs, so it unrolls every loop. The
-# sweep builds run short programs and are not optimized.
+# The default build runs the long programs and compiles with jobs of its own.
+# The sweep builds run short programs and are not optimized.
 tb_build_kind = $(if $(filter default,$(1)),top,sweep)
 
 # Builds: the default sizes and the ends of each range, the smallest
@@ -33,8 +33,8 @@ $(foreach config,$(TB_CONFIGS),$(eval $(call tb_config,$(config))))
 tb-build: $(TB_BINS)
 
 # Each test waits only for the builds it runs on
-tb_needs = $(foreach config,$(1),$(call tb_bin,$(config))) \
-	$(foreach p,$(2),$(PROG_DIR)/$(p).hex $(if $(filter $(p),$(MACHINE_PROGS)),,$(PROG_DIR)/$(p).trace))
+tb_programs = $(foreach p,$(1),$(PROG_DIR)/$(p).hex $(if $(filter $(p),$(MACHINE_PROGS)),,$(PROG_DIR)/$(p).trace))
+tb_needs = $(foreach config,$(1),$(call tb_bin,$(config))) $(call tb_programs,$(2))
 
 # Programs: every case, and random ALU programs on fixed seeds
 TB_CASES := $(sort $(basename $(notdir $(wildcard dv/tests/cases/*.S))))
