@@ -227,8 +227,8 @@ Cache tag pool
 
 The wrapper ``fv_lsu_tags`` instantiates ``fl_lsu_tags`` at its only size, 16 tags and 4 cache lanes. It depends on
 these ports of the unit: ``o_lane_free``, ``o_lane_tag``, ``i_take``, ``i_owner``, ``i_resp_valid``, ``i_resp``,
-``o_resp``, ``i_branch`` (``kill`` and ``lq_tail``) and ``i_flush``, and on the registers ``busy_r``, ``drop_r`` and
-``owner_r`` for the induction.
+``o_resp``, ``i_branch`` (``kill`` and ``lq_tail``) and ``i_flush``, and on the registers ``busy_r`` and
+``owner_r`` and the per-tag ``dead`` flag (``drop_r``, or a kill in the cycle of the take) for the induction.
 
 Environment
 ~~~~~~~~~~~

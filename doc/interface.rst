@@ -271,7 +271,8 @@ An access never crosses an aligned 8-byte word. The block splits a misaligned ac
 
 The meaning of each operation is:
 
-* ``DC_LOAD`` reads the bytes in ``mask``. Bytes outside the mask in the response are ignored.
+* ``DC_LOAD`` reads the bytes in ``mask``. Bytes outside the mask in the response are ignored. The block may
+  request the bytes of one load again after their response, when it had no room to keep that response.
 * ``DC_STORE`` writes the bytes in ``mask``. Its response says that the write is performed and visible to every
   later access. The block sends stores only after they commit, in program order for any one byte.
 * ``DC_AMO`` atomically reads the word or double at ``paddr``, returns the old value and writes the result of
@@ -445,7 +446,8 @@ make the ones below. The CSR numbers and fields are listed in ``include/fl_csr.h
      - RV64 with A, C, I, M, S and U, read-only
    * - mtval and stval
      - the PC for EBREAK and fetch faults, the instruction word for illegal instructions, the faulting address for
-       misaligned, access and page faults, and 0 otherwise
+       misaligned, access and page faults, and 0 otherwise. When only the second part of a split access faults,
+       the faulting address is the first byte of that part.
    * - mcycle and minstret
      - mcycle counts clock cycles and minstret counts retired instructions, so a cracked instruction counts once. A
        CSR write to either replaces its step in that cycle.

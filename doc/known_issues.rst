@@ -147,8 +147,8 @@ Targets and measurements
        register starts the worst paths into rename's busy table, the CSR unit and the other clusters, which still
        pass. Those ends are what the kill broadcast of recovery clears, so the failing group is most likely the
        mispredict pick and kill that ``fl_recover`` decides from the resolve registers in one cycle. The full path
-       has not been printed yet. None of these paths has been changed in the RTL, and no path into or out of the LQ
-       has been timed.
+       has not been printed yet. Of these paths only the one into ``drop_r`` has been changed in the RTL since (see
+       the next row), and no path into or out of the LQ has been timed.
    * - Load-store unit timing and synthesis time
      - ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` finished in 89 minutes on the 8-core machine at a load average
        of 30 to 45, against the aim of 30 minutes. It gives 729,280 cells (the LQ 367,680, the SQ 303,537 and the
@@ -163,7 +163,13 @@ Targets and measurements
        which changes the LSU's pipeline and has not been designed. An earlier cut of the LQ split (``make synth-unit
        UNIT=fl_lq``) wrote its netlist in 49 minutes, 66 before the split, but was stopped before its timing step,
        so the LQ's own slack after the split is not known. Before the split it was +37.9 ps. ``make synth-unit
-       UNIT=fl_sq`` alone gives +54.7 ps (303,767 cells).
+       UNIT=fl_sq`` alone gives +54.7 ps (303,767 cells). These figures were measured while the LQ still held a
+       data array of 64 doublewords (eight ``fl_lq_data`` slices of 7,868 cells each) and read the virtual address
+       at six indices. The load data now goes from the response path to a result buffer per cluster, the address
+       is read at two indices and the access offset apart, and the tag pool no longer decides at the take whether a
+       request taken in a kill cycle is dropped. The whole LSU has not been synthesized again, so its cells, slack
+       and run time after these changes are not known. ``make synth-unit UNIT=fl_lsu_tags`` alone gives 20,740
+       cells and a worst setup slack of +1054.5 ps, with +1582.9 ps into ``drop_r``.
    * - Layouts not finished
      - ``make pnr`` lists 29 units, and four of them have been laid out and pass (figures in the README). The free
        list and the divider ran with the current config, except that their pins were two tracks apart. The word decoder and the wakeup array ran with the earlier

@@ -695,9 +695,10 @@ that must pass again instead, so a retry never holds up a cluster.
 A load waits in the LQ and passes again once the SQ sends something when the youngest overlapping store is an AMO
 or SC that the cache has not taken, or when an older store writes a byte of the load that the youngest one does
 not. A DTLB miss and the second translation of an access that crosses a page also pass again. A
-rejected cache request is sent again from its LQ entry, oldest first, on a lane that no pipe uses or else on the lane
-of a younger pipe load, which is rejected in its place. A load that forwarded bytes and whose first request was
-rejected searches again instead, because its forwarded bytes were not kept.
+rejected cache request, and a load response that its result buffer had no room for, is sent again from its LQ
+entry, oldest first, on a lane that no pipe uses or else on the lane of a younger pipe load, which is rejected in its
+place. A load that forwarded bytes and whose first request was rejected, or whose first response was dropped,
+searches again instead, because only that request's tag slot held its forwarded bytes.
 
 Queues
 ~~~~~~
@@ -720,7 +721,8 @@ one word serves both halves.
      - the load holds forwarded bytes or has a request pending, accepted or answered
    * - LQ
      - ``need``, ``sent``, ``got``
-     - per half: cache bytes are needed, the request was taken, the response arrived
+     - per half: cache bytes are needed, the request was taken, the response reached the result buffer or
+       faulted
    * - LQ
      - ``retry``, ``wait_store``, ``hold``
      - the load must pass again now, after the next SQ event, or once the fence barrier clears
@@ -747,8 +749,8 @@ layout unit. It compares its key (first doubleword, byte lanes of both halves, p
 every entry, as the load-store ordering chapter describes, and marks the first candidate from the LQ head, which is
 the first one after its own position. The entries are compared in four slices of 16 (``fl_lq_order_slice``), which
 synthesis maps once for all eight checks. A mark reaches the ROB with the load's completion, or on its own if the load
-completed before it. Marks that go on their own leave one per cycle, oldest load first, and take a free port ahead of
-store completions. A store completes a cycle after its address is written. By then the ROB holds a mark on its victim
+completed before it. Marks that go on their own leave one per cycle on the LQ's side port, oldest load first, ahead of
+load faults, and take a free port ahead of store completions. A store completes a cycle after its address is written. By then the ROB holds a mark on its victim
 or on an older load, which flushes the victim.
 
 Load queue structure
@@ -760,8 +762,8 @@ bank takes at most one of them per cycle and has a single write port. This holds
 eight, and at any other depth each entry selects its writer from the eight slots instead. The fields written by the
 pipes (footprint, virtual address and forwarded lanes) are split into slices of one module, ``fl_lq_address``, with
 one write port per pipe. The entry state and the picks that start a search again or send a replay mark sit in
-``fl_lq_status``, and the resend and result picks in ``fl_lq_pick``. The picks give entry indices, and each field
-module reads its own bits at those indices.
+``fl_lq_status``, and the resend and fault picks in ``fl_lq_pick``. The picks give entry indices, and each field
+module reads its own bits at those indices. No entry holds load data.
 
 .. list-table:: LQ modules
    :header-rows: 1
@@ -771,34 +773,34 @@ module reads its own bits at those indices.
      - Contents
    * - ``fl_lq``
      - 1
-     - order-check keys, placement of the data writes, and the resend, retry, result and replay-mark records
+     - order-check keys, placement of the load bytes on the cache lanes, and the resend, retry and side-port records
    * - ``fl_lsu_ring``
      - 1
      - head, tail, free count and entry classes
    * - ``fl_lq_fields``
      - 1
-     - ROB id, destination, size, sign, LR flag and SQ bound written in DS, with the head match of every entry
+     - ROB id, destination, size, sign, LR flag and SQ bound written in DS, with the head match of every entry, read
+       at the entry of each cache lane's response
    * - ``fl_lq_address``
-     - 15
-     - six 21-bit slices of the footprint, eight byte slices of the virtual address, and the forwarded lanes
+     - 16
+     - six 21-bit slices of the footprint with the retry and resend reads, eight byte slices of the virtual address
+       with the retry and side-port reads, the access offset with the resend read and one read per cache lane, and
+       the forwarded lanes
    * - ``fl_lq_status``
      - 1
      - entry state, the retry pick and the replay-mark pick
    * - ``fl_lq_pick``
      - 1
-     - the resend pick and the finished-load pick of each cluster
+     - the resend pick and the fault pick
    * - ``fl_lq_order``
      - 8
      - one order check each, with its pick of the oldest candidate
    * - ``fl_lq_order_slice``
      - 32
      - the compare of one check with 16 entries
-   * - ``fl_lq_data``
-     - 8
-     - one byte lane of the load data
 
 No LQ field sits behind the RAM wrapper. Each field is read at several indices in the cycle of its pick (retry,
-resend, replay mark and four load ports), and the order checks read the footprint of every entry.
+resend, side port and the four cache lanes), and the order checks read the footprint of every entry.
 
 Stores
 ~~~~~~
@@ -894,18 +896,45 @@ only some of them keeps the barrier until the killing branch leaves the ROB.
 Results and latency
 ~~~~~~~~~~~~~~~~~~~
 
-The LQ keeps one doubleword of load data per entry in eight ``fl_lq_data`` slices of one byte lane, each with one
-write port per cache lane. A
-response writes the bytes that its request asked the cache for. The tag slot of a load's first accepted request
-also holds the bytes that the load forwarded, and the response writes them with the cache bytes, so the data are
-written only from the response path. A load that forwards every byte writes on a port that no response uses in its
-cycle, and searches again if all four are taken. The two responses of a split load write disjoint bytes of the
-same entry.
+Load data never enters the LQ. A load response goes from the cache tag pool, where the forwarded bytes that the tag
+slot records are merged in, straight to the result buffer of the load's cluster (``fl_lsu_result``, one per cluster
+in ``fl_lsu_writeback``). On its way the LQ reads the load's destination, ROB id, size, sign and access offset at the
+response's entry. A load that forwards every byte takes a cache lane that no response uses in its cycle, and
+searches again if none is left. When both parts of a split load answer in one cycle, the lower lane carries them
+together.
 
-Each cluster picks one finished load per cycle from the LQ (W). The tag leaves in W, the LQ bytes are read and
-extended in W+1, and the value and the completion leave in W+2. The ROB commits from registered status, so its
-commit record still follows the register write that the cluster makes in W+3. Completions of stores, data parts,
-faults of atomics and late replay marks take the ports that no load completion uses in that cycle.
+Each result buffer has one entry per cache lane (four), because up to four results for one cluster can arrive in a
+cycle and the buffer sends one. An arrival whose load already has an entry, the second part of a split load, merges
+its bytes into that entry, and the entry is finished once every part that needs cache bytes has arrived. Any other
+arrival takes a free entry, lowest lane first. Entries freed in a cycle are given out from the next one.
+
+.. list-table:: Result buffer rules
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - arrival finds no free entry
+     - dropped, its ``sent`` bit cleared, and the half is sent again from its LQ entry
+   * - dropped arrival carried forwarded bytes
+     - dropped, the load's ``passed`` bit cleared, and the load searches the SQ again
+   * - buffer full
+     - the resend pick skips that cluster's loads of which no part has arrived yet
+   * - cache error
+     - the load faults and any part already in the buffer is removed
+   * - load killed or flushed
+     - its entry is removed at the end of the kill or flush cycle, and an arrival for it in that cycle is ignored
+   * - atomic result, or a mark or fault waiting on the LQ side port (cluster 0 only)
+     - the buffer does not send in that cycle
+
+A load that is split and forwarded bytes sends its second part only after its first response has arrived, so a
+dropped first response never leaves the other part outstanding. A part already in a buffer never needs a new entry,
+which is why a full buffer still lets its second part go.
+
+Each cluster sends one finished entry per cycle (W), taking the entries in turn from the one after its last pick. The
+tag leaves in W, the bytes are aligned and extended in W+1, and the value and the completion leave in W+2. The ROB
+commits from registered status, so its commit record still follows the register write that the cluster makes in
+W+3. Completions of stores, data parts, faults of atomics, load faults and late replay marks take the ports that no
+load completion uses in that cycle.
 
 .. list-table:: Load-to-use latency, all hits
    :header-rows: 1
@@ -916,7 +945,7 @@ faults of atomics and late replay marks take the ports that no load completion u
      - e
    * - A, T, S (request taken)
      - e+1, e+2, e+3
-   * - response, with a cache that answers in the next cycle
+   * - response, with a cache that answers in the next cycle, into the result buffer
      - e+4
    * - tag broadcast (W)
      - e+5
@@ -927,7 +956,7 @@ A dependent in the load's own cluster therefore executes 8 cycles after the load
 cycles after it.
 
 The ``lsu_load_stream`` case of ``make test-lsu`` measures 4.00 independent all-hit loads per cycle, with the tag
-4 cycles and the value 6 cycles after address generation.
+4 cycles and the value 6 cycles after address generation, the same as when the LQ held the load data.
 
 Faults
 ~~~~~~
@@ -939,6 +968,9 @@ of that part (the next aligned doubleword, which is the start of the next page f
 part of a load gets a cache error before its first part has been answered, the load keeps sending the first part
 and waits for its response, and an error there reports the address of the access. A cache error on a committed
 store is dropped, because no precise exception can be raised after commit.
+
+A faulting load completes on the LQ's side port, oldest first, when no replay mark waits. The virtual address is
+read there, once, so the load ports carry no address.
 
 Port rules
 ~~~~~~~~~~

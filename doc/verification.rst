@@ -634,7 +634,13 @@ and resets. To repeat one run, start ``build/lsu_default/Vlsu_default +test=NAME
    * - ``lsu_error_split_tval``
      - eight loads next to two doublewords that always answer with an error: split loads that enter one, leave it,
        stay inside it, and cross a page into the other. The six that fault must give cause 5 with the address of
-       the first byte of the part that failed.
+       the first byte of the part that failed. A ninth load crosses into the page that the DTLB faults and must give
+       cause 13 with the first byte of that page.
+   * - ``lsu_result_full``
+     - ten aligned and two split loads of cluster 0 whose responses the cache holds back until all 14 requests are
+       outstanding and then answers four per cycle, so that the cluster's result buffer fills and drops responses.
+       The run fails unless the cache takes more requests than the 14 load parts, which shows that dropped halves
+       were sent again, and every value is checked as usual.
    * - ``lsu_wait_atomic_data``
      - a load of the doubleword of an older AMO without ``aq``, released while the cache holds the AMO back, so the
        load waits for the AMO's data through the store event of an older store's drain. The load must reach the
@@ -810,6 +816,12 @@ cover file is compiled into the top-level builds and into the unit build of the 
    * - ``lsu_replay``
      - ``fl_lsu``
      - a completion asks the ROB for a replay
+   * - ``lsu_result_full``, ``lsu_result_dropped``
+     - ``fl_lsu``
+     - a cluster's result buffer has no free entry, and a load response finds no room and is dropped
+   * - ``lsu_fault_side_port``
+     - ``fl_lsu``
+     - a load fault leaves the LQ on its side port
    * - ``lsu_sc_success``, ``lsu_sc_failure``
      - ``fl_lsu``
      - the cache answers an SC with 0 or with another value

@@ -40,7 +40,6 @@ rtl/fl_muldiv.sv
 rtl/fl_lsu_ring.sv
 rtl/fl_lq_order_slice.sv
 rtl/fl_lq_order.sv
-rtl/fl_lq_data.sv
 rtl/fl_lq_fields.sv
 rtl/fl_lq_address.sv
 rtl/fl_lq_status.sv
@@ -54,6 +53,7 @@ rtl/fl_sq_vaddr.sv
 rtl/fl_sq.sv
 rtl/fl_lsu_tags.sv
 rtl/fl_lsu_pipe.sv
+rtl/fl_lsu_result.sv
 rtl/fl_lsu_writeback.sv
 rtl/fl_lsu.sv
 rtl/fl_backend.sv

@@ -25,8 +25,11 @@ module fl_lq
     input probe_t  [PIPES-1:0]    i_store_check,
     input accept_t [DC_LANES-1:0] i_accepted,
 
-    // Cache responses
-    input owned_resp_t [DC_LANES-1:0] i_resp,
+    // Cache responses, and the load bytes they carry to the result buffers
+    input  owned_resp_t [    DC_LANES-1:0] i_resp,
+    output arrival_t    [    DC_LANES-1:0] o_arrival,
+    input  logic        [    DC_LANES-1:0] i_kept,
+    input  logic        [NUM_CLUSTERS-1:0] i_result_full,
 
     // Requests sent again after a rejection
     output resend_t o_resend,
@@ -39,13 +42,7 @@ module fl_lq
     input  logic     i_hold_active,
     input  rob_id_t  i_rob_head,
 
-    // Results for the load ports
-    input  logic       [NUM_CLUSTERS-1:0]                i_pick_block,
-    output pick_t      [NUM_CLUSTERS-1:0]                o_pick,
-    input  logic       [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] i_read_index,
-    output lane_data_t [NUM_CLUSTERS-1:0]                o_read_data,
-
-    // Completions sent, and marks of loads that already completed
+    // Completions sent, marks of loads that already completed, and faults
     input  logic      [NUM_CLUSTERS-1:0]                i_sent_valid,
     input  logic      [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] i_sent_index,
     output logic      [NUM_CLUSTERS-1:0]                o_sent_replay,
@@ -59,20 +56,23 @@ module fl_lq
 
   localparam int IDX_W = LSQ_IDX_W;
 
-  // Slices of the address fields and the data
+  // Slices of the address fields
   localparam int FOOTPRINT_W = $bits(footprint_t);
   localparam int FOOTPRINT_SLICES = 6;
   localparam int FOOTPRINT_SLICE_W = (FOOTPRINT_W + FOOTPRINT_SLICES - 1) / FOOTPRINT_SLICES;
   localparam int VADDR_SLICES = 8;
   localparam int VADDR_SLICE_W = XLEN / VADDR_SLICES;
-  localparam int DATA_SLICE_BYTES = 1;
-  localparam int DATA_SLICES = DC_BYTES / DATA_SLICE_BYTES;
 
-  // Reads of the virtual address: the retry, the resend and one per load port
+  // Reads of the virtual address: the retry and the fault sent on the side port
   localparam int VADDR_RETRY = 0;
-  localparam int VADDR_RESEND = 1;
-  localparam int VADDR_PICK = 2;
-  localparam int VADDR_READS = VADDR_PICK + NUM_CLUSTERS;
+  localparam int VADDR_SIDE = 1;
+  localparam int VADDR_READS = 2;
+
+  // Reads of the access offset: the resend and one per cache lane
+  localparam int OFFSET_W = 3;
+  localparam int OFFSET_RESEND = 0;
+  localparam int OFFSET_LANE = 1;
+  localparam int OFFSET_READS = OFFSET_LANE + DC_LANES;
 
   typedef logic [IDX_W-1:0] index_t;
   typedef logic [FOOTPRINT_SLICES*FOOTPRINT_SLICE_W-1:0] footprint_bits_t;
@@ -119,10 +119,12 @@ module fl_lq
   logic resend_valid;
   index_t resend_index;
   logic resend_half;
-  logic [NUM_CLUSTERS-1:0] pick_valid;
-  index_t [NUM_CLUSTERS-1:0] pick_index;
   logic replay_valid;
   index_t replay_index;
+  logic fault_valid;
+  index_t fault_index;
+  index_t side_index;
+  index_t [DC_LANES-1:0] slot_index;
 
   // Fields written at dispatch
   logic [DEPTH-1:0] lr_written;
@@ -131,12 +133,12 @@ module fl_lq
   logic [DEPTH-1:0] head_match;
   lq_fields_t retry_fields;
   mem_size_e resend_size;
-  rob_id_t replay_rob_id;
-  rob_id_t [NUM_CLUSTERS-1:0] pick_rob_id;
-  logic [NUM_CLUSTERS-1:0] pick_rd_valid;
-  preg_t [NUM_CLUSTERS-1:0] pick_prd;
-  mem_size_e [NUM_CLUSTERS-1:0] pick_size;
-  logic [NUM_CLUSTERS-1:0] pick_unsigned;
+  rob_id_t side_rob_id;
+  rob_id_t [DC_LANES-1:0] slot_rob_id;
+  logic [DC_LANES-1:0] slot_rd_valid;
+  preg_t [DC_LANES-1:0] slot_prd;
+  mem_size_e [DC_LANES-1:0] slot_size;
+  logic [DC_LANES-1:0] slot_unsigned;
 
   fl_lq_fields #(
       .DEPTH(DEPTH)
@@ -155,14 +157,14 @@ module fl_lq
       .o_retry              (retry_fields),
       .i_resend_index       (resend_index),
       .o_resend_size        (resend_size),
-      .i_replay_index       (replay_index),
-      .o_replay_rob_id      (replay_rob_id),
-      .i_pick_index         (pick_index),
-      .o_pick_rob_id        (pick_rob_id),
-      .o_pick_rd_valid      (pick_rd_valid),
-      .o_pick_prd           (pick_prd),
-      .o_pick_size          (pick_size),
-      .o_pick_unsigned      (pick_unsigned)
+      .i_side_index         (side_index),
+      .o_side_rob_id        (side_rob_id),
+      .i_result_index       (slot_index),
+      .o_result_rob_id      (slot_rob_id),
+      .o_result_rd_valid    (slot_rd_valid),
+      .o_result_prd         (slot_prd),
+      .o_result_size        (slot_size),
+      .o_result_unsigned    (slot_unsigned)
   );
 
   // Address fields written by the pipes
@@ -230,11 +232,8 @@ module fl_lq
   xlen_t [VADDR_READS-1:0] vaddr_read;
 
   always_comb begin
-    vaddr_read_index[VADDR_RETRY]  = retry_index;
-    vaddr_read_index[VADDR_RESEND] = resend_index;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      vaddr_read_index[VADDR_PICK+c] = pick_index[c];
-    end
+    vaddr_read_index[VADDR_RETRY] = retry_index;
+    vaddr_read_index[VADDR_SIDE]  = side_index;
   end
 
   for (genvar v = 0; v < VADDR_SLICES; v++) begin : g_vaddr
@@ -271,8 +270,40 @@ module fl_lq
     end
   end
 
+  // Keep the access offset apart, for the resend and the result of each lane
+  logic [PIPES-1:0][OFFSET_W-1:0] update_offset;
+  logic [OFFSET_READS-1:0][IDX_W-1:0] offset_read_index;
+  logic [OFFSET_READS-1:0][OFFSET_W-1:0] offset_read;
+
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      update_offset[p] = update_vaddr[p][OFFSET_W-1:0];
+    end
+    offset_read_index[OFFSET_RESEND] = resend_index;
+    for (int l = 0; l < DC_LANES; l++) begin
+      offset_read_index[OFFSET_LANE+l] = slot_index[l];
+    end
+  end
+
+  fl_lq_address #(
+      .DEPTH(DEPTH),
+      .WIDTH(OFFSET_W),
+      .READS(OFFSET_READS)
+  ) u_offset (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_write_valid(update_valid),
+      .i_write_index(update_index),
+      .i_write_data (update_offset),
+      .o_entry      (),
+      .i_read_index (offset_read_index),
+      .o_read_data  (offset_read)
+  );
+
   // Keep the forwarded lanes of a finished pass only
   lanes_t resend_forward;
+  lanes_t [DEPTH-1:0] forward_entry;
+  logic [DEPTH-1:0] forwarded;
 
   fl_lq_address #(
       .DEPTH(DEPTH),
@@ -284,10 +315,16 @@ module fl_lq
       .i_write_valid(forward_valid),
       .i_write_index(update_index),
       .i_write_data (update_forward),
-      .o_entry      (),
+      .o_entry      (forward_entry),
       .i_read_index (resend_index),
       .o_read_data  (resend_forward)
   );
+
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      forwarded[e] = forward_entry[e] != '0;
+    end
+  end
 
   // Order checks
   // Each check marks only the oldest younger load that overlaps it, because the replay flush
@@ -392,98 +429,159 @@ module fl_lq
     end
   end
 
-  // Place the data writes
-  // A response writes its cache bytes and the bytes that its load forwarded, on the port of
-  // its lane. A fully forwarded load takes a port that no response uses, and searches again
-  // if none is left. A load whose forwarded bytes did not go out with an accepted request
-  // searches again too, because only the tag slot of that request holds them.
-  logic       [DC_LANES-1:0] write_valid;
-  index_t     [DC_LANES-1:0] write_index;
-  lanes_t     [DC_LANES-1:0] write_lanes;
-  lane_data_t [DC_LANES-1:0] write_data;
-  logic       [   PIPES-1:0] update_lost;
-
-  always_comb begin
-    for (int l = 0; l < DC_LANES; l++) begin
-      write_valid[l] = i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic;
-      write_index[l] = i_resp[l].index;
-      write_lanes[l] = i_resp[l].write;
-      write_data[l]  = i_resp[l].data;
-    end
-    for (int p = 0; p < PIPES; p++) begin
-      logic accepted;
-      logic placed;
-      accepted = 1'b0;
-      placed   = 1'b0;
-      for (int l = 0; l < DC_LANES; l++) begin
-        if (i_accepted[l].valid && (i_accepted[l].id.index == i_update[p].index)) begin
-          accepted = 1'b1;
-        end
-      end
-      update_lost[p] = 1'b0;
-      if (i_update[p].valid && (i_update[p].pass == PASS_DONE)) begin
-        if (i_update[p].need == '0) begin
-          for (int l = 0; l < DC_LANES; l++) begin
-            if (!placed && !write_valid[l]) begin
-              placed = 1'b1;
-              write_valid[l] = 1'b1;
-              write_index[l] = i_update[p].index;
-              write_lanes[l] = i_update[p].forward_lanes;
-              write_data[l] = i_update[p].forward_data;
-            end
-          end
-          update_lost[p] = !placed;
-        end else begin
-          update_lost[p] = (i_update[p].forward_lanes != '0) && !accepted;
-        end
-      end
-    end
-  end
-
-  // Split the data bytes over slices with the same ports
-  for (genvar d = 0; d < DATA_SLICES; d++) begin : g_data
-    localparam int LOW = d * DATA_SLICE_BYTES;
-
-    logic [DC_LANES-1:0][DATA_SLICE_BYTES-1:0] slice_lanes;
-    logic [DC_LANES-1:0][DATA_SLICE_BYTES-1:0][7:0] slice_write;
-    logic [NUM_CLUSTERS-1:0][DATA_SLICE_BYTES-1:0][7:0] slice_read;
-
-    always_comb begin
-      for (int l = 0; l < DC_LANES; l++) begin
-        slice_lanes[l] = write_lanes[l][LOW+:DATA_SLICE_BYTES];
-        slice_write[l] = write_data[l][LOW+:DATA_SLICE_BYTES];
-      end
-    end
-
-    fl_lq_data #(
-        .DEPTH(DEPTH),
-        .BYTES(DATA_SLICE_BYTES)
-    ) u_data (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .i_write_valid(write_valid),
-        .i_write_index(write_index),
-        .i_write_lanes(slice_lanes),
-        .i_write_data (slice_write),
-        .i_read_index (i_read_index),
-        .o_read_data  (slice_read)
-    );
-
-    always_comb begin
-      for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        o_read_data[c][LOW+:DATA_SLICE_BYTES] = slice_read[c];
-      end
-    end
-  end
-
-  // Entry status and the picks
+  // Entry status
   logic [DEPTH-1:0] fault;
   logic [DEPTH-1:0] fault_second;
   logic [DEPTH-1:0][HALVES-1:0] need;
   logic [DEPTH-1:0][HALVES-1:0] sent;
   logic [DEPTH-1:0][HALVES-1:0] got;
   logic [DEPTH-1:0] done;
-  cause_t [NUM_CLUSTERS-1:0] pick_cause;
+
+  // Place the load bytes on the cache lanes
+  // A response carries the cache bytes of its half, and also the bytes that its load forwarded
+  // when it is the load's first request. A fully forwarded load takes a lane that no response
+  // uses. A load whose forwarded bytes did not go out with an accepted request searches again,
+  // because only the tag slot of that request holds them.
+  logic [DC_LANES-1:0] slot_resp;
+  logic [DC_LANES-1:0] slot_update;
+  logic [DC_LANES-1:0][HALVES-1:0] slot_half;
+  lanes_t [DC_LANES-1:0] slot_lanes;
+  lane_data_t [DC_LANES-1:0] slot_data;
+  logic [DC_LANES-1:0] slot_error;
+  logic [DC_LANES-1:0][OFFSET_W-1:0] slot_offset;
+  logic [PIPES-1:0] update_placed;
+  logic [PIPES-1:0] update_accepted;
+  logic [PIPES-1:0][DC_LANES-1:0] update_lane;
+
+  always_comb begin
+    for (int l = 0; l < DC_LANES; l++) begin
+      slot_resp[l] = i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic;
+      slot_update[l] = 1'b0;
+      slot_index[l] = i_resp[l].index;
+      slot_half[l] = '0;
+      slot_half[l][i_resp[l].half] = 1'b1;
+      slot_lanes[l] = i_resp[l].write;
+      slot_data[l] = i_resp[l].data;
+      slot_error[l] = i_resp[l].error;
+      slot_offset[l] = '0;
+    end
+    for (int p = 0; p < PIPES; p++) begin
+      update_placed[p] = 1'b0;
+      update_accepted[p] = 1'b0;
+      update_lane[p] = '0;
+      for (int l = 0; l < DC_LANES; l++) begin
+        if (i_accepted[l].valid && (i_accepted[l].id.index == i_update[p].index)) begin
+          update_accepted[p] = 1'b1;
+        end
+      end
+      if (i_update[p].valid && (i_update[p].pass == PASS_DONE) && (i_update[p].need == '0)) begin
+        for (int l = 0; l < DC_LANES; l++) begin
+          if (!update_placed[p] && !slot_resp[l] && !slot_update[l]) begin
+            update_placed[p] = 1'b1;
+            update_lane[p][l] = 1'b1;
+            slot_update[l] = 1'b1;
+            slot_index[l] = i_update[p].index;
+            slot_half[l] = '0;
+            slot_lanes[l] = i_update[p].forward_lanes;
+            slot_data[l] = i_update[p].forward_data;
+            slot_error[l] = 1'b0;
+            slot_offset[l] = i_update[p].vaddr[OFFSET_W-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  // Join the two halves of a split load that answer in one cycle on the lower lane
+  // A response of a load that has already faulted goes no further, and an error takes the
+  // buffered half of its load out again.
+  logic [DC_LANES-1:0][DC_LANES-1:0] slot_pair;
+  logic [DC_LANES-1:0] slot_joined;
+  logic [DC_LANES-1:0] slot_kept;
+  logic [DC_LANES-1:0] resp_kept;
+
+  always_comb begin
+    for (int l = 0; l < DC_LANES; l++) begin
+      logic [HALVES-1:0] halves;
+      logic error;
+      lanes_t lanes;
+      lane_data_t data;
+      halves = slot_half[l];
+      error = slot_error[l];
+      lanes = slot_lanes[l];
+      data = slot_data[l];
+      slot_joined[l] = 1'b0;
+      for (int m = 0; m < DC_LANES; m++) begin
+        slot_pair[l][m] = (m != l) && slot_resp[l] && slot_resp[m] &&
+            (slot_index[l] == slot_index[m]);
+        if (slot_pair[l][m]) begin
+          slot_joined[l] = slot_joined[l] || (m < l);
+          halves |= slot_half[m];
+          error |= slot_error[m];
+          lanes |= slot_lanes[m];
+          for (int b = 0; b < DC_BYTES; b++) begin
+            if (slot_lanes[m][b]) begin
+              data[b] = slot_data[m][b];
+            end
+          end
+        end
+      end
+
+      o_arrival[l] = '0;
+      o_arrival[l].valid = (slot_resp[l] || slot_update[l]) && !slot_joined[l] &&
+          (error || !fault[slot_index[l]]);
+      o_arrival[l].discard = error;
+      o_arrival[l].last = slot_update[l] ||
+          ((need[slot_index[l]] & ~got[slot_index[l]] & ~halves) == '0);
+      o_arrival[l].id = entry_id(slot_index[l], head);
+      o_arrival[l].lanes = lanes;
+      o_arrival[l].data = data;
+      o_arrival[l].rob_id = slot_rob_id[l];
+      o_arrival[l].rd_valid = slot_rd_valid[l];
+      o_arrival[l].prd = slot_prd[l];
+      o_arrival[l].size = slot_size[l];
+      o_arrival[l].is_unsigned = slot_unsigned[l];
+      o_arrival[l].offset = slot_update[l] ? slot_offset[l] : offset_read[OFFSET_LANE+l];
+    end
+  end
+
+  // Give a joined lane the outcome of the lane that carried it
+  always_comb begin
+    for (int l = 0; l < DC_LANES; l++) begin
+      slot_kept[l] = !o_arrival[l].valid || i_kept[l];
+    end
+    for (int l = 0; l < DC_LANES; l++) begin
+      resp_kept[l] = slot_kept[l];
+      for (int m = DC_LANES - 1; m >= 0; m--) begin
+        if ((m < l) && slot_pair[l][m]) begin
+          resp_kept[l] = slot_kept[m];
+        end
+      end
+    end
+  end
+
+  // Search a pass again when its bytes were not kept
+  logic [PIPES-1:0] update_lost;
+
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      update_lost[p] = 1'b0;
+      if (i_update[p].valid && (i_update[p].pass == PASS_DONE)) begin
+        if (i_update[p].need == '0) begin
+          update_lost[p] = !update_placed[p] || ((update_lane[p] & ~slot_kept) != '0);
+        end else begin
+          update_lost[p] = (i_update[p].forward_lanes != '0) && !update_accepted[p];
+        end
+      end
+    end
+  end
+
+  // Entry status and the picks
+  logic   fault_taken;
+  cause_t fault_cause;
+  logic   fault_replay;
+
+  assign fault_taken = i_replay_taken && !replay_valid;
 
   fl_lq_status #(
       .DEPTH(DEPTH)
@@ -500,21 +598,23 @@ module fl_lq
       .i_update_lost (update_lost),
       .i_accepted    (i_accepted),
       .i_resp        (i_resp),
+      .i_resp_kept   (resp_kept),
       .i_mark        (mark),
       .o_retry_valid (retry_valid),
       .o_retry_index (retry_index),
       .i_retry_taken (i_retry_taken),
       .i_store_event (i_store_event),
       .i_hold_active (i_hold_active),
-      .i_pick_valid  (pick_valid),
-      .i_pick_index  (pick_index),
-      .o_pick_cause  (pick_cause),
+      .i_fault_taken (fault_taken),
+      .i_fault_index (fault_index),
+      .o_fault_cause (fault_cause),
+      .o_fault_replay(fault_replay),
       .i_sent_valid  (i_sent_valid),
       .i_sent_index  (i_sent_index),
       .o_sent_replay (o_sent_replay),
       .o_replay_valid(replay_valid),
       .o_replay_index(replay_index),
-      .i_replay_taken(i_replay_taken),
+      .i_replay_taken(i_replay_taken && replay_valid),
       .o_passed      (passed),
       .o_fault       (fault),
       .o_fault_second(fault_second),
@@ -537,12 +637,13 @@ module fl_lq
       .i_sent        (sent),
       .i_got         (got),
       .i_done        (done),
+      .i_forwarded   (forwarded),
+      .i_result_full (i_result_full),
       .o_resend_valid(resend_valid),
       .o_resend_index(resend_index),
       .o_resend_half (resend_half),
-      .i_pick_block  (i_pick_block),
-      .o_pick_valid  (pick_valid),
-      .o_pick_index  (pick_index)
+      .o_fault_valid (fault_valid),
+      .o_fault_index (fault_index)
   );
 
   // Send a rejected request again
@@ -556,7 +657,7 @@ module fl_lq
     o_resend.half = resend_half;
     o_resend.req.op = DC_LOAD;
     o_resend.req.paddr = {
-      resend_footprint.dword[resend_half], resend_half ? 3'b000 : vaddr_read[VADDR_RESEND][2:0]
+      resend_footprint.dword[resend_half], resend_half ? 3'b000 : offset_read[OFFSET_RESEND]
     };
     o_resend.req.size = resend_size;
     o_resend.req.mask = resend_footprint.lanes[resend_half];
@@ -582,30 +683,21 @@ module fl_lq
     o_retry.footprint = footprint_t'(retry_footprint_bits[FOOTPRINT_W-1:0]);
   end
 
-  // Give each cluster its finished load
-  always_comb begin
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      o_pick[c] = '0;
-      o_pick[c].valid = pick_valid[c];
-      o_pick[c].id = entry_id(pick_index[c], head);
-      o_pick[c].rob_id = pick_rob_id[c];
-      o_pick[c].rd_valid = pick_rd_valid[c];
-      o_pick[c].prd = pick_prd[c];
-      o_pick[c].size = pick_size[c];
-      o_pick[c].is_unsigned = pick_unsigned[c];
-      o_pick[c].fault = fault[pick_index[c]];
-      o_pick[c].fault_second = fault_second[pick_index[c]];
-      o_pick[c].cause = pick_cause[c];
-      o_pick[c].vaddr = vaddr_read[VADDR_PICK+c];
-    end
-  end
+  // Send a replay mark, else a fault, on the side port
+  // A cache error on the second part of a split load reports the first byte of that part.
+  assign side_index = replay_valid ? replay_index : fault_index;
 
-  // Send a replay mark on its own
   always_comb begin
     o_replay = '0;
-    o_replay.valid = replay_valid;
-    o_replay.rob_id = replay_rob_id;
-    o_replay.replay = 1'b1;
+    o_replay.valid = replay_valid || fault_valid;
+    o_replay.rob_id = side_rob_id;
+    o_replay.replay = replay_valid || fault_replay;
+    o_replay.exc_valid = !replay_valid;
+    o_replay.exc_cause = fault_cause;
+    o_replay.tval = vaddr_read[VADDR_SIDE];
+    if (fault_second[fault_index]) begin
+      o_replay.tval = {vaddr_read[VADDR_SIDE][XLEN-1:3] + 1'b1, 3'b000};
+    end
   end
 
   // Check that every pick is a live entry
@@ -613,9 +705,11 @@ module fl_lq
   else $error("lq: resend of entry %0d outside the queue", resend_index);
   assert property (@(posedge clk) disable iff (!rst_n) o_retry.valid |-> live[retry_index])
   else $error("lq: retry of entry %0d outside the queue", retry_index);
-  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_pick_check
-    assert property (@(posedge clk) disable iff (!rst_n) o_pick[c].valid |-> live[pick_index[c]])
-    else $error("lq: cluster %0d picked entry %0d outside the queue", c, pick_index[c]);
+  assert property (@(posedge clk) disable iff (!rst_n) fault_valid |-> live[fault_index] && fault[fault_index])
+  else $error("lq: fault of entry %0d, which is not a live faulting load", fault_index);
+  for (genvar l = 0; l < DC_LANES; l++) begin : g_arrival_check
+    assert property (@(posedge clk) disable iff (!rst_n) o_arrival[l].valid |-> live[slot_index[l]])
+    else $error("lq: lane %0d carries bytes of entry %0d outside the queue", l, slot_index[l]);
   end
 
 endmodule

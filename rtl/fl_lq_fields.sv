@@ -32,17 +32,17 @@ module fl_lq_fields
     input  logic      [IDX_W-1:0] i_resend_index,
     output mem_size_e             o_resend_size,
 
-    // Entry whose replay mark is sent on its own
-    input  logic    [IDX_W-1:0] i_replay_index,
-    output rob_id_t             o_replay_rob_id,
+    // Entry whose replay mark or fault is sent on the side port
+    input  logic    [IDX_W-1:0] i_side_index,
+    output rob_id_t             o_side_rob_id,
 
-    // Entries picked for the load ports
-    input  logic      [NUM_CLUSTERS-1:0][IDX_W-1:0] i_pick_index,
-    output rob_id_t   [NUM_CLUSTERS-1:0]            o_pick_rob_id,
-    output logic      [NUM_CLUSTERS-1:0]            o_pick_rd_valid,
-    output preg_t     [NUM_CLUSTERS-1:0]            o_pick_prd,
-    output mem_size_e [NUM_CLUSTERS-1:0]            o_pick_size,
-    output logic      [NUM_CLUSTERS-1:0]            o_pick_unsigned
+    // Entries whose bytes arrive on the cache lanes
+    input  logic      [DC_LANES-1:0][IDX_W-1:0] i_result_index,
+    output rob_id_t   [DC_LANES-1:0]            o_result_rob_id,
+    output logic      [DC_LANES-1:0]            o_result_rd_valid,
+    output preg_t     [DC_LANES-1:0]            o_result_prd,
+    output mem_size_e [DC_LANES-1:0]            o_result_size,
+    output logic      [DC_LANES-1:0]            o_result_unsigned
 );
 
   // Loads of one dispatch group hold consecutive entries, so with a depth that is a multiple
@@ -155,13 +155,13 @@ module fl_lq_fields
   always_comb begin
     o_retry = fields_r[i_retry_index];
     o_resend_size = fields_r[i_resend_index].size;
-    o_replay_rob_id = fields_r[i_replay_index].rob_id;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      o_pick_rob_id[c] = fields_r[i_pick_index[c]].rob_id;
-      o_pick_rd_valid[c] = fields_r[i_pick_index[c]].rd_valid;
-      o_pick_prd[c] = fields_r[i_pick_index[c]].prd;
-      o_pick_size[c] = fields_r[i_pick_index[c]].size;
-      o_pick_unsigned[c] = fields_r[i_pick_index[c]].is_unsigned;
+    o_side_rob_id = fields_r[i_side_index].rob_id;
+    for (int l = 0; l < DC_LANES; l++) begin
+      o_result_rob_id[l] = fields_r[i_result_index[l]].rob_id;
+      o_result_rd_valid[l] = fields_r[i_result_index[l]].rd_valid;
+      o_result_prd[l] = fields_r[i_result_index[l]].prd;
+      o_result_size[l] = fields_r[i_result_index[l]].size;
+      o_result_unsigned[l] = fields_r[i_result_index[l]].is_unsigned;
     end
   end
 

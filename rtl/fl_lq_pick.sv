@@ -1,4 +1,4 @@
-// Load queue resend and result picks
+// Load queue resend and fault picks
 
 module fl_lq_pick
   import fl_pkg::*;
@@ -19,57 +19,55 @@ module fl_lq_pick
     input logic [DEPTH-1:0][HALVES-1:0] i_sent,
     input logic [DEPTH-1:0][HALVES-1:0] i_got,
     input logic [DEPTH-1:0]             i_done,
+    input logic [DEPTH-1:0]             i_forwarded,
 
-    // Oldest rejected request
+    // Result buffers without room
+    input logic [NUM_CLUSTERS-1:0] i_result_full,
+
+    // Oldest rejected or dropped request
     output logic             o_resend_valid,
     output logic [IDX_W-1:0] o_resend_index,
     output logic             o_resend_half,
 
-    // Finished load of each cluster
-    input  logic [NUM_CLUSTERS-1:0]            i_pick_block,
-    output logic [NUM_CLUSTERS-1:0]            o_pick_valid,
-    output logic [NUM_CLUSTERS-1:0][IDX_W-1:0] o_pick_index
+    // Oldest faulting load
+    output logic             o_fault_valid,
+    output logic [IDX_W-1:0] o_fault_index
 );
 
   typedef logic [IDX_W-1:0] index_t;
 
-  // Pick the oldest rejected request to send again
+  // Pick the oldest rejected or dropped request to send again
+  // A load whose result buffer is full waits, unless a part of it is already held there and
+  // its response needs no room. The second part of a load that forwarded bytes waits for the
+  // first, because a dropped first response must search again and nothing else may be
+  // outstanding then.
   always_comb begin
     logic [2**IDX_W-1:0] unsent;
     index_t pick;
     unsent = '0;
     for (int e = 0; e < DEPTH; e++) begin
       unsent[e] = i_live[e] && i_passed[e] && (!i_fault[e] || i_fault_second[e]) &&
-          (|(i_need[e] & ~i_sent[e]));
+          (|(i_need[e] & ~i_sent[e])) && (!i_result_full[i_subset[e]] || (i_got[e] != '0)) &&
+          !(i_forwarded[e] && i_need[e][0] && !i_got[e][0]);
     end
     o_resend_valid = first_from(unsent, i_head_index, pick);
     o_resend_index = pick;
     o_resend_half  = !(i_need[pick][0] && !i_sent[pick][0]);
   end
 
-  // Pick a finished load for each cluster
+  // Pick the oldest faulting load for the side port
   // Hold a fault of the second part until the first part has answered, because an error on
   // the first part takes precedence for tval. The first part is still resent meanwhile.
-  logic [DEPTH-1:0] finished;
-
   always_comb begin
+    logic [2**IDX_W-1:0] faulting;
+    index_t pick;
+    faulting = '0;
     for (int e = 0; e < DEPTH; e++) begin
-      finished[e] = i_live[e] && !i_done[e] &&
-          ((i_fault[e] && !(i_fault_second[e] && i_need[e][0] && !i_got[e][0])) ||
-           (i_passed[e] && ((i_need[e] & ~i_got[e]) == '0)));
+      faulting[e] = i_live[e] && !i_done[e] && i_fault[e] &&
+          !(i_fault_second[e] && i_need[e][0] && !i_got[e][0]);
     end
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      logic found;
-      found = 1'b0;
-      o_pick_index[c] = '0;
-      for (int e = DEPTH - 1; e >= 0; e--) begin
-        if (finished[e] && (i_subset[e] == cluster_t'(c))) begin
-          found = 1'b1;
-          o_pick_index[c] = index_t'(e);
-        end
-      end
-      o_pick_valid[c] = found && !i_pick_block[c];
-    end
+    o_fault_valid = first_from(faulting, i_head_index, pick);
+    o_fault_index = pick;
   end
 
 endmodule

@@ -22,9 +22,10 @@ module fl_lq_status
     input lq_update_t [PIPES-1:0] i_update,
     input logic       [PIPES-1:0] i_update_lost,
 
-    // Requests taken and responses
+    // Requests taken, responses, and the load responses that found room
     input accept_t     [DC_LANES-1:0] i_accepted,
     input owned_resp_t [DC_LANES-1:0] i_resp,
+    input logic        [DC_LANES-1:0] i_resp_kept,
 
     // Ordering marks
     input logic [DEPTH-1:0] i_mark,
@@ -36,10 +37,11 @@ module fl_lq_status
     input  logic             i_store_event,
     input  logic             i_hold_active,
 
-    // Loads picked for the load ports
-    input  logic   [NUM_CLUSTERS-1:0]            i_pick_valid,
-    input  logic   [NUM_CLUSTERS-1:0][IDX_W-1:0] i_pick_index,
-    output cause_t [NUM_CLUSTERS-1:0]            o_pick_cause,
+    // Faulting load sent on the side port
+    input  logic               i_fault_taken,
+    input  logic   [IDX_W-1:0] i_fault_index,
+    output cause_t             o_fault_cause,
+    output logic               o_fault_replay,
 
     // Completions sent, and marks sent on their own
     input  logic [NUM_CLUSTERS-1:0]            i_sent_valid,
@@ -117,10 +119,11 @@ module fl_lq_status
     o_replay_index = replay_index;
   end
 
-  // Read the picked and sent entries
+  // Read the faulting and sent entries
   always_comb begin
+    o_fault_cause  = cause_r[i_fault_index];
+    o_fault_replay = replay_r[i_fault_index] || i_mark[i_fault_index];
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      o_pick_cause[c]  = cause_r[i_pick_index[c]];
       o_sent_replay[c] = replay_r[i_sent_index[c]] || i_mark[i_sent_index[c]];
     end
   end
@@ -178,7 +181,15 @@ module fl_lq_status
       if (i_accepted[l].valid) begin
         sent_r[i_accepted[l].id.index][i_accepted[l].half] <= 1'b1;
       end
-      if (i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic) begin
+      // Send a dropped response again, or search again if it held forwarded bytes
+      if (i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic && !i_resp_kept[l]) begin
+        sent_r[i_resp[l].index][i_resp[l].half] <= 1'b0;
+        if (i_resp[l].forwarded) begin
+          passed_r[i_resp[l].index] <= 1'b0;
+          retry_r[i_resp[l].index]  <= 1'b1;
+        end
+      end
+      if (i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic && i_resp_kept[l]) begin
         got_r[i_resp[l].index][i_resp[l].half] <= 1'b1;
         if (i_resp[l].error) begin
           fault_r[i_resp[l].index] <= 1'b1;
@@ -197,10 +208,12 @@ module fl_lq_status
         fault_second_r[i_resp[l].index] <= 1'b0;
       end
     end
+    if (i_fault_taken) begin
+      done_r[i_fault_index] <= 1'b1;
+      sent_done_r[i_fault_index] <= 1'b1;
+      replay_sent_r[i_fault_index] <= o_fault_replay;
+    end
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      if (i_pick_valid[c]) begin
-        done_r[i_pick_index[c]] <= 1'b1;
-      end
       if (i_sent_valid[c]) begin
         sent_done_r[i_sent_index[c]]   <= 1'b1;
         replay_sent_r[i_sent_index[c]] <= o_sent_replay[c];

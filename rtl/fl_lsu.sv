@@ -171,10 +171,10 @@ module fl_lsu
   logic [2:0] side_taken;
   logic store_event;
   logic store_event_r;
-  logic [NUM_CLUSTERS-1:0] pick_block;
-  pick_t [NUM_CLUSTERS-1:0] pick;
-  logic [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] read_index;
-  lane_data_t [NUM_CLUSTERS-1:0] read_data;
+  logic [NUM_CLUSTERS-1:0] result_hold;
+  arrival_t [DC_LANES-1:0] arrival;
+  logic [DC_LANES-1:0] arrival_kept;
+  logic [NUM_CLUSTERS-1:0] result_full;
   logic [NUM_CLUSTERS-1:0] sent_valid;
   logic [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] sent_index;
   logic [NUM_CLUSTERS-1:0] sent_replay;
@@ -199,6 +199,9 @@ module fl_lsu
       .i_store_check        (store_check),
       .i_accepted           (load_accept),
       .i_resp               (owned_resp),
+      .o_arrival            (arrival),
+      .i_kept               (arrival_kept),
+      .i_result_full        (result_full),
       .o_resend             (resend),
       .o_resend_fill        (resend_fill),
       .o_retry              (lq_retry),
@@ -206,10 +209,6 @@ module fl_lsu
       .i_store_event        (store_event || store_event_r),
       .i_hold_active        (barrier_active_r),
       .i_rob_head           (i_rob_head),
-      .i_pick_block         (pick_block),
-      .o_pick               (pick),
-      .i_read_index         (read_index),
-      .o_read_data          (read_data),
       .i_sent_valid         (sent_valid),
       .i_sent_index         (sent_index),
       .o_sent_replay        (sent_replay),
@@ -395,23 +394,22 @@ module fl_lsu
   assign o_head_sent = head_sent_r && (atomic_r.rob_id == i_rob_head);
 
   // Hand the atomic result to the writeback
-  pick_t atomic_pick;
+  atomic_result_t atomic_result;
 
   always_comb begin
-    atomic_pick = '0;
-    atomic_pick.valid = atomic_state_r == ATOMIC_DONE;
-    atomic_pick.rob_id = atomic_r.rob_id;
-    atomic_pick.rd_valid = atomic_r.rd_valid;
-    atomic_pick.prd = atomic_r.prd;
-    atomic_pick.size = atomic_r.size;
-    atomic_pick.fault = atomic_error_r;
-    atomic_pick.cause = (atomic_r.cls == UC_LR) ? CAUSE_LOAD_ACCESS : CAUSE_STORE_ACCESS;
-    atomic_pick.vaddr = atomic_r.vaddr;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      pick_block[c] = atomic_pick.valid && (atomic_r.prd.subset == cluster_t'(c));
-    end
-    // Keep port 0 free two cycles on while a replay mark waits for a port
-    pick_block[0] = pick_block[0] || lq_replay.valid;
+    atomic_result = '0;
+    atomic_result.valid = atomic_state_r == ATOMIC_DONE;
+    atomic_result.rob_id = atomic_r.rob_id;
+    atomic_result.rd_valid = atomic_r.rd_valid;
+    atomic_result.prd = atomic_r.prd;
+    atomic_result.fault = atomic_error_r;
+    atomic_result.cause = (atomic_r.cls == UC_LR) ? CAUSE_LOAD_ACCESS : CAUSE_STORE_ACCESS;
+    atomic_result.tval = atomic_r.vaddr;
+    atomic_result.value = atomic_value_r;
+
+    // Keep port 0 free two cycles on while a replay mark or a fault waits for a port
+    result_hold = '0;
+    result_hold[0] = lq_replay.valid;
   end
 
   // Cache lanes
@@ -551,23 +549,23 @@ module fl_lsu
 
   // Results and completions
   fl_lsu_writeback u_writeback (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .i_pick        (pick),
-      .i_atomic      (atomic_pick),
-      .i_atomic_value(atomic_value_r),
-      .o_read_index  (read_index),
-      .i_read_data   (read_data),
-      .o_sent_valid  (sent_valid),
-      .o_sent_index  (sent_index),
-      .i_sent_replay (sent_replay),
-      .i_side        ({sq_done, misc_r, lq_replay}),
-      .o_side_taken  (side_taken),
-      .o_load_wakeup (o_load_wakeup),
-      .o_load_result (o_load_result),
-      .o_complete    (o_complete),
-      .i_branch      (i_branch),
-      .i_flush       (i_flush)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_arrival    (arrival),
+      .o_kept       (arrival_kept),
+      .o_full       (result_full),
+      .i_atomic     (atomic_result),
+      .i_hold       (result_hold),
+      .o_sent_valid (sent_valid),
+      .o_sent_index (sent_index),
+      .i_sent_replay(sent_replay),
+      .i_side       ({sq_done, misc_r, lq_replay}),
+      .o_side_taken (side_taken),
+      .o_load_wakeup(o_load_wakeup),
+      .o_load_result(o_load_result),
+      .o_complete   (o_complete),
+      .i_branch     (i_branch),
+      .i_flush      (i_flush)
   );
 
   // Check lanes, tags and the atomic order

@@ -85,20 +85,34 @@ package fl_lsu_pkg;
     lanes_t lanes;
   } accept_t;
 
-  // Load result picked for a cluster's load port
+  // Load bytes on their way to a cluster's result buffer, one per cache lane. A split load
+  // arrives in two parts that the buffer merges, and the part that completes it has last set.
   typedef struct packed {
     logic valid;
-    lsq_id_t id;
+    logic discard;
+    logic last;
+    lq_id_t id;
+    lanes_t lanes;
+    lane_data_t data;
     rob_id_t rob_id;
     logic rd_valid;
     preg_t prd;
     mem_size_e size;
     logic is_unsigned;
+    logic [2:0] offset;
+  } arrival_t;
+
+  // Atomic result for the load port of its cluster
+  typedef struct packed {
+    logic valid;
+    rob_id_t rob_id;
+    logic rd_valid;
+    preg_t prd;
     logic fault;
-    logic fault_second;
     cause_t cause;
-    xlen_t vaddr;
-  } pick_t;
+    xlen_t tval;
+    xlen_t value;
+  } atomic_result_t;
 
   // Store queue update from the translate stage of a pipe
   typedef struct packed {
@@ -243,6 +257,7 @@ package fl_lsu_pkg;
     xlen_t data;
     logic error;
     lanes_t write;
+    logic forwarded;
   } owned_resp_t;
 
   // Queue entry sent back to the cache after a rejected or held request

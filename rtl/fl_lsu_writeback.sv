@@ -7,15 +7,19 @@ module fl_lsu_writeback
     input logic clk,
     input logic rst_n,
 
-    // Picked loads and the atomic result (W)
-    input  pick_t      [NUM_CLUSTERS-1:0]                i_pick,
-    input  pick_t                                        i_atomic,
-    input  xlen_t                                        i_atomic_value,
-    output logic       [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] o_read_index,
-    input  lane_data_t [NUM_CLUSTERS-1:0]                i_read_data,
-    output logic       [NUM_CLUSTERS-1:0]                o_sent_valid,
-    output logic       [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] o_sent_index,
-    input  logic       [NUM_CLUSTERS-1:0]                i_sent_replay,
+    // Load bytes from the response path, and the lanes that found room
+    input  arrival_t [    DC_LANES-1:0] i_arrival,
+    output logic     [    DC_LANES-1:0] o_kept,
+    output logic     [NUM_CLUSTERS-1:0] o_full,
+
+    // Atomic result, and the clusters whose buffer waits (W)
+    input atomic_result_t                    i_atomic,
+    input logic           [NUM_CLUSTERS-1:0] i_hold,
+
+    // Completions sent and their replay marks
+    output logic [NUM_CLUSTERS-1:0]                o_sent_valid,
+    output logic [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] o_sent_index,
+    input  logic [NUM_CLUSTERS-1:0]                i_sent_replay,
 
     // Completions without a result, in priority order
     input  complete_t [2:0] i_side,
@@ -30,15 +34,54 @@ module fl_lsu_writeback
     input logic          i_flush
 );
 
+  // Result on its way to a load port. An atomic keeps its value in data, or the tval when it faults.
   typedef struct packed {
-    pick_t pick;
-    logic  atomic;
-    xlen_t value;
+    logic       valid;
+    logic       atomic;
+    lq_id_t     id;
+    rob_id_t    rob_id;
+    logic       rd_valid;
+    preg_t      prd;
+    mem_size_e  size;
+    logic       is_unsigned;
+    logic [2:0] offset;
+    logic       fault;
+    cause_t     cause;
+    xlen_t      data;
   } stage_t;
 
   function automatic logic stage_removed(stage_t stage, branch_bcast_t branch, logic flush);
-    return flush || (!stage.atomic && branch.kill && !before_bound(stage.pick.id, branch.lq_tail));
+    return flush || (!stage.atomic && branch.kill && !before_bound(stage.id, branch.lq_tail));
   endfunction
+
+  // Buffer the results of each cluster
+  arrival_t [NUM_CLUSTERS-1:0] buffer_pick;
+  logic [NUM_CLUSTERS-1:0][DC_LANES-1:0] buffer_kept;
+  logic [NUM_CLUSTERS-1:0] buffer_hold;
+
+  for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_buffer
+    fl_lsu_result #(
+        .CLUSTER(cluster_t'(c)),
+        .ENTRIES(DC_LANES)
+    ) u_result (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .i_arrival(i_arrival),
+        .o_kept   (buffer_kept[c]),
+        .o_full   (o_full[c]),
+        .i_hold   (buffer_hold[c]),
+        .o_pick   (buffer_pick[c]),
+        .i_branch (i_branch),
+        .i_flush  (i_flush)
+    );
+  end
+
+  always_comb begin
+    o_kept = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      o_kept |= buffer_kept[c];
+    end
+  end
 
   // Choose the result of each cluster (W)
   // A kill or flush removes a micro-op at the end of its cycle, so each stage still sends in
@@ -47,39 +90,57 @@ module fl_lsu_writeback
   stage_t [NUM_CLUSTERS-1:0] r_stage_r;
   stage_t [NUM_CLUSTERS-1:0] v_stage_r;
 
+  logic   [NUM_CLUSTERS-1:0] atomic_here;
+
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      w_stage[c] = '0;
-      if (i_atomic.valid && (i_atomic.prd.subset == cluster_t'(c))) begin
-        w_stage[c].pick   = i_atomic;
-        w_stage[c].atomic = 1'b1;
-        w_stage[c].value  = i_atomic_value;
-      end else begin
-        w_stage[c].pick = i_pick[c];
-      end
-
-      o_load_wakeup[c].valid = w_stage[c].pick.valid && w_stage[c].pick.rd_valid &&
-          !w_stage[c].pick.fault;
-      o_load_wakeup[c].tag = w_stage[c].pick.prd;
+      atomic_here[c] = i_atomic.valid && (i_atomic.prd.subset == cluster_t'(c));
+      buffer_hold[c] = atomic_here[c] || i_hold[c];
     end
   end
 
-  // Read and align the value (W+1)
-  stage_t [NUM_CLUSTERS-1:0] r_stage;
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      o_read_index[c] = r_stage_r[c].pick.id.index;
-      r_stage[c] = r_stage_r[c];
-      if (r_stage_r[c].pick.fault_second) begin
-        r_stage[c].pick.vaddr = {r_stage_r[c].pick.vaddr[XLEN-1:3] + 1'b1, 3'b000};
+      w_stage[c] = '0;
+      if (atomic_here[c]) begin
+        w_stage[c].valid = 1'b1;
+        w_stage[c].atomic = 1'b1;
+        w_stage[c].rob_id = i_atomic.rob_id;
+        w_stage[c].rd_valid = i_atomic.rd_valid;
+        w_stage[c].prd = i_atomic.prd;
+        w_stage[c].fault = i_atomic.fault;
+        w_stage[c].cause = i_atomic.cause;
+        w_stage[c].data = i_atomic.fault ? i_atomic.tval : i_atomic.value;
+      end else begin
+        w_stage[c].valid = buffer_pick[c].valid;
+        w_stage[c].id = buffer_pick[c].id;
+        w_stage[c].rob_id = buffer_pick[c].rob_id;
+        w_stage[c].rd_valid = buffer_pick[c].rd_valid;
+        w_stage[c].prd = buffer_pick[c].prd;
+        w_stage[c].size = buffer_pick[c].size;
+        w_stage[c].is_unsigned = buffer_pick[c].is_unsigned;
+        w_stage[c].offset = buffer_pick[c].offset;
+        w_stage[c].data = buffer_pick[c].data;
       end
+
+      o_load_wakeup[c].valid = w_stage[c].valid && w_stage[c].rd_valid && !w_stage[c].fault;
+      o_load_wakeup[c].tag   = w_stage[c].prd;
+    end
+  end
+
+  // Align and extend the value (W+1)
+  stage_t [NUM_CLUSTERS-1:0] r_stage;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      r_stage[c] = r_stage_r[c];
       if (!r_stage_r[c].atomic) begin
-        r_stage[c].value = load_extend(
+        r_stage[c].data = load_extend(
           from_lanes(
-            i_read_data[c], r_stage_r[c].pick.vaddr[2:0]
+            r_stage_r[c].data, r_stage_r[c].offset
           ),
-          r_stage_r[c].pick.size,
-          r_stage_r[c].pick.is_unsigned
+          r_stage_r[c].size,
+          r_stage_r[c].is_unsigned
         );
       end
     end
@@ -90,10 +151,9 @@ module fl_lsu_writeback
   // register write that the cluster makes a cycle after the value.
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      o_load_result[c].valid = v_stage_r[c].pick.valid && v_stage_r[c].pick.rd_valid &&
-          !v_stage_r[c].pick.fault;
-      o_load_result[c].prd = v_stage_r[c].pick.prd;
-      o_load_result[c].value = v_stage_r[c].value;
+      o_load_result[c].valid = v_stage_r[c].valid && v_stage_r[c].rd_valid && !v_stage_r[c].fault;
+      o_load_result[c].prd   = v_stage_r[c].prd;
+      o_load_result[c].value = v_stage_r[c].data;
     end
   end
 
@@ -101,17 +161,13 @@ module fl_lsu_writeback
     r_stage_r <= w_stage;
     v_stage_r <= r_stage;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      r_stage_r[c].pick.valid <= w_stage[c].pick.valid && !stage_removed(
-          w_stage[c], i_branch, i_flush
-      );
-      v_stage_r[c].pick.valid <= r_stage_r[c].pick.valid && !stage_removed(
-          r_stage_r[c], i_branch, i_flush
-      );
+      r_stage_r[c].valid <= w_stage[c].valid && !stage_removed(w_stage[c], i_branch, i_flush);
+      v_stage_r[c].valid <= r_stage_r[c].valid && !stage_removed(r_stage_r[c], i_branch, i_flush);
     end
     if (!rst_n) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
-        r_stage_r[c].pick.valid <= 1'b0;
-        v_stage_r[c].pick.valid <= 1'b0;
+        r_stage_r[c].valid <= 1'b0;
+        v_stage_r[c].valid <= 1'b0;
       end
     end
   end
@@ -121,8 +177,8 @@ module fl_lsu_writeback
   // own, so a mark never reaches the ROB ahead of the completion.
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      o_sent_valid[c] = v_stage_r[c].pick.valid && !v_stage_r[c].atomic;
-      o_sent_index[c] = v_stage_r[c].pick.id.index;
+      o_sent_valid[c] = v_stage_r[c].valid && !v_stage_r[c].atomic;
+      o_sent_index[c] = v_stage_r[c].id.index;
     end
   end
 
@@ -133,12 +189,12 @@ module fl_lsu_writeback
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       o_complete[c] = '0;
       assigned = 1'b0;
-      if (v_stage_r[c].pick.valid) begin
+      if (v_stage_r[c].valid) begin
         o_complete[c].valid = 1'b1;
-        o_complete[c].rob_id = v_stage_r[c].pick.rob_id;
-        o_complete[c].exc_valid = v_stage_r[c].pick.fault;
-        o_complete[c].exc_cause = v_stage_r[c].pick.cause;
-        o_complete[c].tval = v_stage_r[c].pick.vaddr;
+        o_complete[c].rob_id = v_stage_r[c].rob_id;
+        o_complete[c].exc_valid = v_stage_r[c].fault;
+        o_complete[c].exc_cause = v_stage_r[c].cause;
+        o_complete[c].tval = v_stage_r[c].fault ? v_stage_r[c].data : '0;
         o_complete[c].replay = !v_stage_r[c].atomic && i_sent_replay[c];
       end else begin
         for (int k = 0; k < 3; k++) begin
@@ -169,6 +225,12 @@ module fl_lsu_writeback
         o_load_wakeup[c].tag, 2
     ) == o_load_result[c].prd))
     else $error("lsu writeback: cluster %0d value without its tag two cycles earlier", c);
+  end
+  for (genvar l = 0; l < DC_LANES; l++) begin : g_kept_check
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {buffer_kept[3][l], buffer_kept[2][l], buffer_kept[1][l], buffer_kept[0][l]}
+    ))
+    else $error("lsu writeback: two buffers take lane %0d", l);
   end
 
 endmodule

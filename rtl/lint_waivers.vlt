@@ -33,6 +33,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pipe.sv" -match "*'op'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pipe.sv" -match "*'footprint'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_writeback.sv" -match "*'branch'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_writeback.sv" -match "*'stage'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_result.sv" -match "*'i_branch'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu.sv" -match "*'atomic_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu.sv" -match "*'atomic_resp'*"
 

@@ -23,10 +23,10 @@ UNITS = {
     "regfile": ["fl_clock_gate.sv", "fl_regfile_copy.sv", "fl_regfile_subset.sv"],
     "execute": ["fl_alu.sv", "fl_bru.sv", "fl_bypass.sv", "fl_pc_table.sv", "fl_cluster.sv"],
     "muldiv": ["fl_mul.sv", "fl_div.sv", "fl_muldiv.sv"],
-    "lsu": ["fl_lsu_pkg.sv", "fl_lsu_ring.sv", "fl_lq_order_slice.sv", "fl_lq_order.sv", "fl_lq_data.sv", "fl_lq_fields.sv",
+    "lsu": ["fl_lsu_pkg.sv", "fl_lsu_ring.sv", "fl_lq_order_slice.sv", "fl_lq_order.sv", "fl_lq_fields.sv",
             "fl_lq_address.sv", "fl_lq_status.sv", "fl_lq_pick.sv", "fl_lq.sv",
             "fl_sq_search.sv", "fl_sq_data.sv", "fl_sq_address.sv", "fl_sq_fields.sv", "fl_sq_vaddr.sv",
-            "fl_sq.sv", "fl_lsu_tags.sv", "fl_lsu_pipe.sv", "fl_lsu_writeback.sv", "fl_lsu.sv"],
+            "fl_sq.sv", "fl_lsu_tags.sv", "fl_lsu_pipe.sv", "fl_lsu_result.sv", "fl_lsu_writeback.sv", "fl_lsu.sv"],
     "top": ["fl_pkg.sv", "fl_backend.sv"],
 }
 UNIT_OF = {name: unit for unit, names in UNITS.items() for name in names}

@@ -17,7 +17,11 @@ module fl_lsu_cover
     input complete_t     [NUM_CLUSTERS-1:0]       o_complete,
     input rob_id_t                                i_rob_head,
     input branch_bcast_t                          i_branch,
-    input logic                                   i_flush
+    input logic                                   i_flush,
+    input fl_lsu_pkg::arrival_t [DC_LANES-1:0]    arrival,
+    input logic          [DC_LANES-1:0]           arrival_kept,
+    input logic          [NUM_CLUSTERS-1:0]       result_full,
+    input complete_t                              lq_replay
 );
 
   localparam int DWORD_W = PADDR_W - 3;
@@ -340,6 +344,25 @@ module fl_lsu_cover
                "data parts generated their address before their address part was dispatched");
     end
   end
+
+  // Find a load response that found its result buffer full
+  logic arrival_dropped;
+
+  always_comb begin
+    arrival_dropped = 1'b0;
+    for (int l = 0; l < DC_LANES; l++) begin
+      if (arrival[l].valid && !arrival_kept[l]) arrival_dropped = 1'b1;
+    end
+  end
+
+  lsu_result_full :
+  cover property (@(posedge clk) disable iff (!rst_n) result_full != '0);
+
+  lsu_result_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) arrival_dropped);
+
+  lsu_fault_side_port :
+  cover property (@(posedge clk) disable iff (!rst_n) lq_replay.valid && lq_replay.exc_valid);
 
   lsu_split_load :
   cover property (@(posedge clk) disable iff (!rst_n) split_load);

@@ -166,7 +166,7 @@ module fv_lsu_tags
     state_ok = (u_dut.busy_r == outstanding_r);
     for (int t = 0; t < DC_TAGS; t++) begin
       if (outstanding_r[t]) begin
-        state_ok = state_ok && (u_dut.drop_r[t] == !live_r[t]) && (u_dut.owner_r[t] == holder_r[t]);
+        state_ok = state_ok && (u_dut.dead[t] == !live_r[t]) && (u_dut.owner_r[t] == holder_r[t]);
       end
     end
   end

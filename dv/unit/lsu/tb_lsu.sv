@@ -324,6 +324,7 @@ module tb_lsu;
   bit error_word[paddr_t];
   bit hold_stores;
   bit hold_atomics;
+  bit hold_responses;
   logic [DC_LANES-1:0] hold_lanes;
   int hold_load_mask;
   int store_latency;
@@ -1174,6 +1175,7 @@ module tb_lsu;
     dc_resp_valid = '0;
     dc_resp = '0;
     responding = '0;
+    if (hold_responses) return;
     foreach (lanes[k]) lanes[k] = k;
     lanes.shuffle();
     for (int tag = 0; tag < DC_TAGS; tag++) begin
@@ -2094,6 +2096,7 @@ module tb_lsu;
     reservation_valid = 0;
     hold_stores = 0;
     hold_atomics = 0;
+    hold_responses = 0;
     hold_lanes = '0;
     hold_load_mask = -1;
     store_latency = 0;
@@ -2670,9 +2673,38 @@ module tb_lsu;
     listing.push_back(memory_instr(K_LOAD, SIZE_D, page_end, 0, 1, 0));
     listing.push_back(memory_instr(K_LOAD, SIZE_D, base, 0, 2, 0));
     listing.push_back(memory_instr(K_LOAD, SIZE_D, base + 16, 0, 3, 0));
+
+    // Cross into the page that the DTLB faults, so that only the second part faults
+    listing.push_back(memory_instr(K_LOAD, SIZE_W, page_address(FAULT_PAGE, 0) - 2, 0, 0, 0));
     run_program();
     $display("lsu %s: %0d loads trapped", run.name, traps);
-    if (traps != 6) fail($sformatf("%0d loads trapped, expected 6", traps));
+    if (traps != 7) fail($sformatf("%0d loads trapped, expected 7", traps));
+  endtask
+
+  // More load responses for one cluster in a burst than its result buffer holds
+  task automatic directed_result_full();
+    int requests;
+    requests = 0;
+    hold_responses = 1;
+    for (int k = 0; k < 10; k++) begin
+      listing.push_back(memory_instr(K_LOAD, SIZE_D, page_address(k % 4, 8 * k), 0, 0, 0));
+      requests++;
+    end
+    for (int k = 0; k < 2; k++) begin
+      listing.push_back(memory_instr(K_LOAD, SIZE_W, page_address(k, 126), 0, 0, 0));
+      requests += 2;
+    end
+    fork
+      begin
+        while (busy_slots() < requests) @(posedge clk);
+        $display("lsu %s: releasing %0d responses for cluster 0 together", run.name, requests);
+        hold_responses = 0;
+      end
+      run_program();
+    join
+    $display("lsu %s: cache took %0d requests for %0d load parts", run.name, cache_accepts,
+             requests);
+    if (cache_accepts <= requests) fail("no response found the result buffer full");
   endtask
 
   // Random traffic
@@ -2738,6 +2770,7 @@ module tb_lsu;
       "lsu_head_closed_atomic": directed_head_closed_atomic();
       "lsu_drain_width": directed_drain_width();
       "lsu_error_split_tval": directed_error_split_tval();
+      "lsu_result_full": directed_result_full();
       "lsu_wait_atomic_data": directed_wait_atomic_data();
       default: fail({"unknown test ", test});
     endcase

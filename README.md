@@ -51,8 +51,9 @@ Built, tested at unit level and running together at the top level against QEMU a
 - Load-store unit with a 64-entry load queue and a 48-entry store queue, four memory pipes, speculative loads with
   ordering replay checked at doubleword grain with byte masks, forwarding from the youngest older overlapping store
   with partial overlap (a load whose bytes only several stores cover together waits for them), load data merged
-  with the forwarded bytes at the cache response, misaligned splitting across pages, LR/SC, AMOs and FENCE, and a
-  16-slot cache tag pool.
+  with the forwarded bytes at the cache response and sent to its load port through a four-entry result buffer per
+  cluster (no load data is kept in the LQ), misaligned splitting across pages, LR/SC, AMOs and FENCE, load faults
+  with their address read once on the LQ's side port, and a 16-slot cache tag pool.
 - CSR and trap unit with M, S and U modes, delegation, interrupts taken at commit, WFI, mcycle, minstret and
   mcountinhibit.
 
@@ -183,6 +184,8 @@ All figures are at the default sizes with random initial state.
 | Mispredict resolution to the first correct-path micro-op in rename, front end answering next cycle | 4 cycles | at most 2, missed | `make top-mispredict` |
 | Committed loads per cycle, independent all-hit loads, whole back end | 2.82 | 4, missed | `make top-load-rate` |
 | Loads per cycle, independent all-hit loads, load-store unit alone | 4.00 | 4 | `make test-lsu` (`lsu_load_stream`) |
+| Load-to-use latency of an all-hit load, from address generation to the tag and to the value, with the LQ's data array | 4 and 6 cycles | report | `make test-lsu` (`lsu_load_stream`) |
+| Same, with the result buffers that replace it | 4 and 6 cycles | report | `make test-lsu` (`lsu_load_stream`) |
 | Unbalance degree, 3/4 `addi` from one register and 1/4 `lui` | 0.0% | report, above 85% listed | `make top-unbalance` |
 | Unbalance degree, IPC kernel | 17.8% | report, above 85% listed | `make top-ipc` |
 | Unbalance degree, 20 random ALU programs | 0% to 16% | report, above 85% listed | `make top-rand-alu` |
@@ -198,7 +201,7 @@ All figures are at the default sizes with random initial state.
 | Same, PC table of the 16 checkpoints with four read ports (17,272 cells) | +1154 ps | no negative slack | `make synth-unit UNIT=fl_pc_table` |
 | Same, reorder buffer (69,595 cells, 32 of them RAM macros of 2,637 µm² in all) | +578 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
 | Same, ROB payload banks alone (20,081 cells, 32 of them RAM macros) | +1144 ps | no negative slack | `make synth-unit UNIT=fl_rob_payload` |
-| Same, whole load-store unit (729,280 cells: LQ 367,680, SQ 303,537, cache tags 23,060) | −830.4 ps | no negative slack, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, whole load-store unit with the LQ's data array (729,280 cells: LQ 367,680, SQ 303,537, cache tags 23,060) | −830.4 ps | no negative slack, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Run time of that target on the 8-core machine at a load average of 30 to 45 | 89 min | under 30 min, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Same, store queue with its four-wide drain (303,767 cells) | +55 ps | no negative slack | `make synth-unit UNIT=fl_sq` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
@@ -218,10 +221,9 @@ All figures are at the default sizes with random initial state.
 | Same, entry status, retry and replay picks `fl_lq_status` | 17,971 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
 | Same, one of six footprint slices `fl_lq_address` | 13,845 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
 | Same, one of eight virtual-address byte slices `fl_lq_address` | 8,908 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
-| Same, one of eight data byte slices `fl_lq_data` | 7,868 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
 | Same, control in `fl_lq` itself | 6,026 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
 | Same, forwarded-lane slice `fl_lq_address` | 4,529 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
-| Same, resend and result picks `fl_lq_pick` | 2,633 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
+| Same, resend and result picks `fl_lq_pick`, before the result picks became one fault pick | 2,633 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
 | Same, one of four compare slices of an order check `fl_lq_order_slice` | 2,405 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
 | Same, pick of one of eight order checks `fl_lq_order` | 1,832 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
 | Same, ring pointers `fl_lsu_ring` | 1,508 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
