@@ -97,6 +97,12 @@ Targets and measurements
        been measured.
        Note that the figure counts cycles from the program's first commit, pipeline fill included, so a back end with
        no stall at all would still report slightly less than 4.00.
+   * - Result buffer drops
+     - Each cluster's result buffer holds four loads. A burst of responses for one cluster beyond that is dropped
+       and read from the cache again, and a dropped response that held forwarded bytes makes its load search the
+       SQ again. A split load that forwarded bytes also sends its second part only after its first has arrived.
+       ``lsu_result_full`` in ``make test-lsu`` checks that such loads still return the right values, but how
+       often drops happen in programs and what they cost in cycles have not been measured.
    * - Steering timing
      - ``make synth-steer`` gives a worst setup slack of -15.4 ps at 384 MHz on the path from the head micro-ops
        to ``o_pop_count``. Before the group cut ahead of AMO and SC data parts past the third slot, the same target

@@ -982,7 +982,8 @@ These rules hold at the ``fl_lsu`` ports, and the unit testbench checks them.
 #. A kill or flush removes micro-ops at the end of its cycle. In that cycle the LSU may still send a tag, a value
    or a completion for them, and it sends nothing for them afterwards. A value always follows its tag by exactly
    two cycles unless the micro-op was removed in between.
-#. A load completes in the cycle of its value. A replay mark names an LQ holder that is live.
+#. A load completes in the cycle of its value. A faulting load sends no tag or value and completes with its
+   exception. A replay mark names an LQ holder that is live.
 #. Only the data part carries AMO and SC data. The data field of an address part and the address of a data part
    are ignored.
 #. Rename allocates nothing in a kill or flush cycle. The group in DS is not presented in a flush cycle, and in a

@@ -148,7 +148,7 @@ data are split into slices narrower than their modules' default width, so the ru
 the width that its parent gives it (`VERILOG_TOP_PARAMS` in `syn/config.mk`). The parents that hold a few cells of
 their own besides such units (`fl_decode`, `fl_rename`, `fl_rob`, `fl_sched` and `fl_sq`) are not laid out, because
 the stock flow would lay out their children with them. The LQ's layout units, each now under the limit, are not in the list yet, and
-the LSU's cache tags and write-back (`fl_lsu_tags`, `fl_lsu_writeback`) and the arbitration of `fl_muldiv` around the
+the LSU's cache tags, write-back and result buffers (`fl_lsu_tags`, `fl_lsu_writeback`, `fl_lsu_result`) and the arbitration of `fl_muldiv` around the
 multiplier and divider are not in the list yet.
 
 The config places the cells at 35% core utilization and a placement density of 0.55, with one free site on each side
@@ -206,6 +206,8 @@ All figures are at the default sizes with random initial state.
 | Same, store queue with its four-wide drain (303,767 cells) | +55 ps | no negative slack | `make synth-unit UNIT=fl_sq` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (3,766 cells) | +1152 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
+| Same, LSU cache tag pool (20,740 cells) | +1054.5 ps | no negative slack | `make synth-unit UNIT=fl_lsu_tags` |
+| Same, LSU write-back with its four result buffers (24,358 cells, 4,804 per buffer) | +813.2 ps | no negative slack | `make synth-unit UNIT=fl_lsu_writeback` |
 | Same, steering (26,726 cells) | -15 ps | no negative slack, missed | `make synth-steer` |
 | Cells of rename's layout units: map table `fl_map_table` | 24,019 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, busy table `fl_busy_table` | 18,606 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
