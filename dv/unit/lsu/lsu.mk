@@ -67,9 +67,11 @@ test-lsu: $(foreach config,$(call lsu_configs_of,$(LSU_ACTIVE)),$(call lsu_bin,$
 	@echo "test-lsu: $(words $(LSU_ACTIVE)) runs, $(words $(LSU_KNOWN_FAIL)) known failures left to test-lsu-known"
 	@$(call lsu_execute,test-lsu,$(LSU_ACTIVE))
 
+# Build only the configurations that known failures use, since a make without targets would build everything
 test-lsu-known:
-	@$(MAKE) --no-print-directory $(foreach config,$(call lsu_configs_of,$(LSU_KNOWN_FAIL)),$(call lsu_bin,$(config))) \
-	  || echo "test-lsu-known: build failed, because $(LSU_KNOWN_REASON)"
+	+@if [ -n "$(LSU_KNOWN_FAIL)" ]; then \
+	  $(MAKE) --no-print-directory $(foreach config,$(call lsu_configs_of,$(LSU_KNOWN_FAIL)),$(call lsu_bin,$(config))) \
+	  || echo "test-lsu-known: build failed, because $(LSU_KNOWN_REASON)"; fi
 	@$(call lsu_execute,test-lsu-known,$(LSU_KNOWN_FAIL)) \
 	  || echo "test-lsu-known: failures expected, because $(LSU_KNOWN_REASON)"
 
