@@ -71,9 +71,12 @@ Targets and measurements
        chains from one base register or multiply chains ahead of a serializing instruction. ``br_jalr`` loops over a
        short body of jumps through a table whose address and index registers each allow only their read pair.
    * - Load rate at the top level
-     - ``make top-load-rate`` measures 2.82 committed loads per cycle on independent all-hit loads, against the
-       plan's 4. The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename
-       to reuse, a load needs at least 15 cycles (one in rename, two from dispatch to issue, four to the cache, five
+     - ``make top-load-rate`` measures 3.32 committed loads per cycle on independent all-hit loads, against the
+       plan's 4, with the load results sent through the result buffers. The analysis below was made on earlier
+       RTL, which measured 2.82, and has not been repeated.
+
+       The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename to reuse,
+       a load needs at least 15 cycles (one in rename, two from dispatch to issue, four to the cache, five
        to completion, two to the commit record and one until rename sees the entry free), so the LQ allows at most
        4.27 loads per cycle even when nothing waits. In this run rename sees 5.5 LQ entries free on average, so each
        load holds its entry for about 20.8 cycles.

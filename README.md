@@ -182,7 +182,7 @@ All figures are at the default sizes with random initial state.
 | Committed IPC, unrolled kernel of independent one-source and no-source ALU operations, all-hit cache | 7.73 | at least 5.0 | `make top-ipc` |
 | Mispredict resolution to rename able to take a group with the restored map and free lists | 2 cycles | at most 2 | `make top-mispredict` |
 | Mispredict resolution to the first correct-path micro-op in rename, front end answering next cycle | 4 cycles | at most 2, missed | `make top-mispredict` |
-| Committed loads per cycle, independent all-hit loads, whole back end | 2.82 | 4, missed | `make top-load-rate` |
+| Committed loads per cycle, independent all-hit loads, whole back end | 3.32 | 4, missed | `make top-load-rate` |
 | Loads per cycle, independent all-hit loads, load-store unit alone | 4.00 | 4 | `make test-lsu` (`lsu_load_stream`) |
 | Load-to-use latency of an all-hit load, from address generation to the tag and to the value, with the LQ's data array | 4 and 6 cycles | report | `make test-lsu` (`lsu_load_stream`) |
 | Same, with the result buffers that replace it | 4 and 6 cycles | report | `make test-lsu` (`lsu_load_stream`) |
@@ -190,7 +190,7 @@ All figures are at the default sizes with random initial state.
 | Unbalance degree, IPC kernel | 17.8% | report, above 85% listed | `make top-ipc` |
 | Unbalance degree, 20 random ALU programs | 0% to 16% | report, above 85% listed | `make top-rand-alu` |
 | Unbalance degree, dependent chains across clusters | 100% | report, above 85% listed | `make top-chain_cross` |
-| Unbalance degree, independent loads | 5.8% | report, above 85% listed | `make top-load-rate` |
+| Unbalance degree, independent loads | 4.9% | report, above 85% listed | `make top-load-rate` |
 | Share of register-file copies, wakeup arrays and bypass networks in the cell area of the back end without the LQ's logic (187,634 µm², macros included), an upper bound for the whole | 28.6% | under 40% | `make synth-area SYNTH_EMPTY_UNITS=fl_lq-base` |
 | Worst setup slack at 384 MHz, slow corner, before placement: whole back end without the LQ's logic (about 1.56 million cells) | −564.7 ps | no negative slack, missed | `make synth-timing SYNTH_EMPTY_UNITS=fl_lq-base` |
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (79,740 cells) | +327 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
