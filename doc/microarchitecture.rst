@@ -918,7 +918,8 @@ arrival takes a free entry, lowest lane first. Entries freed in a cycle are give
    * - dropped arrival carried forwarded bytes
      - dropped, the load's ``passed`` bit cleared, and the load searches the SQ again
    * - buffer full
-     - the resend pick skips that cluster's loads of which no part has arrived yet
+     - the resend pick skips that cluster's loads of which no part has arrived yet, and a pipe load of that
+       cluster does not offer its request, which counts as rejected
    * - cache error
      - the load faults and any part already in the buffer is removed
    * - load killed or flushed
@@ -928,7 +929,9 @@ arrival takes a free entry, lowest lane first. Entries freed in a cycle are give
 
 A load that is split and forwarded bytes sends its second part only after its first response has arrived, so a
 dropped first response never leaves the other part outstanding. A part already in a buffer never needs a new entry,
-which is why a full buffer still lets its second part go.
+which is why a full buffer still lets its second part go. Pipe loads of a full cluster are held back because their
+responses would be dropped, and while they were sent, a buffer holding four first halves could keep the oldest
+resend losing its cache bank to them in every cycle (``top-lsu-forward``, ``mem_sizes`` with an all-hit cache).
 
 Each cluster sends one finished entry per cycle (W), taking the entries in turn from the one after its last pick. The
 tag leaves in W, the bytes are aligned and extended in W+1, and the value and the completion leave in W+2. The ROB

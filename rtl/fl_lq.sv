@@ -30,6 +30,7 @@ module fl_lq
     output arrival_t    [    DC_LANES-1:0] o_arrival,
     input  logic        [    DC_LANES-1:0] i_kept,
     input  logic        [NUM_CLUSTERS-1:0] i_result_full,
+    output logic        [       PIPES-1:0] o_update_held,
 
     // Requests sent again after a rejection
     output resend_t o_resend,
@@ -557,6 +558,13 @@ module fl_lq
           resp_kept[l] = slot_kept[m];
         end
       end
+    end
+  end
+
+  // Hold back the requests of pipe loads whose result buffer is full
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      o_update_held[p] = i_result_full[subset[i_update[p].index]];
     end
   end
 

@@ -175,6 +175,7 @@ module fl_lsu
   arrival_t [DC_LANES-1:0] arrival;
   logic [DC_LANES-1:0] arrival_kept;
   logic [NUM_CLUSTERS-1:0] result_full;
+  logic [PIPES-1:0] pipe_held;
   logic [NUM_CLUSTERS-1:0] sent_valid;
   logic [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] sent_index;
   logic [NUM_CLUSTERS-1:0] sent_replay;
@@ -202,6 +203,7 @@ module fl_lsu
       .o_arrival            (arrival),
       .i_kept               (arrival_kept),
       .i_result_full        (result_full),
+      .o_update_held        (pipe_held),
       .o_resend             (resend),
       .o_resend_fill        (resend_fill),
       .o_retry              (lq_retry),
@@ -295,6 +297,7 @@ module fl_lsu
   pipe_op_t [PIPES-1:0] atomic_in;
   complete_t [PIPES-1:0] atomic_fault;
   logic [PIPES-1:0] pipe_req_valid;
+  logic [PIPES-1:0] pipe_offer;
   logic [PIPES-1:0] pipe_req_half;
   lq_id_t [PIPES-1:0] pipe_req_id;
   dc_req_t [PIPES-1:0] pipe_req;
@@ -412,6 +415,11 @@ module fl_lsu
     result_hold[0] = lq_replay.valid;
   end
 
+  // Hold back a pipe load whose result buffer is full
+  // Its request counts as rejected and is sent again once the buffer has room, so that the
+  // dropped responses of a full cluster do not take cache lanes and banks from the resend.
+  assign pipe_offer = pipe_req_valid & ~pipe_held;
+
   // Cache lanes
   logic [DC_LANES-1:0] lane_free;
   dc_tag_t [DC_LANES-1:0] lane_tag;
@@ -467,8 +475,8 @@ module fl_lsu
     // A pipe load that loses its lane this way is rejected as if its lane were not ready, and
     // is sent again from its LQ entry.
     for (int l = 0; l < DC_LANES; l++) begin
-      lane_idle[l] = lane_free[l] && !lane_used[l] && !pipe_req_valid[l];
-      lane_younger[l] = lane_free[l] && !lane_used[l] && pipe_req_valid[l] &&
+      lane_idle[l] = lane_free[l] && !lane_used[l] && !pipe_offer[l];
+      lane_younger[l] = lane_free[l] && !lane_used[l] && pipe_offer[l] &&
           before_bound(resend.id, pipe_req_id[l]);
     end
     resend_lane = (lane_idle != '0) ? (lane_idle & (~lane_idle + 1'b1)) :
@@ -485,7 +493,7 @@ module fl_lsu
 
     // Give each pipe its own lane for a load
     for (int c = 0; c < PIPES; c++) begin
-      if (pipe_req_valid[c] && !lane_used[c]) begin
+      if (pipe_offer[c] && !lane_used[c]) begin
         lane_used[c] = 1'b1;
         o_dc_req[c] = pipe_req[c];
         lane_owner[c].half = pipe_req_half[c];
