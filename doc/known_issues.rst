@@ -103,7 +103,8 @@ Targets and measurements
    * - Result buffer drops
      - Each cluster's result buffer holds four loads. A burst of responses for one cluster beyond that is dropped
        and read from the cache again, and a dropped response that held forwarded bytes makes its load search the
-       SQ again. A split load that forwarded bytes also sends its second part only after its first has arrived.
+       SQ again. Pipe loads of a full cluster are held back until it has room, and a split load that forwarded
+       bytes sends its second part only after its first has arrived.
        ``lsu_result_full`` in ``make test-lsu`` checks that such loads still return the right values, but how
        often drops happen in programs and what they cost in cycles have not been measured.
    * - Steering timing
