@@ -71,9 +71,12 @@ Targets and measurements
        chains from one base register or multiply chains ahead of a serializing instruction. ``br_jalr`` loops over a
        short body of jumps through a table whose address and index registers each allow only their read pair.
    * - Load rate at the top level
-     - ``make top-load-rate`` measures 2.82 committed loads per cycle on independent all-hit loads, against the
-       plan's 4. The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename
-       to reuse, a load needs at least 15 cycles (one in rename, two from dispatch to issue, four to the cache, five
+     - ``make top-load-rate`` measures 3.32 committed loads per cycle on independent all-hit loads, against the
+       plan's 4, with the load results sent through the result buffers. The analysis below was made on earlier
+       RTL, which measured 2.82, and has not been repeated.
+
+       The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename to reuse,
+       a load needs at least 15 cycles (one in rename, two from dispatch to issue, four to the cache, five
        to completion, two to the commit record and one until rename sees the entry free), so the LQ allows at most
        4.27 loads per cycle even when nothing waits. In this run rename sees 5.5 LQ entries free on average, so each
        load holds its entry for about 20.8 cycles.
@@ -97,6 +100,13 @@ Targets and measurements
        effect on other programs has not been measured.
        Note that the figure counts cycles from the program's first commit, pipeline fill included, so a back end with
        no stall at all would still report slightly less than 4.00.
+   * - Result buffer drops
+     - Each cluster's result buffer holds four loads. A burst of responses for one cluster beyond that is dropped
+       and read from the cache again, and a dropped response that held forwarded bytes makes its load search the
+       SQ again. Pipe loads of a full cluster are held back until it has room, and a split load that forwarded
+       bytes sends its second part only after its first has arrived.
+       ``lsu_result_full`` in ``make test-lsu`` checks that such loads still return the right values, but how
+       often drops happen in programs and what they cost in cycles have not been measured.
    * - Steering timing
      - ``make synth-steer`` gives a worst setup slack of -15.4 ps at 384 MHz on the path from the head micro-ops
        to ``o_pop_count``. Before the group cut ahead of AMO and SC data parts past the third slot, the same target
@@ -214,6 +224,10 @@ Targets and measurements
        and the lanes' ready still reaches the cache tag pool. ``make synth-unit UNIT=fl_sq`` gives +639.3 ps
        (326,747 cells), where it gave +54.7 ps (303,767 cells) before the change, and the LQ before its split gave
        +37.9 ps.
+       The load data now goes from the response path to a result buffer per cluster, the LQ's virtual address is
+       read at two indices and the access offset apart, and the tag pool no longer decides at the take whether a
+       request taken in a kill cycle is dropped. ``make synth-unit UNIT=fl_lsu_tags`` alone gives 20,740 cells and
+       a worst setup slack of +1054.5 ps, with +1582.9 ps into ``drop_r``.
    * - SQ control past one layout run
      - ``make synth-unit UNIT=fl_sq`` gives 44,372 cells for ``fl_sq`` without its submodules, ring included,
        against the 40,000 cells of one layout run. The registered drain window added about 18,800 of them. The

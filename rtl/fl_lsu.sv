@@ -172,10 +172,11 @@ module fl_lsu
   logic [2:0] side_taken;
   logic store_event;
   logic store_event_r;
-  logic [NUM_CLUSTERS-1:0] pick_block;
-  pick_t [NUM_CLUSTERS-1:0] pick;
-  logic [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] read_index;
-  lane_data_t [NUM_CLUSTERS-1:0] read_data;
+  logic [NUM_CLUSTERS-1:0] result_hold;
+  arrival_t [DC_LANES-1:0] arrival;
+  logic [DC_LANES-1:0] arrival_kept;
+  logic [NUM_CLUSTERS-1:0] result_full;
+  logic [PIPES-1:0] pipe_held;
   logic [NUM_CLUSTERS-1:0] sent_valid;
   logic [NUM_CLUSTERS-1:0][LSQ_IDX_W-1:0] sent_index;
   logic [NUM_CLUSTERS-1:0] sent_replay;
@@ -207,18 +208,17 @@ module fl_lsu
       .i_store_check        (store_check),
       .i_accepted           (load_accept_r),
       .i_resp               (owned_resp),
+      .o_arrival            (arrival),
+      .i_kept               (arrival_kept),
+      .i_result_full        (result_full),
+      .o_update_held        (pipe_held),
       .o_resend             (resend),
       .o_resend_fill        (resend_fill),
-      .i_resend_block       ('0),
       .o_retry              (lq_retry),
       .i_retry_taken        (lq_retry_taken),
       .i_store_event        (store_event_r),
       .i_hold_active        (barrier_active_r),
       .i_rob_head           (i_rob_head),
-      .i_pick_block         (pick_block),
-      .o_pick               (pick),
-      .i_read_index         (read_index),
-      .o_read_data          (read_data),
       .i_sent_valid         (sent_valid),
       .i_sent_index         (sent_index),
       .o_sent_replay        (sent_replay),
@@ -305,6 +305,7 @@ module fl_lsu
   pipe_op_t [PIPES-1:0] atomic_in;
   complete_t [PIPES-1:0] atomic_fault;
   logic [PIPES-1:0] pipe_req_valid;
+  logic [PIPES-1:0] pipe_offer;
   logic [PIPES-1:0] pipe_req_half;
   lq_id_t [PIPES-1:0] pipe_req_id;
   dc_req_t [PIPES-1:0] pipe_req;
@@ -425,24 +426,28 @@ module fl_lsu
   assign o_head_sent = head_sent_r && (atomic_r.rob_id == i_rob_head);
 
   // Hand the atomic result to the writeback
-  pick_t atomic_pick;
+  atomic_result_t atomic_result;
 
   always_comb begin
-    atomic_pick = '0;
-    atomic_pick.valid = atomic_state_r == ATOMIC_DONE;
-    atomic_pick.rob_id = atomic_r.rob_id;
-    atomic_pick.rd_valid = atomic_r.rd_valid;
-    atomic_pick.prd = atomic_r.prd;
-    atomic_pick.size = atomic_r.size;
-    atomic_pick.fault = atomic_error_r;
-    atomic_pick.cause = (atomic_r.cls == UC_LR) ? CAUSE_LOAD_ACCESS : CAUSE_STORE_ACCESS;
-    atomic_pick.vaddr = atomic_r.vaddr;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      pick_block[c] = atomic_pick.valid && (atomic_r.prd.subset == cluster_t'(c));
-    end
-    // Keep port 0 free two cycles on while a replay mark waits for a port
-    pick_block[0] = pick_block[0] || lq_replay.valid;
+    atomic_result = '0;
+    atomic_result.valid = atomic_state_r == ATOMIC_DONE;
+    atomic_result.rob_id = atomic_r.rob_id;
+    atomic_result.rd_valid = atomic_r.rd_valid;
+    atomic_result.prd = atomic_r.prd;
+    atomic_result.fault = atomic_error_r;
+    atomic_result.cause = (atomic_r.cls == UC_LR) ? CAUSE_LOAD_ACCESS : CAUSE_STORE_ACCESS;
+    atomic_result.tval = atomic_r.vaddr;
+    atomic_result.value = atomic_value_r;
+
+    // Keep port 0 free two cycles on while a replay mark or a fault waits for a port
+    result_hold = '0;
+    result_hold[0] = lq_replay.valid;
   end
+
+  // Hold back a pipe load whose result buffer is full
+  // Its request counts as rejected and is sent again once the buffer has room, so that the
+  // dropped responses of a full cluster do not take cache lanes and banks from the resend.
+  assign pipe_offer = pipe_req_valid & ~pipe_held;
 
   // Cache lanes
   logic [DC_LANES-1:0] lane_free;
@@ -494,8 +499,8 @@ module fl_lsu
     // A pipe load that loses its lane this way is rejected as if its lane were not ready, and
     // is sent again from its LQ entry.
     for (int l = 0; l < DC_LANES; l++) begin
-      lane_idle[l] = lane_free[l] && !lane_used[l] && !pipe_req_valid[l];
-      lane_younger[l] = lane_free[l] && !lane_used[l] && pipe_req_valid[l] &&
+      lane_idle[l] = lane_free[l] && !lane_used[l] && !pipe_offer[l];
+      lane_younger[l] = lane_free[l] && !lane_used[l] && pipe_offer[l] &&
           before_bound(resend.id, pipe_req_id[l]);
     end
     resend_lane = (lane_idle != '0) ? (lane_idle & (~lane_idle + 1'b1)) :
@@ -512,7 +517,7 @@ module fl_lsu
 
     // Give each pipe its own lane for a load
     for (int c = 0; c < PIPES; c++) begin
-      if (pipe_req_valid[c] && !lane_used[c]) begin
+      if (pipe_offer[c] && !lane_used[c]) begin
         lane_used[c] = 1'b1;
         o_dc_req[c] = pipe_req[c];
         lane_owner[c].half = pipe_req_half[c];
@@ -576,23 +581,23 @@ module fl_lsu
 
   // Results and completions
   fl_lsu_writeback u_writeback (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .i_pick        (pick),
-      .i_atomic      (atomic_pick),
-      .i_atomic_value(atomic_value_r),
-      .o_read_index  (read_index),
-      .i_read_data   (read_data),
-      .o_sent_valid  (sent_valid),
-      .o_sent_index  (sent_index),
-      .i_sent_replay (sent_replay),
-      .i_side        ({sq_done, misc_r, lq_replay}),
-      .o_side_taken  (side_taken),
-      .o_load_wakeup (o_load_wakeup),
-      .o_load_result (o_load_result),
-      .o_complete    (o_complete),
-      .i_branch      (i_branch),
-      .i_flush       (i_flush)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .i_arrival    (arrival),
+      .o_kept       (arrival_kept),
+      .o_full       (result_full),
+      .i_atomic     (atomic_result),
+      .i_hold       (result_hold),
+      .o_sent_valid (sent_valid),
+      .o_sent_index (sent_index),
+      .i_sent_replay(sent_replay),
+      .i_side       ({sq_done, misc_r, lq_replay}),
+      .o_side_taken (side_taken),
+      .o_load_wakeup(o_load_wakeup),
+      .o_load_result(o_load_result),
+      .o_complete   (o_complete),
+      .i_branch     (i_branch),
+      .i_flush      (i_flush)
   );
 
   // Check lanes, tags and the atomic order

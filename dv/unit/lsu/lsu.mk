@@ -12,7 +12,7 @@ LSU_DIRECTED := lsu_same_cycle_store_load_hit lsu_same_cycle_store_load_miss \
 	lsu_two_lane_tags_4 lsu_load_load_retry lsu_load_load_forward lsu_lost_forward lsu_acquire_forward \
 	lsu_fence_forward lsu_store_then_spin lsu_drain_overlap lsu_lr_remote_write \
 	lsu_sc_wrong_path_store lsu_load_stream lsu_head_closed_atomic lsu_drain_width lsu_error_split_tval \
-	lsu_wait_atomic_data
+	lsu_wait_atomic_data lsu_result_full
 LSU_SMALL_DIRECTED := $(filter-out lsu_load_stream lsu_drain_width,$(LSU_DIRECTED))
 LSU_SEEDS := 1 2 3 4 5 6
 LSU_SMALL_SEEDS := 11 12 13
@@ -69,9 +69,11 @@ test-lsu: $(foreach config,$(call lsu_configs_of,$(LSU_ACTIVE)),$(call lsu_bin,$
 	@echo "test-lsu: $(words $(LSU_ACTIVE)) runs, $(words $(LSU_KNOWN_FAIL)) known failures left to test-lsu-known"
 	@$(call lsu_execute,test-lsu,$(LSU_ACTIVE))
 
+# Build only the configurations that known failures use, since a make without targets would build everything
 test-lsu-known:
-	@$(MAKE) --no-print-directory $(foreach config,$(call lsu_configs_of,$(LSU_KNOWN_FAIL)),$(call lsu_bin,$(config))) \
-	  || echo "test-lsu-known: build failed, because $(LSU_KNOWN_REASON)"
+	+@if [ -n "$(LSU_KNOWN_FAIL)" ]; then \
+	  $(MAKE) --no-print-directory $(foreach config,$(call lsu_configs_of,$(LSU_KNOWN_FAIL)),$(call lsu_bin,$(config))) \
+	  || echo "test-lsu-known: build failed, because $(LSU_KNOWN_REASON)"; fi
 	@$(call lsu_execute,test-lsu-known,$(LSU_KNOWN_FAIL)) \
 	  || echo "test-lsu-known: failures expected, because $(LSU_KNOWN_REASON)"
 
