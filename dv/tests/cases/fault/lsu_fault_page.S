@@ -10,24 +10,6 @@
 
 #include "../trap.inc"
 
-  # An access that must trap, followed by one that must not execute
-  .macro trap_site label, insn:vararg
-\label:
-  \insn
-  addi  s9, s9, 1
-  .endm
-
-  # The access at the label took the cause with tval a1
-  .macro expect_fault label, cause
-  addi  s11, s11, 1
-  li    t6, \cause
-  bne   s2, t6, fail
-  la    t6, \label
-  bne   s3, t6, fail
-  bne   s4, a1, fail
-  li    s2, 0
-  .endm
-
   .text
   .globl _start
 _start:
@@ -45,23 +27,23 @@ _start:
   # Split loads of every size that enter the page fault on their second part
   mv    a1, a2
   trap_site enter_h, lh t2, -1(a2)
-  expect_fault enter_h, 13
+  expect_trap enter_h, 13
   trap_site enter_hu, lhu t2, -1(a2)
-  expect_fault enter_hu, 13
+  expect_trap enter_hu, 13
   trap_site enter_w, lw t2, -3(a2)
-  expect_fault enter_w, 13
+  expect_trap enter_w, 13
   trap_site enter_wu, lwu t2, -2(a2)
-  expect_fault enter_wu, 13
+  expect_trap enter_wu, 13
   trap_site enter_d1, ld t2, -1(a2)
-  expect_fault enter_d1, 13
+  expect_trap enter_d1, 13
   trap_site enter_d7, ld t2, -7(a2)
-  expect_fault enter_d7, 13
+  expect_trap enter_d7, 13
 
   # The same behind aligned loads of the doubleword before the page
   ld    t3, -8(a2)
   ld    t4, -16(a2)
   trap_site enter_d4, ld t2, -4(a2)
-  expect_fault enter_d4, 13
+  expect_trap enter_d4, 13
   ld    t5, -8(a2)
   expect t3, 0x0807060504030201
   expect t4, 0x1817161514131211
@@ -70,21 +52,21 @@ _start:
   # Loads that fault on their first part report their own address
   addi  a1, a3, -1
   trap_site leave_h, lh t2, -1(a3)
-  expect_fault leave_h, 13
+  expect_trap leave_h, 13
   addi  a1, a3, -6
   trap_site leave_d, ld t2, -6(a3)
-  expect_fault leave_d, 13
+  expect_trap leave_d, 13
   addi  a1, a2, 13
   trap_site inside_w, lw t2, 13(a2)
-  expect_fault inside_w, 13
+  expect_trap inside_w, 13
   addi  a1, a2, 64
   trap_site aligned_d, ld t2, 64(a2)
-  expect_fault aligned_d, 13
+  expect_trap aligned_d, 13
 
   # A split store that enters the page faults and writes neither part
   mv    a1, a2
   trap_site store_enter, sd s7, -3(a2)
-  expect_fault store_enter, 15
+  expect_trap store_enter, 15
   ld    t2, -8(a2)
   expect t2, 0x0807060504030201
 
