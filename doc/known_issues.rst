@@ -165,20 +165,21 @@ Targets and measurements
        so the LQ's own slack after the split is not known. Before the split it was +37.9 ps. ``make synth-unit
        UNIT=fl_sq`` alone gives +54.7 ps (303,767 cells).
    * - Layouts not finished
-     - ``make pnr`` lists 29 units, and seven of them have been laid out and pass (figures in the README). The CSR
-       unit (``make pnr-unit UNIT=fl_csr``), the ROB's exception record (``UNIT=fl_rob_exception``) and the memory
-       pipe (``UNIT=fl_lsu_pipe``) passed with the current config. Their first detailed-route passes left 2,526,
-       1,127 and 487 violations, which the router cleared in six, four and three more passes. Earlier runs of these
-       three did not finish. One run of the CSR unit was ended by the kernel when the shared machine ran out of
-       memory, runs of the CSR unit and the exception record were stopped in global routing, and the memory pipe's
-       2,345 pins did not fit on the edge of its core at two tracks apart. The free list and the divider ran with
-       the current config, except that their pins were two tracks apart. The word decoder and the wakeup array ran
-       with the earlier settings of 40% utilization and a density of 0.60 and have not been run again. The first
-       runs of the scheduler's select (``UNIT=fl_sched_select``) and the multiplier (``UNIT=fl_mul``) have not
-       finished. The other 20 units have not been run. On the loaded machine (load average 13 to 43) with two
-       threads, the 5,016-cell memory pipe took 25 minutes, the 4,552-cell exception record 53, the 8,198-cell CSR
-       unit 64, the 3,441-cell divider 54 and the 5,300-cell free list 91, most of it in detailed routing, and at
-       most two runs go at once. The CSR unit's run peaked at 3.7 GB of memory.
+     - ``make pnr`` lists 29 units, and eight of them have been laid out and pass (figures in the README). The CSR
+       unit (``make pnr-unit UNIT=fl_csr``), the ROB's exception record (``UNIT=fl_rob_exception``), the memory
+       pipe (``UNIT=fl_lsu_pipe``) and the scheduler's select (``UNIT=fl_sched_select``) passed with the current
+       config. Their first detailed-route passes left 2,526, 1,127, 487 and 2,479 violations, which the router
+       cleared in six, four, three and six more passes. Earlier runs of the first three did not finish. One run of
+       the CSR unit was ended by the kernel when the shared machine ran out of memory, runs of the CSR unit and the
+       exception record were stopped in global routing, and the memory pipe's 2,345 pins did not fit on the edge of
+       its core at two tracks apart. The free list and the divider ran with the current config, except that their
+       pins were two tracks apart. The word decoder and the wakeup array ran with the earlier settings of 40%
+       utilization and a density of 0.60 and have not been run again. The first run of the multiplier
+       (``UNIT=fl_mul``) has not finished. The other 20 units have not been run. On the loaded machine (load
+       average 12 to 43) with two threads, the 5,016-cell memory pipe took 25 minutes, the 5,956-cell select 32, the
+       4,552-cell exception record 53, the 8,198-cell CSR unit 64, the 3,441-cell divider 54 and the 5,300-cell
+       free list 91, most of it in detailed routing, and at most two runs go at once. The CSR unit's run peaked at
+       3.7 GB of memory.
    * - Gate-level run of the whole back end
      - ``make gate``, ``make gate-sim`` and ``make gate-reset`` now read the joined netlist of ``make synth`` and
        the simulation models of the ROB's RAM macros, but they have not been run, because ``make synth`` has not
