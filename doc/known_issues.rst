@@ -175,7 +175,7 @@ Targets and measurements
        its core at two tracks apart. The free list and the divider ran with the current config, except that their
        pins were two tracks apart. The word decoder and the wakeup array ran with the earlier settings of 40%
        utilization and a density of 0.60 and have not been run again. The first run of the multiplier
-       (``UNIT=fl_mul``) has not finished. The other 20 units have not been run. On the loaded machine (load
+       (``UNIT=fl_mul``) has not finished, and its first detailed-route pass left 2,981 violations. The other 20 units have not been run. On the loaded machine (load
        average 12 to 43) with two threads, the 5,016-cell memory pipe took 25 minutes, the 5,956-cell select 32, the
        4,552-cell exception record 53, the 8,198-cell CSR unit 64, the 3,441-cell divider 54 and the 5,300-cell
        free list 91, most of it in detailed routing, and at most two runs go at once. The CSR unit's run peaked at
