@@ -1551,7 +1551,8 @@ module tb_lsu;
       end else if (op.expect_exc) begin
         fail($sformatf("%s completes without its cause %0d", describe(op), op.expect_cause));
       end
-      if (!op.complete) op.complete = 1;
+      if (op.complete) fail({"second completion of ", describe(op)});
+      op.complete = 1;
     end
   endfunction
 
