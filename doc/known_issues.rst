@@ -71,9 +71,9 @@ Targets and measurements
        chains from one base register or multiply chains ahead of a serializing instruction. ``br_jalr`` loops over a
        short body of jumps through a table whose address and index registers each allow only their read pair.
    * - Load rate at the top level
-     - ``make top-load-rate`` measures 3.32 committed loads per cycle on independent all-hit loads, against the
-       plan's 4, with the load results sent through the result buffers. The analysis below was made on earlier
-       RTL, which measured 2.82, and has not been repeated.
+     - ``make top-load-rate`` measures 3.15 committed loads per cycle on independent all-hit loads, against the
+       plan's 4, with the cache requests sent from registered candidates and the load results sent through the
+       result buffers. The analysis below was made on earlier RTL, which measured 2.82, and has not been repeated.
 
        The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename to reuse,
        a load needs at least 15 cycles (one in rename, two from dispatch to issue, four to the cache, five
@@ -93,7 +93,7 @@ Targets and measurements
        The rest of a partly placed group is offered alone in the next cycle rather than with younger micro-ops, but
        that costs little. Over the whole run, the rests that were placed whole left 1,707 LQ entries unused for one
        cycle, on average 0.4 entries against the 58.5 in use. Steering single sources by load rank spreads these
-       loads over the clusters (unbalance 4.9% to 5.8% over the runs measured), so the memory issue ports are not
+       loads over the clusters (unbalance 4.9% to 7.8% over the runs measured), so the memory issue ports are not
        the limit. Dealing the loads of a group to the ranked clusters one at a time instead of two at a time was
        tried and measured 2.68, with 93% unbalance, so it was not kept. Placing only whole groups would raise this
        kernel's figure, but the micro-ops ahead of a load or store that does not fit would then wait with it, and the
@@ -129,109 +129,56 @@ Targets and measurements
        order check at acceptance marks a younger load to an overlapping byte once it has passed its search, as the
        Replay section of the load-store ordering chapter specifies, so loads of one doubleword that the cache takes
        out of program order replay even when no store or remote write came between them. The results are correct.
-   * - CI time
-     - The requirement aims at half an hour for the six CI targets. The last whole ``.ci/run`` on a clean clone,
-       made before the LQ's split into layout units, passed ``make -j 8 elab lint test coverage JOBS=2`` in 22 min
-       15 s and ``make mutants`` in 9 min 5 s at a load average of 11 to 17, and ``make -j 2 formal`` alone took 20
-       min 19 s at a load average of 34 to 41, so a whole run took more than 40 minutes. ``.ci/run`` now runs the
-       proofs beside the planted faults, and every Verilator build keeps loops of more than four passes as loops.
-       A whole ``.ci/run`` has not been made since these changes, so whether the aim is met is not known.
+   * - Full-design timing
+     - ``make synth`` times the joined netlist of the whole back end (1,797,456 cells) at 384 MHz on the slow corner
+       before placement with a worst setup slack of −1624.6 ps and a total of −4,014,026 ps. Its area split passes
+       (24.7%). Before, only the back end without the LQ's logic had been timed, at −564.7 ps. The failing paths,
+       worst first:
 
-       Two clean builds of ``make -j 3 elab lint test coverage JOBS=2``, one of the tree before these changes and
-       one after, ran side by side on the shared machine at a load average of 30 to 36. The default top-level
-       build took 16.5 minutes before (1,488,896 lines of C++) and 12.9 minutes after (601,737 lines). The LSU
-       test's default build was still compiling after 22.5 minutes before (1,071,666 lines) and took 13.3 minutes
-       after (243,559 lines). A random run of ``make test-lsu`` (seed 1) took 28.3 s of CPU time on the fully
-       unrolled build and 11.7 s after, to the same end time. ``make -j 2 formal`` took 19 min 21 s beside the
-       second build and a later test run, at a load average of 13 to 37, and passed every task within half of its
-       limit (the scheduler proof in 692 s of 1,500 s, the cache tag pool in 147 s of 300 s).
+       - The branch kill reaches the LQ's retry flags (``u_lsu/u_lq/u_status/retry_r``, −1624.6 ps). The path
+         starts at a cluster's resolve register and runs through the mispredict pick of ``fl_recover`` and the
+         broadcast into the LSU, where the kill gates a pipe's LQ update. The update of a fully forwarded load is
+         placed on a free cache lane in the same cycle, reads its destination from the LQ's fields at a dynamic
+         index, asks its cluster's result buffer for room, and the buffer's answer decides the retry flag. Alone,
+         ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` gives −1031.0 ps on the same path from the
+         ``i_branch`` input. Registering the fully forwarded update before it is placed on a lane, and keeping the
+         same-cycle kill out of the buffer's room answer, would take the kill and the field read off this path. That
+         has not been done.
+       - The same kill reaches the ROB's replay flags (``u_rob/u_status/replay_r``, −1024.7 ps) through the LQ's
+         completions, which leave ``fl_lsu`` without a register (−515.2 ps from port to port in the unit run).
+       - The cache request outputs are reached from the same start at −114.0 ps, the exception record of the ROB
+         from the LQ's tail at −87.8 ps, the DTLB request outputs from the SQ's tail at −42.0 ps, and cluster 3's
+         operand ready flags from the ROB's serializing commit record at −16.5 ps.
 
-       Neither run reached its first top-level test before it was stopped, 28 and 34 minutes after its start. At
-       a few make jobs the rest of the first step is limited by the order in which make starts jobs. Make starts
-       the jobs that are ready as it walks the prerequisites of ``make test``, and a target whose prerequisites
-       are still being made waits for a later walk. The images and golden traces of the programs, and with them
-       every top-level test, therefore wait until every unit test and sweep build has been started, while the
-       default top-level build has long been done. Listing the programs first did not change this, because only
-       their sources and objects were ready on the first walk. Holding the other unit tests until the default
-       top-level build was done was tried with a warm compiler cache, where that build was done in under two
-       minutes, and the images again waited behind the unit tests and sweep builds, so it was not kept. Making
-       the programs in a make of their own, ahead of every build, has not been tried.
-   * - Area split and full-design timing
-     - ``make synth`` now synthesizes every unit of ``syn/synth_units.txt`` in its own run and joins the netlists
-       and cell counts, but it has not finished on the whole back end, because the LQ's unit run alone did not end.
-       The figures were measured on the RTL in which the LQ still holds its entry fields and picks in ``fl_lq``
-       itself, before they move to modules of their own. On the shared 8-core machine, at a load average of 35 to 47
-       and with up to six unit runs at once of one thread each, the other 20 units took from under a minute (the
-       top-level glue) to 97 minutes (the SQ), each scheduler 22 to 28 minutes, and were all written within 1 h 45
-       min. The LQ's run was still in
-       technology mapping of ``fl_lq`` after 2 h 10 min. ``make synth SYNTH_EMPTY_UNITS=fl_lq-base`` therefore joins
-       every other unit with an LQ whose logic is removed. Its area split gives 28.6% for the register-file copies,
-       wakeup arrays and bypass networks (53,596 of 187,634 µm², 32 RAM macros of 2,637 µm² included in the total).
-       The LQ adds area to the total only, so the share of the whole is lower. Its timing at 384 MHz on the slow
-       corner before placement has a worst setup slack of −564.7 ps and a total of −506,020 ps. The failing paths
-       are listed in the next row. Joined, the netlist is 125 MB, and Yosys ran out of memory counting its cells, so
-       the counts of the unit runs are joined instead.
-   * - Failing paths of the whole back end
-     - Timed without the LQ's logic by ``make synth-timing SYNTH_EMPTY_UNITS=fl_lq-base``, on the RTL before the
-       changes described below, four groups of paths fail at 384 MHz. Two of them are in the LSU. The SQ's drain
-       pointer (``u_lsu/u_sq/drain_r``) reaches the cache request outputs
-       (``o_dc_req``) at −564.7 ps, against the output budget of 520 ps that the shipped SDC gives every port. A
-       path into the LSU's cache tag pool (``u_lsu/u_tags/drop_r``) fails by −533.4 ps. No path into or out of
-       the LQ has been timed. The LSU's two paths were measured
-       before its lane candidates and accepts were registered (next row), and this run has not been made again.
-
-       The other two groups have been closed. They started at a cluster's resolve register, which shares its flop
-       with ``o_csr_write`` after synthesis, and ran through the mispredict pick of ``fl_recover`` into the branch
-       broadcast. From there the kill's checkpoint number gated the multiplier's broadcast owner, and through it
-       the divider's done signal, the scheduler's ALU 1 reservation, select and the wakeup comparators, so it
-       reached every operand ready flag (−386.2 ps at worst). It also gated the placement of new entries and a
-       population count of the surviving entries, which reached the occupancy counts, and it reached the
-       divider's state directly (−104.8 ps). The multiplier's broadcast owner, the divider's done signal and a
-       scheduler's tag of a multiply or divide due in the cycle of a kill now ignore that kill, and the divider
-       registers it. Each scheduler decodes the kill once into a one-hot mask, places new entries whatever the
-       kill, and forms the occupancy count for a kill of each checkpoint before the kill arrives. Timed with the
-       whole LSU's logic removed by ``make synth-timing SYNTH_EMPTY_UNITS="fl_lq-base fl_sq-base fl_lsu-base"``,
-       the rest of the back end has a worst setup slack of +74.5 ps. The same join of the RTL before these
-       changes gave −386.2 ps and a total of −60,976 ps over 250 failing endpoints, all of them ready flags and
-       occupancy counts of the schedulers and the state of the two dividers. The worst path now starts at the
-       ROB's serializing commit record and runs through the flush, the multiplier's broadcast owner, the
-       divider's done signal and select into a ready flag of cluster 3's scheduler. The worst path through the
-       branch broadcast ends in the ROB's payload banks at +421.2 ps.
+       The groups that failed before the LSU was reworked are closed. The SQ's drain pointer reached ``o_dc_req``
+       at −564.7 ps and now leaves through registered offers, and the path into the tag pool's ``drop_r`` (−533.4
+       ps) now has +1582.9 ps in ``make synth-unit UNIT=fl_lsu_tags``. The kill broadcast reached every operand
+       ready flag of the schedulers and their occupancy counts (−386.2 ps at worst) and the dividers' state (−104.8
+       ps). The multiplier's broadcast owner, the divider's done signal and a scheduler's tag of a multiply or divide
+       due in the cycle of a kill now ignore that kill, and the divider registers it. Each scheduler decodes the kill
+       once into a one-hot mask, places new entries whatever the kill, and forms the occupancy count for a kill of
+       each checkpoint before the kill arrives. With the whole LSU's logic removed (``make synth-timing
+       SYNTH_EMPTY_UNITS="fl_lq-base fl_sq-base fl_lsu-base"``) the rest of the back end then had +74.5 ps. Two
+       attempts have been made at this clock for the whole back end, and the miss stands with the figures above.
    * - Load-store unit timing and synthesis time
-     - ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` finished in 89 minutes on the 8-core machine at a load average
-       of 30 to 45, against the aim of 30 minutes. It gives 729,280 cells (the LQ 367,680, the SQ 303,537 and the
-       cache tag pool 23,060) and a worst setup slack of −830.4 ps at 384 MHz on the slow corner before placement.
-       Generic synthesis took 29 minutes before technology mapping began, and ABC then spent 39 minutes on the LQ's
-       modules, most of them in ``fl_lq_fields`` (13) and ``fl_lq_status`` (7). Each order check now maps in under a
-       minute, where the undivided check took about 15. The failing paths cross units. The worst runs from the SQ's
-       drain pointer into the passed and need flags of ``fl_lq_status`` (−830.4 ps). Others end at the cache request
-       port ``o_dc_req`` (−583 ps, against the 520 ps output budget of the SDC), inside the cache tag pool (−520 ps),
-       inside ``fl_sq`` (−435 ps) and at the LQ's store event register (−218 ps). The memory pipes and the write-back
-       have positive slack. These figures were measured before the lane candidates were registered and before the
-       SQ shrank. ``make synth-unit UNIT=fl_sq`` now gives 209,009 cells, where it gave 303,767, and a worst setup
-       slack of +135.3 ps, and its Yosys step took 8.5 minutes on one thread at a load average near 35.
-
-       The drain offers, the resend candidate and the atomic request now come from registers, and the LQ takes the
-       cache's accepts and the store event from registers in ``fl_lsu``, as the microarchitecture description's
-       section on cache lanes gives. ``make synth-unit UNIT=fl_lq`` then wrote its netlist in 38 minutes and gives
-       370,495 cells and a worst setup slack of −25.6 ps. Its four failing endpoints are the outputs
-       ``o_sent_replay``, reached from the store check input through an order check in one cycle, a path from port
-       to port that pays both 520 ps budgets of the SDC. Inside the LSU that path starts at the pipe's S-stage
-       registers and ends at the write-back's registers, so it is not known to fail there. The accepts reach the
-       entry status with +294.1 ps and the registered resend candidate with +608.1 ps. ``make synth-unit
-       UNIT=fl_lsu`` has not been run again, so the slack of the whole LSU after the change is not known. The cache
-       requests still depend in their cycle on the load request of each pipe's S stage, which follows the SQ search,
-       and the lanes' ready still reaches the cache tag pool. ``make synth-unit UNIT=fl_sq`` gives +639.3 ps
-       (326,747 cells), where it gave +54.7 ps (303,767 cells) before the change, and the LQ before its split gave
-       +37.9 ps.
-       The load data now goes from the response path to a result buffer per cluster, the LQ's virtual address is
-       read at two indices and the access offset apart, and the tag pool no longer decides at the take whether a
-       request taken in a kill cycle is dropped. ``make synth-unit UNIT=fl_lsu_tags`` alone gives 20,740 cells and
-       a worst setup slack of +1054.5 ps, with +1582.9 ps into ``drop_r``.
+     - ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` wrote its netlist after 26.5 minutes and finished in 30.2
+       minutes on the 8-core machine at a load average of 10 to 13, against the aim of 30 minutes. It gives 588,337
+       cells (the LQ 287,249, the SQ 226,373, the write-back with its four result buffers 25,337 and the cache tag
+       pool 21,383) and a worst setup slack of −1031.0 ps at 384 MHz on the slow corner before placement, on the kill
+       path of the row above. Before the LSU was reworked, the same target took 89 minutes at a load average of 30
+       to 45 and gave 729,280 cells (the LQ 367,680, the SQ 303,537, the cache tag pool 23,060) and −830.4 ps, from
+       the SQ's drain pointer into the LQ's passed and need flags. The rework registers the drain window, the resend
+       candidate, the atomic request and the cache's accepts, removes the LQ's load data array in favour of a result
+       buffer per cluster, reads the LQ's virtual address at two indices instead of six, and compares each SQ entry's
+       pages once per search. Besides the kill path, the LQ's completions reach the outputs without a register
+       (−515.2 ps from ``u_lq``'s head to ``o_complete``) and the SQ's tail reaches the DTLB request outputs at
+       −42.8 ps, both paths from port to port or register to port that pay the SDC's 520 ps budgets. Two attempts
+       have been made at this clock, and the miss stands with these figures.
    * - SQ control past one layout run
-     - ``make synth-unit UNIT=fl_sq`` gives 44,372 cells for ``fl_sq`` without its submodules, ring included,
-       against the 40,000 cells of one layout run. The registered drain window added about 18,800 of them. The
-       window, its refill reads and its offers can move into a module of their own, which has not been done.
+     - ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` gives 45,523 cells for ``fl_sq`` without its submodules, ring
+       included, against the 40,000 cells of one layout run. The registered drain window added about 18,800 of them.
+       The window, its refill reads and its offers can move into a module of their own, which has not been done.
+       ``fl_sq.sv`` is also past the 600 lines after which a module is split.
    * - Layouts not finished
      - ``make pnr`` lists 28 units, and eight of them have been laid out and pass (figures in the README). The CSR
        unit (``make pnr-unit UNIT=fl_csr``), the ROB's exception record (``UNIT=fl_rob_exception``), the memory
@@ -250,10 +197,10 @@ Targets and measurements
        3.7 GB of memory.
    * - Gate-level run of the whole back end
      - ``make gate``, ``make gate-sim`` and ``make gate-reset`` now read the joined netlist of ``make synth`` and
-       the simulation models of the ROB's RAM macros, but they have not been run, because ``make synth`` has not
-       written a netlist with the LQ's logic. The same flow has been run on the CSR unit's netlist only (``make
+       the simulation models of the ROB's RAM macros, but they have not been run on the joined netlist of 1,797,456
+       cells that ``make synth`` now writes. The same flow has been run on the CSR unit's netlist only (``make
        gate-csr`` and ``make gate-reset-csr``, both passing), so the Verilator build of the top-level testbench on
-       the joined netlist of about 1.6 million cells, its run time and its memory are not known. The mispredict
+       the joined netlist, its run time and its memory are not known. The mispredict
        probe that the testbench binds into ``fl_backend`` reads internal signals and is left out of the gate-level
        build.
    * - Units above the layout limit
@@ -267,14 +214,13 @@ Targets and measurements
        ``fl_rob_commit`` (10,246) and ``fl_rob_exception`` (3,824), and ``fl_rob`` itself keeps 610 cells of
        pointers. With its payload banks in 32 RAM macros, ``make synth-unit UNIT=fl_rob`` gives 69,595 cells for the
        whole ROB, 22,025 of them in ``fl_rob_payload``, so every ROB layout unit is under the limit. Each scheduler
-       (60,275 cells) is built from layout units of at most 38,556 cells, its payload (``make synth-unit
-       UNIT=fl_sched``). The SQ (209,009 cells) is built from layout units of at most 26,284 cells, its second-page
-       address slice, and ``fl_sq`` itself keeps 29,088 cells of control, drain and ring (``make synth-unit
-       UNIT=fl_sq``). The LQ is built from layout units of at most 26,119 cells, its dispatch fields (``make
-       synth-unit UNIT=fl_lsu`` lists them in the README). No LQ field sits behind the RAM wrapper, because each is
-       read at several indices in the cycle of its pick, and the footprint is also read at every entry by the order
-       checks. No SQ field sits behind it either, because the pipes write up to four entries of each per cycle and
-       the wrapper has one write port.
+       (64,581 cells) is built from layout units of at most 38,556 cells, its payload (``make synth-unit
+       UNIT=fl_sched``). In ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` every LSU layout unit but ``fl_sq`` is
+       under the limit, the largest being the LQ's dispatch fields (26,037) and the SQ's second-page address slice
+       (26,264), and ``fl_sq`` itself holds 45,523 (see the SQ control row). No LQ field sits behind the RAM wrapper,
+       because each is read at several indices in one cycle, and the footprint is also read at every entry by the
+       order checks. No SQ field sits behind it either, because the pipes write up to four entries of each per cycle
+       and the wrapper has one write port.
    * - PC table read in RR
      - The path from the scheduler's payload read through the PC table (``fl_pc_table``) into the EX register of a
        cluster crosses three units, so no unit run times it whole. Each end meets timing in its own unit run, and the

@@ -183,7 +183,7 @@ All figures are at the default sizes with random initial state.
 | Committed IPC, unrolled kernel of independent one-source and no-source ALU operations, all-hit cache | 7.73 | at least 5.0 | `make top-ipc` |
 | Mispredict resolution to rename able to take a group with the restored map and free lists | 2 cycles | at most 2 | `make top-mispredict` |
 | Mispredict resolution to the first correct-path micro-op in rename, front end answering next cycle | 4 cycles | at most 2, missed | `make top-mispredict` |
-| Committed loads per cycle, independent all-hit loads, whole back end | 3.32 | 4, missed | `make top-load-rate` |
+| Committed loads per cycle, independent all-hit loads, whole back end | 3.15 | 4, missed | `make top-load-rate` |
 | Loads per cycle, independent all-hit loads, load-store unit alone | 4.00 | 4 | `make test-lsu` (`lsu_load_stream`) |
 | Load-to-use latency of an all-hit load, from address generation to the tag and to the value, with the LQ's data array | 4 and 6 cycles | report | `make test-lsu` (`lsu_load_stream`) |
 | Same, with the result buffers that replace it | 4 and 6 cycles | report | `make test-lsu` (`lsu_load_stream`) |
@@ -191,9 +191,9 @@ All figures are at the default sizes with random initial state.
 | Unbalance degree, IPC kernel | 17.8% | report, above 85% listed | `make top-ipc` |
 | Unbalance degree, 20 random ALU programs | 0% to 16% | report, above 85% listed | `make top-rand-alu` |
 | Unbalance degree, dependent chains across clusters | 100% | report, above 85% listed | `make top-chain_cross` |
-| Unbalance degree, independent loads | 4.9% | report, above 85% listed | `make top-load-rate` |
-| Share of register-file copies, wakeup arrays and bypass networks in the cell area of the back end without the LQ's logic (187,634 µm², macros included), an upper bound for the whole | 28.6% | under 40% | `make synth-area SYNTH_EMPTY_UNITS=fl_lq-base` |
-| Worst setup slack at 384 MHz, slow corner, before placement: whole back end without the LQ's logic (about 1.56 million cells) | −564.7 ps | no negative slack, missed | `make synth-timing SYNTH_EMPTY_UNITS=fl_lq-base` |
+| Unbalance degree, independent loads | 7.8% | report, above 85% listed | `make top-load-rate` |
+| Share of register-file copies, wakeup arrays and bypass networks in the cell area of the whole back end (217,095 µm² in 1,797,456 cells, 32 RAM macros of 2,637 µm² included) | 24.7% | under 40% | `make synth` (`synth-area`) |
+| Worst setup slack at 384 MHz, slow corner, before placement: whole back end | −1624.6 ps | no negative slack, missed | `make synth` (`synth-timing`) |
 | Same, back end without the LSU's logic | +74.5 ps | no negative slack | `make synth-timing SYNTH_EMPTY_UNITS="fl_lq-base fl_sq-base fl_lsu-base"` |
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (79,740 cells) | +327 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,850 cells) | +755 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
@@ -204,10 +204,8 @@ All figures are at the default sizes with random initial state.
 | Same, PC table of the 16 checkpoints with four read ports (17,272 cells) | +1154 ps | no negative slack | `make synth-unit UNIT=fl_pc_table` |
 | Same, reorder buffer (69,595 cells, 32 of them RAM macros of 2,637 µm² in all) | +578 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
 | Same, ROB payload banks alone (20,081 cells, 32 of them RAM macros) | +1144 ps | no negative slack | `make synth-unit UNIT=fl_rob_payload` |
-| Same, whole load-store unit before its lane candidates were registered and the LQ's data array removed (729,280 cells: LQ 367,680, SQ 303,537, cache tags 23,060) | −830.4 ps | no negative slack, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, load queue with registered accepts and resend candidate (370,495 cells) | −25.6 ps | no negative slack, missed | `make synth-unit UNIT=fl_lq` |
-| Run time of that target on the 8-core machine at a load average of 30 to 45 | 89 min | under 30 min, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, store queue with its four-wide drain (209,009 cells) | +135 ps | no negative slack | `make synth-unit UNIT=fl_sq` |
+| Same, whole load-store unit (588,337 cells: LQ 287,249, SQ 226,373, write-back with its result buffers 25,337, cache tags 21,383) | −1031.0 ps | no negative slack, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Run time of that target on the 8-core machine at a load average of 10 to 13 (netlist written after 26.5 min) | 30.2 min | under 30 min, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (3,803 cells) | +1152 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
 | Same, LSU cache tag pool (20,740 cells) | +1054.5 ps | no negative slack | `make synth-unit UNIT=fl_lsu_tags` |
@@ -223,22 +221,30 @@ All figures are at the default sizes with random initial state.
 | Same, commit selection and outputs `fl_rob_commit` | 10,246 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, exception record `fl_rob_exception` | 3,824 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, pointers in `fl_rob` itself | 610 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
-| Cells of the LQ's layout units: dispatch fields `fl_lq_fields` | 26,119 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
-| Same, entry status, retry and replay picks `fl_lq_status` | 17,971 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
-| Same, one of six footprint slices `fl_lq_address` | 13,845 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
-| Same, one of eight virtual-address byte slices `fl_lq_address` | 8,908 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
-| Same, control in `fl_lq` itself | 6,026 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
-| Same, forwarded-lane slice `fl_lq_address` | 4,529 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
-| Same, resend and result picks `fl_lq_pick`, before the result picks became one fault pick | 2,633 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
-| Same, one of four compare slices of an order check `fl_lq_order_slice` | 2,405 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
-| Same, pick of one of eight order checks `fl_lq_order` | 1,832 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
-| Same, ring pointers `fl_lsu_ring` | 1,508 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
-| Cells of the LSU's cache tag pool `fl_lsu_tags` | 23,060 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu` |
-| Cells of the SQ's layout units: one of four searches `fl_sq_search` | 14,690 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, the largest of three address slices `fl_sq_address` (second page) | 26,284 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, one of two 32-bit data slices `fl_sq_data` | 22,330 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, entry fields `fl_sq_fields` | 15,661 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, control, drain and ring in `fl_sq` itself | 29,088 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Cells of the LSU's layout units: LQ dispatch fields `fl_lq_fields` | 26,037 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, LQ entry status `fl_lq_status` | 18,881 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, one of six LQ footprint slices `fl_lq_address` | 13,850 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, LQ control in `fl_lq` itself | 10,527 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, one of eight LQ virtual-address byte slices `fl_lq_address` | 5,523 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, LQ forwarded-lane slice `fl_lq_address` | 4,580 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, LQ access-offset slice `fl_lq_address` | 3,429 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, LQ resend and fault picks `fl_lq_pick` | 2,605 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, one of four compare slices of an LQ order check `fl_lq_order_slice` | 2,406 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, pick of one of eight LQ order checks `fl_lq_order` | 1,928 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, LQ ring pointers `fl_lsu_ring` | 1,490 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, cache tag pool `fl_lsu_tags` | 21,383 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, lane arbitration, atomic and barrier control in `fl_lsu` itself | 12,763 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, write-back `fl_lsu_writeback` without its result buffers | 6,244 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, one of four result buffers `fl_lsu_result` | 4,857 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, one of four memory pipes `fl_lsu_pipe` | 3,808 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, SQ second-page address slice `fl_sq_address` | 26,264 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, SQ first-page address slice `fl_sq_address` | 22,621 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, one of two SQ 32-bit data slices `fl_sq_data` | 22,197 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, SQ entry fields `fl_sq_fields` | 15,671 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, one of four SQ searches `fl_sq_search` | 14,652 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, SQ low address slice `fl_sq_address` | 12,004 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, SQ ring pointers `fl_lsu_ring` | 1,288 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, SQ control and registered drain window in `fl_sq` itself | 45,523 | at most 40,000 per layout run, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Cells of the scheduler's layout units: payload `fl_sched_payload` (28 entries of 121 bits) | 38,556 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, dispatch, entry state, age matrix and occupancy counts in `fl_sched` itself | 15,743 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, select `fl_sched_select` | 5,128 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
@@ -274,10 +280,8 @@ The gate-level runs on the CSR unit's netlist pass: `make gate-csr` runs the CSR
 `make gate-reset-csr` finds all 16 control bits unknown before reset and every one known in the 16 cycles after it.
 
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
-85%. `make synth` has not finished on the whole back end, because the LQ's own run did not end within 2 h 10 min on
-the loaded machine, so its figures above are of the back end with the LQ's logic removed (`SYNTH_EMPTY_UNITS`).
-They were measured on the RTL in which the LQ still holds its entry fields in `fl_lq` itself. The other 20 unit runs
-took from under a minute (the top-level glue) to 97 minutes (the SQ), at most six at once with one thread each, and
-were all done within 1 h 45 min. The
-figures of the whole with the LQ, the layout of the other units and the gate-level runs of the whole back end have
-not been measured yet (see `doc/known_issues.rst`).
+85%. `make synth` has run on the whole back end. Its 21 unit runs took at most 17 minutes each (the SQ and each
+scheduler) with one or two threads, three at a time, and joining the netlists and timing the whole took 6 minutes
+more. The netlists of the units that no change touched were made earlier from the same sources and reused, so no
+single run of the whole has been timed. The layout of the other units and the gate-level runs of the whole back end have not been made yet (see
+`doc/known_issues.rst`).

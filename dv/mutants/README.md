@@ -27,6 +27,7 @@ run it, so it does not fail CI, until a test catches it or a proof closes.
 | 15 | `fl_rob` | caught by `test-rob`, whose directed case dispatches with no allocation and expects the dispatch assertion |
 | 19 | `fl_cluster` | proved equivalent by `dsec` |
 | 46 | `fl_lq_status` | known survivor, equivalent on reading but not proved |
+| 57 | `fl_lsu` | caught by `test-lsu`, whose testbench fails a second completion of one micro-op |
 
 Row 49 left the table when the SQ was rebuilt around its per-pipe search, and row 53 when the SQ's drain offers
-moved into registers, because their lines are gone.
+moved into registers, because their lines are gone. Rows 55 to 60 were drawn in the reworked LSU.
