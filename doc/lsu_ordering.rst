@@ -331,18 +331,16 @@ counterexample. Neither target runs in CI.
    * - ``fl_lsu_msg``
      - 33,381
      - 745,657
-     - 6 s
+     - 3 s
    * - ``fl_lsu_pipe``
      - 1,016,951
      - 14,018,377
-     - 615 s
+     - 160 s
 
-Times were measured with two checker threads on a shared eight-core machine
-that was running other builds at the same time, so they vary from run to run.
-The pipeline model's run was made with the delayed load check and the search
-after a lost forward, at a load average of about 35, and took 4 min of
-processor time. It is past the five-minute limit in elapsed time and has not
-been cut down. With ``LOST_FORWARD_SEARCH`` set false, as ``make model-faults``
+Times were measured by ``make model`` with two checker threads on an eight-core
+machine with nothing else running. The pipeline model has the delayed load
+check and the search after a lost forward. The same run took 615 s at a load
+average of about 35, with 4 min of processor time. With ``LOST_FORWARD_SEARCH`` set false, as ``make model-faults``
 sets it, the checker reports the lost-forward counterexample below after
 576,949 states and 165 s. With ``LOAD_ORDER_AT_ACCEPT`` set false it reports a
 load that returns an overwritten value after 125,205 states. The other rule
