@@ -1216,6 +1216,7 @@ the top-level tests come ahead of the unit tests. Every test runs ``JOBS`` simul
 A planted-fault run passes ``STOP_AT_FAILURE=1``, so that ``test-lsu`` starts no more runs after the first one that
 fails. One failing run is enough to catch the fault, and a fault that survives still runs every run.
 
-``.ci/run`` on a clean clone with an empty HOME took 24 min 27 s on the 8-core machine, while two synthesis runs
-and a layout run shared it. ``make -j 8 elab lint test coverage JOBS=2`` took 17 min 55 s, and ``make mutants``
-(5 min 46 s) and ``make -j 2 formal`` (6 min 28 s) then ran side by side. The requirement aims at half an hour.
+``.ci/run`` on a clean clone with an empty HOME took 19 min 17 s on the 8-core machine with nothing else
+running. ``make -j 8 elab lint test coverage JOBS=2`` took 12 min 43 s, and ``make mutants`` (5 min 34 s) and
+``make -j 2 formal`` (6 min 29 s) then ran side by side. With two synthesis runs and a layout run sharing the
+machine, the same script took 24 min 27 s. The requirement aims at half an hour.
