@@ -107,13 +107,6 @@ Targets and measurements
        bytes sends its second part only after its first has arrived.
        ``lsu_result_full`` in ``make test-lsu`` checks that such loads still return the right values, but how
        often drops happen in programs and what they cost in cycles have not been measured.
-   * - Steering timing
-     - ``make synth-steer`` gives a worst setup slack of -15.4 ps at 384 MHz on the path from the head micro-ops
-       to ``o_pop_count``. Before the group cut ahead of AMO and SC data parts past the third slot, the same target
-       gave +51.4 ps. That cut is one early term in the chain that ends the group, but the mapped pop count is 67 ps
-       slower. Folding the cut into the head valid bits instead gave -48.9 ps, so the difference lies in how the
-       logic maps rather than in its depth. The cut must stay, because without it the data part can write its SQ
-       entry before that entry is allocated and never complete.
    * - Replays behind stores with late data
      - ``make top-lsu-forward`` measures 1,218 replay redirects for the 2,476 instructions of ``mem_sizes`` with an
        all-hit cache, and 0.05 instructions per cycle. A store sends its address together with its data, and loads do

@@ -126,15 +126,18 @@ A source's subset bit is its in-group producer's cluster bit when the producer d
 and the vector bit otherwise. Bit 1 of the cluster is fixed by the source on the first-operand lanes, and bit 0 by
 the source on the second-operand lanes. A free bit takes the slot's drawn value.
 
-The two bits are chosen independently, so the in-group logic is two chains of eight 1-bit muxes. Before a group
-arrives, every slot has drawn its form (which lane a single source uses, and whether a commutative pair is swapped)
-and a free value for each cluster bit. The draws come from an LFSR. Half of the slots draw the least loaded cluster
-and the other half draw uniformly, where the load of a cluster is the number of micro-ops steered to it in the
-current window of 128 plus its scheduler occupancy, and a micro-op with no source takes the clusters in load order,
-two per rank. A bias that balanced the top and bottom halves and the left and right halves separately could not
-balance the diagonals (clusters 0 and 3 against 1 and 2), and left over 98% of the windows of the 3/4 ``addi`` and 1/4
-``lui`` kernel unbalanced in the steering unit test. A non-commutative pair,
-and a commutative pair whose sources sit in one subset, have exactly one legal cluster.
+The two bits are chosen independently, so the in-group logic is two chains, one per bit. Each chain is followed on
+the producer distances alone, which finds for every slot the slot at the start of its chain, and the bit then takes
+that slot's vector bit, drawn value or ranked choice in one AND-OR. The distances arrive before the vector reads and
+the rank lookups, which therefore pass through that one AND-OR on their way to the group cut, not through a mux for
+every link of the chain. Before a group arrives, every slot has drawn its form (which lane a single source uses,
+and whether a commutative pair is swapped) and a free value for each cluster bit. The draws come from an LFSR.
+Half of the slots draw the least loaded cluster and the other half draw uniformly, where the load of a cluster is
+the number of micro-ops steered to it in the current window of 128 plus its scheduler occupancy, and a micro-op
+with no source takes the clusters in load order, two per rank. A bias that balanced the top and bottom halves and
+the left and right halves separately could not balance the diagonals (clusters 0 and 3 against 1 and 2), and left
+over 98% of the windows of the 3/4 ``addi`` and 1/4 ``lui`` kernel unbalanced in the steering unit test. A
+non-commutative pair, and a commutative pair whose sources sit in one subset, have exactly one legal cluster.
 
 A micro-op with one source produced outside the group continues the load order after the last micro-op with no
 source. Its source's subset comes from the vectors, so this choice stays off the chains. When its rank names the one

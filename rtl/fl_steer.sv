@@ -62,15 +62,22 @@ module fl_steer
   areg_t      [RENAME_WIDTH-1:0]                   lane2_areg;
   dist_t      [RENAME_WIDTH-1:0]                   lane2_dist;
   logic       [RENAME_WIDTH-1:0]                   single_outside;
+  logic       [RENAME_WIDTH-1:0]                   noadic;
+  logic       [RENAME_WIDTH-1:0]                   ranked;
   logic       [RENAME_WIDTH-1:0][      SLOT_W-1:0] noadic_before;
-  logic       [RENAME_WIDTH-1:0][      SLOT_W-1:0] single_before;
+  logic       [RENAME_WIDTH-1:0][      SLOT_W-1:0] sourced_position;
   logic       [RENAME_WIDTH-1:0][      SLOT_W-1:0] rank_position;
-  count_t                                          noadic_count;
   cluster_t   [RENAME_WIDTH-1:0]                   rank_target;
   cluster_t   [RENAME_WIDTH-1:0]                   single_subset;
   cluster_t   [RENAME_WIDTH-1:0]                   single_target;
   logic       [RENAME_WIDTH-1:0]                   single_swap;
   cluster_t   [RENAME_WIDTH-1:0]                   free_target;
+  logic       [RENAME_WIDTH-1:0]                   link1;
+  logic       [RENAME_WIDTH-1:0]                   link2;
+  logic       [RENAME_WIDTH-1:0][RENAME_WIDTH-1:0] origin1;
+  logic       [RENAME_WIDTH-1:0][RENAME_WIDTH-1:0] origin2;
+  logic       [RENAME_WIDTH-1:0]                   start1;
+  logic       [RENAME_WIDTH-1:0]                   start0;
   logic       [RENAME_WIDTH-1:0]                   chosen1;
   logic       [RENAME_WIDTH-1:0]                   chosen0;
   cluster_t   [RENAME_WIDTH-1:0]                   lane1_subset;
@@ -137,28 +144,29 @@ module fl_steer
   // Rank the free choices. Micro-ops with no source take the clusters in
   // load order, two per rank, and those with one source from outside the
   // group follow on after the last of them.
+  // A micro-op with a source counts the older slots that take a rank and the younger ones with
+  // no source. No slot has both forms, so this equals all sourceless micro-ops plus the older
+  // single sources, and one count replaces two counts and an adder on the path to the pop count.
   always_comb begin
-    noadic_count = '0;
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      if (i_head_valid[slot] && i_head_uop[slot].form == FORM_NONE) begin
-        noadic_count = noadic_count + 1'b1;
-      end
+      noadic[slot] = i_head_valid[slot] && (i_head_uop[slot].form == FORM_NONE);
+      ranked[slot] = noadic[slot] || (i_head_valid[slot] && single_outside[slot]);
     end
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
       noadic_before[slot] = '0;
-      single_before[slot] = '0;
-      for (int older = 0; older < slot; older++) begin
-        if (i_head_valid[older] && i_head_uop[older].form == FORM_NONE) begin
-          noadic_before[slot] = noadic_before[slot] + 1'b1;
-        end
-        if (i_head_valid[older] && single_outside[older]) begin
-          single_before[slot] = single_before[slot] + 1'b1;
+      sourced_position[slot] = '0;
+      for (int other = 0; other < RENAME_WIDTH; other++) begin
+        if (other < slot) begin
+          noadic_before[slot] = noadic_before[slot] + SLOT_W'(noadic[other]);
+          sourced_position[slot] = sourced_position[slot] + SLOT_W'(ranked[other]);
+        end else if (other > slot) begin
+          sourced_position[slot] = sourced_position[slot] + SLOT_W'(noadic[other]);
         end
       end
       if (i_head_uop[slot].form == FORM_NONE) begin
         rank_position[slot] = noadic_before[slot];
       end else begin
-        rank_position[slot] = SLOT_W'(noadic_count + count_t'(single_before[slot]));
+        rank_position[slot] = sourced_position[slot];
       end
       rank_target[slot] = load_rank[rank_position[slot][SLOT_W-1:1]];
     end
@@ -219,8 +227,55 @@ module fl_steer
     end
   end
 
-  // Propagate cluster bits through the group. Bit 1 follows the lane 1
+  // Find the slot whose value each cluster bit copies. Bit 1 follows the lane 1
   // source and bit 0 the lane 2 source, so the two chains never meet.
+  // The chains are followed on the producer distances alone, which arrive early, and every
+  // bit then takes its value in one AND-OR. A mux per link would put up to seven links
+  // behind the rank lookups on the path to the pop count.
+  always_comb begin
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      link1[slot] = !single_outside[slot] && lane1_valid[slot] && (lane1_dist[slot] != '0) &&
+          (int'(lane1_dist[slot]) <= slot);
+      link2[slot] = !single_outside[slot] && lane2_valid[slot] && (lane2_dist[slot] != '0) &&
+          (int'(lane2_dist[slot]) <= slot);
+      origin1[slot] = '0;
+      origin2[slot] = '0;
+      for (int older = 0; older < slot; older++) begin
+        if (lane1_dist[slot] == DIST_W'(slot - older)) begin
+          origin1[slot] = origin1[older];
+        end
+        if (lane2_dist[slot] == DIST_W'(slot - older)) begin
+          origin2[slot] = origin2[older];
+        end
+      end
+      if (!link1[slot]) begin
+        origin1[slot] = RENAME_WIDTH'(1) << slot;
+      end
+      if (!link2[slot]) begin
+        origin2[slot] = RENAME_WIDTH'(1) << slot;
+      end
+    end
+  end
+
+  // Take the value of the first slot on each chain
+  // A single source from outside the group has its cluster already, which keeps its own
+  // subset read off the chain.
+  always_comb begin
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      if (single_outside[slot]) begin
+        {start1[slot], start0[slot]} = single_target[slot];
+      end else begin
+        start1[slot] = lane1_valid[slot] ? bit1_read[lane1_areg[slot]] : free_target[slot][1];
+        start0[slot] = lane2_valid[slot] ? bit0_read[lane2_areg[slot]] : free_target[slot][0];
+      end
+    end
+    for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
+      chosen1[slot] = |(origin1[slot] & start1);
+      chosen0[slot] = |(origin2[slot] & start0);
+    end
+  end
+
+  // Read the lane subsets for the swap
   for (genvar slot = 0; slot < RENAME_WIDTH; slot++) begin : g_chain
     logic lane1_bit1;
     logic lane1_bit0;
@@ -242,17 +297,6 @@ module fl_steer
           lane2_bit1 = chosen1[older];
           lane2_bit0 = chosen0[older];
         end
-      end
-    end
-
-    // A single source from outside the group has its cluster already, which
-    // keeps its own subset read off the chain.
-    always_comb begin
-      if (single_outside[slot]) begin
-        {chosen1[slot], chosen0[slot]} = single_target[slot];
-      end else begin
-        chosen1[slot] = lane1_valid[slot] ? lane1_bit1 : free_target[slot][1];
-        chosen0[slot] = lane2_valid[slot] ? lane2_bit0 : free_target[slot][0];
       end
     end
 
@@ -286,7 +330,7 @@ module fl_steer
           prior = prior + 1'b1;
         end
       end
-      fifth[slot] = prior >= PRIOR_W'(CLUSTER_GROUP_LIMIT);
+      fifth[slot] = (slot >= CLUSTER_GROUP_LIMIT) && (prior >= PRIOR_W'(CLUSTER_GROUP_LIMIT));
     end
 
     // Cut before an AMO or SC data part past the third slot. A data part renamed without its

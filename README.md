@@ -210,7 +210,7 @@ All figures are at the default sizes with random initial state.
 | Same, one load-store pipe (3,803 cells) | +1152 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
 | Same, LSU cache tag pool (20,740 cells) | +1054.5 ps | no negative slack | `make synth-unit UNIT=fl_lsu_tags` |
 | Same, LSU write-back with its four result buffers (24,358 cells, 4,804 per buffer) | +813.2 ps | no negative slack | `make synth-unit UNIT=fl_lsu_writeback` |
-| Same, steering (26,726 cells) | -15 ps | no negative slack, missed | `make synth-steer` |
+| Same, steering (25,940 cells) | +217.4 ps | no negative slack | `make synth-steer` |
 | Cells of rename's layout units: map table `fl_map_table` | 24,019 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, busy table `fl_busy_table` | 18,606 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, group control and dispatch register `fl_rename_group` | 14,424 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
