@@ -140,8 +140,19 @@ Targets and measurements
        - The same kill reaches the ROB's replay flags (``u_rob/u_status/replay_r``, −1024.7 ps) through the LQ's
          completions, which leave ``fl_lsu`` without a register (−515.2 ps from port to port in the unit run).
        - The cache request outputs are reached from the same start at −114.0 ps, the exception record of the ROB
-         from the LQ's tail at −87.8 ps, the DTLB request outputs from the SQ's tail at −42.0 ps, and cluster 3's
-         operand ready flags from the ROB's serializing commit record at −16.5 ps.
+         from the LQ's tail at −87.8 ps, and the DTLB request outputs from the SQ's tail at −42.0 ps.
+       - Cluster 3's operand ready flags were reached from the ROB's serializing commit record at −16.5 ps. The path
+         runs from the record's valid bit through the ROB's redirect output multiplexer into the flush, which gates
+         the divider's done signal, and on through the scheduler's ALU 1 reservation, its select and its wakeup
+         comparators. The ROB now keeps the valid bit of its redirect output in a flop of its own, which takes the
+         multiplexer and its buffer (71.9 ps in this netlist) off the path.
+
+       ``make synth`` has not been run again in full. A joined netlist was made from the unit netlists of the run
+       above, with ``fl_rob`` and ``fl_steer`` replaced by the netlists of ``make synth-unit UNIT=fl_rob`` and
+       ``make synth-steer`` on the current RTL, and timed with the same script. In it the path from the ROB's
+       redirect to cluster 3's operand ready flags has +40.6 ps, and every scheduler endpoint has at least that.
+       The whole back end gives −1617.1 ps, the ROB's replay flags −998.8 ps, and the ROB's exception record is
+       reached from the LQ's tail at −96.3 ps instead of −87.8 ps, although ``fl_rob_exception`` is unchanged.
 
        The groups that failed before the LSU was reworked are closed. The SQ's drain pointer reached ``o_dc_req``
        at −564.7 ps and now leaves through registered offers, and the path into the tag pool's ``drop_r`` (−533.4
@@ -203,9 +214,9 @@ Targets and measurements
        crack, compaction and distance logic in ``fl_decode_crack`` (27,746) and eight decoders of 956. That logic
        grew from 20,513 cells when it left ``fl_decode``, because the hierarchy is kept in synthesis and the fields
        that the queue does not store now leave the module. Outside its payload, the ROB (238,228 cells, ``make
-       synth-unit UNIT=fl_rob``) is built from ``fl_rob_status`` (22,352), ``fl_rob_dispatch`` (10,643),
-       ``fl_rob_commit`` (10,246) and ``fl_rob_exception`` (3,824), and ``fl_rob`` itself keeps 610 cells of
-       pointers. With its payload banks in 32 RAM macros, ``make synth-unit UNIT=fl_rob`` gives 69,595 cells for the
+       synth-unit UNIT=fl_rob``) is built from ``fl_rob_status`` (22,167), ``fl_rob_dispatch`` (10,643),
+       ``fl_rob_commit`` (10,173) and ``fl_rob_exception`` (3,824), and ``fl_rob`` itself keeps 610 cells of
+       pointers. With its payload banks in 32 RAM macros, ``make synth-unit UNIT=fl_rob`` gives 69,442 cells for the
        whole ROB, 22,025 of them in ``fl_rob_payload``, so every ROB layout unit is under the limit. Each scheduler
        (64,581 cells) is built from layout units of at most 38,556 cells, its payload (``make synth-unit
        UNIT=fl_sched``). In ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` every LSU layout unit but ``fl_sq`` is
@@ -216,9 +227,11 @@ Targets and measurements
        and the wrapper has one write port.
    * - PC table read in RR
      - The path from the scheduler's payload read through the PC table (``fl_pc_table``) into the EX register of a
-       cluster crosses three units, so no unit run times it whole. Each end meets timing in its own unit run, and the
-       table adds a 16-to-1 multiplexer between them, but only ``make synth`` would time the path, and it has not
-       finished.
+       cluster crosses three units, so no unit run times it whole. In the joined netlist that ``make synth`` writes,
+       its worst case runs from cluster 3's issue grant through the payload read and the table's 16-to-1
+       multiplexer into ``ex_pc_r`` of the cluster with a setup slack of +1792.3 ps. The report of ``make synth``
+       does not list it, because every endpoint outside its 20,000 worst has at least +398.2 ps. The path has not
+       been timed after placement, because each layout run holds one unit.
    * - AUIPC checkpoints
      - AUIPC takes a checkpoint to own a PC table entry, so it ends its rename group, waits in R while every checkpoint
        is live and runs only on ALU 0. No kernel of ``make test`` loops on AUIPC, and its cost in IPC is not measured.

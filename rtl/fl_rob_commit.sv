@@ -113,6 +113,8 @@ module fl_rob_commit
   commit_redirect_t                    redirect_nxt;
   commit_redirect_t                    serialize_r;
   logic                                serialize_nxt;
+  logic                                redirect_valid_r;
+  logic                                redirect_valid_nxt;
   logic                                commit_csr_r;
   logic                                commit_mret_r;
   logic                                commit_sret_r;
@@ -145,6 +147,12 @@ module fl_rob_commit
   // Hold a serializing redirect one cycle longer, so that the DTLB flush that the CSR unit sends
   // a cycle after SFENCE.VMA or a translation CSR write commits never comes after it
   assign serialize_nxt = redirect_r.valid && (redirect_r.kind == REDIRECT_SERIALIZE);
+
+  // Register the valid bit of the redirect output on its own
+  // Recovery turns it into the flush, which reaches every scheduler's wakeup-select loop through
+  // the dividers' done signals, so it leaves from a flop and not through the output mux.
+  assign redirect_valid_nxt = (serialize_nxt && !i_flush) ||
+      (redirect_nxt.valid && (redirect_nxt.kind != REDIRECT_SERIALIZE));
 
   // Check the privilege of a system instruction at the head, where the state is current
   assign system_illegal = (i_head_mret && i_mret_illegal) || (i_head_sret && i_sret_illegal) ||
@@ -293,55 +301,61 @@ module fl_rob_commit
   // Commit output registers (C2)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      commit_r        <= '0;
-      trace_r         <= '0;
-      retired_r       <= '0;
-      trap_valid_r    <= 1'b0;
-      trap_irq_r      <= 1'b0;
-      trap_cause_r    <= '0;
-      trap_pc_r       <= '0;
-      trap_tval_r     <= '0;
-      redirect_r      <= '0;
-      serialize_r     <= '0;
-      commit_csr_r    <= 1'b0;
-      commit_mret_r   <= 1'b0;
-      commit_sret_r   <= 1'b0;
-      commit_sfence_r <= 1'b0;
+      commit_r         <= '0;
+      trace_r          <= '0;
+      retired_r        <= '0;
+      trap_valid_r     <= 1'b0;
+      trap_irq_r       <= 1'b0;
+      trap_cause_r     <= '0;
+      trap_pc_r        <= '0;
+      trap_tval_r      <= '0;
+      redirect_r       <= '0;
+      serialize_r      <= '0;
+      redirect_valid_r <= 1'b0;
+      commit_csr_r     <= 1'b0;
+      commit_mret_r    <= 1'b0;
+      commit_sret_r    <= 1'b0;
+      commit_sfence_r  <= 1'b0;
     end else begin
-      commit_r        <= commit_nxt;
-      trace_r         <= trace_nxt;
-      retired_r       <= count_ones(leave & i_head_last);
-      trap_valid_r    <= trap_valid_nxt;
-      trap_irq_r      <= irq_take;
-      trap_cause_r    <= trap_cause_nxt;
-      trap_pc_r       <= trap_pc_nxt;
-      trap_tval_r     <= trap_tval_nxt;
-      redirect_r      <= redirect_nxt;
-      serialize_r     <= (serialize_nxt && !i_flush) ? redirect_r : '0;
-      commit_csr_r    <= leave[0] && i_head_csr;
-      commit_mret_r   <= leave[0] && i_head_mret;
-      commit_sret_r   <= leave[0] && i_head_sret;
-      commit_sfence_r <= leave[0] && i_head_sfence;
+      commit_r         <= commit_nxt;
+      trace_r          <= trace_nxt;
+      retired_r        <= count_ones(leave & i_head_last);
+      trap_valid_r     <= trap_valid_nxt;
+      trap_irq_r       <= irq_take;
+      trap_cause_r     <= trap_cause_nxt;
+      trap_pc_r        <= trap_pc_nxt;
+      trap_tval_r      <= trap_tval_nxt;
+      redirect_r       <= redirect_nxt;
+      serialize_r      <= (serialize_nxt && !i_flush) ? redirect_r : '0;
+      redirect_valid_r <= redirect_valid_nxt;
+      commit_csr_r     <= leave[0] && i_head_csr;
+      commit_mret_r    <= leave[0] && i_head_mret;
+      commit_sret_r    <= leave[0] && i_head_sret;
+      commit_sfence_r  <= leave[0] && i_head_sfence;
     end
   end
 
-  assign o_commit          = commit_r;
-  assign o_trace           = trace_r;
-  assign o_retired         = retired_r;
-  assign o_trap_valid      = trap_valid_r;
-  assign o_trap_irq        = trap_irq_r;
-  assign o_trap_cause      = trap_cause_r;
-  assign o_trap_pc         = trap_pc_r;
-  assign o_trap_tval       = trap_tval_r;
-  assign o_commit_redirect = serialize_r.valid ? serialize_r : (serialize_nxt ? '0 : redirect_r);
-  assign o_commit_csr      = commit_csr_r;
-  assign o_commit_mret     = commit_mret_r;
-  assign o_commit_sret     = commit_sret_r;
-  assign o_commit_sfence   = commit_sfence_r;
+  assign o_commit        = commit_r;
+  assign o_trace         = trace_r;
+  assign o_retired       = retired_r;
+  assign o_trap_valid    = trap_valid_r;
+  assign o_trap_irq      = trap_irq_r;
+  assign o_trap_cause    = trap_cause_r;
+  assign o_trap_pc       = trap_pc_r;
+  assign o_trap_tval     = trap_tval_r;
+  assign o_commit_csr    = commit_csr_r;
+  assign o_commit_mret   = commit_mret_r;
+  assign o_commit_sret   = commit_sret_r;
+  assign o_commit_sfence = commit_sfence_r;
+
+  always_comb begin
+    o_commit_redirect       = serialize_r.valid ? serialize_r : (serialize_nxt ? '0 : redirect_r);
+    o_commit_redirect.valid = redirect_valid_r;
+  end
 
   // Close the head to atomics once an interrupt or a redirect has taken its place, because the
   // flush comes only a cycle or two later and an atomic sent meanwhile would be performed twice
-  assign o_head_closed     = !open || irq_take;
+  assign o_head_closed = !open || irq_take;
 
   // Checks
   logic [COMMIT_WIDTH-1:0] commit_valid;
@@ -394,6 +408,11 @@ module fl_rob_commit
 
   assert property (@(posedge clk) disable iff (!rst_n) (take == '0) || !redirect_pending_r)
   else $error("fl_rob_commit: commit after a trap or redirect");
+
+  // The separate valid flop matches the output mux
+  assert property (@(posedge clk) disable iff (!rst_n)
+      redirect_valid_r == (serialize_r.valid || (redirect_r.valid && !serialize_nxt)))
+  else $error("fl_rob_commit: redirect valid flop differs from its redirect");
 
   // At most one of trap and redirect, and nothing while one waits for its flush
   assert property (@(posedge clk) disable iff (!rst_n) !(o_trap_valid && o_commit_redirect.valid))

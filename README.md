@@ -202,7 +202,7 @@ All figures are at the default sizes with random initial state.
 | Same, cluster execute and bypass (23,761 cells) | +308 ps | no negative slack | `make synth-unit UNIT=fl_cluster` |
 | Same, multiply and divide pair (33,799 cells) | +493 ps | no negative slack | `make synth-unit UNIT=fl_muldiv` |
 | Same, PC table of the 16 checkpoints with four read ports (17,272 cells) | +1154 ps | no negative slack | `make synth-unit UNIT=fl_pc_table` |
-| Same, reorder buffer (69,595 cells, 32 of them RAM macros of 2,637 µm² in all) | +578 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
+| Same, reorder buffer (69,442 cells, 32 of them RAM macros of 2,637 µm² in all) | +604.3 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
 | Same, ROB payload banks alone (20,081 cells, 32 of them RAM macros) | +1144 ps | no negative slack | `make synth-unit UNIT=fl_rob_payload` |
 | Same, whole load-store unit (588,337 cells: LQ 287,249, SQ 226,373, write-back with its result buffers 25,337, cache tags 21,383) | −1031.0 ps | no negative slack, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Run time of that target on the 8-core machine at a load average of 10 to 13 (netlist written after 26.5 min) | 30.2 min | under 30 min, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
@@ -216,9 +216,9 @@ All figures are at the default sizes with random initial state.
 | Same, group control and dispatch register `fl_rename_group` | 14,424 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, one of four free lists `fl_freelist` | 5,688 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Cells of the ROB's layout units: payload banks `fl_rob_payload` with their 32 macros | 22,025 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
-| Same, status flags `fl_rob_status` | 22,247 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
+| Same, status flags `fl_rob_status` | 22,167 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, dispatch routing `fl_rob_dispatch` | 10,643 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
-| Same, commit selection and outputs `fl_rob_commit` | 10,246 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
+| Same, commit selection and outputs `fl_rob_commit` | 10,173 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, exception record `fl_rob_exception` | 3,824 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, pointers in `fl_rob` itself | 610 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Cells of the LSU's layout units: LQ dispatch fields `fl_lq_fields` | 26,037 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
