@@ -151,6 +151,8 @@ Targets and measurements
        above, with ``fl_rob`` and ``fl_steer`` replaced by the netlists of ``make synth-unit UNIT=fl_rob`` and
        ``make synth-steer`` on the current RTL, and timed with the same script. In it the path from the ROB's
        redirect to cluster 3's operand ready flags has +40.6 ps, and every scheduler endpoint has at least that.
+       The path from the decode queue's head through the steering pop count back into the queue's count has
+       +282.3 ps.
        The whole back end gives −1617.1 ps, the ROB's replay flags −998.8 ps, and the ROB's exception record is
        reached from the LQ's tail at −96.3 ps instead of −87.8 ps, although ``fl_rob_exception`` is unchanged.
 
