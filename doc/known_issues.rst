@@ -196,13 +196,14 @@ Targets and measurements
        free list 91, most of it in detailed routing, and at most two runs go at once. The CSR unit's run peaked at
        3.7 GB of memory.
    * - Gate-level run of the whole back end
-     - ``make gate``, ``make gate-sim`` and ``make gate-reset`` now read the joined netlist of ``make synth`` and
-       the simulation models of the ROB's RAM macros, but they have not been run on the joined netlist of 1,797,456
-       cells that ``make synth`` now writes. The same flow has been run on the CSR unit's netlist only (``make
-       gate-csr`` and ``make gate-reset-csr``, both passing), so the Verilator build of the top-level testbench on
-       the joined netlist, its run time and its memory are not known. The mispredict
-       probe that the testbench binds into ``fl_backend`` reads internal signals and is left out of the gate-level
-       build.
+     - The requirement asks that the synthesized netlist pass one top-level test and leave reset from X in Icarus
+       with every control output known. Neither run of the joined netlist of 1,797,456 cells finishes on the
+       shared 24 GB machine. ``make gate-reset`` stops at its 8 GB limit after 51 s, while Icarus still compiles,
+       because Icarus builds a scope and its port nets for every cell instance. ``make gate-sim`` stops at the same
+       limit after 92 s, while Verilator still elaborates, before it writes any C++. Both runs fail and check nothing
+       yet. They can be run on a larger host with ``GATE_MEMORY_GB``. Only the CSR unit's netlist has passed both
+       checks (``make gate-csr`` and ``make gate-reset-csr``). The mispredict probe that the testbench binds into
+       ``fl_backend`` reads internal signals and is left out of the gate-level build.
    * - Units above the layout limit
      - One layout run takes at most 40,000 cells. Rename is built from layout units of at most 24,019 cells
        (``make synth-unit UNIT=fl_rename`` lists them), and ``fl_rename`` itself holds no logic. Decode (126,592

@@ -38,6 +38,10 @@ Make targets
        its setup timing at the slow corner, outside CI
    * - ``make synth-unit UNIT=name``
      - synthesis and setup timing of one unit on its own, with its cell count per module, outside CI
+   * - ``make gate``
+     - ``make gate-sim`` and ``make gate-reset`` on the joined netlist of ``make synth``, outside CI
+   * - ``make gate-csr``, ``make gate-reset-csr``
+     - the CSR unit test and the reset from X on the netlist of ``fl_csr`` alone, outside CI
 
 Unit tests
 ----------
@@ -1190,6 +1194,58 @@ fault. The whole table then passed in ``.ci/run`` on a clean clone in 9 min 5 s,
 44, 46, 47, 50 and 52 and replaced row 45 with row 54. ``make mutants MUTANT_ROWS="44 47 50 52 54"`` then caught
 all five on the split LQ. Row 53, a loop index slice in the SQ's drain offers, left the table when the offers moved
 into registers, because its line is gone.
+
+Gate-level runs
+---------------
+
+The gate-level runs take the netlist that synthesis writes and check it in two ways. ``make gate-sim`` builds the
+top-level testbench under Verilator around the joined netlist of ``fl_backend`` and runs ``mem_ldst`` with the
+stressed front end and cache (seed 1). The checker compares every committed PC, destination value and store with the
+QEMU log of the program, as in the RTL runs. The mispredict probe reads internal signals of the RTL and is left out.
+Verilator reads the library's models of the combinational cells and ``dv/gate/asap7_seq_models.v`` for the flops,
+latches and clock gate, whose library models are built on tables that Verilator does not read.
+
+``make gate-reset`` starts the same netlist from X in Icarus with the library's own cell models. The testbench holds
+every input idle, with no bundle, no cache response and no interrupt, asserts the reset for 4 cycles and then
+requires all 34 control bits to be known at each falling edge of the 64 idle cycles that follow. These bits are
+``o_bundle_ready``, ``o_redirect_valid``, the 3 bits of ``o_redirect_kind``, the 4 cache and 4 DTLB request valids,
+the DTLB flush valid, and the valid bits of the 8 commit and 12 write trace ports. It also prints how many were
+unknown before the first edge, so that you can see that the run did start from X.
+
+Each simulator process may use at most ``GATE_MEMORY_GB`` of address space, 8 by default. A run that reaches the
+limit fails with an allocation error, which is reported as a failed build.
+
+.. list-table:: Gate-level results
+   :header-rows: 1
+
+   * - Target
+     - Netlist
+     - Result
+     - Time
+     - Peak memory
+   * - ``make gate-reset``
+     - ``fl_backend``, 1,797,456 cells
+     - fail, the Icarus compile stops at the 8 GB limit
+     - 51 s
+     - 8.0 GB
+   * - ``make gate-sim JOBS=2``
+     - ``fl_backend``, 1,797,456 cells
+     - fail, verilation stops at the 8 GB limit before any C++ is written
+     - 92 s
+     - 7.9 GB
+   * - ``make gate-reset-csr``
+     - ``fl_csr``
+     - pass, 16 control bits unknown before reset and known in each of the 16 cycles after it
+     -
+     -
+   * - ``make gate-csr``
+     - ``fl_csr``
+     - pass on three seeds
+     -
+     -
+
+The runs of the whole back end therefore check nothing yet, and they stay on the known-issues list. Neither tool
+reached its simulation, so no behaviour of the netlist has been seen to differ from the RTL.
 
 Continuous integration
 ----------------------

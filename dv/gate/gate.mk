@@ -25,6 +25,12 @@ define gate_need_netlist
 	@test -s $(call gate_netlist,$(2)) || { echo "$(1): FAIL: no netlist of $(2)"; exit 1; }
 endef
 
+# Cap the address space of each simulator process. A run that needs more stops at the cap
+# with an allocation error, because on the shared machine it would otherwise swap out every
+# other job. Raise GATE_MEMORY_GB on a larger host.
+GATE_MEMORY_GB ?= 8
+GATE_LIMIT = prlimit --as=$(shell echo $$(( $(GATE_MEMORY_GB) * 1024 * 1024 * 1024 ))) --
+
 .PHONY: gate gate-sim gate-reset gate-csr gate-reset-csr
 
 # Whole back end: one top-level program and the reset from X
@@ -40,10 +46,16 @@ GATE_TB_SOURCES = $(GATE_PACKAGES) $(call gate_netlist,fl_backend) $(GATE_COMB_M
 GATE_PROGRAM := mem_ldst
 GATE_SIM_JOBS = $(call tb_job,gate-sim,gate,$(GATE_PROGRAM),$(GATE_PROGRAM),$(TB_STRESS) +seed=1)
 
+# Build the whole netlist without coverage, which would count only cell-model lines, and
+# without C++ optimization, to keep the compile of 1.8 million cells small
+BUILD_OPT_gate := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+gate-sim: SIM_FLAGS := $(filter-out --coverage-line --coverage-user,$(SIM_FLAGS))
+gate-sim: VERILATOR := $(GATE_LIMIT) $(VERILATOR)
+
 gate-sim: $(PROG_DIR)/$(GATE_PROGRAM).hex $(PROG_DIR)/$(GATE_PROGRAM).trace
 	$(call gate_need_netlist,gate-sim,fl_backend)
 	@echo "gate-sim: building the top-level testbench on the fl_backend netlist"
-	$(call verilate,tb_gate,tb_top,$(GATE_TB_SOURCES),-Wno-PINNOTFOUND -Wno-SPECIFYIGN)
+	$(call verilate,tb_gate,tb_top,$(GATE_TB_SOURCES),-Wno-PINNOTFOUND -Wno-SPECIFYIGN,gate)
 	@$(call tb_execute,gate-sim,$(GATE_SIM_JOBS),$(GATE_PROGRAM))
 
 # Reset from X in Icarus, with the library's own flop models
@@ -51,11 +63,13 @@ gate-sim: $(PROG_DIR)/$(GATE_PROGRAM).hex $(PROG_DIR)/$(GATE_PROGRAM).trace
 define gate_reset_run
 	@mkdir -p $(GATE_WORK)
 	@echo "$(1): compiling the $(2) netlist with the ASAP7 cell models"
-	@iverilog -g2012 -o $(GATE_WORK)/$(1).vvp $(GATE_RESET_PACKAGES) $(call gate_netlist,$(2)) $(GATE_COMB_MODELS) \
+	@start=$$(date +%s); \
+		$(GATE_LIMIT) iverilog -g2012 -o $(GATE_WORK)/$(1).vvp $(GATE_RESET_PACKAGES) $(call gate_netlist,$(2)) $(GATE_COMB_MODELS) \
 		$(GATE_SEQ_MODELS) $(GATE_MACRO_MODELS) $(3) > $(GATE_WORK)/$(1)-build.txt 2>&1 \
 		|| { grep -v '^.*: sorry: ifnone' $(GATE_WORK)/$(1)-build.txt | tail -20; \
-		echo "$(1): FAIL: Icarus build"; exit 1; }
-	@vvp -n $(GATE_WORK)/$(1).vvp > $(GATE_WORK)/$(1).txt 2>&1; status=$$?; \
+		echo "$(1): FAIL: Icarus build after $$(( $$(date +%s) - start )) s, memory cap $(GATE_MEMORY_GB) GB"; exit 1; }; \
+		echo "$(1): compiled in $$(( $$(date +%s) - start )) s"
+	@$(GATE_LIMIT) vvp -n $(GATE_WORK)/$(1).vvp > $(GATE_WORK)/$(1).txt 2>&1; status=$$?; \
 		grep '^gate-reset' $(GATE_WORK)/$(1).txt | sed 's/^gate-reset/$(1)/'; \
 		if [ $$status -ne 0 ] || ! grep -q '^gate-reset: PASS' $(GATE_WORK)/$(1).txt; then \
 			tail -5 $(GATE_WORK)/$(1).txt; echo "$(1): FAIL: $(2) netlist, log in $(GATE_WORK)/$(1).txt"; exit 1; fi

@@ -173,6 +173,10 @@ the 64 idle cycles after it. Verilator reads the ASAP7 cell models for the combi
 `dv/gate/asap7_seq_models.v` for the flops, latches and clock gates, whose library models it cannot read. Icarus reads
 the library's own models. `make gate-csr` and `make gate-reset-csr` run the CSR unit's test and the same reset check
 on the netlist of `fl_csr` alone. Both runs of the whole back end read the simulation models of the ROB's RAM macros from `rtl/macro`.
+Each simulator process of these runs may take at most `GATE_MEMORY_GB` of address space (8 by default), so that a
+run that needs more stops with an allocation error instead of pushing the other jobs of a shared machine into swap.
+On a larger host you can raise it, for example `make gate GATE_MEMORY_GB=32`. The Verilator build of the whole
+netlist counts no coverage and compiles its C++ without optimization.
 
 ## Measured results
 
@@ -278,10 +282,17 @@ with the current config.
 
 The gate-level runs on the CSR unit's netlist pass: `make gate-csr` runs the CSR unit test on three seeds, and
 `make gate-reset-csr` finds all 16 control bits unknown before reset and every one known in the 16 cycles after it.
+Neither run of the whole back end's joined netlist (1,797,456 cells) fits in the 8 GB limit, so both fail before
+they simulate a cycle:
+
+| Run | Result | Time | Peak memory | Measured by |
+|---|---|---|---|---|
+| Reset from X of the whole back end in Icarus | FAIL, the Icarus compile stops at the limit | 51 s | 8.0 GB | `make gate-reset` |
+| Program `mem_ldst` on the whole back end in Verilator | FAIL, verilation stops at the limit before any C++ is written | 92 s | 7.9 GB | `make gate-sim JOBS=2` |
 
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
 85%. `make synth` has run on the whole back end. Its 21 unit runs took at most 17 minutes each (the SQ and each
 scheduler) with one or two threads, three at a time, and joining the netlists and timing the whole took 6 minutes
 more. The netlists of the units that no change touched were made earlier from the same sources and reused, so no
-single run of the whole has been timed. The layout of the other units and the gate-level runs of the whole back end have not been made yet (see
-`doc/known_issues.rst`).
+single run of the whole has been timed. The layout of the other units has not been made yet, and the gate-level runs
+of the whole back end do not finish on this machine (see `doc/known_issues.rst`).
