@@ -1236,13 +1236,13 @@ limit fails with an allocation error, which is reported as a failed build.
    * - ``make gate-reset-csr``
      - ``fl_csr``
      - pass, 16 control bits unknown before reset and known in each of the 16 cycles after it
-     -
-     -
-   * - ``make gate-csr``
+     - 4 s
+     - 0.2 GB
+   * - ``make gate-csr JOBS=2``
      - ``fl_csr``
      - pass on three seeds
-     -
-     -
+     - 76 s
+     - 0.4 GB
 
 The runs of the whole back end therefore check nothing yet, and they stay on the known-issues list. Neither tool
 reached its simulation, so no behaviour of the netlist has been seen to differ from the RTL.
