@@ -1228,7 +1228,7 @@ limit fails with an allocation error, which is reported as a failed build.
      - fail, the Icarus compile stops at the 8 GB limit
      - 51 s
      - 8.0 GB
-   * - ``make gate-sim JOBS=2``
+   * - ``make -j 2 gate-sim JOBS=2``
      - ``fl_backend``, 1,797,456 cells
      - fail, verilation stops at the 8 GB limit before any C++ is written
      - 92 s

@@ -288,7 +288,7 @@ they simulate a cycle:
 | Run | Result | Time | Peak memory | Measured by |
 |---|---|---|---|---|
 | Reset from X of the whole back end in Icarus | FAIL, the Icarus compile stops at the limit | 51 s | 8.0 GB | `make gate-reset` |
-| Program `mem_ldst` on the whole back end in Verilator | FAIL, verilation stops at the limit before any C++ is written | 92 s | 7.9 GB | `make gate-sim JOBS=2` |
+| Program `mem_ldst` on the whole back end in Verilator | FAIL, verilation stops at the limit before any C++ is written | 92 s | 7.9 GB | `make -j 2 gate-sim JOBS=2` |
 
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
 85%. `make synth` has run on the whole back end. Its 21 unit runs took at most 17 minutes each (the SQ and each
