@@ -198,9 +198,9 @@ Targets and measurements
    * - Gate-level run of the whole back end
      - The requirement asks that the synthesized netlist pass one top-level test and leave reset from X in Icarus
        with every control output known. Neither run of the joined netlist of 1,797,456 cells finishes on the
-       shared 24 GB machine. ``make gate-reset`` stops at its 8 GB limit after 51 s, while Icarus still compiles,
-       because Icarus builds a scope and its port nets for every cell instance. ``make gate-sim`` stops at the same
-       limit after 92 s, while Verilator still elaborates, before it writes any C++. Both runs fail and check nothing
+       shared 24 GB machine. ``make gate-reset`` stops at its 8 GB limit after 51 s, while Icarus still compiles the
+       netlist. ``make -j 2 gate-sim JOBS=2`` stops at the same limit after 92 s, while Verilator still elaborates,
+       before it writes any C++. Both runs fail and check nothing
        yet. They can be run on a larger host with ``GATE_MEMORY_GB``. Only the CSR unit's netlist has passed both
        checks (``make gate-csr`` and ``make gate-reset-csr``). The mispredict probe that the testbench binds into
        ``fl_backend`` reads internal signals and is left out of the gate-level build.
