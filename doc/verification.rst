@@ -133,6 +133,11 @@ ports that every destination register lies in the subset of the cluster that exe
 register-write port writes only its own cluster's subset, and that nothing moves during reset. A cycle watchdog
 fails a run that stops committing.
 
+The checker also keeps, for every architectural register, the physical register that its last commit named. That
+register holds a committed value until a younger commit of the same ``rd`` frees it, and a write to it in that time
+fails the run. This catches the late result of a killed or flushed load that lands after the correct-path
+instruction which reuses its register has committed, which the value comparison at commit cannot see.
+
 The programs live in ``dv/tests/cases``, except the access-fault and page-fault programs, which pass only with
 their faults injected and therefore sit in ``dv/tests/cases/fault``. ``dv/tb/tb.mk``, ``dv/tb/priv.mk``,
 ``dv/tb/recover.mk``, ``dv/tb/fault.mk`` and, for the load-store programs, ``dv/tests/tests.mk`` list the top-level
@@ -581,6 +586,18 @@ fault program checks itself and is compared with the reference model.
      - pairs of loads of one doubleword of the remote page, the older one with a late address, both early, the older
        one or two ALU steps late, four in a row, and a late older load behind a late younger one, among loads of
        other data
+   * - ``lsu_kill_near.S``
+     - 96 rounds of a mispredicted branch behind four multiplies and 3 to 16 additions, with 12 wrong-path loads
+       that wait for the same multiplies. Two are fully forwarded from wrong-path stores, one has both halves forwarded,
+       two have one half forwarded and the other from the cache, and seven read only the ``killed`` pages, two of
+       them split. The correct path first reads the registers that the killed loads wrote and then loads new
+       values into them, three of them forwarded from stores older than the branch.
+   * - ``lsu_kill_flush.S``
+     - 72 rounds of ten such loads behind an ECALL that waits for six multiplies and 2 to 17 additions, in M
+       mode. Two of the loads wait for the first forwarded result, so forwarded results also arrive late in the
+       round. The handler resumes past the loads, so they are always flushed, and it reads their registers at
+       once. Every round also raises the software interrupt line with its own delay, so interrupts flush loads
+       at other points. The program checks its trap count and is compared with the reference model.
 
 A split load or store whose second part alone lies in the page of ``+tlb_fault_page`` takes a page fault in the
 reference model with the page's first byte as tval, which is the first byte of the part that faults.
@@ -612,6 +629,17 @@ first part ending at byte 7 and the second starting at byte 0.
      - remote loads that returned a newer value than the previous load of their doubleword
    * - ``+remote_pairs_min``
      - loads of one remote doubleword taken in one cycle, and in consecutive cycles, each
+   * - ``+kill_near_min``
+     - cycles in which an answer to a load of the ``+kill_pages`` pages from ``+kill_page`` arrives in the cycle
+       before a redirect, in its cycle or in the cycle after it
+   * - ``+kill_late_min``
+     - answers to loads of those pages that the cache took before the last redirect and that arrive after it
+   * - ``+kill_resend_min``
+     - loads of those pages that are sent again for bytes already answered, which only a dropped answer causes in
+       a program that runs each load of the pages once. ``lsu_kill_flush.S`` runs a round again after an
+       interrupt or a replay, so its count is not checked.
+   * - ``+kill_forward_min``
+     - cycles with a load-port write whose bits 63:48 equal ``+kill_marker``, within one cycle of a redirect
 
 .. list-table::
    :header-rows: 1
@@ -646,6 +674,17 @@ first part ending at byte 7 and the second starting at byte 0.
      - ``lsu_load_burst``, ``lsu_split_mix``, ``lsu_kill_miss``, ``lsu_remote_order``
      - the first run of each of the targets above, with a 16-entry load queue and a 12-entry store queue, at least
        20 bursts and 20 split loads in each order, and misses of up to 100 cycles in ``lsu_kill_miss``
+   * - ``top-lsu-kill-near``
+     - ``lsu_kill_near``
+     - every round mispredicted, with an all-hit cache answering in one cycle, hits up to 6 cycles with 30% misses
+       of up to 24 cycles, the ``top-lsu-burst`` cache, the ``top-rand-mem`` stimulus with one bank, and the
+       smallest queues with hits up to 3 cycles and 20% misses. Every run must see 10 answers and 5 forwarded
+       results near a kill, the second and third runs 10 late answers, and the run with one bank 10 loads sent
+       again.
+   * - ``top-lsu-kill-flush``
+     - ``lsu_kill_flush``
+     - the first four caches of ``top-lsu-kill-near``, the last with two banks, with at least 10 answers and 5
+       forwarded results near a flush in every run and 10 late answers in the second and third
 
 Every run of these seven targets passes on the current RTL. With ``JOBS=2`` each of the first six takes under 20
 seconds and ``top-lsu-sweep-s40d8``, whose build is not optimized, under a minute.

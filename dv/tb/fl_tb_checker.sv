@@ -72,6 +72,13 @@ module fl_tb_checker
   int cluster_burst_min;
   int remote_changes_min;
   int remote_pairs_min;
+  u64_t kill_page;
+  int kill_pages;
+  u64_t kill_marker;
+  int kill_near_min;
+  int kill_late_min;
+  int kill_forward_min;
+  int kill_resend_min;
 
   // Reference state
   fl_ref_model model;
@@ -110,6 +117,26 @@ module fl_tb_checker
   int cluster_results[longint unsigned];
   longint unsigned cluster_bursts;
   longint unsigned replays;
+
+  // Physical register that holds each architectural register after commit,
+  // and the registers that hold a committed value
+  preg_t committed_prd[32];
+  bit committed_known[32];
+  bit holds_committed[PREGS];
+
+  // Loads of the wrong-path pages and marked wrong-path results around
+  // redirects, over the last three cycles, the oldest in bit 2
+  longint unsigned tag_taken[DC_TAGS];
+  bit kill_answered[u64_t];
+  logic [2:0] redirect_history;
+  logic [2:0] answer_history;
+  logic [2:0] marker_history;
+  longint unsigned last_redirect;
+  bit redirect_seen;
+  longint unsigned kill_near;
+  longint unsigned kill_late;
+  longint unsigned kill_forward;
+  longint unsigned kill_resend;
 
   // Run state
   bit in_reset;
@@ -150,6 +177,13 @@ module fl_tb_checker
     cluster_burst_min = plusarg_int("cluster_burst_min", 0);
     remote_changes_min = plusarg_int("remote_changes_min", 0);
     remote_pairs_min = plusarg_int("remote_pairs_min", 0);
+    kill_page = plusarg_hex("kill_page", '1);
+    kill_pages = plusarg_int("kill_pages", 1);
+    kill_marker = plusarg_hex("kill_marker", '1);
+    kill_near_min = plusarg_int("kill_near_min", 0);
+    kill_late_min = plusarg_int("kill_late_min", 0);
+    kill_forward_min = plusarg_int("kill_forward_min", 0);
+    kill_resend_min = plusarg_int("kill_resend_min", 0);
     if (has_golden) read_golden();
     in_reset = 0;
     resets = 0;
@@ -206,6 +240,17 @@ module fl_tb_checker
     cluster_results.delete();
     cluster_bursts = 0;
     replays = 0;
+    foreach (committed_known[i]) committed_known[i] = 0;
+    foreach (holds_committed[i]) holds_committed[i] = 0;
+    kill_answered.delete();
+    redirect_history = '0;
+    answer_history = '0;
+    marker_history = '0;
+    redirect_seen = 0;
+    kill_near = 0;
+    kill_late = 0;
+    kill_forward = 0;
+    kill_resend = 0;
     done = 0;
     stopped_early = 0;
     retired = 0;
@@ -499,6 +544,81 @@ module fl_tb_checker
     if (cluster_results[key] == 2) cluster_bursts++;
   endfunction
 
+  // Move rd to its new physical register. The one it leaves is free from now on.
+  function automatic void note_committed(trace_commit_t commit);
+    if (committed_known[commit.rd]) holds_committed[committed_prd[commit.rd]] = 0;
+    committed_prd[commit.rd] = commit.prd;
+    committed_known[commit.rd] = 1;
+    holds_committed[commit.prd] = 1;
+  endfunction
+
+  // A register that holds a committed value keeps it until a younger commit
+  // of its rd frees it. A late write of a killed load shows here.
+  function automatic void check_committed_write(int port, preg_t prd, u64_t value);
+    checks++;
+    if (!done && holds_committed[prd]) begin
+      fail($sformatf(
+           "write port %0d wrote %h to prd %h, which holds a committed value", port, value, prd));
+    end
+  endfunction
+
+  function automatic bit on_kill_page(logic [PADDR_W-1:0] paddr);
+    u64_t page;
+    page = u64_t'(paddr) >> 12;
+    return kill_page != '1 && page >= kill_page && page < kill_page + u64_t'(kill_pages);
+  endfunction
+
+  // Count loads of the wrong-path pages and marked wrong-path results near
+  // redirects. Every access to those pages and every load result that carries
+  // the marker in bits 63:48 belongs to a wrong-path load.
+  function automatic void monitor_kills();
+    bit answered;
+    bit marked;
+    u64_t key;
+    dc_req_t request;
+
+    // Answers, and late answers of requests taken before the last redirect
+    answered = 0;
+    for (int lane = 0; lane < DC_LANES; lane++) begin
+      if (!i_dc_resp_valid[lane]) continue;
+      request = tag_request[i_dc_resp[lane].tag];
+      if (request.op != DC_LOAD || !on_kill_page(request.paddr)) continue;
+      answered = 1;
+      kill_answered[u64_t'({request.paddr[PADDR_W-1:3], request.mask})] = 1;
+      if (redirect_seen && tag_taken[i_dc_resp[lane].tag] < last_redirect) kill_late++;
+    end
+
+    // Requests for bytes that were answered before, which the block sends again
+    for (int lane = 0; lane < DC_LANES; lane++) begin
+      if (!(i_dc_req_valid[lane] && i_dc_req_ready[lane])) continue;
+      tag_taken[i_dc_req[lane].tag] = cycle;
+      if (i_dc_req[lane].op != DC_LOAD || !on_kill_page(i_dc_req[lane].paddr)) continue;
+      key = u64_t'({i_dc_req[lane].paddr[PADDR_W-1:3], i_dc_req[lane].mask});
+      if (kill_answered.exists(key)) kill_resend++;
+    end
+
+    // Marked values on the load ports
+    marked = 0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (kill_marker != '1 && i_trace_write[c*RESULTS_PER_CLUSTER+RESULTS_PER_CLUSTER-1].valid &&
+          i_trace_write[c*RESULTS_PER_CLUSTER+RESULTS_PER_CLUSTER-1].value[63:48] ==
+          kill_marker[15:0]) begin
+        marked = 1;
+      end
+    end
+
+    // Events of the previous cycle within one cycle of a redirect
+    redirect_history = {redirect_history[1:0], i_redirect_valid};
+    answer_history   = {answer_history[1:0], answered};
+    marker_history   = {marker_history[1:0], marked};
+    if (answer_history[1] && redirect_history != 0) kill_near++;
+    if (marker_history[1] && redirect_history != 0) kill_forward++;
+    if (i_redirect_valid) begin
+      last_redirect = cycle;
+      redirect_seen = 1;
+    end
+  endfunction
+
   // Check one commit record against the reference model
   function automatic void check_commit(trace_commit_t commit);
     fl_commit_t expected;
@@ -575,6 +695,7 @@ module fl_tb_checker
         expect_equal("value", last_value[commit.prd], expected.rd_value, commit.pc);
       end
     end
+    if (commit.rd_valid && !commit.trap) note_committed(commit);
     if (expected.store) begin
       for (int i = 0; i < 8; i++) begin
         if (expected.store_mask[i]) stored_bytes.push_back(expected.store_addr + u64_t'(i));
@@ -689,7 +810,22 @@ module fl_tb_checker
       $display("%s: remote loads of one doubleword taken in one cycle %0d, in the next cycle %0d",
                test_name, remote_same_cycle, remote_next_cycle);
     end
+    if (kill_page != '1) begin
+      $display("%s: %0d cycles with wrong-path answers within a cycle of a redirect", test_name,
+               kill_near);
+      $display("%s: %0d wrong-path answers after their redirect, %0d wrong-path loads sent again",
+               test_name, kill_late, kill_resend);
+    end
+    if (kill_marker != '1) begin
+      $display("%s: %0d cycles with forwarded wrong-path results within a cycle of a redirect",
+               test_name, kill_forward);
+    end
     expect_reached("replay redirect", replays, replay_min);
+    expect_reached("wrong-path answer within a cycle of a redirect", kill_near, kill_near_min);
+    expect_reached("wrong-path answer after its redirect", kill_late, kill_late_min);
+    expect_reached("forwarded wrong-path result within a cycle of a redirect", kill_forward,
+                   kill_forward_min);
+    expect_reached("wrong-path load sent again", kill_resend, kill_resend_min);
     expect_reached("two load results of one cluster in one cycle", cluster_bursts,
                    cluster_burst_min);
     expect_reached("split load answered first part first", split_in_order, split_orders_min);
@@ -861,11 +997,13 @@ module fl_tb_checker
                    i_trace_write[port].prd
                    ));
             end
+            check_committed_write(port, i_trace_write[port].prd, i_trace_write[port].value);
             last_value[i_trace_write[port].prd] = i_trace_write[port].value;
             written[i_trace_write[port].prd] = 1;
           end
         end
 
+        monitor_kills();
         monitor_cache();
         if (store_bound > 0) check_store_age();
 

@@ -15,10 +15,12 @@ PROG_CFLAGS := -march=rv64imac_zicsr_zba_zbb -mabi=lp64 -nostdlib -nostartfiles 
   -Ttext=0x10000 -Wl,--no-relax
 
 # Programs that QEMU runs in user mode, and programs that start from reset in M mode
+LSU_MACHINE_PROGS := lsu_kill_flush
 QEMU_PROGS := alu_smoke chain_local chain_cross one_subset dyadic_same swap_forms \
   muldiv_pairs ipc_kernel unbalance_kernel c_mix \
-  $(sort $(basename $(notdir $(wildcard $(CASE_DIR)/mem_*.S $(CASE_DIR)/lsu_*.S))))
-MACHINE_PROGS := priv_trap
+  $(filter-out $(LSU_MACHINE_PROGS),$(sort $(basename $(notdir $(wildcard $(CASE_DIR)/mem_*.S \
+  $(CASE_DIR)/lsu_*.S)))))
+MACHINE_PROGS := priv_trap $(LSU_MACHINE_PROGS)
 RAND_SEEDS := 1 2 3 4 5 6
 RAND_COUNT := 3000
 RAND_PROGS := $(addprefix rand_alu_,$(RAND_SEEDS))
@@ -189,6 +191,54 @@ top-lsu-fault-page: $(BUILD)/tb_default/Vtb_default $(PROG_DIR)/fault/lsu_fault_
 	export FAULT_PAGE; echo "top-lsu-fault-page: page $$FAULT_PAGE faults"; \
 	$(call tb_execute,top-lsu-fault-page,$(LSU_FAULT_JOBS),$(LSU_FAULT_RUNS))
 
+# Mispredicts that resolve next to the answers and results of wrong-path
+# loads, forwarded ones and split ones among them. The branch delay moves the
+# kill across them, and the runs count the meetings at the ports.
+LSU_NEAR_ARGS = +mispredict_list=$(PROG_DIR)/lsu_kill_near.mp +mispredict_min=96 \
+	+kill_page=$$KILL_PAGE +kill_pages=4 +kill_marker=dead +kill_near_min=10 +kill_forward_min=5
+LSU_NEAR_RUNS := near_hit near_latency near_burst near_banks_1 near_s40d8
+LSU_NEAR_JOBS = \
+	$(call tb_job,top-lsu-kill-near,default,near_hit,lsu_kill_near,+dc_hit_latency=1 $(TB_CLEAN) \
+	  $(LSU_NEAR_ARGS) +seed=101) \
+	$(call tb_job,top-lsu-kill-near,default,near_latency,lsu_kill_near,+dc_hit_latency=6 +dc_miss=30 \
+	  +dc_miss_latency=24 $(TB_CLEAN) $(LSU_NEAR_ARGS) +kill_late_min=10 +seed=102) \
+	$(call tb_job,top-lsu-kill-near,default,near_burst,lsu_kill_near,+dc_miss=50 +dc_miss_latency=24 \
+	  +dc_hit_latency=6 +dc_stall=10 $(TB_CLEAN) $(LSU_NEAR_ARGS) +kill_late_min=10 \
+	  +seed=103) \
+	$(call tb_job,top-lsu-kill-near,default,near_banks_1,lsu_kill_near,+dc_banks=1 $(TB_RAND_MEM_STRESS) \
+	  $(LSU_NEAR_ARGS) +kill_resend_min=10 +seed=104) \
+	$(call tb_job,top-lsu-kill-near,s40d8,near_s40d8,lsu_kill_near,+dc_hit_latency=3 +dc_miss=20 \
+	  $(TB_CLEAN) $(LSU_NEAR_ARGS) +seed=105)
+.PHONY: top-lsu-kill-near
+top-lsu-kill-near: $(BUILD)/tb_s40d8/Vtb_s40d8 $(call lsu_top_needs,lsu_kill_near,lsu_kill_near)
+	@KILL_PAGE=$(call tb_fault_page,lsu_kill_near,killed); \
+	test -n "$$KILL_PAGE" || { echo "top-lsu-kill-near: the program has no killed"; exit 1; }; \
+	export KILL_PAGE; echo "top-lsu-kill-near: pages from $$KILL_PAGE are read on wrong paths only"; \
+	$(call tb_execute,top-lsu-kill-near,$(LSU_NEAR_JOBS),$(LSU_NEAR_RUNS))
+
+# Trap and interrupt flushes that meet the answers and results of loads. The
+# program checks itself against the reference model and needs no trace. Its
+# interrupts change values that the front end's path model does not see.
+TB_CASE_ARGS_lsu_kill_flush := +fe_diverge_ok=1
+LSU_FLUSH_ARGS = +fe_diverge_ok=1 +kill_page=$$KILL_PAGE +kill_pages=3 +kill_marker=dead \
+	+kill_near_min=10 +kill_forward_min=5
+LSU_FLUSH_RUNS := flush_hit flush_latency flush_burst flush_banks_2
+LSU_FLUSH_JOBS = \
+	$(call tb_job,top-lsu-kill-flush,default,flush_hit,lsu_kill_flush,+dc_hit_latency=1 $(TB_CLEAN) \
+	  $(LSU_FLUSH_ARGS) +seed=111) \
+	$(call tb_job,top-lsu-kill-flush,default,flush_latency,lsu_kill_flush,+dc_hit_latency=6 +dc_miss=30 \
+	  +dc_miss_latency=24 $(TB_CLEAN) $(LSU_FLUSH_ARGS) +kill_late_min=10 +seed=112) \
+	$(call tb_job,top-lsu-kill-flush,default,flush_burst,lsu_kill_flush,+dc_miss=50 +dc_miss_latency=24 \
+	  +dc_hit_latency=6 +dc_stall=10 $(TB_CLEAN) $(LSU_FLUSH_ARGS) +kill_late_min=10 +seed=113) \
+	$(call tb_job,top-lsu-kill-flush,default,flush_banks_2,lsu_kill_flush,+dc_banks=2 \
+	  $(TB_RAND_MEM_STRESS) $(LSU_FLUSH_ARGS) +seed=114)
+.PHONY: top-lsu-kill-flush
+top-lsu-kill-flush: $(BUILD)/tb_default/Vtb_default $(PROG_DIR)/lsu_kill_flush.hex
+	@KILL_PAGE=$(call tb_fault_page,lsu_kill_flush,flushed); \
+	test -n "$$KILL_PAGE" || { echo "top-lsu-kill-flush: the program has no flushed"; exit 1; }; \
+	export KILL_PAGE; echo "top-lsu-kill-flush: pages from $$KILL_PAGE are read by flushed loads only"; \
+	$(call tb_execute,top-lsu-kill-flush,$(LSU_FLUSH_JOBS),$(LSU_FLUSH_RUNS))
+
 # The burst, split, kill and remote-order programs again with the smallest
 # load and store queues (16 and 12 entries)
 LSU_SWEEP_RUNS := burst_s40d8 split_s40d8 kill_s40d8 remote_s40d8
@@ -212,5 +262,5 @@ top-lsu-sweep-s40d8: $(BUILD)/tb_s40d8/Vtb_s40d8 \
 # Targets of this file that fail on the current RTL, each with its reason
 LSU_TOP_KNOWN_FAIL :=
 LSU_TOP_TESTS := top-lsu-burst top-lsu-split top-lsu-kill-miss top-lsu-fwd-halves top-lsu-remote \
-	top-lsu-fault-page top-lsu-sweep-s40d8
+	top-lsu-fault-page top-lsu-sweep-s40d8 top-lsu-kill-near top-lsu-kill-flush
 TOP_TESTS += $(filter-out $(LSU_TOP_KNOWN_FAIL),$(LSU_TOP_TESTS))
