@@ -554,10 +554,12 @@ Load-store programs
 -------------------
 
 The programs below are aimed at the load path from the cache response to the cluster's load port, at the faults of
-split loads, at late answers of killed loads, at the store-queue search of each half of a split access, and at the
+split loads, at late answers of killed loads, at kills and flushes in the cycles of load answers and forwarded
+results, at the store-queue search of each half of a split access, and at the
 order check of two loads of one doubleword. Each runs under several cache settings in a target of its own, which
 ``make test`` runs. The user-mode programs are compared with the QEMU log and the reference model, and the
-fault program checks itself and is compared with the reference model.
+fault program and ``lsu_kill_flush.S``, which run in M mode, check themselves and are compared with the reference
+model.
 
 .. list-table::
    :header-rows: 1
@@ -686,12 +688,16 @@ first part ending at byte 7 and the second starting at byte 0.
      - the first four caches of ``top-lsu-kill-near``, the last with two banks, with at least 10 answers and 5
        forwarded results near a flush in every run and 10 late answers in the second and third
 
-Every run of these seven targets passes on the current RTL. With ``JOBS=2`` each of the first six takes under 20
-seconds and ``top-lsu-sweep-s40d8``, whose build is not optimized, under a minute.
+Every run of these nine targets passes on the current RTL. With ``JOBS=2`` each of the first six takes under 20
+seconds, and ``top-lsu-sweep-s40d8``, whose build is not optimized, ``top-lsu-kill-near`` and
+``top-lsu-kill-flush`` each take under a minute.
 In ``make top-lsu-burst`` the run ``burst_miss`` counts 293 bursts. In ``make top-lsu-split`` the run
 ``split_latency`` counts 593 split loads answered first part first and 400 second part first. In ``make
 top-lsu-remote`` the run ``remote_hit`` counts 247 pairs of remote loads taken in one cycle, 813 in consecutive
-cycles and 112 replays.
+cycles and 112 replays. In ``make top-lsu-kill-near`` the run ``near_hit`` counts 135 cycles with wrong-path
+answers and 18 with forwarded wrong-path results within a cycle of a kill, and ``near_banks_1`` counts 762 late
+answers and 854 wrong-path loads sent again. In ``make top-lsu-kill-flush`` the run ``flush_burst`` counts 100
+cycles with answers and 13 with forwarded results within a cycle of a flush, and 327 late answers.
 A run of ``burst_miss`` with one value of its golden log changed by hand failed at that value, and a run of
 ``remote_hit`` with the cache model's counter running backwards failed at the first remote load.
 
