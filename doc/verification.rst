@@ -699,7 +699,9 @@ answers and 18 with forwarded wrong-path results within a cycle of a kill, and `
 answers and 854 wrong-path loads sent again. In ``make top-lsu-kill-flush`` the run ``flush_burst`` counts 100
 cycles with answers and 13 with forwarded results within a cycle of a flush, and 327 late answers.
 A run of ``burst_miss`` with one value of its golden log changed by hand failed at that value, and a run of
-``remote_hit`` with the cache model's counter running backwards failed at the first remote load.
+``remote_hit`` with the cache model's counter running backwards failed at the first remote load. A run of
+``near_hit`` with a checker that never released the register left by a commit failed at cycle 295, at the first
+write to a register that a commit had freed.
 
 Load-store unit test
 --------------------
