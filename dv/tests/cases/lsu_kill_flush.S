@@ -75,6 +75,8 @@ right_slot:
   add   t2, t2, t6
   ld    s8, 0(t2)
   ld    s9, 4(t2)
+
+  # Hold fetch here until the flush
   j     .
 
 1:

@@ -61,10 +61,13 @@ mp_\@:
   lw    s9, 52(t3)
   ld    s10, 48(t3)
   ld    t4, 24(t3)
+
+  # Hold the wrong path here, so that it never reaches the loads of a later
+  # round and every address of the killed pages is loaded once
   j     .
 
 1:
-  # Correct path: read what the killed loads targeted, then load and add anew
+  # Read what the killed loads targeted, then load and add anew
   add   s4, s4, a0
   xor   s4, s4, a1
   add   s4, s4, a2
