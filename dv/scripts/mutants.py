@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/mutants.tsv"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver", "known"]
@@ -57,8 +58,9 @@ TEST_COST = {
     "test-alu": 1,
 }
 
-# Time limit of one equivalence proof in seconds
+# Time limits of one equivalence proof and of one test run in seconds
 PROOF_TIMEOUT = 1800
+TEST_TIMEOUT = 1200
 
 # Fault operators, tried in this order on a drawn line
 OPERATORS = [
@@ -173,8 +175,18 @@ def draw(control_count, data_count, units):
     print(f"mutants: drew {len(picks)} lines into {TABLE}")
 
 
+def checks_of(row):
+    """The checks of a row, in the order they run: unit test targets, and proofs as equiv or equiv:MODULE:..."""
+    return row["test"].split()
+
+
+def proof_modules(row, check):
+    names = check.split(":")[1:]
+    return names or [os.path.splitext(os.path.basename(row["file"]))[0]]
+
+
 def run_one(row, build):
-    """Apply one row to a copy of the tree and run its test: killed, survived, waived or broken."""
+    """Apply one row to a copy of the tree and run its checks: caught, proved, survived, broken or unrunnable."""
     work = os.path.join(build, "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
@@ -185,94 +197,144 @@ def run_one(row, build):
         # Follow a line that only moved, to the copy of its text nearest the old place
         matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
         if not matches:
-            return "gone", "its line is gone, so the row must leave the table"
+            shutil.rmtree(work, ignore_errors=True)
+            return "unrunnable", "its line is gone, so the row must leave the table"
         index = min(matches, key=lambda number: abs(number - index))
     lines[index] = lines[index].replace(row["old"], row["new"])
     open(path, "w").write("\n".join(lines))
-    if row["test"] == "equiv":
-        return prove_equivalent(row, work, path)
+
+    notes = []
+    for check in checks_of(row):
+        if check.startswith("equiv"):
+            status, text = prove_equivalent(row, work, path, proof_modules(row, check))
+        else:
+            status, text = run_test(row, check, work, build)
+        notes.append(text)
+        if status != "survived":
+            break
+    shutil.rmtree(work, ignore_errors=True)
+    return status, "; ".join(notes)
+
+
+def run_test(row, test, work, build):
+    """Run one unit test target on the faulty copy."""
     # Share one compiler cache, so that the C++ files that the fault leaves unchanged are not compiled again
     environment = dict(os.environ)
     environment.setdefault("CCACHE_DIR", os.path.join(build, "ccache"))
+    print(f"mutant {row['id']}: running {test}", flush=True)
     try:
-        result = subprocess.run(["make", "-C", work, row["test"], "BUILD=build", "JOBS=2", "STOP_AT_FAILURE=1"],
-                                capture_output=True, text=True, timeout=1200, env=environment)
+        result = subprocess.run(["make", "-C", work, test, "BUILD=build", "JOBS=2", "STOP_AT_FAILURE=1"],
+                                capture_output=True, text=True, timeout=TEST_TIMEOUT, env=environment)
     except subprocess.TimeoutExpired:
-        return "survived", "timed out, which is not a kill"
+        return "survived", f"{test} ran past {TEST_TIMEOUT} s, which is not a catch"
     output = result.stdout + result.stderr
-    shutil.rmtree(work, ignore_errors=True)
     if re.search(r"^verilate: build failed$", output, re.MULTILINE):
-        return "broken", "does not build, so the row must leave the table"
+        return "broken", f"{test} does not build with the fault, so the row must leave the table"
+    if re.search(r"No rule to make target", output):
+        return "unrunnable", f"{test} is not a make target"
     if result.returncode != 0:
-        return "killed", "killed"
-    if row["waiver"]:
-        return "waived", f"survived, waived ({row['waiver']})"
-    return "survived", "survived"
+        return "caught", f"caught by {test}"
+    return "survived", f"{test} passed"
 
 
-def elaborate(module, files, output):
+def elaborate(module, files, output, lenient):
     """Elaborate one copy of a module without its assertions and return its netlist without source locations."""
-    subprocess.run(["yosys", "-q", "-p", f"read_slang --ignore-assertions --top {module} {files}; "
+    # A read past the end of a vector is legal SystemVerilog and returns X, but slang reports it as
+    # an error by default. The faulty copy is read with those two checks off.
+    options = "-Wno-range-oob -Wno-index-oob " if lenient else ""
+    subprocess.run(["yosys", "-q", "-p", f"read_slang --ignore-assertions {options}--top {module} {files}; "
                     f"prep -top {module}; write_rtlil {output}"], check=True, capture_output=True, text=True)
     return [line for line in open(output) if not line.strip().startswith("attribute \\src ")]
 
 
-def write_aiger(module, netlist, output):
-    """Map an elaborated netlist to an AIG whose registers all start at zero."""
-    subprocess.run(["yosys", "-q", "-p", f"read_rtlil {netlist}; hierarchy -top {module}; flatten; memory_map; "
-                    "opt -nosdff -nodffe; setundef -undriven -zero; setundef -zero; async2sync; techmap; "
-                    "opt -fast -nosdff -nodffe; dfflegalize -cell $_DFF_P_ 01; aigmap; opt_clean; "
-                    f"write_aiger -zinit {output}"], check=True, capture_output=True, text=True)
+def equivalence_script(module, work):
+    """Yosys commands that match the two copies net by net and prove every match by induction."""
+    # Undefined bits of either copy become free inputs, so the proof holds whatever value a read
+    # past the end of a vector takes.
+    steps = []
+    for side in ("gold", "gate"):
+        steps += [f"read_rtlil {os.path.join(work, side + '.il')}", f"hierarchy -top {module}",
+                  "flatten", "memory_map", "opt_clean", "setundef -undriven -anyseq", "setundef -anyseq",
+                  f"rename {module} {side}", f"design -stash {side}"]
+    steps += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+              "equiv_make gold gate equiv", "hierarchy -top equiv", "async2sync",
+              "equiv_simple -seq 2", "equiv_induct -seq 2", "equiv_status -assert"]
+    return "\n".join(steps) + "\n"
 
 
-def prove_equivalent(row, work, path):
-    """Prove that the faulty module behaves exactly as the original, by identical netlists or by ABC."""
-    module = os.path.splitext(os.path.basename(row["file"]))[0]
+def prove_equivalent(row, work, path, modules):
+    """Prove that each faulty module behaves exactly as the original, by identical netlists or by induction."""
     sources = [line.split("#")[0].strip()
                for file_list in ("rtl/fl_backend.f", "rtl/macro/fl_macro_models.f")
                for line in open(file_list)]
     sources = [source for source in sources if source]
     gold = " ".join(os.path.abspath(source) for source in sources)
     gate = " ".join(os.path.abspath(source) if source != row["file"] else path for source in sources)
+    proved = []
+    for module in modules:
+        # Compare the elaborated netlists
+        print(f"mutant {row['id']}: elaborating {module} with and without the fault", flush=True)
+        gold_netlist = os.path.join(work, "gold.il")
+        gate_netlist = os.path.join(work, "gate.il")
+        try:
+            original = elaborate(module, gold, gold_netlist, False)
+        except (subprocess.CalledProcessError, FileNotFoundError):
+            return "unrunnable", f"the original {module} does not elaborate, so nothing was proved"
+        try:
+            faulty = elaborate(module, gate, gate_netlist, True)
+        except subprocess.CalledProcessError:
+            return "broken", f"{module} does not elaborate with the fault, so the row must leave the table"
+        if original == faulty:
+            proved.append(f"{module} elaborates to the same netlist")
+            continue
 
-    # Compare the elaborated netlists
-    # A fault that Yosys elaborates to the very netlist of the original is equivalent without a
-    # solver.
-    print(f"mutant {row['id']}: elaborating {module} with and without the fault", flush=True)
-    try:
-        original = elaborate(module, gold, os.path.join(work, "gold.il"))
-    except subprocess.CalledProcessError:
-        shutil.rmtree(work, ignore_errors=True)
-        return "survived", f"the original {module} does not elaborate, so nothing was proved"
-    try:
-        faulty = elaborate(module, gate, os.path.join(work, "gate.il"))
-    except subprocess.CalledProcessError:
-        shutil.rmtree(work, ignore_errors=True)
-        return "broken", "does not build, so the row must leave the table"
-    if original == faulty:
-        shutil.rmtree(work, ignore_errors=True)
-        return "killed", "proved equivalent, both copies elaborate to the same netlist"
+        # Prove the matched nets equal by induction
+        print(f"mutant {row['id']}: the netlists of {module} differ, proving them equivalent by induction",
+              flush=True)
+        script = os.path.join(work, f"equiv_{module}.ys")
+        open(script, "w").write(equivalence_script(module, work))
+        try:
+            result = subprocess.run(["yosys", "-q", "-l", os.path.join(work, f"equiv_{module}.log"), "-s", script],
+                                    capture_output=True, text=True, timeout=PROOF_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return "survived", f"the proof on {module} ran past {PROOF_TIMEOUT} s, which is not a proof"
+        log = open(os.path.join(work, f"equiv_{module}.log")).read()
+        unproven = re.search(r"Found (\d+) unproven \$equiv cells", log)
+        if result.returncode != 0 or not re.search(r"are proven and 0 are unproven", log):
+            count = unproven.group(1) if unproven else "some"
+            return "survived", f"the proof on {module} left {count} matched nets unproven"
+        cells = re.search(r"Found (\d+) \$equiv cells", log)
+        proved.append(f"{module} proved by induction over {cells.group(1) if cells else 'its'} matched nets")
+    return "proved", "proved equivalent, " + ", ".join(proved)
 
-    # Check sequential equivalence with ABC
-    # dsec proves the two AIGs equivalent from the same start state by induction over latch
-    # correspondences, which closes in seconds where eqy's partitions do not.
-    print(f"mutant {row['id']}: the netlists differ, running ABC's dsec on {module}", flush=True)
-    try:
-        for side in ("gold", "gate"):
-            write_aiger(module, os.path.join(work, f"{side}.il"), os.path.join(work, f"{side}.aig"))
-    except subprocess.CalledProcessError:
-        shutil.rmtree(work, ignore_errors=True)
-        return "survived", "Yosys could not map the netlists for dsec, so nothing was proved"
-    try:
-        result = subprocess.run(["yosys-abc", "-c", "dsec gold.aig gate.aig"], cwd=work, capture_output=True,
-                                text=True, timeout=PROOF_TIMEOUT)
-    except subprocess.TimeoutExpired:
-        shutil.rmtree(work, ignore_errors=True)
-        return "survived", f"dsec did not finish in {PROOF_TIMEOUT} s, which is not a proof"
-    shutil.rmtree(work, ignore_errors=True)
-    if result.returncode == 0 and re.search(r"^Networks are equivalent", result.stdout, re.MULTILINE):
-        return "killed", "proved equivalent by ABC's dsec"
-    return "survived", "dsec did not prove it equivalent"
+
+# Outcomes in the order of the summary
+OUTCOMES = ["caught by test", "proved equivalent", "waived", "known survivor", "survivor", "does not build",
+            "cannot run"]
+
+
+def outcome(row, status):
+    if status == "caught":
+        return "caught by test"
+    if status == "proved":
+        return "proved equivalent"
+    if status == "broken":
+        return "does not build"
+    if status == "unrunnable":
+        return "cannot run"
+    if row.get("waiver"):
+        return "waived"
+    if row.get("known"):
+        return "known survivor"
+    return "survivor"
+
+
+def missing_tools(rows):
+    needed = {"make", "python3"}
+    for row in rows:
+        for check in checks_of(row):
+            needed |= {"yosys"} if check.startswith("equiv") else {"verilator"}
+    return sorted(tool for tool in needed if shutil.which(tool) is None)
 
 
 def run(build, only, jobs, ids=()):
@@ -280,27 +342,38 @@ def run(build, only, jobs, ids=()):
     if not rows:
         print("mutants: the table is empty")
         return 1
-    rows = [row for row in rows if not only or row["test"] in only]
+    rows = [row for row in rows if not only or any(check in only for check in checks_of(row))]
     rows = [row for row in rows if not ids or row["id"] in ids]
-    known = [row for row in rows if row.get("known")]
-    for row in known:
-        print(f"mutant {row['id']}: {row['file']}:{row['line']} survives, a known issue, not run ({row['known']})")
-    rows = [row for row in rows if not row.get("known")]
-    rows.sort(key=lambda row: TEST_COST.get(row["test"], 1), reverse=True)
-    print(f"mutants: running {len(rows)} rows, {jobs} at a time, longest tests first", flush=True)
-    counts = {}
+    missing = missing_tools(rows)
+    if missing:
+        print(f"mutants: cannot run, {' and '.join(missing)} not found")
+        return 1
+    rows.sort(key=lambda row: sum(TEST_COST.get(check.split(":")[0], 1) for check in checks_of(row)),
+              reverse=True)
+    print(f"mutants: running {len(rows)} rows, {jobs} at a time, longest checks first", flush=True)
+    start = time.monotonic()
+    counts = dict.fromkeys(OUTCOMES, 0)
     with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
         futures = {pool.submit(run_one, row, os.path.abspath(build)): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             status, text = future.result()
-            counts[status] = counts.get(status, 0) + 1
-            print(f"mutant {row['id']}: {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}' "
-                  f"against {row['test']}: {text}", flush=True)
-    killed = counts.get("killed", 0) + counts.get("waived", 0)
-    failed = len(rows) - killed
-    print(f"mutants: {killed} passed, {failed} failed, {len(known)} skipped")
-    return 0 if failed == 0 else 1
+            result = outcome(row, status)
+            counts[result] += 1
+            reason = (row.get("waiver") or row.get("known")) if result in ("waived", "known survivor") else ""
+            if status in ("caught", "proved") and (row.get("waiver") or row.get("known")):
+                reason = "its waiver or known mark can now be cleared"
+            print(f"mutant {row['id']}: {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}': "
+                  f"{result.upper()}, {text}{f' ({reason})' if reason else ''}", flush=True)
+    minutes, seconds = divmod(int(time.monotonic() - start), 60)
+    print("mutants: " + ", ".join(f"{counts[name]} {name}" for name in OUTCOMES) +
+          f", {len(rows)} rows in {minutes} min {seconds} s")
+    failed = counts["survivor"] + counts["does not build"] + counts["cannot run"]
+    if failed:
+        print(f"mutants: failed, {failed} rows neither caught, proved, waived nor known")
+        return 1
+    print("mutants: passed")
+    return 0
 
 
 def main():
