@@ -98,7 +98,7 @@ formal: $(FORMAL_TESTS)
 	@test -n "$(FORMAL_TESTS)" || { echo "formal: no proof is defined yet"; exit 1; }
 	@echo "formal: all $(words $(FORMAL_TESTS)) proofs passed"
 
-# Planted faults, each applied to a copy of the tree and run against its test. MUTANT_ROWS
+# Planted faults, each applied to a copy of the tree and run against its checks. MUTANT_ROWS
 # picks some rows of the table by id.
 MUTANT_JOBS ?= 4
 mutants:

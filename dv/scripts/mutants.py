@@ -48,7 +48,7 @@ TEST_COST = {
     "test-sched": 5,
     "test-cluster": 5,
     "test-lsu": 4,
-    "equiv": 3,
+    "equiv": 8,
     "test-rob": 3,
     "test-decode": 3,
     "test-recover": 2,
