@@ -16,15 +16,13 @@ Rules not met
      - A cache error on a store arrives after the store has committed, so no precise exception can be raised. The
        LSU frees the entry and drops the error, as the interface specification states.
    * - Equivalence proofs of planted faults
-     - The requirement names eqy or mcy for proving a planted fault equivalent. ``make mutants`` proves such a fault by
-       finding that Yosys elaborates both copies to the same netlist, or else by ABC's ``dsec`` on the two netlists
-       mapped to and-inverter graphs, and does not run eqy. eqy did not finish on these modules. With its default
-       partitioning, the partition step alone ran for more than 18 minutes on ``fl_rob``, and it cut ``fl_cluster`` into
-       7,371 first partitions and ``fl_sq`` into 71,220 before merging them. With every matched net in one partition and
-       X-propagation on, the induction step on ``fl_cluster`` gave no answer in 15 minutes on a heavily loaded machine,
-       and the model of the same setup for ``fl_rob`` was stopped for lack of memory. With X-propagation off, the
-       induction failed at depths 1 and 2, and its counterexamples had matched nets that differ in the assumed steps.
-       ``dsec`` proved fault 19 on ``fl_cluster`` in seconds.
+     - The requirement names eqy or mcy for proving a planted fault equivalent. ``make mutants`` runs Yosys's own
+       ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on the two flattened copies of a module and does not run
+       eqy, which did not finish on these modules. With its default partitioning, the partition step alone ran for more
+       than 18 minutes on ``fl_rob``, and it cut ``fl_cluster`` into 7,371 first partitions and ``fl_sq`` into 71,220
+       before merging them. With every matched net in one partition and X-propagation on, its induction step on
+       ``fl_cluster`` gave no answer in 15 minutes on a heavily loaded machine. The Yosys passes, run on each module
+       whole, close on the modules of every row that ``make mutants`` reports as proved.
 
 Tests expected to fail or not written
 -------------------------------------
@@ -267,16 +265,21 @@ Weaknesses found by review
        ``lsu_wait_atomic_data`` now holds the AMO in the cache while an older store drains, so the load waits through
        a store event, and the fault leaves the load uncompleted at the ROB head in that case.
    * - Planted faults 31 and 33
-     - Waived, the two waivers that the fault rules allow. Fault 31 selects a bit beyond the declared width of the
-       steering bias's rank counter, and fault 33 widens a generate bound so that one lane of decode's compaction
-       network reads past the end of its array. Simulation reads the missing bits as 0, so no test can see either
-       fault. slang rejects both reads when it elaborates, which is a build failure rather than a kill, and eqy
-       cannot prove them equivalent because the bits are undefined for synthesis.
+     - Waived, the two waivers that the fault rules allow. Fault 31 selects a bit past the width of the steering
+       bias's rank counter as part of the rank index, and fault 33 widens a generate bound so that one lane of each
+       stage of decode's compaction network reads past the end of its array. Simulation reads the missing bits
+       as 0, so no test can see either fault. The reads are legal SystemVerilog and return X, and slang's default
+       error on them is turned off for the proof. The copies are not equivalent when an undefined bit reads 1,
+       because the rank index then leaves its array and the compaction lane takes a micro-op from past its array.
+       ``make mutants`` runs the proof on row 31, and it fails. On row 33 the proof had left 155 valid bits unproven
+       after 8 minutes, so that row runs its test only.
    * - Planted fault 46
-     - It survives its test and is listed in the fault table's ``known`` column, which ``make mutants`` reports without
-       running. The fault sets the LQ's replay-sent flag when an entry is allocated. The flag is read only together with
-       the entry's sent flag. A load's send sets the sent flag and rewrites the replay-sent flag in the same cycle, and
-       an LR sets the sent flag at dispatch on an entry that order checks never mark, so the flag is never read with its
-       allocation value and the fault looks equivalent. The two netlists differ, and no proof has closed. A proof by
-       induction needs these facts as invariants, which eqy's induction over matched nets cannot find. ``dsec``, run on
-       ``fl_lq`` by hand with the script's steps, had given no answer after 7 minutes on a loaded machine.
+     - It survives ``test-lsu`` and is listed in the fault table's ``known`` column, so ``make mutants`` runs it and
+       reports it without failing. The fault sets the LQ's replay-sent flag when an entry is allocated. The flag is
+       read only together with the entry's sent flag. A load's send sets the sent flag and rewrites the replay-sent
+       flag in the same cycle, and an LR sets the sent flag at dispatch on an entry that order checks never mark,
+       because they skip LR entries and the pipes drop every killed load before its entry can be allocated again.
+       So the flag is never read with its allocation value inside the LSU, and no test can show the fault. The
+       status module alone is not equivalent, since an LR entry that an order check marked would offer its mark only
+       without the fault, so a proof must take in the order checks, the dispatch fields and the pipes' kill rule. No
+       such proof has been written.

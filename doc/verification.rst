@@ -28,7 +28,7 @@ Make targets
    * - ``make coverage``
      - ``make test``, then the merged line, branch and cover-point figures of its runs against their targets
    * - ``make mutants``
-     - the planted faults of ``dv/mutants/mutants.tsv``, each on a copy of the tree against its test
+     - the planted faults of ``dv/mutants/mutants.tsv``, each on a copy of the tree against its tests and proofs
    * - ``make formal``
      - the SymbiYosys proofs of the formal chapter. The same wrappers run under random stimulus in ``make test``.
    * - ``make model``
@@ -1098,29 +1098,61 @@ Planted faults
 --------------
 
 ``make mutants`` checks the tests themselves. Each row of ``dv/mutants/mutants.tsv`` is one line of RTL drawn at
-random, with a one-line fault from a fixed list of operators and the test that must catch it. The script copies the
-tree, applies the fault to the copy and runs the test there, so the product never carries a fault or a switch for
-one. A fault is caught when its test fails. A build error or a run that passes its time limit is not a catch, but a
-testbench's own cycle watchdog is. A row leaves the table only if it does not build or its line is gone, and later
-draws only add rows. Row 49 left the table when the SQ was rebuilt around its per-pipe search, and row 45 when the
-LQ's dispatch fields moved to ``fl_lq_fields``, because their lines are gone. Row 54 was drawn from that module.
+random, with a one-line fault from a fixed list of operators and the checks that must catch it. The script copies the
+tree, applies the fault to the copy and runs the row's checks there in order, so the product never carries a fault or
+a switch for one. A test catches the fault when it fails. A build error or a run that passes its time limit is not a
+catch, but a testbench's own cycle watchdog is. A row leaves the table only if it does not build or its line is gone,
+and later draws only add rows.
 
-A fault that survives gets a new test or a proof that it is equivalent. A row whose test is ``equiv`` is such a
-proof. The script elaborates the original module and the faulty copy with slang and Yosys, without their
-assertions, and counts the row as caught when the two netlists are the same apart from source locations.
-Otherwise it maps both netlists to and-inverter graphs, with undefined values and register start values set to 0
-on both sides, and runs ABC's ``dsec``. That command proves sequential equivalence from the common start state by
-induction over corresponding registers, and the row counts as caught only when it reports the two equivalent. A
-failed or undecided proof, or one that runs past 30 minutes, counts as a survivor. Because both copies start with
-every register at 0, a difference that would show only from another start state is not seen by ``dsec``.
+A fault that survives gets a new test or a proof that it is equivalent. A check named ``equiv`` is such a proof on the
+module of the row's file, and ``equiv:fl_a:fl_b`` names the modules to prove, for a fault in a package. The script
+elaborates the original and the faulty copy with slang and Yosys, without their assertions, and the proof closes at
+once when the two netlists are the same apart from source locations. Otherwise Yosys flattens both copies, matches
+their nets by name with ``equiv_make`` and proves every match with ``equiv_simple`` and ``equiv_induct`` over two
+steps. The proof assumes only that both copies start in the same state, whatever it is, so registers that reset leaves
+unknown are covered. Undefined bits become free inputs, so a proof holds for every value they can take. The faulty copy
+is read with slang's ``range-oob`` and ``index-oob`` errors turned off, because a read past the end of a vector is
+legal SystemVerilog and returns X. A proof that leaves a net unproven, or runs past 30 minutes, leaves the row a
+survivor.
 
-eqy was tried first and did not finish on modules of this size, as the known-issues list records, so the script
-does not use it. The requirement names eqy or mcy for these proofs, so this substitution is itself a listed known
-issue.
+``make mutants`` runs every row, the waived and known rows included, prints each outcome as the row ends and closes
+with one count per outcome and the time taken.
 
-At most two rows may carry a written waiver, and two do (rows 31 and 33). A fault that is equivalent but not
-proved stays in the table with its reason in the ``known`` column. ``make mutants`` reports such a row without
-running it, and the known-issues list names it.
+.. list-table:: Outcomes of a planted fault
+   :header-rows: 1
+
+   * - Outcome
+     - Meaning
+     - Fails ``make mutants``
+   * - caught by test
+     - a test of the row failed on the faulty copy
+     - no
+   * - proved equivalent
+     - a proof of the row closed
+     - no
+   * - waived
+     - nothing caught the fault, and the row carries a written waiver
+     - no
+   * - known survivor
+     - nothing caught the fault, and the row's ``known`` reason stands on the known-issues list
+     - no
+   * - survivor
+     - nothing caught the fault
+     - yes
+   * - does not build
+     - the faulty copy does not build or elaborate, so the row must leave the table
+     - yes
+   * - cannot run
+     - the original does not elaborate, the line is gone, a target is missing or a tool is not found
+     - yes
+
+At most two rows may carry a written waiver, and two do (rows 31 and 33). Row 46 is the one known survivor.
+
+Rows 61 to 63 put back the faults of rows 20, 35 and 53, which had left the table while they survived or were proved
+only by a check that CI stopped running when they left. Each keeps the first row's old and new text, on the line that
+now does the same job. No fault was rewritten and no line redrawn. Row 31 gained an ``equiv`` check after its test, and
+row 19 is now proved by induction. It had been proved by ABC's ``dsec``, which started both copies
+with every register at 0.
 
 .. list-table:: Faults that survived their first tests
    :header-rows: 1
@@ -1138,58 +1170,39 @@ running it, and the known-issues list names it.
    * - 19
      - ``fl_cluster``
      - widens the declaration of the issue register array past the entries used
-     - proved equivalent by ``dsec`` in ``make mutants``. The extra entries are written with zeros and never
-       read.
+     - proved by induction. The extra entries are written and never read.
+   * - 31
+     - ``fl_steer_bias``
+     - selects a bit past the width of the rank counter as part of the rank index
+     - waived. The copies differ when the undefined bit reads 1, because the index then leaves the array and the
+       rank is not written, and the proof fails.
+   * - 33
+     - ``fl_decode_crack``
+     - widens a generate bound so that one lane of each compaction stage reads past the end of its array
+     - waived. The copies differ when the undefined read returns 1, because the lane then takes a micro-op from past
+       the array. In ``make mutants MUTANT_ROWS="19 31 33 61 62 63" MUTANT_JOBS=3`` the proof had left 155 of the
+       compaction network's valid bits unproven and was still running after 8 minutes, so the row runs its test
+       only.
    * - 46
      - ``fl_lq_status``
      - sets the replay-sent flag of a new entry
-     - known survivor, equivalent but not proved, as the known-issues list explains
-   * - 31, 33
-     - ``fl_steer_bias``, ``fl_decode_crack``
-     - read a bit or a lane past the end of an array
-     - waived, as the known-issues list explains
+     - known survivor, as the known-issues list explains
+   * - 61 (first row 20)
+     - ``fl_rob_dispatch``, ``fl_rob_payload``, ``fl_rob_status``
+     - widens the row slice of a ROB base pointer in ``rob_bank_row``, whose argument width cuts it back
+     - proved, each module elaborates to the same netlist
+   * - 62 (first row 35)
+     - ``fl_rename_group``
+     - widens the declaration of the writer ranks past the slots used
+     - proved by induction
+   * - 63 (first row 53)
+     - ``fl_sq``
+     - widens the slice of the loop index that names a drain offer's slot, which the slot's width cuts back
+     - proved, the same netlist
 
-The runs below were made on a shared 8-core machine under a load average between 30 and 80, so their times are
-longer than on an idle machine.
-
-.. list-table:: Planted-fault runs
-   :header-rows: 1
-
-   * - Run
-     - Result
-     - Time
-   * - ``make test-rob``
-     - passed, with the dispatch assertion firing in the directed case
-     - 4 min 33 s
-   * - ``make test-rob`` on a copy with fault 15
-     - the three random seeds passed, and the directed case failed because the run passed
-     - not timed
-   * - ``make mutants MUTANT_ROWS="15"``
-     - row 15 caught
-     - 42 s
-   * - ``make mutants MUTANT_ROWS="53"``
-     - row 53 proved equivalent, both copies elaborate to the same netlist
-     - 4 min 6 s
-   * - ``make mutants MUTANT_ROWS="19 53" MUTANT_JOBS=2``
-     - row 19 proved equivalent by ``dsec`` and row 53 by the same netlist
-     - 8 min 56 s
-   * - ``make mutants MUTANT_JOBS=2``, stopped after 36 minutes
-     - rows 2, 3, 5, 7, 12, 13, 14, 18, 24, 28 and 34 caught. Rows 42 and 43 ran ``test-lsu`` past its 20-minute
-       limit under the machine's load, which counts as a survivor. The other rows did not run.
-     - not complete
-   * - ``make mutants MUTANT_ROWS="42 43" MUTANT_JOBS=2``
-     - rows 42 and 43 caught
-     - 6 min 45 s
-   * - ``make mutants MUTANT_ROWS="19"``, on the final script
-     - row 19 proved equivalent by ``dsec``
-     - 32 s
-
-A fault that changes the design (row 34's fault on ``fl_cluster``) was taken through the same steps. Its netlist
-differs from the original, and ``dsec`` reported the two not equivalent after 340 s, so neither step passes a real
-fault. The whole table then passed in ``.ci/run`` on a clean clone in 9 min 5 s, before the LQ's split moved rows
-44, 46, 47, 50 and 52 and replaced row 45 with row 54. ``make mutants MUTANT_ROWS="44 47 50 52 54"`` then caught
-all five on the split LQ. Row 53, a loop index slice in the SQ's drain offers, left the table when the offers moved
-into registers, because its line is gone.
+Row 22 widened the free list's run of window and next slots, from which picked entries were shifted out. The free
+list now reads its window from the ring at the head, and no such run is left, so the row stays out. Rows 6, 8, 10,
+11, 16, 45 and 49 left because their lines were gone, after their tests had caught them.
 
 Continuous integration
 ----------------------

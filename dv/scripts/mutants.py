@@ -357,7 +357,10 @@ def run(build, only, jobs, ids=()):
         futures = {pool.submit(run_one, row, os.path.abspath(build)): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            status, text = future.result()
+            try:
+                status, text = future.result()
+            except (OSError, subprocess.SubprocessError) as error:
+                status, text = "unrunnable", f"the check stopped with {error}"
             result = outcome(row, status)
             counts[result] += 1
             reason = (row.get("waiver") or row.get("known")) if result in ("waived", "known survivor") else ""

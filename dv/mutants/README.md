@@ -2,32 +2,37 @@
 
 `mutants.tsv` lists deliberate test bugs. Each row is one line of RTL, drawn at random by
 `dv/scripts/mutants.py draw` (half in control logic), with the one-line fault picked from the script's fixed list of
-operators and the test that must catch it. `make mutants` applies each row to a copy of the tree, never to the tree
-itself, and runs its test there. A row leaves the table only if it does not build or its line is gone. Later draws
-only add rows. A fault that survives gets a new test or a proof that it is equivalent. At most two rows may carry a
-written waiver.
+operators and the checks that must catch it. `make mutants` applies each row to a copy of the tree, never to the tree
+itself, and runs the row's checks there in order until one catches the fault. A row leaves the table only if it does
+not build or its line is gone. Later draws only add rows. A fault that survives gets a new test or a proof that it is
+equivalent. At most two rows may carry a written waiver.
 
-A row whose test is `equiv` is such a proof. The script elaborates the original module and the faulty copy with
-slang and Yosys, without their assertions, and counts the row as caught when the two netlists are the same apart
-from source locations. Otherwise it maps both to and-inverter graphs, with undefined values and register start
-values set to 0 on both sides, and runs ABC's `dsec`, which proves sequential equivalence from that common start
-state. The row counts as caught only when `dsec` reports the two equivalent. A failed or undecided proof counts as
-a survivor, and so does a proof that runs past 30 minutes. A difference that would show only from a start state
-other than all zeros is not seen. eqy did not finish on modules of this size, so the script does not run it.
-
-A row with text in its `known` column survives and is a listed known issue: `make mutants` reports it and does not
-run it, so it does not fail CI, until a test catches it or a proof closes.
+The `test` column holds one or more checks. A make target such as `test-lsu` catches the fault when it fails. `equiv`
+proves the module of the row's file equivalent with and without the fault, and `equiv:fl_a:fl_b` proves each named
+module instead, for a fault in a package. A row with a `waiver` or a `known` reason still runs, and counts as waived or
+as a known survivor when no check catches it. The verification plan's Planted faults section gives the proof's steps
+and assumptions and the outcomes that fail the run.
 
 `make mutants MUTANT_ROWS="2 15"` runs only the rows with those ids, for example after a new test for them.
 
-## Rows that survived their first tests
+## Rows that came back
 
-| Row | Unit | Outcome |
-| --- | --- | --- |
-| 15 | `fl_rob` | caught by `test-rob`, whose directed case dispatches with no allocation and expects the dispatch assertion |
-| 19 | `fl_cluster` | proved equivalent by `dsec` |
-| 46 | `fl_lq_status` | known survivor, equivalent on reading but not proved |
-| 57 | `fl_lsu` | caught by `test-lsu`, whose testbench fails a second completion of one micro-op |
+Rows 61 to 63 put back the faults of rows that had left the table while they survived, or that were proved only by a
+check that CI no longer ran once they had left. Each fault keeps the first row's old and new text, on the line that
+now does the same job.
 
-Row 49 left the table when the SQ was rebuilt around its per-pipe search, and row 53 when the SQ's drain offers
-moved into registers, because their lines are gone. Rows 55 to 60 were drawn in the reworked LSU.
+| Row | First row | Fault | Why the first row left |
+| --- | --- | --- | --- |
+| 61 | 20 | widens the row slice of a ROB base pointer, now in `rob_bank_row` of `fl_pkg` | waived, then its line moved into the package function |
+| 62 | 35 | widens the declaration of rename's writer ranks, now in `fl_rename_group` | known survivor, then the array's type changed |
+| 63 | 53 | widens the slot slice of the SQ drain offers, now registered | proved by identical netlists, then the offers moved into registers |
+
+## Rows that stay out
+
+Row 22 widened the free list's run of window and next slots, from which picked entries were shifted out, and was
+proved by eqy before it left. The free list now reads its window from the ring at the head in every cycle, and no
+such run is left anywhere in the RTL, so the row stays out. Rows 6, 8, 10, 11, 16, 45 and 49 left because their lines
+were gone, and each had been caught by its test before it left, so they stay out too.
+
+No fault text was rewritten and no line redrawn. Row 31 keeps its test and gained an `equiv` check, and rows 31,
+33 and 46 have new reasons that give what the proofs found.
