@@ -1204,6 +1204,24 @@ Row 22 widened the free list's run of window and next slots, from which picked e
 list now reads its window from the ring at the head, and no such run is left, so the row stays out. Rows 6, 8, 10,
 11, 16, 45 and 49 left because their lines were gone, after their tests had caught them.
 
+.. list-table:: Planted-fault runs
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Time
+   * - ``make mutants MUTANT_ROWS="19 31 33 61 62 63" MUTANT_JOBS=3``, stopped while row 33's proof was still
+       running after more than 8 minutes
+     - rows 19, 61, 62 and 63 proved, row 31 waived after its test passed and its proof left 423 nets unproven
+     - not complete
+   * - ``make mutants JOBS=2 MUTANT_JOBS=3``, every row
+     - 45 caught by test, 4 proved equivalent (19, 61, 62, 63), 2 waived (31, 33), 1 known survivor (46), no survivor,
+       no row that does not build and no row that cannot run, so the run passed
+     - 20 min 9 s
+
+The whole run shared the 8-core machine with other builds, synthesis and a layout run at a load average of 16 to 24,
+so its time is longer than in CI on an idle machine.
+
 Continuous integration
 ----------------------
 
@@ -1232,4 +1250,6 @@ fails. One failing run is enough to catch the fault, and a fault that survives s
 ``.ci/run`` on a clean clone with an empty HOME took 19 min 17 s on the 8-core machine with nothing else
 running. ``make -j 8 elab lint test coverage JOBS=2`` took 12 min 43 s, and ``make mutants`` (5 min 34 s) and
 ``make -j 2 formal`` (6 min 29 s) then ran side by side. With two synthesis runs and a layout run sharing the
-machine, the same script took 24 min 27 s. The requirement aims at half an hour.
+machine, the same script took 24 min 27 s. The requirement aims at half an hour. Both runs were made before
+``make mutants`` ran the known row 46 and rows 61 to 63, so the planted faults now take longer, and their time on an
+idle machine has not been measured again.
