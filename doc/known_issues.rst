@@ -265,11 +265,12 @@ Weaknesses found by review
        ``lsu_wait_atomic_data`` now holds the AMO in the cache while an older store drains, so the load waits through
        a store event, and the fault leaves the load uncompleted at the ROB head in that case.
    * - Planted faults 31 and 33
-     - Waived, the two waivers that the fault rules allow. Fault 31 selects a bit past the width of the steering
-       bias's rank counter as part of the rank index, and fault 33 widens a generate bound so that one lane of each
-       stage of decode's compaction network reads past the end of its array. Simulation reads the missing bits
-       as 0, so no test can see either fault. The reads are legal SystemVerilog and return X, and slang's default
-       error on them is turned off for the proof. The copies are not equivalent when an undefined bit reads 1,
+     - Waived, the two waivers that the fault rules allow. Fault 31 selects a bit past the width of the steering bias's
+       rank counter as part of the rank index, and fault 33 widens a generate bound so that one lane of each stage of
+       decode's compaction network reads past the end of its array. Verilator warns of the selection out of range, and
+       its simulation builds, which do not stop on warnings, read the missing bits as 0, so no test can see either
+       fault. ``make lint`` would reject both faulty copies. The reads are legal SystemVerilog and return X, and slang's
+       default error on them is turned off for the proof. The copies are not equivalent when an undefined bit reads 1,
        because the rank index then leaves its array and the compaction lane takes a micro-op from past its array.
        ``make mutants`` runs the proof on row 31, and it fails. On row 33 the proof had left 155 valid bits unproven
        after 8 minutes, so that row runs its test only.
