@@ -46,9 +46,13 @@ rtl/fl_lq_status.sv
 rtl/fl_lq_pick.sv
 rtl/fl_lq.sv
 rtl/fl_sq_search.sv
+rtl/fl_sq_window.sv
 rtl/fl_sq_data.sv
 rtl/fl_sq_address.sv
+rtl/fl_sq_footprint.sv
 rtl/fl_sq_fields.sv
+rtl/fl_sq_drain.sv
+rtl/fl_sq_retry.sv
 rtl/fl_sq.sv
 rtl/fl_lsu_tags.sv
 rtl/fl_lsu_pipe.sv
