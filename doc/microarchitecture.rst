@@ -906,6 +906,11 @@ of the entries equal modulo four, so each bank of an address or data slice is re
 window read selects from all entries. No SQ field sits behind the RAM wrapper, because the pipes write up to four
 entries of each field per cycle and the wrapper has one write port.
 
+The entry to translate again is picked a cycle ahead and held in a register, so the queue's tail does not reach the
+DTLB request through the pick. The pick is made from the retry flags and live entries that the next cycle will hold,
+with this cycle's passes, retry take, kill, flush and freed head entries applied. An entry is therefore offered in
+the cycle after the pass that sets its flag, and the waiting entry with the lowest index is the one offered.
+
 .. list-table:: SQ modules
    :header-rows: 1
 
@@ -914,11 +919,21 @@ entries of each field per cycle and the wrapper has one write port.
      - Contents
    * - ``fl_sq``
      - 1
-     - pointers, entry state, the lanes of every entry, split flags, registered drain window and offers, retry and
-       completion picks
+     - pointers, entry state, the head's free count, the completion pick and the delayed data parts
+   * - ``fl_sq_drain``
+     - 1
+     - drain pointer, registered window of four slots and their offers, the refill pointer, the overlap checks
+       between slots and the forcing age
+   * - ``fl_sq_retry``
+     - 1
+     - retry flags and the registered retry pick
    * - ``fl_sq_search``
      - 4
      - page and offset compares and byte overlap per entry (T), youngest pick and merged lanes (S)
+   * - ``fl_sq_footprint``
+     - 1
+     - the three address slices, the translated halves of every entry, and the footprints rebuilt for every entry,
+       the drain window, the retry read and the completion read
    * - ``fl_sq_address``
      - 3
      - the first page and the second page of 44 bits, and the low slice of page offset, byte offset and the top
@@ -929,6 +944,9 @@ entries of each field per cycle and the wrapper has one write port.
    * - ``fl_sq_data``
      - 2
      - one 32-bit slice of the store data, with a forwarding read per pipe and the drain window read
+   * - ``fl_sq_window``
+     - 5
+     - the banked drain window read, one in each address and data slice
 
 ``make synth-unit UNIT=fl_sq`` at default sizes gives the cells below for one instance of each module, 209,009 cells
 in all, and a worst setup slack of 135.3 ps at the slow corner before placement. The worst path runs from the drain

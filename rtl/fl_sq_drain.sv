@@ -37,10 +37,11 @@ module fl_sq_drain
   sq_id_t                   fill_r;
   logic   [DRAIN_AGE_W-1:0] drain_age_r;
 
-  // The oldest committed stores that the cache has not fully taken sit in four slots, and
-  // their offers to the lanes are registered. The next window is built from the slots that
-  // stay and the entries read behind them, with this cycle's accepts applied, so a store
-  // taken now is never offered again and the window refills without a gap.
+  // Hold the oldest committed stores in four slots
+  // The slots keep the stores that the cache has not fully taken, and their offers to the lanes
+  // are registered. The next window is built from the slots that stay and the entries read
+  // behind them, with this cycle's accepts applied, so a store taken now is never offered again
+  // and the window refills without a gap.
   localparam int DRAIN_SLOT_W = $clog2(DRAIN_WIDTH);
   localparam int SOURCES = 2 * DRAIN_WIDTH;
 

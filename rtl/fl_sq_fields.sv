@@ -97,7 +97,8 @@ module fl_sq_fields
       else $error("sq fields: pipes %0d and %0d write entry %0d together", p, q, i_update[p].index);
     end
   end
-  assert property (@(posedge clk) (int'(i_retry_index) < DEPTH) && (int'(i_done_index) < DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(i_retry_index) < DEPTH) && (int'(i_done_index) < DEPTH))
   else $error("sq fields: read beyond depth %0d", DEPTH);
 
 endmodule
