@@ -107,9 +107,6 @@ module fl_sq
       .o_allocate   (allocate)
   );
 
-  // Reads that refill the drain window
-  index_t [DRAIN_WIDTH-1:0] window_index;
-
   // Delay the data parts of AMO and SC to the cycle their pipe has no address write
   // The slot behind a data part in its pipe is always empty, so each pipe then writes at most one
   // entry of the data array per cycle.
@@ -130,6 +127,7 @@ module fl_sq
   end
 
   // Addresses and micro-op fields
+  index_t [DRAIN_WIDTH-1:0] window_index;
   footprint_t [DRAIN_WIDTH-1:0] window_footprint;
   logic [DRAIN_WIDTH-1:0][2:0] window_offset;
   index_t retry_index;
@@ -395,13 +393,23 @@ module fl_sq
 
   // Entries to translate again
   logic retry_found;
+  logic [PIPES-1:0] retry_wait_valid;
+  index_t [PIPES-1:0] retry_wait_index;
+
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      retry_wait_valid[p] = i_update[p].valid && !(i_update[p].pass inside {PASS_DONE, PASS_FAULT});
+      retry_wait_index[p] = i_update[p].index;
+    end
+  end
 
   fl_sq_retry #(
       .DEPTH(DEPTH)
   ) u_retry (
       .clk          (clk),
       .rst_n        (rst_n),
-      .i_update     (i_update),
+      .i_wait_valid (retry_wait_valid),
+      .i_wait_index (retry_wait_index),
       .i_allocate   (allocate),
       .i_live       (live),
       .i_head       (head),

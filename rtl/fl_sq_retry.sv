@@ -11,9 +11,10 @@ module fl_sq_retry
     input logic rst_n,
 
     // Passes that leave an entry to translate again
-    input sq_update_t [PIPES-1:0] i_update,
-    input logic       [DEPTH-1:0] i_allocate,
-    input logic       [DEPTH-1:0] i_live,
+    input logic [PIPES-1:0]            i_wait_valid,
+    input logic [PIPES-1:0][IDX_W-1:0] i_wait_index,
+    input logic [DEPTH-1:0]            i_allocate,
+    input logic [DEPTH-1:0]            i_live,
 
     // Pointer moves of this cycle
     input sq_id_t i_head,
@@ -54,8 +55,8 @@ module fl_sq_retry
   always_comb begin
     retry_stay = retry_r;
     for (int p = 0; p < PIPES; p++) begin
-      if (i_update[p].valid && !(i_update[p].pass inside {PASS_DONE, PASS_FAULT})) begin
-        retry_stay[i_update[p].index] = 1'b1;
+      if (i_wait_valid[p]) begin
+        retry_stay[i_wait_index[p]] = 1'b1;
       end
     end
     retry_stay = retry_stay & ~i_allocate;
