@@ -415,10 +415,7 @@ module fl_sq
       .i_head       (head),
       .i_head_step  (head_step),
       .i_tail       (tail),
-      .i_commit     (commit_nxt),
-      .i_kill       (i_branch.kill),
-      .i_kill_tail  (i_branch.sq_tail),
-      .i_flush      (i_flush),
+      .i_kill       (i_branch.kill || i_flush),
       .i_retry_taken(i_retry_taken),
       .o_index      (retry_index),
       .o_valid      (retry_found)

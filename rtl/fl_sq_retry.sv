@@ -16,16 +16,13 @@ module fl_sq_retry
     input logic [DEPTH-1:0]            i_allocate,
     input logic [DEPTH-1:0]            i_live,
 
-    // Pointer moves of this cycle
+    // Pointers, and a kill or flush in this cycle
     input sq_id_t i_head,
     input count_t i_head_step,
     input sq_id_t i_tail,
-    input sq_id_t i_commit,
     input logic   i_kill,
-    input sq_id_t i_kill_tail,
-    input logic   i_flush,
 
-    // Oldest entry to translate again
+    // First waiting entry
     input  logic             i_retry_taken,
     output logic [IDX_W-1:0] o_index,
     output logic             o_valid
@@ -35,18 +32,19 @@ module fl_sq_retry
 
   index_t             index_r;
   logic               valid_r;
+  logic               kill_r;
 
-  // Pick the oldest waiting entry of the next cycle
+  // Pick the first waiting entry of the next cycle
   // The pick is registered to keep the queue's tail off the path to the DTLB request. It is made
-  // from the flags and live entries that the next cycle will hold, so an entry is still offered
-  // in the cycle after the pass that sets its flag. New entries never wait for a retry, so the
-  // next tail leaves out this cycle's allocation.
+  // from the flags of the next cycle, so an entry is still offered in the cycle after the pass
+  // that sets its flag. New entries never wait for a retry, so the tail is taken as it stands.
+  // A kill or flush is left out of the pick to keep the branch broadcast off it, and no pick is
+  // offered in the cycle after one, because it may name an entry that was removed.
   logic   [DEPTH-1:0] retry_r;
   logic   [DEPTH-1:0] retry_stay;
   logic   [DEPTH-1:0] retry_after_take;
   logic   [DEPTH-1:0] retry_live;
   sq_id_t             head_nxt;
-  sq_id_t             tail_nxt;
   index_t             retry_stay_index;
   logic               retry_stay_found;
   index_t             retry_take_index;
@@ -64,14 +62,8 @@ module fl_sq_retry
     retry_after_take[index_r] = 1'b0;
 
     head_nxt = lsq_advance(i_head, i_head_step, DEPTH);
-    tail_nxt = i_tail;
-    if (i_flush) begin
-      tail_nxt = i_commit;
-    end else if (i_kill) begin
-      tail_nxt = i_kill_tail;
-    end
     for (int e = 0; e < DEPTH; e++) begin
-      retry_live[e] = in_window(index_t'(e), head_nxt, tail_nxt);
+      retry_live[e] = in_window(index_t'(e), head_nxt, i_tail);
     end
 
     retry_stay_index = '0;
@@ -93,10 +85,12 @@ module fl_sq_retry
   // Register the flags and the pick
   always_ff @(posedge clk) begin
     retry_r <= i_retry_taken ? retry_after_take : retry_stay;
+    kill_r  <= i_kill;
     if (!rst_n) begin
       retry_r <= '0;
       index_r <= '0;
       valid_r <= 1'b0;
+      kill_r  <= 1'b0;
     end else if (i_retry_taken) begin
       index_r <= retry_take_index;
       valid_r <= retry_take_found;
@@ -107,13 +101,13 @@ module fl_sq_retry
   end
 
   assign o_index = index_r;
-  assign o_valid = valid_r;
+  assign o_valid = valid_r && !kill_r;
 
   // Check the pick against the flags
-  assert property (@(posedge clk) disable iff (!rst_n) valid_r == |(i_live & retry_r))
-  else $error("sq retry: registered retry pick disagrees with the waiting entries");
-  assert property (@(posedge clk) disable iff (!rst_n) valid_r |-> retry_r[index_r] &&
+  assert property (@(posedge clk) disable iff (!rst_n) !kill_r |-> valid_r == |(i_live & retry_r))
+  else $error("sq retry: registered pick disagrees with the waiting entries");
+  assert property (@(posedge clk) disable iff (!rst_n) o_valid |-> retry_r[index_r] &&
       i_live[index_r] && ((i_live & retry_r & ((DEPTH'(1) << index_r) - 1'b1)) == '0))
-  else $error("sq retry: registered retry pick %0d is not the first waiting entry", index_r);
+  else $error("sq retry: registered pick %0d is not the first waiting entry", index_r);
 
 endmodule
