@@ -148,7 +148,9 @@ Targets and measurements
          completions, which leave ``fl_lsu`` without a register (−515.2 ps from port to port in the unit run).
        - The cache request outputs are reached from the same start at −114.0 ps, the exception record of the ROB
          from the LQ's tail at −87.8 ps, the DTLB request outputs from the SQ's tail at −42.0 ps, and cluster 3's
-         operand ready flags from the ROB's serializing commit record at −16.5 ps.
+         operand ready flags from the ROB's serializing commit record at −16.5 ps. The SQ has since registered
+         its retry pick, which takes its tail off the path to the DTLB request, and ``make synth`` has not been run
+         again. In ``make synth-unit UNIT=fl_sq`` the retry leaves the SQ from that register with +1349.7 ps.
 
        The groups that failed before the LSU was reworked are closed. The SQ's drain pointer reached ``o_dc_req``
        at −564.7 ps and now leaves through registered offers, and the path into the tag pool's ``drop_r`` (−533.4
@@ -171,16 +173,11 @@ Targets and measurements
        candidate, the atomic request and the cache's accepts, removes the LQ's load data array in favour of a result
        buffer per cluster, reads the LQ's virtual address at two indices instead of six, and compares each SQ entry's
        pages once per search. Besides the kill path, the LQ's completions reach the outputs without a register
-       (−515.2 ps from ``u_lq``'s head to ``o_complete``) and the SQ's tail reaches the DTLB request outputs at
-       −42.8 ps, both paths from port to port or register to port that pay the SDC's 520 ps budgets. Two attempts
+       (−515.2 ps from ``u_lq``'s head to ``o_complete``), a path that pays the SDC's 520 ps budgets. The SQ's tail
+       reached the DTLB request outputs at −42.8 ps in that run, before the SQ registered its retry pick. Two attempts
        have been made at this clock, and the miss stands with these figures.
-   * - SQ control past one layout run
-     - ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` gives 45,523 cells for ``fl_sq`` without its submodules, ring
-       included, against the 40,000 cells of one layout run. The registered drain window added about 18,800 of them.
-       The window, its refill reads and its offers can move into a module of their own, which has not been done.
-       ``fl_sq.sv`` is also past the 600 lines after which a module is split.
    * - Layouts not finished
-     - ``make pnr`` lists 28 units, and eight of them have been laid out and pass (figures in the README). The CSR
+     - ``make pnr`` lists 30 units, and eight of them have been laid out and pass (figures in the README). The CSR
        unit (``make pnr-unit UNIT=fl_csr``), the ROB's exception record (``UNIT=fl_rob_exception``), the memory
        pipe (``UNIT=fl_lsu_pipe``) and the scheduler's select (``UNIT=fl_sched_select``) passed with the current
        config. Their first detailed-route passes left 2,526, 1,127, 487 and 2,479 violations, which the router
@@ -190,7 +187,7 @@ Targets and measurements
        its core at two tracks apart. The free list and the divider ran with the current config, except that their
        pins were two tracks apart, and the divider before it registered the branch kill. The word decoder and the wakeup array ran with the earlier settings of 40%
        utilization and a density of 0.60 and have not been run again. The first run of the multiplier
-       (``UNIT=fl_mul``) has not finished, and its first detailed-route pass left 2,981 violations. The other 20 units have not been run. On the loaded machine (load
+       (``UNIT=fl_mul``) has not finished, and its first detailed-route pass left 2,981 violations. The other 22 units, among them the SQ's drain window and retry pick, have not been run. On the loaded machine (load
        average 12 to 43) with two threads, the 5,016-cell memory pipe took 25 minutes, the 5,956-cell select 32, the
        4,552-cell exception record 53, the 8,198-cell CSR unit 64, the 3,441-cell divider 54 and the 5,300-cell
        free list 91, most of it in detailed routing, and at most two runs go at once. The CSR unit's run peaked at
@@ -215,9 +212,10 @@ Targets and measurements
        pointers. With its payload banks in 32 RAM macros, ``make synth-unit UNIT=fl_rob`` gives 69,595 cells for the
        whole ROB, 22,025 of them in ``fl_rob_payload``, so every ROB layout unit is under the limit. Each scheduler
        (64,581 cells) is built from layout units of at most 38,556 cells, its payload (``make synth-unit
-       UNIT=fl_sched``). In ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` every LSU layout unit but ``fl_sq`` is
-       under the limit, the largest being the LQ's dispatch fields (26,037) and the SQ's second-page address slice
-       (26,264), and ``fl_sq`` itself holds 45,523 (see the SQ control row). No LQ field sits behind the RAM wrapper,
+       UNIT=fl_sched``). In ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` every LSU layout unit outside the SQ is under the limit,
+       the largest being the LQ's dispatch fields (26,037). In ``make synth-unit UNIT=fl_sq`` every SQ layout unit
+       is under it, the largest being the second-page address slice with its window read (25,650) and the drain
+       window ``fl_sq_drain`` (23,287), and ``fl_sq`` itself holds 20,264 with its ring. No LQ field sits behind the RAM wrapper,
        because each is read at several indices in one cycle, and the footprint is also read at every entry by the
        order checks. No SQ field sits behind it either, because the pipes write up to four entries of each per cycle
        and the wrapper has one write port.

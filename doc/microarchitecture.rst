@@ -907,9 +907,11 @@ window read selects from all entries. No SQ field sits behind the RAM wrapper, b
 entries of each field per cycle and the wrapper has one write port.
 
 The entry to translate again is picked a cycle ahead and held in a register, so the queue's tail does not reach the
-DTLB request through the pick. The pick is made from the retry flags and live entries that the next cycle will hold,
-with this cycle's passes, retry take, kill, flush and freed head entries applied. An entry is therefore offered in
-the cycle after the pass that sets its flag, and the waiting entry with the lowest index is the one offered.
+DTLB request through the pick. The pick is made from the retry flags that the next cycle will hold, with this
+cycle's passes, retry take and freed head entries applied, and the waiting entry with the lowest index is offered.
+An entry is therefore offered in the cycle after the pass that sets its flag. A kill or flush is left out of the
+pick, to keep the branch broadcast off its priority encoder, so no retry is offered in the cycle after a kill or
+flush.
 
 .. list-table:: SQ modules
    :header-rows: 1
@@ -948,10 +950,11 @@ the cycle after the pass that sets its flag, and the waiting entry with the lowe
      - 5
      - the banked drain window read, one in each address and data slice
 
-``make synth-unit UNIT=fl_sq`` at default sizes gives the cells below for one instance of each module, 209,009 cells
-in all, and a worst setup slack of 135.3 ps at the slow corner before placement. The worst path runs from the drain
-pointer through the window reads and the overlap check to the drain offers. ``make synth-unit UNIT=fl_lsu_pipe``
-gives 3,803 cells and a worst setup slack of 1,152.3 ps.
+``make synth-unit UNIT=fl_sq`` at default sizes gives the cells below for one instance of each module, 232,186 cells
+in all, and a worst setup slack of 627.1 ps at the slow corner before placement. The worst path runs from the refill
+pointer through the window reads and the overlap check to the drain offers. The retry leaves the SQ from its
+registered pick with 1,349.7 ps to spare against the output budget. ``make synth-unit UNIT=fl_lsu_pipe`` gives 3,803
+cells and a worst setup slack of 1,152.3 ps.
 
 .. list-table:: SQ cells from ``make synth-unit UNIT=fl_sq``
    :header-rows: 1
@@ -959,15 +962,27 @@ gives 3,803 cells and a worst setup slack of 1,152.3 ps.
    * - Module
      - Cells per instance
    * - ``fl_sq`` (without its submodules, ring included)
-     - 29,088
+     - 20,264
+   * - ``fl_sq_drain``
+     - 23,287
+   * - ``fl_sq_retry``
+     - 1,306
    * - ``fl_sq_search``
-     - 14,690
-   * - ``fl_sq_address``
-     - 22,591 (first page), 26,284 (second page), 11,965 (low slice)
+     - 14,570
+   * - ``fl_sq_footprint`` (without its address slices)
+     - 11,357
+   * - ``fl_sq_address`` (with its window read)
+     - 22,232 (first page), 25,650 (second page), 11,577 (low slice)
    * - ``fl_sq_fields``
-     - 15,661
-   * - ``fl_sq_data``
-     - 22,330
+     - 15,513
+   * - ``fl_sq_data`` (with its window read)
+     - 21,360
+   * - ``fl_sq_window``
+     - 4,519 (page slices), 3,266 (data slices), 1,326 (low slice)
+
+The logic of every module is under the 40,000 cells of one layout run. ``fl_sq`` and ``fl_sq_footprint`` are not laid
+out, because
+the flow would lay out their children with them, and each address and data slice is laid out with its window read.
 
 Each pipe writes at most one data entry per cycle. The data part of an AMO or SC is written into the SQ a cycle after
 it leaves stage A, when the slot behind it in its pipe is empty, and its completion is sent from there. The atomic
