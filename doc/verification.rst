@@ -387,6 +387,17 @@ stores, 4% AMOs, 3% LR and SC pairs and 2% fences, and 35% of the wider loads an
 can read registers that a replayed load wrote, so a mispredict redirect on a value that never commits is possible
 and the runs set ``+fe_diverge_ok=1``.
 
+With ``--lsu`` the generator writes the load-store programs ``rand_lsu_1`` to ``rand_lsu_8``. Every load, store
+and atomic of region A and B falls within 16 bytes either side of the page boundary between them, so four
+doublewords take accesses of every size, 40% of the wider ones misaligned, and split accesses cross the doubleword
+and the page edge. A multiply or divide result is often stored and read back by an overlapping load within three
+instructions, so that the store's data arrives after the load has issued. Branches test a loaded value, often that
+of such a load, and lead into two arms of loads, stores, late stores, AMOs and LR and SC pairs, so a mispredict in
+either direction sends memory operations down the wrong path. Half of these branches carry an ``mp_`` label.
+Aligned ``ld`` instructions read the first eight doublewords of a third region, region R, singly, in runs of up to
+three to one doubleword and behind a multiply or divide, into x25, which nothing reads. The program therefore
+passes with the cache model rewriting that page. Random operations use x1 to x24 only.
+
 The forwarding programs below are written against the store-to-load forwarding rules of the load-store chapter.
 Store data comes from multiply and divide chains, so most stores have their address long before their data, and
 some addresses come from a divide, so a load or store can find its address after younger accesses have executed.
@@ -612,6 +623,17 @@ first part ending at byte 7 and the second starting at byte 0.
      - remote loads that returned a newer value than the previous load of their doubleword
    * - ``+remote_pairs_min``
      - loads of one remote doubleword taken in one cycle, and in consecutive cycles, each
+   * - ``+forwarded_min``
+     - committed loads with at least one byte that can only have come from the store queue, because the store that
+       wrote it had not reached the cache or the cache took no load of its doubleword after the store
+   * - ``+forwarded_partial_min``
+     - such loads with other bytes that this rule does not show to be forwarded
+   * - ``+split_loads_min``
+     - committed loads that cross a doubleword
+   * - ``+wrong_memory_min``
+     - loads and stores that the block took from the front-end model on wrong paths
+   * - ``+wrong_atomic_min``
+     - AMOs, LR and SC that the block took on wrong paths
 
 .. list-table::
    :header-rows: 1
@@ -646,13 +668,30 @@ first part ending at byte 7 and the second starting at byte 0.
      - ``lsu_load_burst``, ``lsu_split_mix``, ``lsu_kill_miss``, ``lsu_remote_order``
      - the first run of each of the targets above, with a 16-entry load queue and a 12-entry store queue, at least
        20 bursts and 20 split loads in each order, and misses of up to 100 cycles in ``lsu_kill_miss``
+   * - ``top-rand-lsu``
+     - ``rand_lsu_1`` to ``rand_lsu_8``
+     - each program three times, with the ``mp_`` branches and 15% of the others mispredicted. First an all-hit
+       cache answering in one cycle, where loads of one doubleword may share a cycle, with the remote page
+       rewritten and at least 3 remote pairs of each kind. Then 30% misses up to 100 cycles with the stressed front
+       end, 25% of wrong-path branches flipped and at least 3 split loads in each order. Then one bank with 30%
+       stalls and the ``top-rand-mem`` stimulus, the remote page rewritten and 3 split loads in each order.
 
-Every run of these seven targets passes on the current RTL. With ``JOBS=2`` each of the first six takes under 20
+Every run of ``top-rand-lsu`` must also reach 15 chosen mispredicts, 500 wrong-path loads and stores, 30
+wrong-path AMOs, LR and SC, 8 replays, 15 loads of a byte that a store at most 8 instructions older wrote, 3 loads
+across a doubleword and, with the remote page, 5 remote loads with a newer value. A short run can show no
+forwarded load by the checker's rule, so the target adds them up over its 24 runs and needs at least 24 forwarded
+loads, 12 of them with bytes that the rule does not show to be forwarded.
+
+Every run of these eight targets passes on the current RTL. With ``JOBS=2`` each of the first six takes under 20
 seconds and ``top-lsu-sweep-s40d8``, whose build is not optimized, under a minute.
 In ``make top-lsu-burst`` the run ``burst_miss`` counts 293 bursts. In ``make top-lsu-split`` the run
 ``split_latency`` counts 593 split loads answered first part first and 400 second part first. In ``make
 top-lsu-remote`` the run ``remote_hit`` counts 247 pairs of remote loads taken in one cycle, 813 in consecutive
 cycles and 112 replays.
+``make top-rand-lsu`` takes 99 seconds of CPU time with ``JOBS=2`` for its 24 runs. Its runs count 25 to 65
+replays, 40 to 184 chosen mispredicts, 1,501 to 5,673 wrong-path loads and 109 to 1,003 wrong-path AMOs, LR and
+SC each, and 72 forwarded loads in all, 41 of them partly. A run of ``rand_lsu_1`` under the miss setting with one
+load value of its golden log changed by hand failed at that value.
 A run of ``burst_miss`` with one value of its golden log changed by hand failed at that value, and a run of
 ``remote_hit`` with the cache model's counter running backwards failed at the first remote load.
 

@@ -31,6 +31,15 @@ ORDERING = ["", "", ".aq", ".rl", ".aqrl"]
 CONDITIONS = "beq bne blt bge bltu bgeu".split()
 FENCES = ["fence", "fence rw, rw", "fence r, rw", "fence w, w", "fence rw, w", "fence.tso"]
 
+# Load-store mode. Loads of the remote page write a sink that nothing reads,
+# because the cache model may rewrite the page every cycle.
+REMOTE_BASE = 26
+REMOTE_SINK = 25
+REMOTE_DWORDS = 8
+LSU_POOL = list(range(1, 25))
+MULDIV = "mul mulh mulhu mulw div divu rem remu divw remuw".split()
+ORDERED_CONDITIONS = "blt bge bltu bgeu".split()
+
 
 class Program:
     def __init__(self, rng, misaligned):
@@ -39,6 +48,8 @@ class Program:
         self.half = HALF
         self.lines = []
         self.labels = 0
+        self.pool = POOL
+        self.sources = SOURCES
 
     def label(self, kind):
         self.labels += 1
@@ -51,10 +62,10 @@ class Program:
         self.lines.append(f"{label}:")
 
     def reg(self):
-        return f"x{self.rng.choice(POOL)}"
+        return f"x{self.rng.choice(self.pool)}"
 
     def source(self):
-        return f"x{self.rng.choice(SOURCES)}"
+        return f"x{self.rng.choice(self.sources)}"
 
     # Offset from a base in the middle of a region, aligned to the size or not
     def offset(self, size):
@@ -137,7 +148,7 @@ class Program:
                     other = rng.randrange(-self.half // 8, self.half // 8) * 8
                 self.emit(f"sd {self.source()}, {other}(x{BASE})")
             else:
-                self.emit(alu_instruction(rng, POOL, SOURCES))
+                self.emit(alu_instruction(rng, self.pool, self.sources))
         if roll < 0.3:
             # SC to another doubleword fails in both, and ends the reservation
             other = offset
@@ -169,7 +180,7 @@ class Program:
         rng = self.rng
         roll = rng.random()
         if roll < 0.42:
-            self.emit(alu_instruction(rng, POOL, SOURCES))
+            self.emit(alu_instruction(rng, self.pool, self.sources))
         elif roll < 0.62:
             self.load()
         elif roll < 0.78:
@@ -185,7 +196,7 @@ class Program:
         elif roll < 0.98:
             self.emit(rng.choice(FENCES))
         else:
-            self.emit(alu_instruction(rng, POOL, SOURCES))
+            self.emit(alu_instruction(rng, self.pool, self.sources))
 
     def straight(self, count, depth=0):
         for _ in range(count):
@@ -211,7 +222,7 @@ class OrderProgram(Program):
         rng = self.rng
         roll = rng.random()
         if roll < 0.22:
-            self.emit(alu_instruction(rng, POOL, SOURCES))
+            self.emit(alu_instruction(rng, self.pool, self.sources))
         elif roll < 0.58:
             self.load()
         elif roll < 0.86:
@@ -224,6 +235,144 @@ class OrderProgram(Program):
             self.emit(rng.choice(FENCES))
         elif roll < 0.985 and depth < 2:
             self.branch(depth)
+        elif depth < 2:
+            self.jump(depth)
+        else:
+            self.load()
+
+
+class LsuProgram(OrderProgram):
+    """Dense accesses on a few doublewords around the page boundary, with
+    data-dependent branches, late store data and loads of the remote page."""
+
+    def __init__(self, rng, misaligned, window, mark_share):
+        super().__init__(rng, misaligned, window)
+        self.pool = LSU_POOL
+        self.sources = [0] + LSU_POOL
+        self.mark_share = mark_share
+        self.marks = 0
+
+    # Read back at least one byte of the given store
+    def overlapping_load(self, offset, size):
+        rng = self.rng
+        name = rng.choice(list(LOADS))
+        width = LOADS[name]
+        first = max(-self.half, offset - width + 1)
+        last = min(self.half - width, offset + size - 1)
+        aligned = [o for o in range(first, last + 1) if o % width == 0]
+        if aligned and rng.random() >= self.misaligned:
+            place = rng.choice(aligned)
+        else:
+            place = rng.randrange(first, last + 1)
+        rd = self.reg()
+        base = rng.choice((BASE, LOAD_BASE))
+        self.emit(f"{name} {rd}, {place}(x{base})")
+        return rd
+
+    # Store a multiply or divide result and read it back soon after, so the
+    # store's data arrives after younger loads of its bytes have issued
+    def late_store(self):
+        rng = self.rng
+        data = self.reg()
+        self.emit(f"{rng.choice(MULDIV)} {data}, {self.source()}, {self.source()}")
+        if rng.random() < 0.4:
+            self.emit(f"{rng.choice(MULDIV)} {data}, {data}, {self.source()}")
+        name = rng.choice(list(STORES))
+        size = STORES[name]
+        offset = self.offset(size)
+        self.emit(f"{name} {data}, {offset}(x{BASE})")
+        for _ in range(rng.randrange(3)):
+            if rng.random() < 0.5:
+                self.store()
+            else:
+                self.emit(alu_instruction(rng, self.pool, self.sources))
+        return self.overlapping_load(offset, size)
+
+    # Load from the remote page, sometimes repeatedly or behind a late
+    # address, so that loads of one doubleword execute out of order
+    def remote_load(self):
+        rng = self.rng
+        if rng.random() < 0.35:
+            self.emit(f"{rng.choice(('mul', 'divu', 'remu'))} x{ADDRESS}, {self.source()}, "
+                      f"{self.source()}")
+            self.emit(f"andi x{ADDRESS}, x{ADDRESS}, {(REMOTE_DWORDS - 1) * 8}")
+            self.emit(f"add x{ADDRESS}, x{ADDRESS}, x{REMOTE_BASE}")
+            self.emit(f"ld x{REMOTE_SINK}, 0(x{ADDRESS})")
+        offset = rng.randrange(REMOTE_DWORDS) * 8
+        for _ in range(rng.randrange(1, 4)):
+            self.emit(f"ld x{REMOTE_SINK}, {offset}(x{REMOTE_BASE})")
+
+    # Fill a branch arm, which is a wrong path whenever the branch is
+    # mispredicted
+    def arm_operation(self, depth):
+        rng = self.rng
+        roll = rng.random()
+        if roll < 0.32:
+            self.load()
+        elif roll < 0.58:
+            self.store()
+        elif roll < 0.64:
+            self.amo()
+        elif roll < 0.69:
+            self.lr_sc()
+        elif roll < 0.83:
+            self.late_store()
+        elif roll < 0.90 and depth < 2:
+            self.decision(depth)
+        else:
+            self.emit(alu_instruction(rng, self.pool, self.sources))
+
+    # Branch on loaded data into one of two arms of memory operations. A
+    # branch at an mp_ label is always mispredicted by the front-end model.
+    def decision(self, depth):
+        rng = self.rng
+        other = self.label("else")
+        end = self.label("end")
+        if rng.random() < 0.4:
+            value = self.late_store()
+        else:
+            name = rng.choice(list(LOADS))
+            value = self.reg()
+            self.emit(f"{name} {value}, {self.offset(LOADS[name])}(x{BASE})")
+        if rng.random() < 0.5:
+            test = self.reg()
+            self.emit(f"andi {test}, {value}, {1 << rng.randrange(11)}")
+            branch = f"{rng.choice(('beqz', 'bnez'))} {test}, {other}"
+        else:
+            branch = f"{rng.choice(ORDERED_CONDITIONS)} {value}, {self.source()}, {other}"
+        if rng.random() < self.mark_share:
+            self.marks += 1
+            self.place(f"mp_{self.marks}")
+        self.emit(branch)
+        for _ in range(rng.randrange(1, 5)):
+            self.arm_operation(depth + 1)
+        self.emit(f"j {end}")
+        self.place(other)
+        for _ in range(rng.randrange(1, 5)):
+            self.arm_operation(depth + 1)
+        self.place(end)
+
+    def operation(self, depth):
+        rng = self.rng
+        roll = rng.random()
+        if roll < 0.15:
+            self.emit(alu_instruction(rng, self.pool, self.sources))
+        elif roll < 0.40:
+            self.load()
+        elif roll < 0.58:
+            self.store()
+        elif roll < 0.68:
+            self.late_store()
+        elif roll < 0.70:
+            self.amo()
+        elif roll < 0.715:
+            self.lr_sc()
+        elif roll < 0.785:
+            self.remote_load()
+        elif roll < 0.79:
+            self.emit(rng.choice(FENCES))
+        elif roll < 0.96 and depth < 2:
+            self.decision(depth)
         elif depth < 2:
             self.jump(depth)
         else:
@@ -245,23 +394,33 @@ def main():
     parser.add_argument("--rvc", action="store_true", help="let the assembler compress")
     parser.add_argument("--window", type=int, default=0,
                         help="bytes around the page boundary that every access falls in (power of 2)")
+    parser.add_argument("--lsu", action="store_true",
+                        help="load-store mode on the window, with mispredicted branches and remote loads")
+    parser.add_argument("--mark", type=float, default=0.5,
+                        help="share of load-store mode branches at an mp_ label")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
     rng = random.Random(args.seed)
-    if args.window:
+    if args.lsu:
+        program = LsuProgram(rng, args.misaligned, args.window or 32, args.mark)
+    elif args.window:
         program = OrderProgram(rng, args.misaligned, args.window)
     else:
         program = Program(rng, args.misaligned)
 
     # Set the bases and every pool register first. A window is centred on the
     # start of region B, so its accesses split across the page boundary.
-    if args.window:
+    if args.lsu:
+        program.emit("la x{}, region_b".format(BASE))
+        program.emit("la x{}, region_b".format(LOAD_BASE))
+        program.emit("la x{}, region_r".format(REMOTE_BASE))
+    elif args.window:
         program.emit("la x{}, region_b".format(BASE))
         program.emit("la x{}, region_b".format(LOAD_BASE))
     else:
         program.emit("la x{}, region_a + {}".format(BASE, HALF))
         program.emit("la x{}, region_b + {}".format(LOAD_BASE, HALF))
-    for reg in POOL:
+    for reg in program.pool:
         program.emit(f"li x{reg}, {value(rng)}")
 
     # Straight runs and short loops until the count is spent
@@ -274,12 +433,18 @@ def main():
             program.straight(size)
         left -= size
 
-    lines = [f"# Random mixed program, seed {args.seed}"]
+    kind = "load-store" if args.lsu else "mixed"
+    lines = [f"# Random {kind} program, seed {args.seed}"]
     if not args.rvc:
         lines.append(".option norvc")
     lines += [".text", ".globl _start", "_start:"] + program.lines
     lines += ["  li a7, 93", "  li a0, 0", "  ecall", "", ".data"]
-    lines += region(rng, "region_a") + region(rng, "region_b") + [""]
+    lines += region(rng, "region_a") + region(rng, "region_b")
+
+    # The remote page, which only the remote loads read
+    if args.lsu:
+        lines += region(rng, "region_r")
+    lines += [""]
     with open(args.output, "w") as f:
         f.write("\n".join(lines))
     print(f"gen_rand: {args.output}: seed {args.seed}, {args.count} operations")

@@ -38,10 +38,12 @@ module fl_tb_checker
   localparam int IRQ_HISTORY = 4;
   localparam int LINE_HISTORY = 8;
   localparam int COUNTER_SLACK = 16;
+  localparam int CLOSE_STORE = 8;
 
   // Committed store byte on its way to the cache
   typedef struct {
     logic [7:0] value;
+    bit changes;
     u64_t pc;
     longint unsigned cycle;
   } store_byte_t;
@@ -72,6 +74,10 @@ module fl_tb_checker
   int cluster_burst_min;
   int remote_changes_min;
   int remote_pairs_min;
+  int forwarded_min;
+  int forwarded_partial_min;
+  int split_loads_min;
+  int close_loads_min;
 
   // Reference state
   fl_ref_model model;
@@ -110,6 +116,20 @@ module fl_tb_checker
   int cluster_results[longint unsigned];
   longint unsigned cluster_bursts;
   longint unsigned replays;
+
+  // Cycle in which each byte was last written by a plain store and last
+  // read by a load that the cache took, and the commit of its last store
+  longint unsigned byte_stored[u64_t];
+  longint unsigned byte_loaded[u64_t];
+  longint unsigned store_commit[u64_t];
+
+  // Committed loads that can only have taken bytes from the store queue,
+  // and committed loads that cross a doubleword
+  longint unsigned forwarded_loads;
+  longint unsigned forwarded_partial;
+  longint unsigned close_loads;
+  longint unsigned split_loads;
+  longint unsigned page_split_loads;
 
   // Run state
   bit in_reset;
@@ -150,6 +170,10 @@ module fl_tb_checker
     cluster_burst_min = plusarg_int("cluster_burst_min", 0);
     remote_changes_min = plusarg_int("remote_changes_min", 0);
     remote_pairs_min = plusarg_int("remote_pairs_min", 0);
+    forwarded_min = plusarg_int("forwarded_min", 0);
+    forwarded_partial_min = plusarg_int("forwarded_partial_min", 0);
+    split_loads_min = plusarg_int("split_loads_min", 0);
+    close_loads_min = plusarg_int("close_loads_min", 0);
     if (has_golden) read_golden();
     in_reset = 0;
     resets = 0;
@@ -206,6 +230,14 @@ module fl_tb_checker
     cluster_results.delete();
     cluster_bursts = 0;
     replays = 0;
+    byte_stored.delete();
+    byte_loaded.delete();
+    store_commit.delete();
+    forwarded_loads = 0;
+    close_loads = 0;
+    forwarded_partial = 0;
+    split_loads = 0;
+    page_split_loads = 0;
     done = 0;
     stopped_early = 0;
     retired = 0;
@@ -309,14 +341,16 @@ module fl_tb_checker
     end
   endfunction
 
-  // Queue the bytes of a committed store for the cache port
-  function automatic void expect_store(fl_commit_t expected);
+  // Queue the bytes of a committed store for the cache port, noting which
+  // of them change the memory's value
+  function automatic void expect_store(fl_commit_t expected, u64_t prior);
     u64_t addr;
     for (int i = 0; i < 8; i++) begin
       if (expected.store_mask[i]) begin
         addr = expected.store_addr + u64_t'(i);
-        store_queue[addr].push_back('{value: expected.store_data[i*8+:8], pc: expected.pc,
-                                    cycle: cycle});
+        store_queue[addr].push_back('{value: expected.store_data[i*8+:8],
+                                    changes: expected.store_data[i*8+:8] != prior[i*8+:8],
+                                    pc: expected.pc, cycle: cycle});
         store_pending++;
       end
     end
@@ -499,6 +533,42 @@ module fl_tb_checker
     if (cluster_results[key] == 2) cluster_bursts++;
   endfunction
 
+  // A byte of a committed load was forwarded when the cache does not hold
+  // its value yet, or when the cache took no load of it since a store
+  // changed it
+  function automatic bit forwarded_byte(u64_t addr);
+    logic [63:0] dword;
+    dword = data_memory.read_dword(addr >> 3);
+    if (dword[{addr[2:0], 3'b000}+:8] != model.read_byte(addr)) return 1;
+    if (!byte_stored.exists(addr)) return 0;
+    return !byte_loaded.exists(addr) || byte_loaded[addr] < byte_stored[addr];
+  endfunction
+
+  function automatic void count_load_cases(trace_commit_t commit, fl_commit_t expected,
+                                           u64_t addr, bit remote);
+    int size;
+    int pending;
+    bit close;
+    u64_t last;
+    if (commit.trap || remote || expected.expanded[6:0] != OPC_LOAD) return;
+    size = 1 << expected.expanded[13:12];
+    last = addr + u64_t'(size - 1);
+    if ((addr >> 3) != (last >> 3)) split_loads++;
+    if ((addr >> 12) != (last >> 12)) page_split_loads++;
+    pending = 0;
+    close = 0;
+    for (int i = 0; i < size; i++) begin
+      if (forwarded_byte(addr + u64_t'(i))) pending++;
+      if (store_commit.exists(addr + u64_t'(i)) &&
+          commits - store_commit[addr+u64_t'(i)] <= longint'(CLOSE_STORE)) begin
+        close = 1;
+      end
+    end
+    if (close) close_loads++;
+    if (pending != 0) forwarded_loads++;
+    if (pending != 0 && pending != size) forwarded_partial++;
+  endfunction
+
   // Check one commit record against the reference model
   function automatic void check_commit(trace_commit_t commit);
     fl_commit_t expected;
@@ -512,6 +582,8 @@ module fl_tb_checker
     u32_t word;
     u64_t access_addr;
     u64_t operand;
+    u64_t prior;
+    prior = '0;
     last_progress = cycle;
     commits++;
 
@@ -538,6 +610,9 @@ module fl_tb_checker
       void'(data_access(model, access_addr, is_store));
       fetch_word(model, model.pc, word, compressed);
       operand = model.get_reg(int'(word[24:20]));
+      if (word[6:0] == OPC_STORE) begin
+        for (int i = 0; i < 8; i++) prior[i*8+:8] = model.read_byte(access_addr + u64_t'(i));
+      end
       arm_faults(model);
       sync_time_csrs(commit);
       expected = model.step();
@@ -545,6 +620,7 @@ module fl_tb_checker
     end
     remote = check_remote(commit, expected, access_addr);
     count_cluster_result(commit, expected, access_addr);
+    count_load_cases(commit, expected, access_addr, remote);
 
     // Instruction, trap and cause
     expect_equal("pc", commit.pc, expected.pc, commit.pc);
@@ -589,7 +665,10 @@ module fl_tb_checker
     if ((!expected.trap || cache_fault) && expected.expanded[6:0] == OPC_AMO) begin
       check_atomic(expected, access_addr, operand);
     end else if (expected.store) begin
-      expect_store(expected);
+      expect_store(expected, prior);
+      for (int i = 0; i < 8; i++) begin
+        if (expected.store_mask[i]) store_commit[expected.store_addr+u64_t'(i)] = commits;
+      end
     end
 
     // The golden trace has no traps other than the exit call
@@ -683,6 +762,12 @@ module fl_tb_checker
              cluster_bursts);
     $display("%s: split loads answered first part first %0d, together %0d, second part first %0d",
              test_name, split_in_order, split_together, split_reversed);
+    $display("%s: %0d loads took bytes from the store queue, %0d of them only some bytes",
+             test_name, forwarded_loads, forwarded_partial);
+    $display("%s: %0d loads read a byte of a store at most %0d instructions older", test_name,
+             close_loads, CLOSE_STORE);
+    $display("%s: %0d loads crossed a doubleword, %0d of them a page", test_name, split_loads,
+             page_split_loads);
     if (remote_dwords != 0) begin
       $display("%s: %0d remote loads, %0d saw a newer value than the load before", test_name,
                remote_loads, remote_changes);
@@ -694,6 +779,10 @@ module fl_tb_checker
                    cluster_burst_min);
     expect_reached("split load answered first part first", split_in_order, split_orders_min);
     expect_reached("split load answered second part first", split_reversed, split_orders_min);
+    expect_reached("load with forwarded bytes", forwarded_loads, forwarded_min);
+    expect_reached("load with some bytes forwarded", forwarded_partial, forwarded_partial_min);
+    expect_reached("load across a doubleword", split_loads, split_loads_min);
+    expect_reached("load of a close store's byte", close_loads, close_loads_min);
     expect_reached("remote load newer than the one before", remote_changes, remote_changes_min);
     expect_reached("remote loads of one doubleword taken in one cycle", remote_same_cycle,
                    remote_pairs_min);
@@ -737,6 +826,12 @@ module fl_tb_checker
     for (int lane = 0; lane < DC_LANES; lane++) begin
       if (!(i_dc_req_valid[lane] && i_dc_req_ready[lane])) continue;
       tag_request[i_dc_req[lane].tag] = i_dc_req[lane];
+      for (int i = 0; i < DC_BYTES; i++) begin
+        addr = {8'd0, i_dc_req[lane].paddr[PADDR_W-1:3], 3'(i)};
+        if (!i_dc_req[lane].mask[i]) continue;
+        if (i_dc_req[lane].op == DC_LOAD) byte_loaded[addr] = cycle;
+        else if (i_dc_req[lane].op inside {DC_AMO, DC_SC}) byte_stored.delete(addr);
+      end
       case (i_dc_req[lane].op)
         // Each byte must be the oldest committed one not yet written there
         DC_STORE: begin
@@ -755,6 +850,7 @@ module fl_tb_checker
             end
             expected = store_queue[addr].pop_front();
             store_pending--;
+            if (expected.changes) byte_stored[addr] = cycle;
             expect_equal($sformatf("cache store byte %h", addr),
                          u64_t'(i_dc_req[lane].data[i*8+:8]), u64_t'(expected.value), expected.pc);
           end

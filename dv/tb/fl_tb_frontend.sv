@@ -46,6 +46,8 @@ module fl_tb_frontend
   int mispredict_percent;
   int wrong_flip_percent;
   int mispredict_minimum;
+  int wrong_memory_minimum;
+  int wrong_atomic_minimum;
   bit diverge_ok;
   bit trace;
   bit listed[u64_t];
@@ -80,6 +82,9 @@ module fl_tb_frontend
   longint unsigned diverged;
   longint unsigned redirects;
   longint unsigned resyncs;
+  longint unsigned wrong_loads;
+  longint unsigned wrong_stores;
+  longint unsigned wrong_atomics;
 
   initial begin
     if (!$value$plusargs("hex=%s", hex_path)) $fatal(1, "front end: give +hex=IMAGE");
@@ -88,6 +93,8 @@ module fl_tb_frontend
     mispredict_percent = plusarg_int("mispredict", 0);
     wrong_flip_percent = plusarg_int("wrong_flip", 0);
     mispredict_minimum = plusarg_int("mispredict_min", 0);
+    wrong_memory_minimum = plusarg_int("wrong_memory_min", 0);
+    wrong_atomic_minimum = plusarg_int("wrong_atomic_min", 0);
     diverge_ok = plusarg_int("fe_diverge_ok", 0) != 0;
     trace = plusarg_int("fe_trace", 0) != 0;
     if ($value$plusargs("mispredict_list=%s", mispredict_list)) read_list(mispredict_list);
@@ -101,6 +108,9 @@ module fl_tb_frontend
     diverged = 0;
     redirects = 0;
     resyncs = 0;
+    wrong_loads = 0;
+    wrong_stores = 0;
+    wrong_atomics = 0;
     restart();
   end
 
@@ -327,6 +337,12 @@ module fl_tb_frontend
       end else begin
         delivered_wrong++;
         wrong_pc = offered[i].pred_npc;
+        case (offered[i].word[6:0])
+          OPC_LOAD: wrong_loads++;
+          OPC_STORE: wrong_stores++;
+          OPC_AMO: wrong_atomics++;
+          default: ;
+        endcase
       end
     end
     offered.delete();
@@ -338,6 +354,14 @@ module fl_tb_frontend
     if (mispredicts_chosen < longint'(mispredict_minimum)) begin
       fail($sformatf("only %0d mispredicts were chosen before the exit call, %0d wanted",
                      mispredicts_chosen, mispredict_minimum));
+    end
+    if (wrong_loads + wrong_stores < longint'(wrong_memory_minimum)) begin
+      fail($sformatf("only %0d wrong-path loads and stores were delivered, %0d wanted",
+                     wrong_loads + wrong_stores, wrong_memory_minimum));
+    end
+    if (wrong_atomics < longint'(wrong_atomic_minimum)) begin
+      fail($sformatf("only %0d wrong-path AMOs, LR and SC were delivered, %0d wanted",
+                     wrong_atomics, wrong_atomic_minimum));
     end
   endfunction
 
@@ -411,6 +435,8 @@ module fl_tb_frontend
              test_name, delivered, delivered_wrong, mispredicts_chosen);
     $display("%s: front end flipped %0d wrong-path predictions, saw %0d nested redirects",
              test_name, wrong_flips, nested);
+    $display("%s: front end delivered on wrong paths %0d loads, %0d stores, %0d AMOs, LR and SC",
+             test_name, wrong_loads, wrong_stores, wrong_atomics);
     $display("%s: front end saw %0d redirects, %0d resynchronized, %0d after a divergence",
              test_name, redirects, resyncs, diverged);
   end

@@ -33,7 +33,13 @@ RAND_MIX_PROGS := $(addprefix rand_mix_,$(RAND_MIX_SEEDS))
 RAND_ORDER_SEEDS := 1 2 3 4 5 6
 RAND_ORDER_COUNT := 600
 RAND_ORDER_PROGS := $(addprefix rand_order_,$(RAND_ORDER_SEEDS))
-GOLDEN_PROGS := $(QEMU_PROGS) $(RAND_PROGS) $(RAND_MIX_PROGS) $(RAND_ORDER_PROGS)
+
+# Random load-store programs on four doublewords at a page boundary, with
+# branches on loaded data, late store data and loads of a remote page
+RAND_LSU_SEEDS := 1 2 3 4 5 6 7 8
+RAND_LSU_COUNT := 100
+RAND_LSU_PROGS := $(addprefix rand_lsu_,$(RAND_LSU_SEEDS))
+GOLDEN_PROGS := $(QEMU_PROGS) $(RAND_PROGS) $(RAND_MIX_PROGS) $(RAND_ORDER_PROGS) $(RAND_LSU_PROGS)
 
 PROG_HEX := $(foreach p,$(GOLDEN_PROGS) $(MACHINE_PROGS),$(PROG_DIR)/$(p).hex)
 PROG_TRACES := $(foreach p,$(GOLDEN_PROGS),$(PROG_DIR)/$(p).trace)
@@ -54,6 +60,15 @@ $(PROG_DIR)/rand_order_%.S: $(SCRIPT_DIR)/gen_rand.py $(SCRIPT_DIR)/gen_alu.py
 	@mkdir -p $(@D)
 	$(PYTHON) $< --seed $* --count $(RAND_ORDER_COUNT) --window 64 --misaligned 0.35 -o $@
 
+$(PROG_DIR)/rand_lsu_%.S: $(SCRIPT_DIR)/gen_rand.py $(SCRIPT_DIR)/gen_alu.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< --seed $* --count $(RAND_LSU_COUNT) --lsu --misaligned 0.4 -o $@
+
+# Page number of the remote region
+$(PROG_DIR)/%.remote: $(PROG_DIR)/%.elf
+	printf '%x\n' $$((0x$$($(patsubst %gcc,%nm,$(RISCV_CC)) $< | awk '$$3 == "region_r" {print $$1}') >> 12)) > $@
+	@test "$$(cat $@)" != 0 || { echo "tests: $< has no region_r"; exit 1; }
+
 $(PROG_DIR)/%.elf: $(CASE_DIR)/%.S
 	@mkdir -p $(@D)
 	$(RISCV_CC) $(PROG_CFLAGS) $< -o $@
@@ -70,7 +85,7 @@ $(PROG_DIR)/%.hex: $(PROG_DIR)/%.elf $(SCRIPT_DIR)/elf2hex.py
 $(PROG_DIR)/%.trace: $(PROG_DIR)/%.elf $(SCRIPT_DIR)/qemu_trace.py $(SCRIPT_DIR)/elf2hex.py
 	$(PYTHON) $(SCRIPT_DIR)/qemu_trace.py $< $@ $(QEMU_RISCV)
 
-.SECONDARY: $(foreach p,$(RAND_PROGS) $(RAND_MIX_PROGS) $(RAND_ORDER_PROGS),$(PROG_DIR)/$(p).S) \
+.SECONDARY: $(foreach p,$(RAND_PROGS) $(RAND_MIX_PROGS) $(RAND_ORDER_PROGS) $(RAND_LSU_PROGS),$(PROG_DIR)/$(p).S) \
   $(foreach p,$(GOLDEN_PROGS) $(MACHINE_PROGS),$(PROG_DIR)/$(p).elf)
 
 REFMODEL_SIM := $(BUILD)/refmodel_tb/Vrefmodel_tb
@@ -209,8 +224,45 @@ top-lsu-sweep-s40d8: $(BUILD)/tb_s40d8/Vtb_s40d8 \
 	export REMOTE_PAGE; \
 	$(call tb_execute,top-lsu-sweep-s40d8,$(LSU_SWEEP_JOBS),$(LSU_SWEEP_RUNS))
 
+# Random load-store programs, each under three cache settings: an all-hit
+# cache answering in one cycle, where loads of one doubleword may share a
+# cycle, misses of up to 100 cycles with the stressed front end, and one bank
+# with the top-rand-mem stimulus. The first and last settings rewrite the
+# remote page every cycle. Branches at mp_ labels and 15% of the others are
+# mispredicted. Each run must reach the cases below, and the forwarded loads
+# are counted over all runs, because one short run may show none.
+RAND_LSU_SETTINGS := hit miss bank_1
+RAND_LSU_MIN := +mispredict_min=15 +wrong_memory_min=500 +wrong_atomic_min=30 +replay_min=8 \
+	+close_loads_min=15 +split_loads_min=3
+RAND_LSU_FORWARDED_MIN := 24
+RAND_LSU_PARTIAL_MIN := 12
+rand_lsu_args = +mispredict=15 +fe_diverge_ok=1 +mispredict_list=$(PROG_DIR)/rand_lsu_$(1).mp $(RAND_LSU_MIN)
+rand_lsu_remote = +dc_remote_page=$$(cat $(PROG_DIR)/rand_lsu_$(1).remote) +remote_changes_min=5
+rand_lsu_jobs = \
+	$(call tb_job,$(1),default,rand_lsu_$(2)_hit,rand_lsu_$(2),+dc_hit_latency=1 +dc_same_dword=1 \
+	  $(TB_CLEAN) $(call rand_lsu_remote,$(2)) +remote_pairs_min=3 $(call rand_lsu_args,$(2)) +seed=$(2)1) \
+	$(call tb_job,$(1),default,rand_lsu_$(2)_miss,rand_lsu_$(2),+dc_miss=30 +dc_miss_latency=100 \
+	  +dc_hit_latency=4 +wrong_flip=25 $(TB_STRESS) +split_orders_min=3 $(call rand_lsu_args,$(2)) +seed=$(2)2) \
+	$(call tb_job,$(1),default,rand_lsu_$(2)_bank_1,rand_lsu_$(2),+dc_banks=1 +dc_stall=30 \
+	  $(TB_RAND_MEM_STRESS) $(call rand_lsu_remote,$(2)) +split_orders_min=3 $(call rand_lsu_args,$(2)) \
+	  +seed=$(2)3)
+RAND_LSU_RUNS := $(foreach n,$(RAND_LSU_SEEDS),$(addprefix rand_lsu_$(n)_,$(RAND_LSU_SETTINGS)))
+
+# Sum the forwarded loads of every run of a target
+rand_lsu_forwarded = set -- $$(sed -n 's/.*: \([0-9]*\) loads took bytes from the store queue, \([0-9]*\) of.*/\1 \2/p' \
+	  $(BUILD)/tb_logs/$(1)/*.log | awk '{f += $$1; p += $$2} END {print f + 0, p + 0}'); \
+	echo "$(1): $$1 loads took bytes from the store queue in all runs, $$2 of them only some bytes"; \
+	test $$1 -ge $(RAND_LSU_FORWARDED_MIN) -a $$2 -ge $(RAND_LSU_PARTIAL_MIN) || \
+	{ echo "$(1): at least $(RAND_LSU_FORWARDED_MIN) and $(RAND_LSU_PARTIAL_MIN) wanted"; exit 1; }
+
+.PHONY: top-rand-lsu
+top-rand-lsu: $(call lsu_top_needs,$(RAND_LSU_PROGS),$(RAND_LSU_PROGS)) \
+	$(foreach p,$(RAND_LSU_PROGS),$(PROG_DIR)/$(p).remote)
+	@$(call tb_execute,top-rand-lsu,$(foreach n,$(RAND_LSU_SEEDS),$(call rand_lsu_jobs,top-rand-lsu,$(n))), \
+	  $(RAND_LSU_RUNS)) && { $(call rand_lsu_forwarded,top-rand-lsu); }
+
 # Targets of this file that fail on the current RTL, each with its reason
 LSU_TOP_KNOWN_FAIL :=
 LSU_TOP_TESTS := top-lsu-burst top-lsu-split top-lsu-kill-miss top-lsu-fwd-halves top-lsu-remote \
-	top-lsu-fault-page top-lsu-sweep-s40d8
+	top-lsu-fault-page top-lsu-sweep-s40d8 top-rand-lsu
 TOP_TESTS += $(filter-out $(LSU_TOP_KNOWN_FAIL),$(LSU_TOP_TESTS))
