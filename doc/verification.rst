@@ -675,11 +675,13 @@ first part ending at byte 7 and the second starting at byte 0.
        rewritten and at least 3 remote pairs of each kind. Then 30% misses up to 100 cycles with the stressed front
        end, 25% of wrong-path branches flipped and at least 3 split loads in each order. Then one bank with 30%
        stalls and the ``top-rand-mem`` stimulus, the remote page rewritten and 3 split loads in each order.
+       ``rand_lsu_1`` runs again under the one-bank setting with a reset once the cache holds two requests and
+       noise on the response lanes, and ``rand_lsu_2`` under the all-hit setting with a one-cycle reset.
 
 Every run of ``top-rand-lsu`` must also reach 15 chosen mispredicts, 500 wrong-path loads and stores, 30
 wrong-path AMOs, LR and SC, 8 replays, 15 loads of a byte that a store at most 8 instructions older wrote, 3 loads
 across a doubleword and, with the remote page, 5 remote loads with a newer value. A short run can show no
-forwarded load by the checker's rule, so the target adds them up over its 24 runs and needs at least 24 forwarded
+forwarded load by the checker's rule, so the target adds them up over its 26 runs and needs at least 24 forwarded
 loads, 12 of them with bytes that the rule does not show to be forwarded.
 
 Every run of these eight targets passes on the current RTL. With ``JOBS=2`` each of the first six takes under 20
@@ -688,9 +690,9 @@ In ``make top-lsu-burst`` the run ``burst_miss`` counts 293 bursts. In ``make to
 ``split_latency`` counts 593 split loads answered first part first and 400 second part first. In ``make
 top-lsu-remote`` the run ``remote_hit`` counts 247 pairs of remote loads taken in one cycle, 813 in consecutive
 cycles and 112 replays.
-``make top-rand-lsu`` takes 99 seconds of CPU time with ``JOBS=2`` for its 24 runs. Its runs count 25 to 65
+``make top-rand-lsu`` takes 108 seconds of CPU time with ``JOBS=2`` for its 26 runs. Its runs count 25 to 65
 replays, 40 to 184 chosen mispredicts, 1,501 to 5,673 wrong-path loads and 109 to 1,003 wrong-path AMOs, LR and
-SC each, and 72 forwarded loads in all, 41 of them partly. A run of ``rand_lsu_1`` under the miss setting with one
+SC each, and 78 forwarded loads in all, 42 of them partly. A run of ``rand_lsu_1`` under the miss setting with one
 load value of its golden log changed by hand failed at that value.
 A run of ``burst_miss`` with one value of its golden log changed by hand failed at that value, and a run of
 ``remote_hit`` with the cache model's counter running backwards failed at the first remote load.

@@ -246,7 +246,18 @@ rand_lsu_jobs = \
 	$(call tb_job,$(1),default,rand_lsu_$(2)_bank_1,rand_lsu_$(2),+dc_banks=1 +dc_stall=30 \
 	  $(TB_RAND_MEM_STRESS) $(call rand_lsu_remote,$(2)) +split_orders_min=3 $(call rand_lsu_args,$(2)) \
 	  +seed=$(2)3)
-RAND_LSU_RUNS := $(foreach n,$(RAND_LSU_SEEDS),$(addprefix rand_lsu_$(n)_,$(RAND_LSU_SETTINGS)))
+
+# Two runs again with a reset in mid-traffic, the first once the cache holds
+# two requests and with noise on the response lanes, the second for one cycle
+RAND_LSU_RESET_JOBS = \
+	$(call tb_job,top-rand-lsu,default,rand_lsu_1_reset,rand_lsu_1,+reset_at=1500 +reset_outstanding=2 \
+	  +dc_reset_noise=1 +dc_banks=1 +dc_stall=30 $(TB_RAND_MEM_STRESS) $(call rand_lsu_remote,1) \
+	  $(call rand_lsu_args,1) +seed=15) \
+	$(call tb_job,top-rand-lsu,default,rand_lsu_2_reset,rand_lsu_2,+reset_at=900 +reset_cycles=1 \
+	  +dc_hit_latency=1 +dc_same_dword=1 $(TB_CLEAN) $(call rand_lsu_remote,2) $(call rand_lsu_args,2) \
+	  +seed=26)
+RAND_LSU_RUNS := $(foreach n,$(RAND_LSU_SEEDS),$(addprefix rand_lsu_$(n)_,$(RAND_LSU_SETTINGS))) \
+	rand_lsu_1_reset rand_lsu_2_reset
 
 # Sum the forwarded loads of every run of a target
 rand_lsu_forwarded = set -- $$(sed -n 's/.*: \([0-9]*\) loads took bytes from the store queue, \([0-9]*\) of.*/\1 \2/p' \
@@ -258,8 +269,8 @@ rand_lsu_forwarded = set -- $$(sed -n 's/.*: \([0-9]*\) loads took bytes from th
 .PHONY: top-rand-lsu
 top-rand-lsu: $(call lsu_top_needs,$(RAND_LSU_PROGS),$(RAND_LSU_PROGS)) \
 	$(foreach p,$(RAND_LSU_PROGS),$(PROG_DIR)/$(p).remote)
-	@$(call tb_execute,top-rand-lsu,$(foreach n,$(RAND_LSU_SEEDS),$(call rand_lsu_jobs,top-rand-lsu,$(n))), \
-	  $(RAND_LSU_RUNS)) && { $(call rand_lsu_forwarded,top-rand-lsu); }
+	@$(call tb_execute,top-rand-lsu,$(foreach n,$(RAND_LSU_SEEDS),$(call rand_lsu_jobs,top-rand-lsu,$(n))) \
+	  $(RAND_LSU_RESET_JOBS),$(RAND_LSU_RUNS)) && { $(call rand_lsu_forwarded,top-rand-lsu); }
 
 # Targets of this file that fail on the current RTL, each with its reason
 LSU_TOP_KNOWN_FAIL :=
