@@ -544,11 +544,11 @@ module fl_tb_checker
     return !byte_loaded.exists(addr) || byte_loaded[addr] < byte_stored[addr];
   endfunction
 
-  function automatic void count_load_cases(trace_commit_t commit, fl_commit_t expected,
-                                           u64_t addr, bit remote);
-    int size;
-    int pending;
-    bit close;
+  function automatic void count_load_cases(trace_commit_t commit, fl_commit_t expected, u64_t addr,
+                                           bit remote);
+    int   size;
+    int   pending;
+    bit   close;
     u64_t last;
     if (commit.trap || remote || expected.expanded[6:0] != OPC_LOAD) return;
     size = 1 << expected.expanded[13:12];
@@ -556,11 +556,12 @@ module fl_tb_checker
     if ((addr >> 3) != (last >> 3)) split_loads++;
     if ((addr >> 12) != (last >> 12)) page_split_loads++;
     pending = 0;
-    close = 0;
+    close   = 0;
     for (int i = 0; i < size; i++) begin
       if (forwarded_byte(addr + u64_t'(i))) pending++;
-      if (store_commit.exists(addr + u64_t'(i)) &&
-          commits - store_commit[addr+u64_t'(i)] <= longint'(CLOSE_STORE)) begin
+      if (store_commit.exists(
+              addr + u64_t'(i)
+          ) && commits - store_commit[addr+u64_t'(i)] <= longint'(CLOSE_STORE)) begin
         close = 1;
       end
     end
