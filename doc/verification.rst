@@ -396,6 +396,17 @@ stores, 4% AMOs, 3% LR and SC pairs and 2% fences, and 35% of the wider loads an
 can read registers that a replayed load wrote, so a mispredict redirect on a value that never commits is possible
 and the runs set ``+fe_diverge_ok=1``.
 
+With ``--lsu`` the generator writes the load-store programs ``rand_lsu_1`` to ``rand_lsu_8``. Every load, store
+and atomic of region A and B falls within 16 bytes either side of the page boundary between them, so four
+doublewords take accesses of every size, 40% of the wider ones misaligned, and split accesses cross the doubleword
+and the page edge. A multiply or divide result is often stored and read back by an overlapping load within three
+instructions, so that the store's data arrives after the load has issued. Branches test a loaded value, often that
+of such a load, and lead into two arms of loads, stores, late stores, AMOs and LR and SC pairs, so a mispredict in
+either direction sends memory operations down the wrong path. Half of these branches carry an ``mp_`` label.
+Aligned ``ld`` instructions read the first eight doublewords of a third region, region R, singly, in runs of up to
+three to one doubleword and behind a multiply or divide, into x25, which nothing reads. The program therefore
+passes with the cache model rewriting that page. Random operations use x1 to x24 only.
+
 The forwarding programs below are written against the store-to-load forwarding rules of the load-store chapter.
 Store data comes from multiply and divide chains, so most stores have their address long before their data, and
 some addresses come from a divide, so a load or store can find its address after younger accesses have executed.
@@ -646,6 +657,17 @@ first part ending at byte 7 and the second starting at byte 0.
        interrupt or a replay, so its count is not checked.
    * - ``+kill_forward_min``
      - cycles with a load-port write whose bits 63:48 equal ``+kill_marker``, within one cycle of a redirect
+   * - ``+forwarded_min``
+     - committed loads with at least one byte that can only have come from the store queue, because the store that
+       wrote it had not reached the cache or the cache took no load of its doubleword after the store
+   * - ``+forwarded_partial_min``
+     - such loads with other bytes that this rule does not show to be forwarded
+   * - ``+split_loads_min``
+     - committed loads that cross a doubleword
+   * - ``+wrong_memory_min``
+     - loads and stores that the block took from the front-end model on wrong paths
+   * - ``+wrong_atomic_min``
+     - AMOs, LR and SC that the block took on wrong paths
 
 .. list-table::
    :header-rows: 1
@@ -691,8 +713,23 @@ first part ending at byte 7 and the second starting at byte 0.
      - ``lsu_kill_flush``
      - the first four caches of ``top-lsu-kill-near``, the last with two banks, with at least 10 answers and 5
        forwarded results near a flush in every run and 10 late answers in the second and third
+   * - ``top-rand-lsu``
+     - ``rand_lsu_1`` to ``rand_lsu_8``
+     - each program three times, with the ``mp_`` branches and 15% of the others mispredicted. First an all-hit
+       cache answering in one cycle, where loads of one doubleword may share a cycle, with the remote page
+       rewritten and at least 3 remote pairs of each kind. Then 30% misses up to 100 cycles with the stressed front
+       end, 25% of wrong-path branches flipped and at least 3 split loads in each order. Then one bank with 30%
+       stalls and the ``top-rand-mem`` stimulus, the remote page rewritten and 3 split loads in each order.
+       ``rand_lsu_1`` runs again under the one-bank setting with a reset once the cache holds two requests and
+       noise on the response lanes, and ``rand_lsu_2`` under the all-hit setting with a one-cycle reset.
 
-Every run of these nine targets passes on the current RTL. With ``JOBS=2`` each of the first six takes under 20
+Every run of ``top-rand-lsu`` must also reach 15 chosen mispredicts, 500 wrong-path loads and stores, 30
+wrong-path AMOs, LR and SC, 8 replays, 15 loads of a byte that a store at most 8 instructions older wrote, 3 loads
+across a doubleword and, with the remote page, 5 remote loads with a newer value. A short run can show no
+forwarded load by the checker's rule, so the target adds them up over its 26 runs and needs at least 24 forwarded
+loads, 12 of them with bytes that the rule does not show to be forwarded.
+
+Every run of these ten targets passes on the current RTL. With ``JOBS=2`` each of the first six takes under 20
 seconds, and ``top-lsu-sweep-s40d8``, whose build is not optimized, ``top-lsu-kill-near`` and
 ``top-lsu-kill-flush`` each take under a minute.
 In ``make top-lsu-burst`` the run ``burst_miss`` counts 293 bursts. In ``make top-lsu-split`` the run
@@ -702,6 +739,10 @@ cycles and 112 replays. In ``make top-lsu-kill-near`` the run ``near_hit`` count
 answers and 18 with forwarded wrong-path results within a cycle of a kill, and ``near_banks_1`` counts 762 late
 answers and 854 wrong-path loads sent again. In ``make top-lsu-kill-flush`` the run ``flush_burst`` counts 100
 cycles with answers and 13 with forwarded results within a cycle of a flush, and 327 late answers.
+``make top-rand-lsu`` takes 108 seconds of CPU time with ``JOBS=2`` for its 26 runs. Its runs count 25 to 65
+replays, 40 to 184 chosen mispredicts, 1,501 to 5,673 wrong-path loads and 109 to 1,003 wrong-path AMOs, LR and
+SC each, and 78 forwarded loads in all, 42 of them partly. A run of ``rand_lsu_1`` under the miss setting with one
+load value of its golden log changed by hand failed at that value.
 A run of ``burst_miss`` with one value of its golden log changed by hand failed at that value, and a run of
 ``remote_hit`` with the cache model's counter running backwards failed at the first remote load. A run of
 ``near_hit`` with a checker that never released the register left by a commit failed at cycle 295, at the first
