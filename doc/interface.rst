@@ -272,7 +272,9 @@ An access never crosses an aligned 8-byte word. The block splits a misaligned ac
 The meaning of each operation is:
 
 * ``DC_LOAD`` reads the bytes in ``mask``. Bytes outside the mask in the response are ignored. The block may
-  request the bytes of one load again after their response, when it had no room to keep that response.
+  request the bytes of one load again after their response, when it had no room to keep that response. It may
+  also offer a load request in the cycle in which a mispredict or flush removes that load, and it ignores the
+  response to such a request.
 * ``DC_STORE`` writes the bytes in ``mask``. Its response says that the write is performed and visible to every
   later access. The block sends stores only after they commit, in program order for any one byte.
 * ``DC_AMO`` atomically reads the word or double at ``paddr``, returns the old value and writes the result of

@@ -641,7 +641,7 @@ the tails that a kill restores.
    * - ``o_complete``
      - out
      - ``complete_t [4]``
-     - completion of memory micro-ops, with exceptions and replay marks
+     - completion of memory micro-ops, with exceptions and replay marks, from a register
    * - ``i_rob_head``
      - in
      - ``rob_id_t``
@@ -699,7 +699,8 @@ that must pass again instead, so a retry never holds up a cluster.
        older store with the load, registered in the SQ
    * - S
      - youngest overlapping older store and its data from the SQ, store check of the younger loads, cache request on
-       the pipe's own lane
+       the pipe's own lane. The request is offered even when a kill or flush removes the load in that cycle, and
+       the accept and the response of such a request are dropped.
 
 A load waits in the LQ and passes again once the SQ sends something when the youngest overlapping store is an AMO
 or SC that the cache has not taken, or when an older store writes a byte of the load that the youngest one does
@@ -977,9 +978,10 @@ Results and latency
 Load data never enters the LQ. A load response goes from the cache tag pool, where the forwarded bytes that the tag
 slot records are merged in, straight to the result buffer of the load's cluster (``fl_lsu_result``, one per cluster
 in ``fl_lsu_writeback``). On its way the LQ reads the load's destination, ROB id, size, sign and access offset at the
-response's entry. A load that forwards every byte takes a cache lane that no response uses in its cycle, and
-searches again if none is left. When both parts of a split load answer in one cycle, the lower lane carries them
-together.
+response's entry. A load that forwards every byte is registered at the end of S together with its entry's fields,
+and in the next cycle it takes a cache lane that no response uses. If no lane is left, or its buffer has no room, it
+searches again, and it counts as passed in the cycle between. When both parts of a split load answer in one cycle,
+the lower lane carries them together.
 
 Each result buffer has one entry per cache lane (four), because up to four results for one cluster can arrive in a
 cycle and the buffer sends one. An arrival whose load already has an entry, the second part of a split load, merges
@@ -1001,7 +1003,8 @@ arrival takes a free entry, lowest lane first. Entries freed in a cycle are give
    * - cache error
      - the load faults and any part already in the buffer is removed
    * - load killed or flushed
-     - its entry is removed at the end of the kill or flush cycle, and an arrival for it in that cycle is ignored
+     - its entry is removed at the end of the kill or flush cycle. An arrival for it in that cycle takes a free entry
+       as usual, and that entry is left empty, so the kill never decides whether an arrival is kept.
    * - atomic result, or a mark or fault waiting on the LQ side port (cluster 0 only)
      - the buffer does not send in that cycle
 
@@ -1012,10 +1015,11 @@ responses would be dropped, and while they were sent, a buffer holding four firs
 resend losing its cache bank to them in every cycle (``top-lsu-forward``, ``mem_sizes`` with an all-hit cache).
 
 Each cluster sends one finished entry per cycle (W), taking the entries in turn from the one after its last pick. The
-tag leaves in W, the bytes are aligned and extended in W+1, and the value and the completion leave in W+2. The ROB
-commits from registered status, so its commit record still follows the register write that the cluster makes in
-W+3. Completions of stores, data parts, faults of atomics, load faults and late replay marks take the ports that no
-load completion uses in that cycle.
+tag leaves in W, the bytes are aligned and extended in W+1, and the value leaves in W+2. The completion is chosen in
+W+2 and leaves from a register in W+3, the cycle of the cluster's register write. Completions of stores, data parts,
+faults of atomics, load faults and late replay marks are chosen in the same way, on the ports that no load
+completion uses in that cycle, so every completion reaches the ROB a cycle after the LQ, the SQ or the atomic logic
+gives it up. A completion whose micro-op is killed or flushed in the cycle it is chosen is not registered.
 
 .. list-table:: Load-to-use latency, all hits
    :header-rows: 1
@@ -1063,7 +1067,7 @@ These rules hold at the ``fl_lsu`` ports, and the unit testbench checks them.
 #. A kill or flush removes micro-ops at the end of its cycle. In that cycle the LSU may still send a tag, a value
    or a completion for them, and it sends nothing for them afterwards. A value always follows its tag by exactly
    two cycles unless the micro-op was removed in between.
-#. A load completes in the cycle of its value. A faulting load sends no tag or value and completes with its
+#. A load completes in the cycle after its value. A faulting load sends no tag or value and completes with its
    exception. A replay mark names an LQ holder that is live.
 #. Only the data part carries AMO and SC data. The data field of an address part and the address of a data part
    are ignored.

@@ -128,6 +128,25 @@ module fl_lq
   index_t side_index;
   index_t [DC_LANES-1:0] slot_index;
 
+  // Address fields written by the pipes
+  logic [PIPES-1:0] update_valid;
+  logic [PIPES-1:0] forward_valid;
+  logic [PIPES-1:0][IDX_W-1:0] update_index;
+  footprint_bits_t [PIPES-1:0] update_footprint;
+  xlen_t [PIPES-1:0] update_vaddr;
+  lanes_t [PIPES-1:0] update_forward;
+
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      update_valid[p] = i_update[p].valid;
+      forward_valid[p] = i_update[p].valid && (i_update[p].pass == PASS_DONE);
+      update_index[p] = i_update[p].index;
+      update_footprint[p] = footprint_bits_t'(i_update[p].footprint);
+      update_vaddr[p] = i_update[p].vaddr;
+      update_forward[p] = i_update[p].forward_lanes;
+    end
+  end
+
   // Fields written at dispatch
   logic [DEPTH-1:0] lr_written;
   logic [DEPTH-1:0] lr;
@@ -136,11 +155,13 @@ module fl_lq
   lq_fields_t retry_fields;
   mem_size_e resend_size;
   rob_id_t side_rob_id;
-  rob_id_t [DC_LANES-1:0] slot_rob_id;
-  logic [DC_LANES-1:0] slot_rd_valid;
-  preg_t [DC_LANES-1:0] slot_prd;
-  mem_size_e [DC_LANES-1:0] slot_size;
-  logic [DC_LANES-1:0] slot_unsigned;
+  lq_fields_t [PIPES-1:0] update_fields;
+  index_t [DC_LANES-1:0] resp_index;
+  rob_id_t [DC_LANES-1:0] resp_rob_id;
+  logic [DC_LANES-1:0] resp_rd_valid;
+  preg_t [DC_LANES-1:0] resp_prd;
+  mem_size_e [DC_LANES-1:0] resp_size;
+  logic [DC_LANES-1:0] resp_unsigned;
 
   fl_lq_fields #(
       .DEPTH(DEPTH)
@@ -161,30 +182,19 @@ module fl_lq
       .o_resend_size        (resend_size),
       .i_side_index         (side_index),
       .o_side_rob_id        (side_rob_id),
-      .i_result_index       (slot_index),
-      .o_result_rob_id      (slot_rob_id),
-      .o_result_rd_valid    (slot_rd_valid),
-      .o_result_prd         (slot_prd),
-      .o_result_size        (slot_size),
-      .o_result_unsigned    (slot_unsigned)
+      .i_update_index       (update_index),
+      .o_update             (update_fields),
+      .i_result_index       (resp_index),
+      .o_result_rob_id      (resp_rob_id),
+      .o_result_rd_valid    (resp_rd_valid),
+      .o_result_prd         (resp_prd),
+      .o_result_size        (resp_size),
+      .o_result_unsigned    (resp_unsigned)
   );
 
-  // Address fields written by the pipes
-  logic [PIPES-1:0] update_valid;
-  logic [PIPES-1:0] forward_valid;
-  logic [PIPES-1:0][IDX_W-1:0] update_index;
-  footprint_bits_t [PIPES-1:0] update_footprint;
-  xlen_t [PIPES-1:0] update_vaddr;
-  lanes_t [PIPES-1:0] update_forward;
-
   always_comb begin
-    for (int p = 0; p < PIPES; p++) begin
-      update_valid[p] = i_update[p].valid;
-      forward_valid[p] = i_update[p].valid && (i_update[p].pass == PASS_DONE);
-      update_index[p] = i_update[p].index;
-      update_footprint[p] = footprint_bits_t'(i_update[p].footprint);
-      update_vaddr[p] = i_update[p].vaddr;
-      update_forward[p] = i_update[p].forward_lanes;
+    for (int l = 0; l < DC_LANES; l++) begin
+      resp_index[l] = i_resp[l].index;
     end
   end
 
@@ -283,7 +293,7 @@ module fl_lq
     end
     offset_read_index[OFFSET_RESEND] = resend_index;
     for (int l = 0; l < DC_LANES; l++) begin
-      offset_read_index[OFFSET_LANE+l] = slot_index[l];
+      offset_read_index[OFFSET_LANE+l] = resp_index[l];
     end
   end
 
@@ -438,6 +448,32 @@ module fl_lq
   logic [DEPTH-1:0][HALVES-1:0] got;
   logic [DEPTH-1:0] done;
 
+  // Register each pipe's fully forwarded pass, with the fields of its entry
+  // Its bytes are placed on a lane in the next cycle, so that the kill, which gates the pass,
+  // does not reach the lane choice and the result buffers' answer. The load counts as passed
+  // for that cycle and is taken back if its bytes find no room.
+  logic [PIPES-1:0] full_r;
+  lanes_t [PIPES-1:0] full_lanes_r;
+  lane_data_t [PIPES-1:0] full_data_r;
+  logic [PIPES-1:0][OFFSET_W-1:0] full_offset_r;
+  lq_fields_t [PIPES-1:0] full_fields_r;
+  lq_id_t [PIPES-1:0] full_id;
+  index_t [PIPES-1:0] pass_index_r;
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PIPES; p++) begin
+      full_r[p] <= i_update[p].valid && (i_update[p].pass == PASS_DONE) && (i_update[p].need == '0);
+      full_lanes_r[p] <= i_update[p].forward_lanes;
+      full_data_r[p] <= i_update[p].forward_data;
+      full_offset_r[p] <= i_update[p].vaddr[OFFSET_W-1:0];
+      full_fields_r[p] <= update_fields[p];
+      pass_index_r[p] <= i_update[p].index;
+    end
+    if (!rst_n) begin
+      full_r <= '0;
+    end
+  end
+
   // Place the load bytes on the cache lanes
   // A response carries the cache bytes of its half, and also the bytes that its load forwarded
   // when it is the load's first request. A fully forwarded load takes a lane that no response
@@ -449,37 +485,43 @@ module fl_lq
   lanes_t [DC_LANES-1:0] slot_lanes;
   lane_data_t [DC_LANES-1:0] slot_data;
   logic [DC_LANES-1:0] slot_error;
-  logic [DC_LANES-1:0][OFFSET_W-1:0] slot_offset;
+  lq_id_t [DC_LANES-1:0] slot_id;
   logic [PIPES-1:0] update_placed;
   logic [PIPES-1:0][DC_LANES-1:0] update_lane;
+  logic [DC_LANES-1:0][PIPES-1:0] lane_pipe;
 
   always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      full_id[p] = entry_id(pass_index_r[p], head);
+    end
     for (int l = 0; l < DC_LANES; l++) begin
       slot_resp[l] = i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic;
       slot_update[l] = 1'b0;
-      slot_index[l] = i_resp[l].index;
+      slot_index[l] = resp_index[l];
+      slot_id[l] = entry_id(resp_index[l], head);
       slot_half[l] = '0;
       slot_half[l][i_resp[l].half] = 1'b1;
       slot_lanes[l] = i_resp[l].write;
       slot_data[l] = i_resp[l].data;
       slot_error[l] = i_resp[l].error;
-      slot_offset[l] = '0;
+      lane_pipe[l] = '0;
     end
     for (int p = 0; p < PIPES; p++) begin
       update_placed[p] = 1'b0;
       update_lane[p]   = '0;
-      if (i_update[p].valid && (i_update[p].pass == PASS_DONE) && (i_update[p].need == '0)) begin
+      if (full_r[p]) begin
         for (int l = 0; l < DC_LANES; l++) begin
           if (!update_placed[p] && !slot_resp[l] && !slot_update[l]) begin
             update_placed[p] = 1'b1;
             update_lane[p][l] = 1'b1;
+            lane_pipe[l][p] = 1'b1;
             slot_update[l] = 1'b1;
-            slot_index[l] = i_update[p].index;
+            slot_index[l] = pass_index_r[p];
+            slot_id[l] = full_id[p];
             slot_half[l] = '0;
-            slot_lanes[l] = i_update[p].forward_lanes;
-            slot_data[l] = i_update[p].forward_data;
+            slot_lanes[l] = full_lanes_r[p];
+            slot_data[l] = full_data_r[p];
             slot_error[l] = 1'b0;
-            slot_offset[l] = i_update[p].vaddr[OFFSET_W-1:0];
           end
         end
       end
@@ -507,7 +549,7 @@ module fl_lq
       slot_joined[l] = 1'b0;
       for (int m = 0; m < DC_LANES; m++) begin
         slot_pair[l][m] = (m != l) && slot_resp[l] && slot_resp[m] &&
-            (slot_index[l] == slot_index[m]);
+            (resp_index[l] == resp_index[m]);
         if (slot_pair[l][m]) begin
           slot_joined[l] = slot_joined[l] || (m < l);
           halves |= slot_half[m];
@@ -521,21 +563,32 @@ module fl_lq
         end
       end
 
+      // Take the fields of a response from its entry, and those of a pass from its register
       o_arrival[l] = '0;
-      o_arrival[l].valid = (slot_resp[l] || slot_update[l]) && !slot_joined[l] &&
-          (error || !fault[slot_index[l]]);
+      o_arrival[l].valid = slot_update[l] ||
+          (slot_resp[l] && !slot_joined[l] && (error || !fault[resp_index[l]]));
       o_arrival[l].discard = error;
       o_arrival[l].last = slot_update[l] ||
-          ((need[slot_index[l]] & ~got[slot_index[l]] & ~halves) == '0);
-      o_arrival[l].id = entry_id(slot_index[l], head);
+          ((need[resp_index[l]] & ~got[resp_index[l]] & ~halves) == '0);
+      o_arrival[l].id = slot_id[l];
       o_arrival[l].lanes = lanes;
       o_arrival[l].data = data;
-      o_arrival[l].rob_id = slot_rob_id[l];
-      o_arrival[l].rd_valid = slot_rd_valid[l];
-      o_arrival[l].prd = slot_prd[l];
-      o_arrival[l].size = slot_size[l];
-      o_arrival[l].is_unsigned = slot_unsigned[l];
-      o_arrival[l].offset = slot_update[l] ? slot_offset[l] : offset_read[OFFSET_LANE+l];
+      o_arrival[l].rob_id = resp_rob_id[l];
+      o_arrival[l].rd_valid = resp_rd_valid[l];
+      o_arrival[l].prd = resp_prd[l];
+      o_arrival[l].size = resp_size[l];
+      o_arrival[l].is_unsigned = resp_unsigned[l];
+      o_arrival[l].offset = offset_read[OFFSET_LANE+l];
+      for (int p = 0; p < PIPES; p++) begin
+        if (lane_pipe[l][p]) begin
+          o_arrival[l].rob_id = full_fields_r[p].rob_id;
+          o_arrival[l].rd_valid = full_fields_r[p].rd_valid;
+          o_arrival[l].prd = full_fields_r[p].prd;
+          o_arrival[l].size = full_fields_r[p].size;
+          o_arrival[l].is_unsigned = full_fields_r[p].is_unsigned;
+          o_arrival[l].offset = full_offset_r[p];
+        end
+      end
     end
   end
 
@@ -561,32 +614,17 @@ module fl_lq
     end
   end
 
-  // Search a pass again when its bytes were not kept
-  logic [PIPES-1:0] update_lost;
-
-  always_comb begin
-    for (int p = 0; p < PIPES; p++) begin
-      update_lost[p] = 1'b0;
-      if (i_update[p].valid && (i_update[p].pass == PASS_DONE)) begin
-        if (i_update[p].need == '0) begin
-          update_lost[p] = !update_placed[p] || ((update_lane[p] & ~slot_kept) != '0);
-        end
-      end
-    end
-  end
-
   // Search again a load whose forwarded bytes did not go out with an accepted request
   // Only the tag slot of that request holds them. The accept is known a cycle after the
-  // pass, so the load counts as passed for that cycle and is taken back in the next.
-  logic   [PIPES-1:0] forward_sent_r;
-  index_t [PIPES-1:0] forward_sent_index_r;
-  logic   [PIPES-1:0] late_lost;
+  // pass, so the load counts as passed for that cycle and is taken back in the next. A fully
+  // forwarded load is taken back the same way when its bytes found no lane or no room.
+  logic [PIPES-1:0] forward_sent_r;
+  logic [PIPES-1:0] late_lost;
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < PIPES; p++) begin
       forward_sent_r[p] <= i_update[p].valid && (i_update[p].pass == PASS_DONE) &&
           (i_update[p].need != '0) && (i_update[p].forward_lanes != '0);
-      forward_sent_index_r[p] <= i_update[p].index;
     end
     if (!rst_n) begin
       forward_sent_r <= '0;
@@ -595,7 +633,8 @@ module fl_lq
 
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
-      late_lost[p] = forward_sent_r[p] && !accepted[forward_sent_index_r[p]];
+      late_lost[p] = (forward_sent_r[p] && !accepted[pass_index_r[p]]) ||
+          (full_r[p] && (!update_placed[p] || ((update_lane[p] & ~slot_kept) != '0)));
     end
   end
 
@@ -618,9 +657,8 @@ module fl_lq
       .i_lr          (lr),
       .i_head_match  (head_match),
       .i_update      (i_update),
-      .i_update_lost (update_lost),
       .i_late_lost   (late_lost),
-      .i_late_index  (forward_sent_index_r),
+      .i_late_index  (pass_index_r),
       .i_accepted    (i_accepted),
       .i_resp        (i_resp),
       .i_resp_kept   (resp_kept),
@@ -663,7 +701,7 @@ module fl_lq
     end
     for (int p = 0; p < PIPES; p++) begin
       if (forward_sent_r[p]) begin
-        resend_skip[forward_sent_index_r[p]] = 1'b1;
+        resend_skip[pass_index_r[p]] = 1'b1;
       end
     end
   end
@@ -774,6 +812,11 @@ module fl_lq
   else $error("lq: retry of entry %0d outside the queue", retry_index);
   assert property (@(posedge clk) disable iff (!rst_n) fault_valid |-> live[fault_index] && fault[fault_index])
   else $error("lq: fault of entry %0d, which is not a live faulting load", fault_index);
+  for (genvar p = 0; p < PIPES; p++) begin : g_full_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        full_r[p] |-> live[pass_index_r[p]] && !fault[pass_index_r[p]])
+    else $error("lq: fully forwarded pass of entry %0d, which is gone or faulted", pass_index_r[p]);
+  end
   for (genvar l = 0; l < DC_LANES; l++) begin : g_arrival_check
     assert property (@(posedge clk) disable iff (!rst_n) o_arrival[l].valid |-> live[slot_index[l]])
     else $error("lq: lane %0d carries bytes of entry %0d outside the queue", l, slot_index[l]);

@@ -18,10 +18,8 @@ module fl_lq_status
     input logic [DEPTH-1:0] i_lr,
     input logic [DEPTH-1:0] i_head_match,
 
-    // Pipe passes, the passes that lost their forwarded bytes, and the passes of the previous
-    // cycle whose forwarded bytes found no accepted request
+    // Pipe passes, and the passes of the previous cycle whose forwarded bytes were lost
     input lq_update_t [PIPES-1:0]            i_update,
-    input logic       [PIPES-1:0]            i_update_lost,
     input logic       [PIPES-1:0]            i_late_lost,
     input logic       [PIPES-1:0][IDX_W-1:0] i_late_index,
 
@@ -170,12 +168,8 @@ module fl_lq_status
             cause_r[i_update[p].index] <= i_update[p].cause;
           end
           default: begin
-            if (i_update_lost[p]) begin
-              retry_r[i_update[p].index] <= 1'b1;
-            end else begin
-              passed_r[i_update[p].index] <= !i_lr[i_update[p].index];
-              need_r[i_update[p].index]   <= i_update[p].need;
-            end
+            passed_r[i_update[p].index] <= !i_lr[i_update[p].index];
+            need_r[i_update[p].index]   <= i_update[p].need;
           end
         endcase
       end

@@ -182,9 +182,14 @@ module fl_lsu
   logic [NUM_CLUSTERS-1:0] sent_replay;
 
   // Register what the lanes' ready decides before it reaches the LQ
+  // A pipe load can be sent in the cycle it is killed, so its accept is dropped here.
   always_ff @(posedge clk) begin
     store_event_r <= store_event && rst_n;
     load_accept_r <= load_accept;
+    for (int l = 0; l < DC_LANES; l++) begin
+      load_accept_r[l].valid <= load_accept[l].valid && !i_flush &&
+          !(i_branch.kill && !before_bound(load_accept[l].id, i_branch.lq_tail));
+    end
     if (!rst_n) begin
       for (int l = 0; l < DC_LANES; l++) begin
         load_accept_r[l].valid <= 1'b0;

@@ -22,13 +22,13 @@ module fl_lsu_pipe
     // Forwarding and cache request (S)
     input  forward_t   i_forward,
     output lq_update_t o_lq_update,
-    output logic                      o_req_valid,
-    output logic                      o_req_half,
-    output lq_id_t                    o_req_id,
-    output dc_req_t                   o_req,
-    output probe_t                    o_store_check,
-    output pipe_op_t                  o_atomic,
-    output complete_t                 o_fault,
+    output logic       o_req_valid,
+    output logic       o_req_half,
+    output lq_id_t     o_req_id,
+    output dc_req_t    o_req,
+    output probe_t     o_store_check,
+    output pipe_op_t   o_atomic,
+    output complete_t  o_fault,
 
     input branch_bcast_t i_branch,
     input logic          i_flush
@@ -256,7 +256,10 @@ module fl_lsu_pipe
     end
 
     // Send the first half that needs cache bytes
-    o_req_valid = o_lq_update.valid && (s_op_r.cls == UC_LOAD) && (o_lq_update.pass == PASS_DONE) &&
+    // The request leaves out the kill and flush of this cycle, which are on a late path. The
+    // tag pool drops the response of a request taken for a removed load, and the LSU drops its
+    // accept.
+    o_req_valid = s_op_r.valid && (s_op_r.cls == UC_LOAD) && (s_pass_r == PASS_DONE) && !blocked &&
         (|need);
     o_req_half = !need[0];
     o_req_id = s_op_r.lq_id;

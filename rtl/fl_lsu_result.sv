@@ -47,7 +47,9 @@ module fl_lsu_result
   end
 
   // Match each arrival with the entry of its load, else give it a free entry
-  // An entry freed in this cycle is given out from the next one.
+  // An entry freed in this cycle is given out from the next one. The answer leaves out the
+  // kill of this cycle, which is on a late path. A killed arrival still takes its entry, and
+  // the entry is written empty.
   always_comb begin
     logic [ENTRIES-1:0] free;
     free = ~valid_r;
@@ -58,12 +60,11 @@ module fl_lsu_result
         match[l][e] = mine[l] && valid_r[e] && (entry_r[e].id.index == i_arrival[l].id.index);
       end
       grant[l] = '0;
-      if (mine[l] && live[l] && !i_arrival[l].discard && (match[l] == '0)) begin
+      if (mine[l] && !i_arrival[l].discard && (match[l] == '0)) begin
         grant[l] = free & (~free + 1'b1);
         free &= ~grant[l];
       end
-      o_kept[l] = mine[l] && (!live[l] || i_arrival[l].discard || (match[l] != '0) ||
-                              (grant[l] != '0));
+      o_kept[l] = mine[l] && (i_arrival[l].discard || (match[l] != '0) || (grant[l] != '0));
     end
   end
 
@@ -97,7 +98,7 @@ module fl_lsu_result
       end
       for (int l = 0; l < DC_LANES; l++) begin
         if (grant[l][e]) begin
-          valid_r[e] <= 1'b1;
+          valid_r[e] <= live[l];
           complete_r[e] <= i_arrival[l].last;
           entry_r[e] <= i_arrival[l];
         end

@@ -146,9 +146,7 @@ module fl_lsu_writeback
     end
   end
 
-  // Send the value and the completion (W+2)
-  // The ROB commits from its registered status, so its commit record still follows the
-  // register write that the cluster makes a cycle after the value.
+  // Send the value (W+2)
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       o_load_result[c].valid = v_stage_r[c].valid && v_stage_r[c].rd_valid && !v_stage_r[c].fault;
@@ -173,8 +171,8 @@ module fl_lsu_writeback
   end
 
   // Fill the ports that no load completion uses
-  // A load's replay mark is read as its completion leaves, and a later mark goes out on its
-  // own, so a mark never reaches the ROB ahead of the completion.
+  // A load's replay mark is read as its completion is registered, and a later mark goes out
+  // on its own, so a mark never reaches the ROB ahead of the completion.
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       o_sent_valid[c] = v_stage_r[c].valid && !v_stage_r[c].atomic;
@@ -182,24 +180,27 @@ module fl_lsu_writeback
     end
   end
 
+  complete_t [NUM_CLUSTERS-1:0] complete_nxt;
+  complete_t [NUM_CLUSTERS-1:0] complete_r;
+
   always_comb begin
     logic [2:0] placed;
     logic assigned;
     placed = '0;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      o_complete[c] = '0;
+      complete_nxt[c] = '0;
       assigned = 1'b0;
       if (v_stage_r[c].valid) begin
-        o_complete[c].valid = 1'b1;
-        o_complete[c].rob_id = v_stage_r[c].rob_id;
-        o_complete[c].exc_valid = v_stage_r[c].fault;
-        o_complete[c].exc_cause = v_stage_r[c].cause;
-        o_complete[c].tval = v_stage_r[c].fault ? v_stage_r[c].data : '0;
-        o_complete[c].replay = !v_stage_r[c].atomic && i_sent_replay[c];
+        complete_nxt[c].valid = 1'b1;
+        complete_nxt[c].rob_id = v_stage_r[c].rob_id;
+        complete_nxt[c].exc_valid = v_stage_r[c].fault;
+        complete_nxt[c].exc_cause = v_stage_r[c].cause;
+        complete_nxt[c].tval = v_stage_r[c].fault ? v_stage_r[c].data : '0;
+        complete_nxt[c].replay = !v_stage_r[c].atomic && i_sent_replay[c];
       end else begin
         for (int k = 0; k < 3; k++) begin
           if (!assigned && i_side[k].valid && !placed[k]) begin
-            o_complete[c] = i_side[k];
+            complete_nxt[c] = i_side[k];
             placed[k] = 1'b1;
             assigned = 1'b1;
           end
@@ -208,6 +209,25 @@ module fl_lsu_writeback
     end
     o_side_taken = placed;
   end
+
+  // Register the completions (W+3)
+  // The queues' picks and order marks end here, off the ROB's own paths. A completion whose
+  // micro-op is killed or flushed in the cycle it is registered is dropped, because the ROB
+  // entry can be given to a younger micro-op in the next cycle.
+  always_ff @(posedge clk) begin
+    complete_r <= complete_nxt;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      complete_r[c].valid <= complete_nxt[c].valid && !i_flush &&
+          !(i_branch.kill && rob_older(i_branch.rob_id, complete_nxt[c].rob_id));
+    end
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CLUSTERS; c++) begin
+        complete_r[c].valid <= 1'b0;
+      end
+    end
+  end
+
+  assign o_complete = complete_r;
 
   // Check the ports
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_check
