@@ -71,14 +71,17 @@ Targets and measurements
        chains from one base register or multiply chains ahead of a serializing instruction. ``br_jalr`` loops over a
        short body of jumps through a table whose address and index registers each allow only their read pair.
    * - Load rate at the top level
-     - ``make top-load-rate`` measures 3.15 committed loads per cycle on independent all-hit loads, against the
-       plan's 4, with the cache requests sent from registered candidates and the load results sent through the
-       result buffers. The analysis below was made on earlier RTL, which measured 2.82, and has not been repeated.
+     - ``make top-load-rate`` measures 3.11 committed loads per cycle on independent all-hit loads, against the
+       plan's 4, with the cache requests sent from registered candidates, the load results sent through the
+       result buffers and the completions sent from a register. It measured 3.15 before that register was added,
+       which makes each load hold its LQ entry one cycle longer. The analysis below was made on earlier RTL, which
+       measured 2.82, and has not been repeated.
 
        The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename to reuse,
        a load needs at least 15 cycles (one in rename, two from dispatch to issue, four to the cache, five
        to completion, two to the commit record and one until rename sees the entry free), so the LQ allows at most
-       4.27 loads per cycle even when nothing waits. In this run rename sees 5.5 LQ entries free on average, so each
+       4.27 loads per cycle even when nothing waits. The completion register adds a sixth cycle to completion, and
+       with 16 cycles the bound is 4.00. In this run rename sees 5.5 LQ entries free on average, so each
        load holds its entry for about 20.8 cycles.
 
        Partial placement lengthens that time in this kernel. Each group of eight loads reads eight consecutive
@@ -105,8 +108,13 @@ Targets and measurements
        and read from the cache again, and a dropped response that held forwarded bytes makes its load search the
        SQ again. Pipe loads of a full cluster are held back until it has room, and a split load that forwarded
        bytes sends its second part only after its first has arrived.
-       ``lsu_result_full`` in ``make test-lsu`` checks that such loads still return the right values, but how
-       often drops happen in programs and what they cost in cycles have not been measured.
+       ``lsu_result_full`` in ``make test-lsu`` checks that such loads still return the right values. The cover
+       point ``lsu_result_dropped`` counts the cycles with at least one dropped arrival, and an arrival of a load
+       killed in that cycle counts when it finds no room. In the runs of ``make top-lsu-split`` it gave 993, 760
+       and 819 cycles (``split_latency``, ``split_busy``, ``split_hit``), in ``make top-lsu-fwd-halves`` 144, 274
+       and 216, in ``make top-lsu-remote`` 1, 30 and 0, in ``make top-lsu-burst`` 6, 1 and 4, in ``make
+       top-lsu-kill-miss`` 1 and 1, in ``make top-lsu-fault-page`` 0 and 0, and in ``make top-load-rate`` 8. What
+       the drops cost in cycles has not been measured.
    * - Steering timing
      - ``make synth-steer`` gives a worst setup slack of -15.4 ps at 384 MHz on the path from the head micro-ops
        to ``o_pop_count``. Before the group cut ahead of AMO and SC data parts past the third slot, the same target

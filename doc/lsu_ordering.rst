@@ -89,8 +89,9 @@ The bytes that a load forwards travel with its first accepted cache request
 and are written together with that request's response. A load whose request a
 lane rejects therefore keeps its passed state only if it forwarded nothing,
 and is then sent again from its LQ entry. A rejected load that forwarded bytes
-searches again from the start, as does a load that forwards every byte in a
-cycle where the four LQ data ports are taken by responses.
+searches again from the start. So does a load that forwards every byte when,
+in the cycle after its search, responses take all four cache lanes or its
+result buffer has no room. It counts as passed in that cycle.
 
 A rejected load is sent again oldest first. It takes a lane that no pipe, atomic
 or forced store uses, and otherwise the lane of a pipe load younger than itself,

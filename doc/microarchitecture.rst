@@ -934,7 +934,7 @@ entries of each field per cycle and the wrapper has one write port.
 ``make synth-unit UNIT=fl_sq`` at default sizes gives the cells below for one instance of each module, 209,009 cells
 in all, and a worst setup slack of 135.3 ps at the slow corner before placement. The worst path runs from the drain
 pointer through the window reads and the overlap check to the drain offers. ``make synth-unit UNIT=fl_lsu_pipe``
-gives 3,803 cells and a worst setup slack of 1,152.3 ps.
+gives 3,769 cells and a worst setup slack of 1,074.8 ps.
 
 .. list-table:: SQ cells from ``make synth-unit UNIT=fl_sq``
    :header-rows: 1

@@ -183,7 +183,7 @@ All figures are at the default sizes with random initial state.
 | Committed IPC, unrolled kernel of independent one-source and no-source ALU operations, all-hit cache | 7.73 | at least 5.0 | `make top-ipc` |
 | Mispredict resolution to rename able to take a group with the restored map and free lists | 2 cycles | at most 2 | `make top-mispredict` |
 | Mispredict resolution to the first correct-path micro-op in rename, front end answering next cycle | 4 cycles | at most 2, missed | `make top-mispredict` |
-| Committed loads per cycle, independent all-hit loads, whole back end | 3.15 | 4, missed | `make top-load-rate` |
+| Committed loads per cycle, independent all-hit loads, whole back end | 3.11 | 4, missed | `make top-load-rate` |
 | Loads per cycle, independent all-hit loads, load-store unit alone | 4.00 | 4 | `make test-lsu` (`lsu_load_stream`) |
 | Load-to-use latency of an all-hit load, from address generation to the tag and to the value, with the LQ's data array | 4 and 6 cycles | report | `make test-lsu` (`lsu_load_stream`) |
 | Same, with the result buffers that replace it | 4 and 6 cycles | report | `make test-lsu` (`lsu_load_stream`) |
@@ -207,9 +207,9 @@ All figures are at the default sizes with random initial state.
 | Same, whole load-store unit (588,337 cells: LQ 287,249, SQ 226,373, write-back with its result buffers 25,337, cache tags 21,383) | −1031.0 ps | no negative slack, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Run time of that target on the 8-core machine at a load average of 10 to 13 (netlist written after 26.5 min) | 30.2 min | under 30 min, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
-| Same, one load-store pipe (3,803 cells) | +1152 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
+| Same, one load-store pipe (3,769 cells) | +1074.8 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
 | Same, LSU cache tag pool (20,740 cells) | +1054.5 ps | no negative slack | `make synth-unit UNIT=fl_lsu_tags` |
-| Same, LSU write-back with its four result buffers (24,358 cells, 4,804 per buffer) | +813.2 ps | no negative slack | `make synth-unit UNIT=fl_lsu_writeback` |
+| Same, LSU write-back with its four result buffers and completion registers (23,207 cells, 4,482 per buffer) | +871.5 ps | no negative slack | `make synth-unit UNIT=fl_lsu_writeback` |
 | Same, steering (26,726 cells) | -15 ps | no negative slack, missed | `make synth-steer` |
 | Cells of rename's layout units: map table `fl_map_table` | 24,019 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, busy table `fl_busy_table` | 18,606 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
