@@ -143,20 +143,26 @@ Targets and measurements
        (24.7%). Before, only the back end without the LQ's logic had been timed, at −564.7 ps. The failing paths,
        worst first:
 
-       - The branch kill reaches the LQ's retry flags (``u_lsu/u_lq/u_status/retry_r``, −1624.6 ps). The path
+       - The branch kill reached the LQ's retry flags (``u_lsu/u_lq/u_status/retry_r``, −1624.6 ps). The path
          starts at a cluster's resolve register and runs through the mispredict pick of ``fl_recover`` and the
-         broadcast into the LSU, where the kill gates a pipe's LQ update. The update of a fully forwarded load is
-         placed on a free cache lane in the same cycle, reads its destination from the LQ's fields at a dynamic
-         index, asks its cluster's result buffer for room, and the buffer's answer decides the retry flag. Alone,
-         ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` gives −1031.0 ps on the same path from the
-         ``i_branch`` input. Registering the fully forwarded update before it is placed on a lane, and keeping the
-         same-cycle kill out of the buffer's room answer, would take the kill and the field read off this path. That
-         has not been done.
-       - The same kill reaches the ROB's replay flags (``u_rob/u_status/replay_r``, −1024.7 ps) through the LQ's
-         completions, which leave ``fl_lsu`` without a register (−515.2 ps from port to port in the unit run).
-       - The cache request outputs are reached from the same start at −114.0 ps, the exception record of the ROB
-         from the LQ's tail at −87.8 ps, the DTLB request outputs from the SQ's tail at −42.0 ps, and cluster 3's
-         operand ready flags from the ROB's serializing commit record at −16.5 ps.
+         broadcast into the LSU, where the kill gated a pipe's LQ update. The update of a fully forwarded load was
+         placed on a free cache lane in the same cycle, read its destination from the LQ's fields at a dynamic
+         index and asked its cluster's result buffer for room, and the buffer's answer decided the retry flag. The
+         fully forwarded update is now registered together with its entry's fields and placed in the next cycle,
+         and the result buffers answer without the kill of the cycle. The netlist of ``make synth-unit
+         UNIT=fl_lsu SYNTH_THREADS=4``, timed for paths from ``i_branch`` alone with the same libraries and SDC,
+         now gives +286.7 ps on the worst of them, where the unit run gave −1031.0 ps before.
+       - The same kill reached the ROB's replay flags (``u_rob/u_status/replay_r``, −1024.7 ps) through the LQ's
+         completions, which left ``fl_lsu`` without a register. The completions now leave ``fl_lsu_writeback``
+         from a register, which the worst path of the unit run reaches with +334.0 ps. The ROB's exception record,
+         reached from the LQ's tail at −87.8 ps, is fed by the same register.
+       - The cache request outputs were reached from the same start at −114.0 ps. A pipe load now offers its
+         request without the kill of its cycle. Timed in the same way, the worst path to ``o_dc_req`` in the unit's
+         netlist has +190.5 ps and starts in the SQ's search.
+       - The DTLB request outputs were reached from the SQ's tail at −42.0 ps, and cluster 3's operand ready flags
+         from the ROB's serializing commit record at −16.5 ps.
+
+       ``make synth`` has not been run again after these changes, so its figures above are from before them.
 
        The groups that failed before the LSU was reworked are closed. The SQ's drain pointer reached ``o_dc_req``
        at −564.7 ps and now leaves through registered offers, and the path into the tag pool's ``drop_r`` (−533.4
@@ -169,18 +175,25 @@ Targets and measurements
        SYNTH_EMPTY_UNITS="fl_lq-base fl_sq-base fl_lsu-base"``) the rest of the back end then had +74.5 ps. Two
        attempts have been made at this clock for the whole back end, and the miss stands with the figures above.
    * - Load-store unit timing and synthesis time
-     - ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` wrote its netlist after 26.5 minutes and finished in 30.2
-       minutes on the 8-core machine at a load average of 10 to 13, against the aim of 30 minutes. It gives 588,337
-       cells (the LQ 287,249, the SQ 226,373, the write-back with its four result buffers 25,337 and the cache tag
-       pool 21,383) and a worst setup slack of −1031.0 ps at 384 MHz on the slow corner before placement, on the kill
-       path of the row above. Before the LSU was reworked, the same target took 89 minutes at a load average of 30
-       to 45 and gave 729,280 cells (the LQ 367,680, the SQ 303,537, the cache tag pool 23,060) and −830.4 ps, from
-       the SQ's drain pointer into the LQ's passed and need flags. The rework registers the drain window, the resend
-       candidate, the atomic request and the cache's accepts, removes the LQ's load data array in favour of a result
-       buffer per cluster, reads the LQ's virtual address at two indices instead of six, and compares each SQ entry's
-       pages once per search. Besides the kill path, the LQ's completions reach the outputs without a register
-       (−515.2 ps from ``u_lq``'s head to ``o_complete``) and the SQ's tail reaches the DTLB request outputs at
-       −42.8 ps, both paths from port to port or register to port that pay the SDC's 520 ps budgets. Two attempts
+     - ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` wrote its netlist after 47.5 minutes and finished in 49.6
+       minutes on the 8-core machine at a load average of 20 to 35, against the aim of 30 minutes. The same target
+       took 30.2 minutes at a load average of 10 to 13 on the RTL before the kill paths were taken off. It gives
+       599,863 cells (the LQ 299,278, the SQ 226,754, the write-back with its four result buffers 24,137 and the
+       cache tag pool 21,236) and a worst setup slack of −374.9 ps (total −308,669.2 ps) at 384 MHz on the slow
+       corner before placement. The worst path starts at the tag of a cache response (``i_dc_resp``) and runs through
+       the tag pool's owner read, the LQ's read of the destination at the response's entry and the result buffer's
+       answer into the retry flag (``u_lq/u_status/retry_r``) that a dropped response with forwarded bytes sets. It
+       pays the SDC's 520 ps input budget. Keeping the destination's cluster in the tag slot when the request is
+       taken would take the field read off this path, which has not been done. The SQ's drain offers
+       (``u_sq/o_drain``) follow at −236.9 ps and the DTLB request outputs, from the SQ's head, at −48.1 ps.
+
+       Before the kill paths were taken off, the same target gave 588,337 cells and −1031.0 ps on the kill path of
+       the row above, and the LQ's completions reached the outputs without a register (−515.2 ps). Before the LSU
+       was reworked, it took 89 minutes at a load average of 30 to 45 and gave 729,280 cells (the LQ 367,680, the
+       SQ 303,537, the cache tag pool 23,060) and −830.4 ps, from the SQ's drain pointer into the LQ's passed and
+       need flags. The rework registers the drain window, the resend candidate, the atomic request and the cache's
+       accepts, removes the LQ's load data array in favour of a result buffer per cluster, reads the LQ's virtual
+       address at two indices instead of six, and compares each SQ entry's pages once per search. Three attempts
        have been made at this clock, and the miss stands with these figures.
    * - SQ control past one layout run
      - ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` gives 45,523 cells for ``fl_sq`` without its submodules, ring

@@ -193,7 +193,7 @@ All figures are at the default sizes with random initial state.
 | Unbalance degree, dependent chains across clusters | 100% | report, above 85% listed | `make top-chain_cross` |
 | Unbalance degree, independent loads | 7.8% | report, above 85% listed | `make top-load-rate` |
 | Share of register-file copies, wakeup arrays and bypass networks in the cell area of the whole back end (217,095 µm² in 1,797,456 cells, 32 RAM macros of 2,637 µm² included) | 24.7% | under 40% | `make synth` (`synth-area`) |
-| Worst setup slack at 384 MHz, slow corner, before placement: whole back end | −1624.6 ps | no negative slack, missed | `make synth` (`synth-timing`) |
+| Worst setup slack at 384 MHz, slow corner, before placement: whole back end, before the LSU's kill paths were taken off | −1624.6 ps | no negative slack, missed | `make synth` (`synth-timing`) |
 | Same, back end without the LSU's logic | +74.5 ps | no negative slack | `make synth-timing SYNTH_EMPTY_UNITS="fl_lq-base fl_sq-base fl_lsu-base"` |
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (79,740 cells) | +327 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,850 cells) | +755 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
@@ -204,8 +204,8 @@ All figures are at the default sizes with random initial state.
 | Same, PC table of the 16 checkpoints with four read ports (17,272 cells) | +1154 ps | no negative slack | `make synth-unit UNIT=fl_pc_table` |
 | Same, reorder buffer (69,595 cells, 32 of them RAM macros of 2,637 µm² in all) | +578 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
 | Same, ROB payload banks alone (20,081 cells, 32 of them RAM macros) | +1144 ps | no negative slack | `make synth-unit UNIT=fl_rob_payload` |
-| Same, whole load-store unit (588,337 cells: LQ 287,249, SQ 226,373, write-back with its result buffers 25,337, cache tags 21,383) | −1031.0 ps | no negative slack, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Run time of that target on the 8-core machine at a load average of 10 to 13 (netlist written after 26.5 min) | 30.2 min | under 30 min, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, whole load-store unit (599,863 cells: LQ 299,278, SQ 226,754, write-back with its result buffers 24,137, cache tags 21,236) | −374.9 ps | no negative slack, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Run time of that target on the 8-core machine at a load average of 20 to 35 (netlist written after 47.5 min) | 49.6 min | under 30 min, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (3,769 cells) | +1074.8 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
 | Same, LSU cache tag pool (20,740 cells) | +1054.5 ps | no negative slack | `make synth-unit UNIT=fl_lsu_tags` |
