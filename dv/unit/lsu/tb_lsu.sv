@@ -73,6 +73,7 @@ module tb_lsu;
     bit wants_result;
     bit woken;
     bit result_seen;
+    longint result_cycle;
     xlen_t result;
     longint wake_cycle;
     bit resolved;
@@ -1482,6 +1483,7 @@ module tb_lsu;
           micro_op op;
           op = result_due[k].owner;
           op.result_seen = 1;
+          op.result_cycle = cycle;
           op.result = load_result[cluster].value;
           note($sformatf("value %h on cluster %0d for %s", op.result, cluster, describe(op)));
           if (op.agu_done) begin
@@ -1552,6 +1554,12 @@ module tb_lsu;
         fail($sformatf("%s completes without its cause %0d", describe(op), op.expect_cause));
       end
       if (op.complete) fail({"second completion of ", describe(op)});
+
+      // Check that a result completes in the cycle after its value
+      if (op.wants_result && !complete[lane].exc_valid &&
+          (!op.result_seen || op.result_cycle != cycle - 1)) begin
+        fail({"completion not in the cycle after the value of ", describe(op)});
+      end
       op.complete = 1;
     end
   endfunction
