@@ -10,12 +10,15 @@ export DESIGN_NICKNAME = $(FL_TOP)
 
 # Size the slices that their parents instantiate at other than the default width
 # The largest slice of each is laid out: the decode queue holds 247 bits in slices of at most
-# 83, the SQ address in two pages of 44 bits with two reads by index and a 20-bit low slice, and
-# the SQ data in two halves of 32 bits.
+# 83, the SQ address in two pages of 44 bits with two reads by index and a 20-bit low slice, the
+# SQ data in two halves of 32 bits, and the LQ footprint in six slices of 21 bits with two reads.
+# The ring of the LQ, with 64 entries, is laid out rather than the SQ's.
 # A unit run of make synth passes its own FL_PARAMS.
 FL_PARAMS_fl_decode_queue = DATA_W 83
 FL_PARAMS_fl_sq_address = WIDTH 44 READS 2
 FL_PARAMS_fl_sq_data = WIDTH 32
+FL_PARAMS_fl_lq_address = WIDTH 21 READS 2
+FL_PARAMS_fl_lsu_ring = DEPTH 64
 FL_PARAMS ?= $(FL_PARAMS_$(FL_TOP))
 
 # Read the shipped build, or the sources of one unit, with the clock-gate wrapper replaced by

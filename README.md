@@ -139,18 +139,22 @@ nothing but its own logic and RAM macros:
 | Reorder buffer | `fl_rob_payload` (with its 32 RAM macros), `fl_rob_status`, `fl_rob_dispatch`, `fl_rob_commit`, `fl_rob_exception` |
 | Scheduler | `fl_sched_payload`, `fl_sched_select`, `fl_wakeup` |
 | Execute | `fl_cluster`, `fl_regfile_copy`, `fl_mul`, `fl_div` |
-| Load-store unit | `fl_lsu_pipe`, `fl_sq_search`, `fl_sq_address`, `fl_sq_data`, `fl_sq_fields` |
+| Load-store unit | `fl_lsu_pipe`, `fl_lsu_tags`, `fl_lsu_result`, `fl_lsu_ring`, `fl_lq_fields`, `fl_lq_address`, `fl_lq_order_slice`, `fl_lq_status`, `fl_lq_pick`, `fl_sq_search`, `fl_sq_address`, `fl_sq_data`, `fl_sq_fields`, `fl_sq_drain`, `fl_sq_retry` |
 | CSR and traps | `fl_csr` |
 
 A unit that is instantiated several times (the eight decoders, four free lists, eight register-file copies, four
-memory pipes and four SQ searches) is laid out once. The two small wakeup arrays of the dispatched micro-ops in each
-scheduler are not laid out, because they are the 28-entry array's logic with fewer entries. The decode queue and the SQ's address and
-data are split into slices whose parameters differ from their modules' defaults, so the run lays out the largest
-slice with the parameters that its parent gives it (`VERILOG_TOP_PARAMS` in `syn/config.mk`). The parents that hold a few cells of
-their own besides such units (`fl_decode`, `fl_rename`, `fl_rob`, `fl_sched` and `fl_sq`) are not laid out, because
-the stock flow would lay out their children with them. The LQ's layout units, each now under the limit, are not in the list yet, and
-the LSU's cache tags, write-back and result buffers (`fl_lsu_tags`, `fl_lsu_writeback`, `fl_lsu_result`) and the arbitration of `fl_muldiv` around the
-multiplier and divider are not in the list yet.
+memory pipes, four result buffers and four SQ searches) is laid out once. The two small wakeup arrays of the
+dispatched micro-ops in each scheduler are not laid out, because they are the 28-entry array's logic with fewer
+entries. The decode queue, the LQ's footprint and the SQ's address and data are split into slices whose parameters
+differ from their modules' defaults, so the run lays out the largest slice with the parameters that its parent gives
+it (`VERILOG_TOP_PARAMS` in `syn/config.mk`). The same goes for the ring of entries, which is laid out at the LQ's 64
+entries.
+
+The parents that hold logic of their own besides such units are not laid out, because the stock flow would lay out
+their children with them: `fl_decode`, `fl_rename`, `fl_rob`, `fl_sched`, `fl_regfile_subset`, `fl_muldiv`, `fl_lq`,
+`fl_lq_order`, `fl_sq`, `fl_sq_footprint`, `fl_lsu_writeback`, `fl_lsu` and `fl_backend`. Most hold a few hundred to a
+few thousand cells of glue, but `fl_sq` holds 20,264 cells of its own (`make synth-unit UNIT=fl_sq`), so its ring,
+pointers and ports have no layout run.
 
 The config places the cells at 35% core utilization and a placement density of 0.55, with one free site on each side
 of every cell, and global routing holds back half of each routing layer where the platform's own script holds back a
