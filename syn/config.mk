@@ -59,7 +59,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Size the core and spread the cells
-export CORE_UTILIZATION = 35
+# The ROB's dispatch routing has 5,421 pins, more than the edge of a 35% core holds one track apart,
+# so its core is made larger.
+FL_UTILIZATION_fl_rob_dispatch = 22
+export CORE_UTILIZATION = $(or $(FL_UTILIZATION_$(FL_TOP)),35)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
