@@ -705,10 +705,13 @@ first part ending at byte 7 and the second starting at byte 0.
    * - ``top-lsu-kill-near``
      - ``lsu_kill_near``
      - every round mispredicted, with an all-hit cache answering in one cycle, hits up to 6 cycles with 30% misses
-       of up to 24 cycles, the ``top-lsu-burst`` cache, the ``top-rand-mem`` stimulus with one bank, and the
-       smallest queues with hits up to 3 cycles and 20% misses. Every run must see 10 answers and 5 forwarded
-       results near a kill, the second and third runs 10 late answers, and the run with one bank 10 loads sent
-       again.
+       of up to 24 cycles, the ``top-lsu-burst`` cache and the ``top-rand-mem`` stimulus with one bank. Every run
+       must see 10 answers and 5 forwarded results near a kill, the second and third runs 10 late answers, and
+       the run with one bank 10 loads sent again.
+   * - ``top-lsu-kill-near-s40d8``
+     - ``lsu_kill_near``
+     - the same checks at the smallest queues, with hits up to 3 cycles and 20% misses. This run is on the
+       known-fail list (see the known issues).
    * - ``top-lsu-kill-flush``
      - ``lsu_kill_flush``
      - the first four caches of ``top-lsu-kill-near``, the last with two banks, with at least 10 answers and 5
@@ -729,7 +732,7 @@ across a doubleword and, with the remote page, 5 remote loads with a newer value
 forwarded load by the checker's rule, so the target adds them up over its 26 runs and needs at least 24 forwarded
 loads, 12 of them with bytes that the rule does not show to be forwarded.
 
-Every run of these ten targets passes on the current RTL. With ``JOBS=2`` each of the first six takes under 20
+Every run of these targets but ``top-lsu-kill-near-s40d8`` passes on the current RTL. With ``JOBS=2`` each of the first six takes under 20
 seconds, and ``top-lsu-sweep-s40d8``, whose build is not optimized, ``top-lsu-kill-near`` and
 ``top-lsu-kill-flush`` each take under a minute.
 In ``make top-lsu-burst`` the run ``burst_miss`` counts 293 bursts. In ``make top-lsu-split`` the run

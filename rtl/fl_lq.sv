@@ -130,6 +130,7 @@ module fl_lq
 
   // Address fields written by the pipes
   logic [PIPES-1:0] update_valid;
+  logic [PIPES-1:0] update_staged;
   logic [PIPES-1:0] forward_valid;
   logic [PIPES-1:0][IDX_W-1:0] update_index;
   footprint_bits_t [PIPES-1:0] update_footprint;
@@ -139,6 +140,7 @@ module fl_lq
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
       update_valid[p] = i_update[p].valid;
+      update_staged[p] = i_update[p].staged;
       forward_valid[p] = i_update[p].valid && (i_update[p].pass == PASS_DONE);
       update_index[p] = i_update[p].index;
       update_footprint[p] = footprint_bits_t'(i_update[p].footprint);
@@ -341,7 +343,8 @@ module fl_lq
   // Order checks
   // Each check marks only the oldest younger load that overlaps it, because the replay flush
   // discards every younger entry anyway. Store checks also see the loads in the search
-  // stage of every pipe in the same cycle, which did not yet see the store's address.
+  // stage of every pipe in the same cycle, which did not yet see the store's address. They
+  // see them whatever this cycle's kill, which removes every load younger than a removed one.
   order_check_t [PIPES-1:0] store_check;
   order_check_t [DC_LANES-1:0] load_check;
   order_key_t [DEPTH-1:0] entry_key;
@@ -405,7 +408,7 @@ module fl_lq
         .i_open        (open),
         .i_ready       (store_ready),
         .i_key         (entry_key),
-        .i_update_valid(update_valid),
+        .i_update_valid(update_staged),
         .i_update_index(update_index),
         .i_update_key  (update_key),
         .i_check       (store_check[p]),

@@ -243,6 +243,7 @@ module fl_lsu_pipe
 
     o_lq_update = '0;
     o_lq_update.valid = s_live && load_like(s_op_r.cls);
+    o_lq_update.staged = s_op_r.valid && load_like(s_op_r.cls);
     o_lq_update.index = s_op_r.lq_id.index;
     o_lq_update.pass = s_pass_r;
     o_lq_update.cause = s_cause_r;
@@ -271,8 +272,10 @@ module fl_lsu_pipe
     o_req.amo = AMO_SWAP;
 
     // Check younger loads against a store address
+    // The check leaves out the kill and flush of this cycle, which are on a late path. A
+    // removed store marks only a younger load, which the same kill or flush removes.
     o_store_check = '0;
-    o_store_check.valid = s_live && !load_like(s_op_r.cls) && (s_pass_r == PASS_DONE);
+    o_store_check.valid = s_op_r.valid && !load_like(s_op_r.cls) && (s_pass_r == PASS_DONE);
     o_store_check.bound = s_op_r.lq_id;
     o_store_check.footprint = s_op_r.footprint;
 

@@ -53,8 +53,10 @@ package fl_lsu_pkg;
   } pass_e;
 
   // Load queue update from the search stage of a pipe
+  // The staged bit leaves out the kill and flush of the cycle, for the order checks only.
   typedef struct packed {
     logic valid;
+    logic staged;
     logic [LSQ_IDX_W-1:0] index;
     pass_e pass;
     cause_t cause;
