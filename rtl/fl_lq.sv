@@ -157,7 +157,6 @@ module fl_lq
   lq_fields_t retry_fields;
   mem_size_e resend_size;
   rob_id_t side_rob_id;
-  lq_fields_t [PIPES-1:0] update_fields;
   index_t [DC_LANES-1:0] resp_index;
   rob_id_t [DC_LANES-1:0] resp_rob_id;
   logic [DC_LANES-1:0] resp_rd_valid;
@@ -184,8 +183,6 @@ module fl_lq
       .o_resend_size        (resend_size),
       .i_side_index         (side_index),
       .o_side_rob_id        (side_rob_id),
-      .i_update_index       (update_index),
-      .o_update             (update_fields),
       .i_result_index       (resp_index),
       .o_result_rob_id      (resp_rob_id),
       .o_result_rd_valid    (resp_rd_valid),
@@ -451,7 +448,7 @@ module fl_lq
   logic [DEPTH-1:0][HALVES-1:0] got;
   logic [DEPTH-1:0] done;
 
-  // Register each pipe's fully forwarded pass, with the fields of its entry
+  // Register each pipe's fully forwarded pass, with the destination that its micro-op carries
   // Its bytes are placed on a lane in the next cycle, so that the kill, which gates the pass,
   // does not reach the lane choice and the result buffers' answer. The load counts as passed
   // for that cycle and is taken back if its bytes find no room.
@@ -469,7 +466,12 @@ module fl_lq
       full_lanes_r[p] <= i_update[p].forward_lanes;
       full_data_r[p] <= i_update[p].forward_data;
       full_offset_r[p] <= i_update[p].vaddr[OFFSET_W-1:0];
-      full_fields_r[p] <= update_fields[p];
+      full_fields_r[p] <= '0;
+      full_fields_r[p].rob_id <= i_update[p].rob_id;
+      full_fields_r[p].rd_valid <= i_update[p].rd_valid;
+      full_fields_r[p].prd <= i_update[p].prd;
+      full_fields_r[p].size <= i_update[p].size;
+      full_fields_r[p].is_unsigned <= i_update[p].is_unsigned;
       pass_index_r[p] <= i_update[p].index;
     end
     if (!rst_n) begin

@@ -36,10 +36,6 @@ module fl_lq_fields
     input  logic    [IDX_W-1:0] i_side_index,
     output rob_id_t             o_side_rob_id,
 
-    // Entries of the pipes' passes
-    input  logic       [PIPES-1:0][IDX_W-1:0] i_update_index,
-    output lq_fields_t [PIPES-1:0]            o_update,
-
     // Entries whose responses arrive on the cache lanes
     input  logic      [DC_LANES-1:0][IDX_W-1:0] i_result_index,
     output rob_id_t   [DC_LANES-1:0]            o_result_rob_id,
@@ -160,9 +156,6 @@ module fl_lq_fields
     o_retry = fields_r[i_retry_index];
     o_resend_size = fields_r[i_resend_index].size;
     o_side_rob_id = fields_r[i_side_index].rob_id;
-    for (int p = 0; p < PIPES; p++) begin
-      o_update[p] = fields_r[i_update_index[p]];
-    end
     for (int l = 0; l < DC_LANES; l++) begin
       o_result_rob_id[l] = fields_r[i_result_index[l]].rob_id;
       o_result_rd_valid[l] = fields_r[i_result_index[l]].rd_valid;

@@ -252,6 +252,11 @@ module fl_lsu_pipe
     o_lq_update.forward_lanes = forward_lanes;
     o_lq_update.forward_data = forward_data;
     o_lq_update.need = need;
+    o_lq_update.rob_id = s_op_r.rob_id;
+    o_lq_update.rd_valid = s_op_r.rd_valid;
+    o_lq_update.prd = s_op_r.prd;
+    o_lq_update.size = s_op_r.size;
+    o_lq_update.is_unsigned = s_op_r.is_unsigned;
     if ((s_op_r.cls == UC_LOAD) && (s_pass_r == PASS_DONE) && blocked) begin
       o_lq_update.pass = PASS_WAIT_STORE;
     end

@@ -65,6 +65,11 @@ package fl_lsu_pkg;
     lanes_t forward_lanes;
     lane_data_t forward_data;
     logic [HALVES-1:0] need;
+    rob_id_t rob_id;
+    logic rd_valid;
+    preg_t prd;
+    mem_size_e size;
+    logic is_unsigned;
   } lq_update_t;
 
   // Load queue fields written at dispatch
