@@ -107,7 +107,10 @@ is marked, because the flush discards every younger entry anyway.
 #. When a store's address becomes known, it marks the oldest younger load to an
    overlapping byte that has passed its search, with or without data. Loads in
    the search stage of the other pipes in the same cycle are compared too. AMO
-   and SC address parts do the same.
+   and SC address parts do the same. This check ignores a kill or flush of the
+   same cycle, both for the store and for the loads in the pipes. A removed
+   store can then mark only a younger load, and a removed load has only younger
+   loads behind it, and the same kill or flush removes all of them.
 #. In the cycle after a load's or LR's cache request is accepted, it marks the
    oldest younger load to an overlapping byte that has passed its search,
    unless that load's first request was accepted in the same cycle. This keeps
