@@ -146,7 +146,7 @@ Targets and measurements
          broadcast into the LSU, where the kill gated a pipe's LQ update. The update of a fully forwarded load was
          placed on a free cache lane in the same cycle, read its destination from the LQ's fields at a dynamic
          index and asked its cluster's result buffer for room, and the buffer's answer decided the retry flag. The
-         fully forwarded update is now registered together with its entry's fields and placed in the next cycle,
+         fully forwarded update is now registered together with the destination its micro-op carries and placed in the next cycle,
          and the result buffers answer without the kill of the cycle. The netlist of ``make synth-unit
          UNIT=fl_lsu SYNTH_THREADS=4``, timed for paths from ``i_branch`` alone with the same libraries and SDC,
          now gives +286.7 ps on the worst of them, where the unit run gave −1031.0 ps before.

@@ -1014,8 +1014,8 @@ Results and latency
 Load data never enters the LQ. A load response goes from the cache tag pool, where the forwarded bytes that the tag
 slot records are merged in, straight to the result buffer of the load's cluster (``fl_lsu_result``, one per cluster
 in ``fl_lsu_writeback``). On its way the LQ reads the load's destination, ROB id, size, sign and access offset at the
-response's entry. A load that forwards every byte is registered at the end of S together with its entry's fields,
-and in the next cycle it takes a cache lane that no response uses. If no lane is left, or its buffer has no room, it
+response's entry. A load that forwards every byte is registered at the end of S together with the destination,
+ROB id, size and sign that its micro-op carries through the pipe, and in the next cycle it takes a cache lane that no response uses. If no lane is left, or its buffer has no room, it
 searches again, and it counts as passed in the cycle between. When both parts of a split load answer in one cycle,
 the lower lane carries them together.
 
