@@ -136,56 +136,38 @@ Targets and measurements
        Replay section of the load-store ordering chapter specifies, so loads of one doubleword that the cache takes
        out of program order replay even when no store or remote write came between them. The results are correct.
    * - Full-design timing
-     - ``make synth`` times the joined netlist of the whole back end (1,797,456 cells) at 384 MHz on the slow corner
-       before placement with a worst setup slack of −1624.6 ps and a total of −4,014,026 ps. Its area split passes
-       (24.7%). Before, only the back end without the LQ's logic had been timed, at −564.7 ps. The failing paths,
-       worst first:
+     - ``make synth`` times the joined netlist of the whole back end (1,805,740 cells and 32 RAM macros) at 384 MHz
+       on the slow corner before placement with a worst setup slack of −339.3 ps and a total of −222,348 ps. Its
+       area split passes (24.5%). The unit netlists whose sources had not changed since the run before were reused,
+       so no run time of the whole is given. Two paths fail:
 
-       - The branch kill reached the LQ's retry flags (``u_lsu/u_lq/u_status/retry_r``, −1624.6 ps). The path
-         starts at a cluster's resolve register and runs through the mispredict pick of ``fl_recover`` and the
-         broadcast into the LSU, where the kill gated a pipe's LQ update. The update of a fully forwarded load was
-         placed on a free cache lane in the same cycle, read its destination from the LQ's fields at a dynamic
-         index and asked its cluster's result buffer for room, and the buffer's answer decided the retry flag. The
-         fully forwarded update is now registered together with the destination its micro-op carries and placed in the next cycle,
-         and the result buffers answer without the kill of the cycle. The netlist of ``make synth-unit
-         UNIT=fl_lsu SYNTH_THREADS=4``, timed for paths from ``i_branch`` alone with the same libraries and SDC,
-         now gives +286.7 ps on the worst of them, where the unit run gave −1031.0 ps before.
-       - The same kill reached the ROB's replay flags (``u_rob/u_status/replay_r``, −1024.7 ps) through the LQ's
-         completions, which left ``fl_lsu`` without a register. The completions now leave ``fl_lsu_writeback``
-         from a register, which the worst path of the unit run reaches with +334.0 ps. The ROB's exception record,
-         reached from the LQ's tail at −87.8 ps, is fed by the same register.
-       - The cache request outputs were reached from the same start at −114.0 ps. A pipe load now offers its
-         request without the kill of its cycle. Timed in the same way, the worst path to ``o_dc_req`` in the unit's
-         netlist has +190.5 ps and starts in the SQ's search.
-       - The DTLB request outputs were reached from the SQ's tail at −42.0 ps. The SQ has since registered its
-         retry pick, which takes its tail off that path. In ``make synth-unit UNIT=fl_sq`` the retry leaves the SQ
-         from that register with +1349.7 ps.
-       - Cluster 3's operand ready flags were reached from the ROB's serializing commit record at −16.5 ps. The path
-         runs from the record's valid bit through the ROB's redirect output multiplexer into the flush, which gates
-         the divider's done signal, and on through the scheduler's ALU 1 reservation, its select and its wakeup
-         comparators. The ROB now keeps the valid bit of its redirect output in a flop of its own, which takes the
-         multiplexer and its buffer (71.9 ps in this netlist) off the path.
+       - The tag of a cache response (``i_dc_resp``) reaches the LQ's retry flags (``u_lsu/u_lq/u_status/retry_r``,
+         −339.3 ps). The path runs through the tag pool's owner read, the LQ's read of the destination at the
+         response's entry and the result buffer's answer into the retry flag that a dropped response with forwarded
+         bytes sets, and it pays the SDC's 520 ps input budget. Keeping the destination's cluster in the tag slot
+         when the request is taken would take the field read off this path. That has not been done.
+       - The LQ's head pointer reaches the DTLB request outputs (``o_tlb_req_valid``, −191.5 ps), through the LQ's
+         retry pick from the head into the pipe's lookup, and pays the 520 ps output budget. Registering that pick,
+         as the SQ does with its own, would end the path at a flop. That has not been done.
 
-       ``make synth`` has not been run again in full. A joined netlist was made from the unit netlists of the run
-       above, with ``fl_rob`` and ``fl_steer`` replaced by the netlists of ``make synth-unit UNIT=fl_rob`` and
-       ``make synth-steer`` on the current RTL, and timed with the same script. In it the path from the ROB's
-       redirect to cluster 3's operand ready flags has +40.6 ps, and every scheduler endpoint has at least that.
-       The path from the decode queue's head through the steering pop count back into the queue's count has
-       +282.3 ps.
-       The whole back end gives −1617.1 ps, the ROB's replay flags −998.8 ps, and the ROB's exception record is
-       reached from the LQ's tail at −96.3 ps instead of −87.8 ps, although ``fl_rob_exception`` is unchanged.
-       That joined netlist predates the LSU changes of the rows above.
+       Every other endpoint has at least +38.4 ps, the worst of them cluster 3's operand ready flags, reached from
+       the ROB's redirect register.
 
-       The groups that failed before the LSU was reworked are closed. The SQ's drain pointer reached ``o_dc_req``
-       at −564.7 ps and now leaves through registered offers, and the path into the tag pool's ``drop_r`` (−533.4
-       ps) now has +1582.9 ps in ``make synth-unit UNIT=fl_lsu_tags``. The kill broadcast reached every operand
-       ready flag of the schedulers and their occupancy counts (−386.2 ps at worst) and the dividers' state (−104.8
-       ps). The multiplier's broadcast owner, the divider's done signal and a scheduler's tag of a multiply or divide
-       due in the cycle of a kill now ignore that kill, and the divider registers it. Each scheduler decodes the kill
-       once into a one-hot mask, places new entries whatever the kill, and forms the occupancy count for a kill of
-       each checkpoint before the kill arrives. With the whole LSU's logic removed (``make synth-timing
-       SYNTH_EMPTY_UNITS="fl_lq-base fl_sq-base fl_lsu-base"``) the rest of the back end then had +74.5 ps. Two
-       attempts have been made at this clock for the whole back end, and the miss stands with the figures above.
+       The run before this one, on the RTL of the branch merges before these last LSU changes, gave −1624.6 ps,
+       with the branch kill reaching the LQ's retry flags through the fully forwarded load's lane placement and the
+       result buffers' answer, and the ROB's replay flags through the LQ's unregistered completions (−1024.7 ps).
+       The fully forwarded update is now registered with the destination that its micro-op carries and placed a
+       cycle later, the result buffers answer without the kill of the cycle, the completions leave
+       ``fl_lsu_writeback`` from a register, a pipe load offers its cache request without the kill of its cycle,
+       the SQ registers its retry pick, and the LQ's store order checks leave out the kill of their cycle, because
+       a store or pipe load that the kill removes can only mark loads that the same kill removes. An intermediate
+       run with all but the last change gave −622.9 ps from a cluster's resolve register through ``fl_recover`` and
+       a pipe's store check into ``u_lsu/u_lq/u_status/replay_sent_r``. The ROB now also keeps the valid bit of
+       its redirect output in a flop of its own, which took cluster 3's operand ready flags from −16.5 ps to the
+       +38.4 ps above, and the steering pop count has +282.3 ps in this netlist.
+
+       Three attempts have now been made at this clock for the whole back end, and the miss stands with the
+       figures above.
    * - Load-store unit timing and synthesis time
      - ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` wrote its netlist after 47.5 minutes and finished in 49.6
        minutes on the 8-core machine at a load average of 20 to 35, against the aim of 30 minutes. The same target
@@ -198,7 +180,10 @@ Targets and measurements
        pays the SDC's 520 ps input budget. Keeping the destination's cluster in the tag slot when the request is
        taken would take the field read off this path, which has not been done. The SQ's drain offers
        (``u_sq/o_drain``) follow at −236.9 ps and the DTLB request outputs, from the SQ's head, at −48.1 ps. That
-       run did not yet have the SQ's registered retry pick.
+       run did not yet have the SQ's split and registered retry pick, nor the store checks without the kill. In
+       ``make synth`` of the current RTL the LSU holds 592,807 cells (the LQ 285,859, the SQ 232,186, the
+       write-back 25,552 and the tag pool 20,449), and its failing paths are those of the row above. The unit
+       target has not been run on the current RTL.
 
        Before the kill paths were taken off, the same target gave 588,337 cells and −1031.0 ps on the kill path of
        the row above, and the LQ's completions reached the outputs without a register (−515.2 ps). Before the LSU
@@ -209,21 +194,31 @@ Targets and measurements
        address at two indices instead of six, and compares each SQ entry's pages once per search. Three attempts
        have been made at this clock, and the miss stands with these figures.
    * - Layouts not finished
-     - ``make pnr`` lists 30 units, and eight of them have been laid out and pass (figures in the README). The CSR
-       unit (``make pnr-unit UNIT=fl_csr``), the ROB's exception record (``UNIT=fl_rob_exception``), the memory
-       pipe (``UNIT=fl_lsu_pipe``) and the scheduler's select (``UNIT=fl_sched_select``) passed with the current
-       config. Their first detailed-route passes left 2,526, 1,127, 487 and 2,479 violations, which the router
-       cleared in six, four, three and six more passes. Earlier runs of the first three did not finish. One run of
-       the CSR unit was ended by the kernel when the shared machine ran out of memory, runs of the CSR unit and the
-       exception record were stopped in global routing, and the memory pipe's 2,345 pins did not fit on the edge of
-       its core at two tracks apart. The free list and the divider ran with the current config, except that their
-       pins were two tracks apart, and the divider before it registered the branch kill. The word decoder and the wakeup array ran with the earlier settings of 40%
-       utilization and a density of 0.60 and have not been run again. The first run of the multiplier
-       (``UNIT=fl_mul``) has not finished, and its first detailed-route pass left 2,981 violations. The other 22 units, among them the SQ's drain window and retry pick, have not been run. On the loaded machine (load
-       average 12 to 43) with two threads, the 5,016-cell memory pipe took 25 minutes, the 5,956-cell select 32, the
-       4,552-cell exception record 53, the 8,198-cell CSR unit 64, the 3,441-cell divider 54 and the 5,300-cell
-       free list 91, most of it in detailed routing, and at most two runs go at once. The CSR unit's run peaked at
-       3.7 GB of memory.
+     - ``make pnr`` lists 38 units, and eight of them have been laid out and pass (figures in the README), two of
+       them on earlier RTL: the divider before it registered the branch kill, and the memory pipe before its cache
+       request, its store check and its LQ update changed with the kill paths. The CSR unit (``make pnr-unit UNIT=fl_csr``), the ROB's exception record
+       (``UNIT=fl_rob_exception``), the memory pipe (``UNIT=fl_lsu_pipe``) and the scheduler's select
+       (``UNIT=fl_sched_select``) passed with the current config. Their first detailed-route passes left 2,526,
+       1,127, 487 and 2,479 violations, which the router cleared in six, four, three and six more passes. The free
+       list and the divider ran with the current config, except that their pins were two tracks apart. The word decoder and the wakeup array ran with the earlier
+       settings of 40% utilization and a density of 0.60 and have not been run again.
+
+       The ROB's commit selection (``UNIT=fl_rob_commit``, 13,226 cells after placement) passed in 100 minutes with
+       no DRC violation, +526.5 ps and +33.6 ps of setup and hold slack at the slow corner and +1104.7 ps and
+       +45.0 ps at the fast one, but on the RTL before its redirect valid bit got a flop of its own, so it is not
+       in the README's table. Three runs failed. Rename's group control (``UNIT=fl_rename_group``) stopped in clock
+       tree synthesis: 2,202 endpoints of its dispatch register, fed from the inputs with little logic between,
+       missed hold by up to 38.8 ps (58.8 ps with the config's 20 ps margin), and the repair stopped at its cap of
+       3,994 buffers with −12.1 ps left. The 130 ps minimum input delay of the SDC is measured from the ideal clock
+       edge, while the register's clock arrives after the tree's insertion delay. The ROB's dispatch routing
+       (``UNIT=fl_rob_dispatch``) has 5,421 pins, more than the 4,516 places on the edge of a 35% core, so the
+       config now gives it a 22% core, and it has not been run again. The multiplier's second run (``UNIT=fl_mul``)
+       was stopped in its first detailed-route pass at 8.9 GB of memory and 3,427 violations, because the shared
+       machine ran short of memory. The other 26 units have not been run, among them the LQ's and the LSU's units
+       and the SQ's drain window and retry pick. On the loaded machine (load average 12 to 43) with two threads,
+       the 5,016-cell memory pipe took 25 minutes, the 5,956-cell select 32, the 4,552-cell exception record 53,
+       the 8,198-cell CSR unit 64, the 3,441-cell divider 54 and the 5,300-cell free list 91, most of it in
+       detailed routing, and at most two runs go at once. The CSR unit's run peaked at 3.7 GB of memory.
    * - Gate-level run of the whole back end
      - The requirement asks that the synthesized netlist pass one top-level test and leave reset from X in Icarus
        with every control output known. Neither run of the joined netlist of 1,797,456 cells finishes on the

@@ -200,8 +200,8 @@ All figures are at the default sizes with random initial state.
 | Unbalance degree, 20 random ALU programs | 0% to 16% | report, above 85% listed | `make top-rand-alu` |
 | Unbalance degree, dependent chains across clusters | 100% | report, above 85% listed | `make top-chain_cross` |
 | Unbalance degree, independent loads | 7.8% | report, above 85% listed | `make top-load-rate` |
-| Share of register-file copies, wakeup arrays and bypass networks in the cell area of the whole back end (217,095 µm² in 1,797,456 cells, 32 RAM macros of 2,637 µm² included) | 24.7% | under 40% | `make synth` (`synth-area`) |
-| Worst setup slack at 384 MHz, slow corner, before placement: whole back end, before the LSU's kill paths were taken off | −1624.6 ps | no negative slack, missed | `make synth` (`synth-timing`) |
+| Share of register-file copies, wakeup arrays and bypass networks in the cell area of the whole back end (218,542 µm² in 1,805,740 cells, 32 RAM macros of 2,637 µm² included) | 24.5% | under 40% | `make synth` (`synth-area`) |
+| Worst setup slack at 384 MHz, slow corner, before placement: whole back end | −339.3 ps | no negative slack, missed | `make synth` (`synth-timing`) |
 | Same, back end without the LSU's logic | +74.5 ps | no negative slack | `make synth-timing SYNTH_EMPTY_UNITS="fl_lq-base fl_sq-base fl_lsu-base"` |
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (79,740 cells) | +327 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,850 cells) | +755 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
@@ -212,7 +212,7 @@ All figures are at the default sizes with random initial state.
 | Same, PC table of the 16 checkpoints with four read ports (17,272 cells) | +1154 ps | no negative slack | `make synth-unit UNIT=fl_pc_table` |
 | Same, reorder buffer (69,442 cells, 32 of them RAM macros of 2,637 µm² in all) | +604.3 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
 | Same, ROB payload banks alone (20,081 cells, 32 of them RAM macros) | +1144 ps | no negative slack | `make synth-unit UNIT=fl_rob_payload` |
-| Same, whole load-store unit (599,863 cells: LQ 299,278, SQ 226,754, write-back with its result buffers 24,137, cache tags 21,236) | −374.9 ps | no negative slack, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, whole load-store unit, before the SQ was split and its store check left out the kill (599,863 cells: LQ 299,278, SQ 226,754, write-back with its result buffers 24,137, cache tags 21,236) | −374.9 ps | no negative slack, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Run time of that target on the 8-core machine at a load average of 20 to 35 (netlist written after 47.5 min) | 49.6 min | under 30 min, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (3,769 cells) | +1074.8 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
@@ -229,30 +229,32 @@ All figures are at the default sizes with random initial state.
 | Same, commit selection and outputs `fl_rob_commit` | 10,173 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, exception record `fl_rob_exception` | 3,824 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, pointers in `fl_rob` itself | 610 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
-| Cells of the LSU's layout units: LQ dispatch fields `fl_lq_fields` | 26,037 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, LQ entry status `fl_lq_status` | 18,881 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, one of six LQ footprint slices `fl_lq_address` | 13,850 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, LQ control in `fl_lq` itself | 10,527 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, one of eight LQ virtual-address byte slices `fl_lq_address` | 5,523 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, LQ forwarded-lane slice `fl_lq_address` | 4,580 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, LQ access-offset slice `fl_lq_address` | 3,429 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, LQ resend and fault picks `fl_lq_pick` | 2,605 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, one of four compare slices of an LQ order check `fl_lq_order_slice` | 2,406 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, pick of one of eight LQ order checks `fl_lq_order` | 1,928 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, LQ ring pointers `fl_lsu_ring` | 1,490 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, cache tag pool `fl_lsu_tags` | 21,383 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, lane arbitration, atomic and barrier control in `fl_lsu` itself | 12,763 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, write-back `fl_lsu_writeback` without its result buffers | 6,244 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, one of four result buffers `fl_lsu_result` | 4,857 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, one of four memory pipes `fl_lsu_pipe` | 3,808 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, SQ second-page address slice `fl_sq_address` | 26,264 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, SQ first-page address slice `fl_sq_address` | 22,621 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, one of two SQ 32-bit data slices `fl_sq_data` | 22,197 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, SQ entry fields `fl_sq_fields` | 15,671 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, one of four SQ searches `fl_sq_search` | 14,652 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, SQ low address slice `fl_sq_address` | 12,004 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, SQ ring pointers `fl_lsu_ring` | 1,288 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, SQ control and registered drain window in `fl_sq` itself | 45,523 | at most 40,000 per layout run, missed | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Cells of the LSU's layout units: LQ dispatch fields `fl_lq_fields` | 26,092 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ entry status `fl_lq_status` | 18,510 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, one of six LQ footprint slices `fl_lq_address` | 13,847 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ control in `fl_lq` itself, not laid out | 10,746 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, one of eight LQ virtual-address byte slices `fl_lq_address` | 5,472 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ forwarded-lane slice `fl_lq_address` | 4,647 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ access-offset slice `fl_lq_address` | 3,366 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ resend and fault picks `fl_lq_pick` | 2,538 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, one of four compare slices of an LQ order check `fl_lq_order_slice` | 2,403 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, pick of one of eight LQ order checks in `fl_lq_order` itself, not laid out | 1,837 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ ring pointers `fl_lsu_ring` | 1,510 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, cache tag pool `fl_lsu_tags` | 20,449 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, lane arbitration, atomic and barrier control in `fl_lsu` itself, not laid out | 13,517 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, write-back and completion registers in `fl_lsu_writeback` itself, not laid out | 6,836 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, largest of four result buffers `fl_lsu_result` | 4,933 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, one of four memory pipes `fl_lsu_pipe` | 3,811 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, SQ second-page address slice `fl_sq_address` with its window read | 25,650 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, SQ drain window `fl_sq_drain` | 23,287 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, SQ first-page address slice `fl_sq_address` with its window read | 22,232 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, one of two SQ 32-bit data slices `fl_sq_data` with its window read | 21,360 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, SQ control and ring pointers in `fl_sq` itself, not laid out | 20,264 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, SQ entry fields `fl_sq_fields` | 15,513 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, one of four SQ searches `fl_sq_search` | 14,570 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, SQ low address slice `fl_sq_address` with its window read | 11,577 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, SQ footprint rebuild in `fl_sq_footprint` itself, not laid out | 11,357 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, SQ retry pick `fl_sq_retry` | 1,306 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Cells of the scheduler's layout units: payload `fl_sched_payload` (28 entries of 121 bits) | 38,556 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, dispatch, entry state, age matrix and occupancy counts in `fl_sched` itself | 15,743 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, select `fl_sched_select` | 5,128 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
@@ -269,7 +271,8 @@ each. Cells and area count every placed cell except tap, filler and decap cells.
 at each corner, and the run time is the wall time of the whole flow. The free list and the divider were laid out
 with the current `syn/config.mk`, except that their pins were two tracks apart, and the divider before it registered
 the branch kill. The ROB exception record, the CSR unit, the memory pipe and the scheduler's select ran with the
-current config unchanged. The word decoder and the wakeup array were laid out before the cells were spread
+current config unchanged, the memory pipe on its RTL before its cache request, store check and LQ update changed
+with the kill paths. The word decoder and the wakeup array were laid out before the cells were spread
 and padded, at 40% utilization and a density of 0.60 with the platform's routing script, and have not been run again
 with the current config.
 
@@ -297,6 +300,8 @@ they simulate a cycle:
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
 85%. `make synth` has run on the whole back end. Its 21 unit runs took at most 17 minutes each (the SQ and each
 scheduler) with one or two threads, three at a time, and joining the netlists and timing the whole took 6 minutes
-more. The netlists of the units that no change touched were made earlier from the same sources and reused, so no
-single run of the whole has been timed. The layout of the other units has not been made yet, and the gate-level runs
+more. In the latest run only the four units whose sources had changed were synthesized again, with two threads
+each and four at a time, the SQ taking the longest at 10 minutes, and the whole target took 13 minutes 40 seconds.
+The other netlists were made earlier from the same sources and reused, so no single run of the whole has been
+timed. The layout of the other units has not been made yet, and the gate-level runs
 of the whole back end do not finish on this machine (see `doc/known_issues.rst`).
