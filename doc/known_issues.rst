@@ -128,9 +128,10 @@ Targets and measurements
        at acceptance has not been measured. The results are correct, but a program that stores a multiply result and
        reads it back soon after runs at the replay rate.
    * - Replays of loads of one doubleword
-     - ``make top-lsu-split`` measures 128 replay redirects for the 385 instructions of ``lsu_split_mix``, which
-       stores nothing, with hits answered in one to six cycles, and 0.11 instructions per cycle. ``make
-       top-lsu-remote`` measures 112 for the 850 instructions of ``lsu_remote_order`` with an all-hit cache, and
+     - ``make top-lsu-split`` measures 230 replay redirects for the 385 instructions of ``lsu_split_mix``, which
+       stores nothing, with hits answered in one to six cycles, and 0.06 instructions per cycle (226 and 228 in its
+       other two runs). ``make top-lsu-remote`` measures 103 for the 850 instructions of ``lsu_remote_order`` with an
+       all-hit cache, and
        ``make top-lsu-kill-miss`` 48 for the 562 instructions of ``lsu_kill_miss``, which stores nothing either. The
        order check at acceptance marks a younger load to an overlapping byte once it has passed its search, as the
        Replay section of the load-store ordering chapter specifies, so loads of one doubleword that the cache takes

@@ -199,7 +199,7 @@ All figures are at the default sizes with random initial state.
 | Unbalance degree, IPC kernel | 17.8% | report, above 85% listed | `make top-ipc` |
 | Unbalance degree, 20 random ALU programs | 0% to 16% | report, above 85% listed | `make top-rand-alu` |
 | Unbalance degree, dependent chains across clusters | 100% | report, above 85% listed | `make top-chain_cross` |
-| Unbalance degree, independent loads | 7.8% | report, above 85% listed | `make top-load-rate` |
+| Unbalance degree, independent loads | 4.9% | report, above 85% listed | `make top-load-rate` |
 | Share of register-file copies, wakeup arrays and bypass networks in the cell area of the whole back end (218,542 µm² in 1,805,740 cells, 32 RAM macros of 2,637 µm² included) | 24.5% | under 40% | `make synth` (`synth-area`) |
 | Worst setup slack at 384 MHz, slow corner, before placement: whole back end | −339.3 ps | no negative slack, missed | `make synth` (`synth-timing`) |
 | Same, back end without the LSU's logic | +74.5 ps | no negative slack | `make synth-timing SYNTH_EMPTY_UNITS="fl_lq-base fl_sq-base fl_lsu-base"` |
