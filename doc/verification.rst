@@ -1117,12 +1117,8 @@ ROB payload window) have no cover point yet.
 Results
 ~~~~~~~
 
-The figures below come from the run of ``make coverage`` inside ``.ci/run`` on a clean clone, which merged 314
-data files from every test target. It passed, with all 39 cover points hit. That run was made before the LQ's split
-into layout units, so the LSU's figures of the current RTL have not been measured. It was also made with fully
-unrolled builds. Every build now keeps loops of more than four passes as loops, so only the branches of loops of
-four passes or fewer count once per pass, and the totals are smaller. A whole ``make coverage`` has not been run
-since.
+The figures below come from the run of ``make coverage`` inside ``.ci/run`` on a clean clone of the current RTL,
+which merged 471 data files from every test target. It passed, with all 42 cover points hit.
 
 .. list-table:: Line and branch coverage (``make coverage``)
    :header-rows: 1
@@ -1135,37 +1131,37 @@ since.
      - 576 of 634 (90.9%)
    * - decode
      - 449 of 450 (99.8%)
-     - 1148 of 1150 (99.8%)
+     - 1,148 of 1,150 (99.8%)
    * - execute
      - 419 of 423 (99.1%)
-     - 2728 of 2760 (98.8%)
+     - 2,728 of 2,760 (98.8%)
    * - lsu
-     - 1155 of 1159 (99.7%)
-     - 7834 of 8031 (97.5%)
+     - 1,545 of 1,549 (99.7%)
+     - 12,500 of 12,774 (97.9%)
    * - muldiv
-     - 156 of 156 (100%)
-     - 432 of 433 (99.8%)
+     - 158 of 158 (100%)
+     - 440 of 441 (99.8%)
    * - recover
-     - 48 of 48 (100%)
-     - 356 of 356 (100%)
+     - 47 of 47 (100%)
+     - 346 of 346 (100%)
    * - regfile
      - 23 of 23 (100%)
      - 377 of 384 (98.2%)
    * - rename
      - 372 of 372 (100%)
-     - 10500 of 10570 (99.3%)
+     - 10,500 of 10,570 (99.3%)
    * - rob
-     - 429 of 448 (95.8%)
-     - 1081 of 1200 (90.1%)
+     - 433 of 452 (95.8%)
+     - 1,091 of 1,210 (90.2%)
    * - sched
-     - 341 of 341 (100%)
-     - 5070 of 5070 (100%)
+     - 362 of 362 (100%)
+     - 5,520 of 5,520 (100%)
    * - steer
-     - 289 of 299 (96.7%)
-     - 756 of 784 (96.4%)
+     - 308 of 318 (96.9%)
+     - 798 of 826 (96.6%)
    * - all
-     - 3934 of 4001 (98.3%)
-     - 30858 of 31372 (98.4%)
+     - 4,369 of 4,436 (98.5%)
+     - 36,024 of 36,615 (98.4%)
 
 The CSR unit is the only unit below 90% of its own lines. The targets apply to all units together.
 
