@@ -271,7 +271,7 @@ each. Cells and area count every placed cell except tap, filler and decap cells.
 at each corner, and the run time is the wall time of the whole flow. The free list and the divider were laid out
 with the current `syn/config.mk`, except that their pins were two tracks apart, and the divider before it registered
 the branch kill. The ROB exception record, the CSR unit, the memory pipe and the scheduler's select ran with the
-current config unchanged, the memory pipe on its RTL before its cache request, store check and LQ update changed
+current config unchanged, and so did rename's busy table. The memory pipe ran on its RTL before its cache request, store check and LQ update changed
 with the kill paths. The word decoder and the wakeup array were laid out before the cells were spread
 and padded, at 40% utilization and a density of 0.60 with the platform's routing script, and have not been run again
 with the current config.
@@ -286,6 +286,7 @@ with the current config.
 | CSR and trap unit | 8,198 | 1173.1 | 35.7% | +1250 ps | +38 ps | +1718 ps | +49 ps | 0 | 64 min | `make pnr-unit UNIT=fl_csr` |
 | Memory pipe | 5,016 | 595.9 | 42.5% | +969 ps | +31 ps | +1286 ps | +32 ps | 0 | 25 min | `make pnr-unit UNIT=fl_lsu_pipe` |
 | Scheduler select | 5,956 | 646.8 | 40.3% | +304 ps | +255 ps | +992 ps | +191 ps | 0 | 32 min | `make pnr-unit UNIT=fl_sched_select` |
+| Rename's busy table | 17,464 | 1840.0 | 33.8% | +618 ps | +37 ps | +1115 ps | +65 ps | 0 | 66 min | `make pnr-unit UNIT=fl_busy_table` |
 
 The gate-level runs on the CSR unit's netlist pass: `make gate-csr` runs the CSR unit test on three seeds, and
 `make gate-reset-csr` finds all 16 control bits unknown before reset and every one known in the 16 cycles after it.
