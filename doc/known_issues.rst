@@ -200,33 +200,33 @@ Targets and measurements
        address at two indices instead of six, and compares each SQ entry's pages once per search. Three attempts
        have been made at this clock, and the miss stands with these figures.
    * - Layouts not finished
-     - ``make pnr`` lists 38 units, and nine of them have been laid out and pass (figures in the README), two of
-       them on earlier RTL: the divider before it registered the branch kill, and the memory pipe before its cache
-       request, its store check and its LQ update changed with the kill paths. The CSR unit (``make pnr-unit UNIT=fl_csr``), the ROB's exception record
-       (``UNIT=fl_rob_exception``), the memory pipe (``UNIT=fl_lsu_pipe``) and the scheduler's select
-       (``UNIT=fl_sched_select``) passed with the current config. Their first detailed-route passes left 2,526,
-       1,127, 487 and 2,479 violations, which the router cleared in six, four, three and six more passes. Rename's
-       busy table (``UNIT=fl_busy_table``) passed with the same config in 66 minutes, after 7,267 violations in its
-       first pass. The free
-       list and the divider ran with the current config, except that their pins were two tracks apart. The word decoder and the wakeup array ran with the earlier
+     - ``make pnr`` lists 38 units, and nine of them have been laid out and pass (figures in the README), two of them
+       on earlier RTL: the divider before it registered the branch kill, and the memory pipe before its cache
+       request, its store check and its LQ update changed with the kill paths. The CSR unit (``make pnr-unit
+       UNIT=fl_csr``), the ROB's exception record (``UNIT=fl_rob_exception``), the memory pipe (``UNIT=fl_lsu_pipe``)
+       and the scheduler's select (``UNIT=fl_sched_select``) passed with the current config. Their first
+       detailed-route passes left 2,526, 1,127, 487 and 2,479 violations, which the router cleared in six, four,
+       three and six more passes. Rename's busy table (``UNIT=fl_busy_table``) passed with the same config in 66
+       minutes, after 7,267 violations in its first pass. The free list and the divider ran with the current config,
+       except that their pins were two tracks apart. The word decoder and the wakeup array ran with the earlier
        settings of 40% utilization and a density of 0.60 and have not been run again.
 
        The ROB's commit selection (``UNIT=fl_rob_commit``, 13,226 cells after placement) passed in 100 minutes with
-       no DRC violation, +526.5 ps and +33.6 ps of setup and hold slack at the slow corner and +1104.7 ps and
-       +45.0 ps at the fast one, but on the RTL before its redirect valid bit got a flop of its own, so it is not
-       in the README's table. Three runs failed. Rename's group control (``UNIT=fl_rename_group``) stopped in clock
-       tree synthesis: 2,202 endpoints of its dispatch register, fed from the inputs with little logic between,
-       missed hold by up to 38.8 ps (58.8 ps with the config's 20 ps margin), and the repair stopped at its cap of
-       3,994 buffers with −12.1 ps left. The 130 ps minimum input delay of the SDC is measured from the ideal clock
-       edge, while the register's clock arrives after the tree's insertion delay. The ROB's dispatch routing
-       (``UNIT=fl_rob_dispatch``) has 5,421 pins, more than the 4,516 places on the edge of a 35% core, so the
-       config now gives it a 22% core, and it has not been run again. The multiplier's second run (``UNIT=fl_mul``)
-       was stopped in its first detailed-route pass at 8.9 GB of memory and 3,427 violations, because the shared
-       machine ran short of memory. The other 25 units have not been run, among them the LQ's and the LSU's units
-       and the SQ's drain window and retry pick. On the loaded machine (load average 12 to 43) with two threads,
-       the 5,016-cell memory pipe took 25 minutes, the 5,956-cell select 32, the 4,552-cell exception record 53,
-       the 8,198-cell CSR unit 64, the 3,441-cell divider 54 and the 5,300-cell free list 91, most of it in
-       detailed routing, and at most two runs go at once. The CSR unit's run peaked at 3.7 GB of memory.
+       no DRC violation, +526.5 ps and +33.6 ps of setup and hold slack at the slow corner and +1104.7 ps and +45.0
+       ps at the fast one, but on the RTL before its redirect valid bit got a flop of its own, so it is not in the
+       README's table. Three runs failed. Rename's group control (``UNIT=fl_rename_group``) stopped in clock tree
+       synthesis: 2,202 endpoints of its dispatch register, fed from the inputs with little logic between, missed
+       hold by up to 58.8 ps as the repair counts it with the config's 20 ps margin, and the repair stopped at its
+       cap of 3,994 buffers with −32.1 ps left by the same count. The 130 ps minimum input delay of the SDC is
+       measured from the ideal clock edge, while the register's clock arrives after the tree's insertion delay. The
+       ROB's dispatch routing (``UNIT=fl_rob_dispatch``) has 5,421 pins, more than the 4,516 places on the edge of a
+       35% core, so the config now gives it a 22% core, and it has not been run again. The multiplier's second run
+       (``UNIT=fl_mul``) was stopped in its first detailed-route pass at 8.9 GB of memory and 3,427 violations,
+       because the shared machine ran short of memory. The other 25 units have not been run, among them the LQ's and
+       the LSU's units and the SQ's drain window and retry pick. On the loaded machine (load average 12 to 43) with
+       two threads, the 5,016-cell memory pipe took 25 minutes, the 5,956-cell select 32, the 4,552-cell exception
+       record 53, the 8,198-cell CSR unit 64, the 3,441-cell divider 54 and the 5,300-cell free list 91, most of it
+       in detailed routing, and at most two runs go at once. The CSR unit's run peaked at 3.7 GB of memory.
    * - Gate-level run of the whole back end
      - The requirement asks that the synthesized netlist pass one top-level test and leave reset from X in Icarus
        with every control output known. Neither run of the joined netlist of 1,797,456 cells finishes on the

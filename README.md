@@ -266,15 +266,15 @@ All figures are at the default sizes with random initial state.
 | Same, one of eight word decoders `fl_decoder` | 956 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
 | Same, bundle handshake in `fl_decode` itself | 682 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
 
-These layout runs have finished, each on the loaded 8-core machine with two threads, and every net is routed in
-each. Cells and area count every placed cell except tap, filler and decap cells. Slacks are the worst over all paths
-at each corner, and the run time is the wall time of the whole flow. The free list and the divider were laid out
-with the current `syn/config.mk`, except that their pins were two tracks apart, and the divider before it registered
-the branch kill. The ROB exception record, the CSR unit, the memory pipe and the scheduler's select ran with the
-current config unchanged, and so did rename's busy table. The memory pipe ran on its RTL before its cache request, store check and LQ update changed
-with the kill paths. The word decoder and the wakeup array were laid out before the cells were spread
-and padded, at 40% utilization and a density of 0.60 with the platform's routing script, and have not been run again
-with the current config.
+These layout runs have finished, each on the loaded 8-core machine with two threads, and every net is routed in each.
+Cells and area count every placed cell except tap, filler and decap cells. Slacks are the worst over all paths at
+each corner, and the run time is the wall time of the whole flow. The free list and the divider were laid out with
+the current `syn/config.mk`, except that their pins were two tracks apart, and the divider before it registered the
+branch kill. The ROB exception record, the CSR unit, the memory pipe and the scheduler's select ran with the current
+config unchanged, and so did rename's busy table. The memory pipe ran on its RTL before its cache request, store
+check and LQ update changed with the kill paths. The word decoder and the wakeup array were laid out before the cells
+were spread and padded, at 40% utilization and a density of 0.60 with the platform's routing script, and have not
+been run again with the current config.
 
 | Unit | Cells | Area (µm²) | Utilization | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | Router DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
