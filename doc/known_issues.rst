@@ -136,11 +136,6 @@ Targets and measurements
        order check at acceptance marks a younger load to an overlapping byte once it has passed its search, as the
        Replay section of the load-store ordering chapter specifies, so loads of one doubleword that the cache takes
        out of program order replay even when no store or remote write came between them. The results are correct.
-   * - CI time
-     - ``.ci/run`` on a clean clone of the current RTL took 34 min 41 s, against the requirement's aim of half an
-       hour, while synthesis and a layout run shared the 8-core machine (verification chapter, Continuous
-       integration). ``make mutants`` now runs all 52 rows with their proofs, and took 14 min 48 s of it beside
-       ``make formal``. Its time on an idle machine has not been measured.
    * - Full-design timing
      - ``make synth`` times the joined netlist of the whole back end (1,805,740 cells and 32 RAM macros) at 384 MHz
        on the slow corner before placement with a worst setup slack of −339.3 ps and a total of −222,348 ps. Its
