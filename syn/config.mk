@@ -90,5 +90,16 @@ export HOLD_SLACK_MARGIN = 20
 export PRE_FLOORPLAN_TCL = $(FL_ROOT)/syn/reset_untimed.tcl
 export PRE_CTS_TCL = $(FL_ROOT)/syn/reset_timed.tcl
 
+# Allow more hold buffers where many registers are fed straight from the inputs
+# Rename's group control registers 2,202 bits of its dispatch micro-ops from its inputs, and their hold repair
+# after clock tree synthesis needs more buffers than the flow's cap of 20% of the instances. Such a unit
+# skips the flow's repair there and repairs in the hook with its own cap.
+FL_HOLD_BUFFER_PERCENT_fl_rename_group = 50
+ifneq ($(FL_HOLD_BUFFER_PERCENT_$(FL_TOP)),)
+export FL_HOLD_BUFFER_PERCENT = $(FL_HOLD_BUFFER_PERCENT_$(FL_TOP))
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(FL_ROOT)/syn/cts_repair.tcl
+endif
+
 # Write the figures of each corner after the final report
 export POST_FINAL_REPORT_TCL = $(FL_ROOT)/syn/pnr_figures.tcl
