@@ -742,8 +742,8 @@ module fl_lq
   always_comb begin
     resend_footprint = footprint_t'(resend_footprint_bits[FOOTPRINT_W-1:0]);
     resend_nxt = '0;
-    resend_nxt.valid = resend_valid && !i_flush &&
-        !(i_branch.kill && !before_bound(entry_id(resend_index, head), i_branch.lq_tail));
+    resend_nxt.valid = resend_valid &&
+        !load_removed(entry_id(resend_index, head), i_branch, i_flush);
     resend_nxt.id = entry_id(resend_index, head);
     resend_nxt.half = resend_half;
     resend_nxt.req.op = DC_LOAD;

@@ -187,8 +187,8 @@ module fl_lsu
     store_event_r <= store_event && rst_n;
     load_accept_r <= load_accept;
     for (int l = 0; l < DC_LANES; l++) begin
-      load_accept_r[l].valid <= load_accept[l].valid && !i_flush &&
-          !(i_branch.kill && !before_bound(load_accept[l].id, i_branch.lq_tail));
+      load_accept_r[l].valid <= load_accept[l].valid &&
+          !load_removed(load_accept[l].id, i_branch, i_flush);
     end
     if (!rst_n) begin
       for (int l = 0; l < DC_LANES; l++) begin

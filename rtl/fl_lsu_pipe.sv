@@ -40,19 +40,8 @@ module fl_lsu_pipe
 
   // A kill removes a load from its LQ position and a store from its SQ position
   function automatic logic removed(pipe_op_t op, branch_bcast_t branch, logic flush);
-    if (flush) begin
-      return 1'b1;
-    end
-    if (!branch.kill) begin
-      return 1'b0;
-    end
-    return load_like(
-        op.cls
-    ) ? !before_bound(
-        op.lq_id, branch.lq_tail
-    ) : !before_bound(
-        op.sq_id, branch.sq_tail
-    );
+    return load_like(op.cls) ? load_removed(op.lq_id, branch, flush) :
+        store_removed(op.sq_id, branch, flush);
   endfunction
 
   function automatic logic footprint_complete(footprint_t footprint);

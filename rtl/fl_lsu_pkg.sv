@@ -388,6 +388,15 @@ package fl_lsu_pkg;
     return (entry.wrap == bound.wrap) ? (entry.index < bound.index) : (entry.index >= bound.index);
   endfunction
 
+  // A flush removes every load and store, a kill those at or past its restored tails
+  function automatic logic load_removed(lsq_id_t id, branch_bcast_t branch, logic flush);
+    return flush || (branch.kill && !before_bound(id, branch.lq_tail));
+  endfunction
+
+  function automatic logic store_removed(lsq_id_t id, branch_bcast_t branch, logic flush);
+    return flush || (branch.kill && !before_bound(id, branch.sq_tail));
+  endfunction
+
   // Queue position of an index, given the head
   function automatic lsq_id_t entry_id(logic [LSQ_IDX_W-1:0] index, lsq_id_t head);
     lsq_id_t id;

@@ -42,7 +42,7 @@ module fl_lsu_result
   // Remove the entries of killed loads
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      removed[e] = i_flush || (i_branch.kill && !before_bound(entry_r[e].id, i_branch.lq_tail));
+      removed[e] = load_removed(entry_r[e].id, i_branch, i_flush);
     end
   end
 
@@ -55,7 +55,7 @@ module fl_lsu_result
     free = ~valid_r;
     for (int l = 0; l < DC_LANES; l++) begin
       mine[l] = i_arrival[l].valid && (i_arrival[l].prd.subset == CLUSTER);
-      live[l] = !i_flush && !(i_branch.kill && !before_bound(i_arrival[l].id, i_branch.lq_tail));
+      live[l] = !load_removed(i_arrival[l].id, i_branch, i_flush);
       for (int e = 0; e < ENTRIES; e++) begin
         match[l][e] = mine[l] && valid_r[e] && (entry_r[e].id.index == i_arrival[l].id.index);
       end

@@ -65,7 +65,7 @@ module fl_lsu_tags
     if (owner.store) begin
       return flush;
     end
-    return flush || (branch.kill && !before_bound(owner.id, branch.lq_tail));
+    return load_removed(owner.id, branch, flush);
   endfunction
 
   // Judge a request taken in the cycle of a kill one cycle later, against the registered kill.

@@ -51,7 +51,7 @@ module fl_lsu_writeback
   } stage_t;
 
   function automatic logic stage_removed(stage_t stage, branch_bcast_t branch, logic flush);
-    return flush || (!stage.atomic && branch.kill && !before_bound(stage.id, branch.lq_tail));
+    return stage.atomic ? flush : load_removed(stage.id, branch, flush);
   endfunction
 
   // Buffer the results of each cluster

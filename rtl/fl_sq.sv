@@ -115,9 +115,9 @@ module fl_sq
   always_ff @(posedge clk) begin
     for (int p = 0; p < PIPES; p++) begin
       stdata_r[p] <= i_stdata[p];
-      stdata_r[p].valid <= i_stdata[p].valid && !i_flush && !(i_branch.kill && !before_bound(
-          entry_id(i_stdata[p].sq_id.index, head), i_branch.sq_tail
-      ));
+      stdata_r[p].valid <= i_stdata[p].valid && !store_removed(
+          entry_id(i_stdata[p].sq_id.index, head), i_branch, i_flush
+      );
     end
     if (!rst_n) begin
       for (int p = 0; p < PIPES; p++) begin
@@ -380,10 +380,10 @@ module fl_sq
   always_ff @(posedge clk) begin
     for (int p = 0; p < PIPES; p++) begin
       done_delay_r[p] <= i_update[p].valid && !i_update[p].atomic &&
-          (i_update[p].pass inside {PASS_DONE, PASS_FAULT}) && !i_flush &&
-          !(i_branch.kill && !before_bound(
-          entry_id(i_update[p].index, head), i_branch.sq_tail
-      ));
+          (i_update[p].pass inside {PASS_DONE, PASS_FAULT}) &&
+          !store_removed(
+          entry_id(i_update[p].index, head), i_branch, i_flush
+      );
       done_delay_index_r[p] <= i_update[p].index;
     end
     if (!rst_n) begin
