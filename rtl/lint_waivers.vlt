@@ -26,12 +26,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_rob.sv" -match "*'i_branch'*"
 // carries whole micro-op and response records through its stages, each of which reads a few fields
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lq.sv" -match "*'i_branch'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_sq.sv" -match "*'i_branch'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_tags.sv" -match "*'branch'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_tags.sv" -match "*'owner'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pipe.sv" -match "*'branch'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pipe.sv" -match "*'op'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pipe.sv" -match "*'footprint'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_writeback.sv" -match "*'branch'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_writeback.sv" -match "*'stage'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_result.sv" -match "*'i_branch'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu.sv" -match "*'atomic_r'*"
@@ -41,6 +38,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu.sv" -match "*'atomic_resp'*"
 // translation state and the second doubleword of a footprint
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lq_order.sv" -match "*'i_head'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'footprint'*"
+
+// The removal helpers read only the kill and the tails of the branch broadcast
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'branch'*"
 
 // The LQ reads its virtual addresses and forwarded lanes by index only, so those slices leave
 // their whole-array output open, and a resent request needs no translation state
