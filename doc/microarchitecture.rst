@@ -925,7 +925,14 @@ flush.
      - Contents
    * - ``fl_sq``
      - 1
-     - pointers, entry state, the head's free count, the completion pick and the delayed data parts
+     - the connections of the modules below, with no logic of its own
+   * - ``fl_lsu_ring``
+     - 1
+     - head and tail pointers, the free count and the live and allocated entries
+   * - ``fl_sq_control``
+     - 1
+     - commit pointer, entry state, the size and atomic flag of every entry, the head's free count, the
+       completion pick and the delayed data parts
    * - ``fl_sq_drain``
      - 1
      - drain pointer, registered window of four slots and their offers, the refill pointer, the overlap checks
@@ -938,8 +945,9 @@ flush.
      - page and offset compares and byte overlap per entry (T), youngest pick and merged lanes (S)
    * - ``fl_sq_footprint``
      - 1
-     - the three address slices, the translated halves of every entry, and the footprints rebuilt for every entry,
-       the drain window, the retry read and the completion read
+     - the writes of the three address slices, the translated halves of every entry, the offset, lanes and split
+       of every entry, the footprints rebuilt for the drain window and the retry read, and the retry and
+       completion addresses
    * - ``fl_sq_address``
      - 3
      - the first page and the second page of 44 bits, and the low slice of page offset, byte offset and the top

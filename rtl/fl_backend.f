@@ -53,6 +53,7 @@ rtl/fl_sq_footprint.sv
 rtl/fl_sq_fields.sv
 rtl/fl_sq_drain.sv
 rtl/fl_sq_retry.sv
+rtl/fl_sq_control.sv
 rtl/fl_sq.sv
 rtl/fl_lsu_tags.sv
 rtl/fl_lsu_pipe.sv

@@ -55,37 +55,24 @@ module fl_sq
 );
 
   localparam int IDX_W = LSQ_IDX_W;
+  localparam int ADDRESS_W = PAGE_DWORD_W + 3;
+  localparam int TOP_W = XLEN - PAGE_W - ADDRESS_W;
+  localparam int LOW_W = TOP_W + ADDRESS_W;
 
   typedef logic [IDX_W-1:0] index_t;
-
-  // Entry fields
-  logic       [DEPTH-1:0]             atomic_r;
-  mem_size_e  [DEPTH-1:0]             size_r;
-  footprint_t [DEPTH-1:0]             footprint;
-
-  // Entry state
-  logic       [DEPTH-1:0]             addr_valid_r;
-  logic       [DEPTH-1:0]             done_pending_r;
-  logic       [DEPTH-1:0]             stdata_pending_r;
-  rob_id_t    [DEPTH-1:0]             stdata_rob_r;
-  logic       [DEPTH-1:0]             fault_r;
-  cause_t     [DEPTH-1:0]             cause_r;
-  logic       [DEPTH-1:0][HALVES-1:0] accepted_r;
-  logic       [DEPTH-1:0][HALVES-1:0] written_r;
+  typedef logic [PAGE_W-1:0] page_t;
+  typedef logic [LOW_W-1:0] low_t;
+  typedef logic [ADDRESS_W-1:0] page_address_t;
 
   // Pointers
-  sq_id_t                             head;
-  sq_id_t                             commit_r;
-  sq_id_t                             tail;
-  sq_id_t                             drain_r;
-  lsq_count_t                         free_count;
-
-  sq_id_t                             commit_nxt;
-  count_t                             head_step;
-
-  logic       [DEPTH-1:0]             live;
-  logic       [DEPTH-1:0]             allocate;
-  sq_id_t     [DEPTH-1:0]             id;
+  sq_id_t                 head;
+  sq_id_t                 tail;
+  sq_id_t                 commit_nxt;
+  sq_id_t                 drain_r;
+  lsq_count_t             free_count;
+  count_t                 head_step;
+  logic       [DEPTH-1:0] live;
+  logic       [DEPTH-1:0] allocate;
 
   fl_lsu_ring #(
       .DEPTH(DEPTH)
@@ -102,48 +89,180 @@ module fl_sq
       .o_head       (head),
       .o_tail       (tail),
       .o_free       (free_count),
-      .o_id         (id),
+      // The retry computes its one queue position itself, so the ring's positions stay open
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_id         (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .o_live       (live),
       .o_allocate   (allocate)
   );
 
-  // Delay the data parts of AMO and SC to the cycle their pipe has no address write
-  // The slot behind a data part in its pipe is always empty, so each pipe then writes at most one
-  // entry of the data array per cycle.
-  pipe_op_t [PIPES-1:0] stdata_r;
+  // Entry state
+  mem_size_e [DEPTH-1:0] size;
+  logic [DEPTH-1:0] searchable;
+  logic [DEPTH-1:0][HALVES-1:0] accepted;
+  logic [PIPES-1:0] data_write_valid;
+  logic [PIPES-1:0][IDX_W-1:0] data_write_index;
+  xlen_t [PIPES-1:0] data_write;
+  logic [PIPES-1:0][DEPTH-1:0] forward_select;
+  lanes_t [PIPES-1:0] forward_lanes;
+  logic [PIPES-1:0] forward_conflict;
+  logic [PIPES-1:0] forward_wait;
+  xlen_t [PIPES-1:0] forward_data;
+  index_t [DRAIN_WIDTH-1:0] window_index;
+  xlen_t [DRAIN_WIDTH-1:0] drain_data;
+  mem_size_e [DRAIN_WIDTH-1:0] window_size;
+  logic [DRAIN_WIDTH-1:0] window_atomic;
+  logic [PIPES-1:0] retry_wait_valid;
+  index_t [PIPES-1:0] retry_wait_index;
+  index_t retry_index;
+  logic retry_found;
+  mem_size_e retry_size;
+  sq_id_t retry_id;
+  index_t done_index;
+  rob_id_t done_rob_id;
+  xlen_t done_vaddr;
+  logic [DEPTH-1:0] entry_split;
 
-  always_ff @(posedge clk) begin
+  fl_sq_control #(
+      .DEPTH(DEPTH)
+  ) u_control (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .i_dispatch_valid     (i_dispatch_valid),
+      .i_dispatch_slot_valid(i_dispatch_slot_valid),
+      .i_dispatch_uop       (i_dispatch_uop),
+      .i_update             (i_update),
+      .i_stdata             (i_stdata),
+      .i_head               (head),
+      .i_tail               (tail),
+      .i_live               (live),
+      .i_allocate           (allocate),
+      .i_split              (entry_split),
+      .o_head_step          (head_step),
+      .o_commit             (commit_nxt),
+      .o_size               (size),
+      .o_searchable         (searchable),
+      .o_accepted           (accepted),
+      .o_data_write_valid   (data_write_valid),
+      .o_data_write_index   (data_write_index),
+      .o_data_write         (data_write),
+      .i_forward_select     (forward_select),
+      .i_forward_conflict   (forward_conflict),
+      .o_forward_wait       (forward_wait),
+      .i_window_index       (window_index),
+      .i_window_data        (drain_data[0]),
+      .o_window_size        (window_size),
+      .o_window_atomic      (window_atomic),
+      .o_atomic_data        (o_atomic_data),
+      .i_drain_pointer      (drain_r),
+      .i_drain              (o_drain),
+      .i_drain_accept       (i_drain_accept),
+      .i_atomic_accept      (i_atomic_accept),
+      .i_atomic_index       (i_atomic_index),
+      .i_resp               (i_resp),
+      .o_retry_wait_valid   (retry_wait_valid),
+      .i_retry_index        (retry_index),
+      .o_retry_size         (retry_size),
+      .o_retry_id           (retry_id),
+      .o_done_index         (done_index),
+      .i_done_rob_id        (done_rob_id),
+      .i_done_vaddr         (done_vaddr),
+      .o_done               (o_done),
+      .i_done_taken         (i_done_taken),
+      .i_commit_count       (i_commit_count),
+      .o_store_drained      (o_store_drained),
+      .o_event              (o_event),
+      .i_branch             (i_branch),
+      .i_flush              (i_flush)
+  );
+
+  // Address slices
+  logic [PIPES-1:0] address_write_valid;
+  index_t [PIPES-1:0] address_write_index;
+  page_t [PIPES-1:0] page_write;
+  page_t [PIPES-1:0] second_write;
+  low_t [PIPES-1:0] low_write;
+  page_t [DEPTH-1:0] entry_page;
+  page_t [DEPTH-1:0] entry_second;
+  page_address_t [DEPTH-1:0] entry_low;
+  page_t [DRAIN_WIDTH-1:0] window_page;
+  page_t [DRAIN_WIDTH-1:0] window_second;
+  page_address_t [DRAIN_WIDTH-1:0] window_low;
+  index_t [1:0] read_index;
+  page_t [0:0] retry_page;
+  page_t [1:0] read_second;
+  low_t [1:0] read_low;
+
+  always_comb begin
     for (int p = 0; p < PIPES; p++) begin
-      stdata_r[p] <= i_stdata[p];
-      stdata_r[p].valid <= i_stdata[p].valid && !store_removed(
-          entry_id(i_stdata[p].sq_id.index, head), i_branch, i_flush
-      );
+      address_write_valid[p] = i_update[p].valid;
+      address_write_index[p] = i_update[p].index;
     end
-    if (!rst_n) begin
-      for (int p = 0; p < PIPES; p++) begin
-        stdata_r[p].valid <= 1'b0;
-      end
-    end
+    read_index[0] = retry_index;
+    read_index[1] = done_index;
   end
 
-  // Addresses and micro-op fields
-  index_t [DRAIN_WIDTH-1:0] window_index;
+  fl_sq_address #(
+      .DEPTH(DEPTH),
+      .WIDTH(PAGE_W),
+      .READS(1)
+  ) u_page (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_write_valid (address_write_valid),
+      .i_write_index (address_write_index),
+      .i_write_data  (page_write),
+      .o_entry       (entry_page),
+      .i_window_index(window_index),
+      .o_window      (window_page),
+      .i_read_index  (read_index[0]),
+      .o_read        (retry_page)
+  );
+
+  fl_sq_address #(
+      .DEPTH(DEPTH),
+      .WIDTH(PAGE_W),
+      .READS(2)
+  ) u_second (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_write_valid (address_write_valid),
+      .i_write_index (address_write_index),
+      .i_write_data  (second_write),
+      .o_entry       (entry_second),
+      .i_window_index(window_index),
+      .o_window      (window_second),
+      .i_read_index  (read_index),
+      .o_read        (read_second)
+  );
+
+  fl_sq_address #(
+      .DEPTH(DEPTH),
+      .WIDTH(LOW_W),
+      .READS(2),
+      .SHARED_W(ADDRESS_W)
+  ) u_low (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_write_valid (address_write_valid),
+      .i_write_index (address_write_index),
+      .i_write_data  (low_write),
+      .o_entry       (entry_low),
+      .i_window_index(window_index),
+      .o_window      (window_low),
+      .i_read_index  (read_index),
+      .o_read        (read_low)
+  );
+
+  // Footprints
+  page_offset_t [DEPTH-1:0] entry_offset;
+  logic [DEPTH-1:0] entry_cross;
+  lanes_t [DEPTH-1:0][HALVES-1:0] entry_lanes;
   footprint_t [DRAIN_WIDTH-1:0] window_footprint;
   logic [DRAIN_WIDTH-1:0][2:0] window_offset;
-  index_t retry_index;
-  index_t done_index;
   footprint_t retry_footprint;
   xlen_t retry_vaddr;
-  xlen_t done_vaddr;
-  uop_class_e retry_cls;
-  op_e retry_op;
-  rob_id_t retry_rob_id;
-  logic retry_rd_valid;
-  preg_t retry_prd;
-  lq_id_t retry_bound;
-  rob_id_t done_rob_id;
-  logic [DEPTH-1:0][PAGE_W-1:0] entry_page;
-  logic [DEPTH-1:0][PAGE_W-1:0] entry_second;
 
   fl_sq_footprint #(
       .DEPTH(DEPTH)
@@ -152,19 +271,41 @@ module fl_sq
       .rst_n             (rst_n),
       .i_update          (i_update),
       .i_allocate        (allocate),
-      .i_size            (size_r),
-      .o_footprint       (footprint),
-      .o_page            (entry_page),
-      .o_second_page     (entry_second),
+      .o_page_write      (page_write),
+      .o_second_write    (second_write),
+      .o_low_write       (low_write),
+      .i_entry_low       (entry_low),
+      .i_size            (size),
+      .o_offset          (entry_offset),
+      .o_split           (entry_split),
+      .o_page_cross      (entry_cross),
+      .o_lanes           (entry_lanes),
       .i_window_index    (window_index),
+      .i_window_page     (window_page),
+      .i_window_second   (window_second),
+      .i_window_low      (window_low),
+      .i_window_size     (window_size),
       .o_window_footprint(window_footprint),
       .o_window_offset   (window_offset),
       .i_retry_index     (retry_index),
+      .i_retry_page      (retry_page[0]),
+      .i_retry_second    (read_second[0]),
+      .i_retry_low       (read_low[0]),
+      .i_retry_size      (retry_size),
       .o_retry_footprint (retry_footprint),
       .o_retry_vaddr     (retry_vaddr),
-      .i_done_index      (done_index),
+      .i_done_second     (read_second[1]),
+      .i_done_low        (read_low[1]),
       .o_done_vaddr      (done_vaddr)
   );
+
+  // Micro-op fields
+  uop_class_e retry_cls;
+  op_e retry_op;
+  rob_id_t retry_rob_id;
+  logic retry_rd_valid;
+  preg_t retry_prd;
+  lq_id_t retry_bound;
 
   fl_sq_fields #(
       .DEPTH(DEPTH)
@@ -184,26 +325,6 @@ module fl_sq
   );
 
   // Search for loads
-  logic [DEPTH-1:0] searchable;
-  logic [PIPES-1:0][DEPTH-1:0] forward_select;
-  lanes_t [PIPES-1:0] forward_lanes;
-  logic [PIPES-1:0] forward_conflict;
-  xlen_t [PIPES-1:0] forward_data;
-  page_offset_t [DEPTH-1:0] search_offset;
-  logic [DEPTH-1:0] search_split;
-  logic [DEPTH-1:0] search_cross;
-  lanes_t [DEPTH-1:0][HALVES-1:0] search_lanes;
-
-  always_comb begin
-    searchable = live & addr_valid_r;
-    for (int e = 0; e < DEPTH; e++) begin
-      search_offset[e] = footprint[e].dword[0][PAGE_DWORD_W-1:0];
-      search_split[e]  = footprint[e].split;
-      search_cross[e]  = footprint[e].page_cross;
-      search_lanes[e]  = footprint[e].lanes;
-    end
-  end
-
   for (genvar p = 0; p < PIPES; p++) begin : g_search
     fl_sq_search #(
         .DEPTH(DEPTH)
@@ -213,37 +334,17 @@ module fl_sq
         .i_probe      (i_probe[p]),
         .i_head       (head),
         .i_searchable (searchable),
-        .i_accepted   (accepted_r),
+        .i_accepted   (accepted),
         .i_page       (entry_page),
         .i_second_page(entry_second),
-        .i_offset     (search_offset),
-        .i_split      (search_split),
-        .i_page_cross (search_cross),
-        .i_lanes      (search_lanes),
+        .i_offset     (entry_offset),
+        .i_split      (entry_split),
+        .i_page_cross (entry_cross),
+        .i_lanes      (entry_lanes),
         .o_select     (forward_select[p]),
         .o_lanes      (forward_lanes[p]),
         .o_conflict   (forward_conflict[p])
     );
-  end
-
-  // Store data
-  logic [PIPES-1:0] data_write_valid;
-  logic [PIPES-1:0][IDX_W-1:0] data_write_index;
-  xlen_t [PIPES-1:0] data_write;
-  xlen_t [DRAIN_WIDTH-1:0] drain_data;
-
-  // Write a store's data on its first pass only
-  // A retried store goes through the pipe again without its data, so the later pass must not
-  // write over it.
-  logic [DEPTH-1:0] data_written_r;
-
-  always_comb begin
-    for (int p = 0; p < PIPES; p++) begin
-      data_write_valid[p] = (i_update[p].valid && !i_update[p].atomic &&
-          !data_written_r[i_update[p].index]) || stdata_r[p].valid;
-      data_write_index[p] = stdata_r[p].valid ? stdata_r[p].sq_id.index : i_update[p].index;
-      data_write[p] = stdata_r[p].valid ? stdata_r[p].data : i_update[p].data;
-    end
   end
 
   // Slice the data array into words
@@ -280,38 +381,15 @@ module fl_sq
   end
 
   // Answer each search
-  // An AMO or SC has no data until the cache has performed it, so a load that picks one waits.
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
       o_forward[p].lanes = forward_lanes[p];
       o_forward[p].data = forward_data[p];
-      o_forward[p].wait_store = forward_conflict[p] || |(forward_select[p] & atomic_r);
-    end
-  end
-
-  // Pass the atomic's data through a data part written in this cycle
-  // The window is empty once no committed store is left, so the first read is at the drain
-  // pointer, which holds the atomic. The LSU registers this value before it sends the atomic.
-  always_comb begin
-    o_atomic_data = drain_data[0];
-    for (int p = 0; p < PIPES; p++) begin
-      if (stdata_r[p].valid && (stdata_r[p].sq_id.index == window_index[0])) begin
-        o_atomic_data = stdata_r[p].data;
-      end
+      o_forward[p].wait_store = forward_wait[p];
     end
   end
 
   // Drain window
-  mem_size_e [DRAIN_WIDTH-1:0] window_size;
-  logic [DRAIN_WIDTH-1:0] window_atomic;
-
-  always_comb begin
-    for (int w = 0; w < DRAIN_WIDTH; w++) begin
-      window_size[w]   = size_r[window_index[w]];
-      window_atomic[w] = atomic_r[window_index[w]];
-    end
-  end
-
   fl_sq_drain #(
       .DEPTH(DEPTH)
   ) u_drain (
@@ -329,76 +407,12 @@ module fl_sq
       .i_drain_accept    (i_drain_accept),
       .o_drain_force     (o_drain_force),
       .o_drain_pointer   (drain_r),
-      .i_accepted        (accepted_r)
+      .i_accepted        (accepted)
   );
 
-  // Free written stores from the head, up to one per lane each cycle
-  always_comb begin
-    logic       counting;
-    index_t     position;
-    lsq_count_t waiting;
-    counting  = 1'b1;
-    waiting   = lsq_distance(head, commit_r, DEPTH);
-    head_step = '0;
-    for (int k = 0; k < DRAIN_WIDTH; k++) begin
-      position = lsq_advance(head, count_t'(k), DEPTH).index;
-      if (counting && (LSQ_COUNT_W'(k) < waiting) && written_r[position][0] &&
-          (written_r[position][1] || !footprint[position].split)) begin
-        head_step = head_step + 1'b1;
-      end else begin
-        counting = 1'b0;
-      end
-    end
-  end
-
-  // Move the commit pointer
-  always_comb begin
-    commit_nxt = lsq_advance(commit_r, i_commit_count, DEPTH);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_r <= '0;
-    end else begin
-      commit_r <= commit_nxt;
-    end
-  end
-
-  assign o_tail = tail;
-  assign o_free = free_count;
-  // Count a store in its commit record as not drained, because commit_r takes it only a cycle
-  // later and a FENCE, SFENCE.VMA or atomic behind it at the ROB head must wait for it
-  assign o_store_drained = (head == commit_r) && (i_commit_count == '0);
-  assign o_event = (|i_drain_accept) || i_atomic_accept;
-
-  // Hold back store completions for a cycle
-  // The store marks younger loads in the stage after its address is written, and the marks
-  // must reach the ROB no later than the store's own completion.
-  logic   [PIPES-1:0] done_delay_r;
-  index_t [PIPES-1:0] done_delay_index_r;
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < PIPES; p++) begin
-      done_delay_r[p] <= i_update[p].valid && !i_update[p].atomic &&
-          (i_update[p].pass inside {PASS_DONE, PASS_FAULT}) &&
-          !store_removed(
-          entry_id(i_update[p].index, head), i_branch, i_flush
-      );
-      done_delay_index_r[p] <= i_update[p].index;
-    end
-    if (!rst_n) begin
-      done_delay_r <= '0;
-    end
-  end
-
   // Entries to translate again
-  logic retry_found;
-  logic [PIPES-1:0] retry_wait_valid;
-  index_t [PIPES-1:0] retry_wait_index;
-
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
-      retry_wait_valid[p] = i_update[p].valid && !(i_update[p].pass inside {PASS_DONE, PASS_FAULT});
       retry_wait_index[p] = i_update[p].index;
     end
   end
@@ -421,177 +435,27 @@ module fl_sq
       .o_valid      (retry_found)
   );
 
-  // Pick a completion to send
-  logic done_found;
-
   always_comb begin
-    done_index = '0;
-    done_found = 1'b0;
-    for (int e = DEPTH - 1; e >= 0; e--) begin
-      if (live[e] && (done_pending_r[e] || stdata_pending_r[e])) begin
-        done_index = index_t'(e);
-        done_found = 1'b1;
-      end
-    end
-
     o_retry = '0;
     o_retry.valid = retry_found;
     o_retry.from_queue = 1'b1;
     o_retry.cls = retry_cls;
     o_retry.op = retry_op;
-    o_retry.size = size_r[retry_index];
+    o_retry.size = retry_size;
     o_retry.vaddr = retry_vaddr;
     o_retry.rob_id = retry_rob_id;
     o_retry.rd_valid = retry_rd_valid;
     o_retry.prd = retry_prd;
     o_retry.lq_id = retry_bound;
-    o_retry.sq_id = id[retry_index];
+    o_retry.sq_id = retry_id;
     o_retry.footprint = retry_footprint;
-
-    // Send the data part's completion ahead of the address part's
-    o_done = '0;
-    o_done.valid = done_found;
-    o_done.rob_id = stdata_pending_r[done_index] ? stdata_rob_r[done_index] : done_rob_id;
-    o_done.exc_valid = fault_r[done_index] && !stdata_pending_r[done_index];
-    o_done.exc_cause = cause_r[done_index];
-    o_done.tval = done_vaddr;
   end
 
-  // Write the entries
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < RENAME_WIDTH; s++) begin
-      if (i_dispatch_valid && i_dispatch_slot_valid[s] &&
-          (i_dispatch_uop[s].cls inside {UC_STORE, UC_AMO, UC_SC})) begin
-        atomic_r[i_dispatch_uop[s].sq_id.index] <= i_dispatch_uop[s].cls != UC_STORE;
-        size_r[i_dispatch_uop[s].sq_id.index]   <= i_dispatch_uop[s].mem_size;
-      end
-    end
-    for (int p = 0; p < PIPES; p++) begin
-      if (stdata_r[p].valid) begin
-        stdata_rob_r[stdata_r[p].sq_id.index] <= stdata_r[p].rob_id;
-      end
-    end
-  end
+  assign o_tail = tail;
+  assign o_free = free_count;
 
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < PIPES; p++) begin
-      if (i_update[p].valid) begin
-        data_written_r[i_update[p].index] <= !i_update[p].atomic;
-        unique case (i_update[p].pass)
-          PASS_DONE: addr_valid_r[i_update[p].index] <= 1'b1;
-          PASS_FAULT: begin
-            fault_r[i_update[p].index] <= 1'b1;
-            cause_r[i_update[p].index] <= i_update[p].cause;
-          end
-          default:   ;
-        endcase
-      end
-    end
-    for (int p = 0; p < PIPES; p++) begin
-      if (done_delay_r[p]) begin
-        done_pending_r[done_delay_index_r[p]] <= 1'b1;
-      end
-    end
-    for (int p = 0; p < PIPES; p++) begin
-      if (stdata_r[p].valid) begin
-        stdata_pending_r[stdata_r[p].sq_id.index] <= 1'b1;
-      end
-    end
-    if (i_done_taken && stdata_pending_r[done_index]) begin
-      stdata_pending_r[done_index] <= 1'b0;
-    end else if (i_done_taken) begin
-      done_pending_r[done_index] <= 1'b0;
-    end
-    for (int k = 0; k < DRAIN_WIDTH; k++) begin
-      if (o_drain[k].valid && i_drain_accept[k]) begin
-        accepted_r[o_drain[k].id.index][o_drain[k].half] <= 1'b1;
-      end
-    end
-    if (i_atomic_accept) begin
-      accepted_r[i_atomic_index][0] <= 1'b1;
-    end
-    for (int l = 0; l < DC_LANES; l++) begin
-      if (i_resp[l].valid && i_resp[l].store) begin
-        written_r[i_resp[l].index][i_resp[l].half] <= 1'b1;
-      end
-    end
-
-    // Clear new entries last, over any stale update of the entry they replace
-    for (int e = 0; e < DEPTH; e++) begin
-      if (allocate[e]) begin
-        addr_valid_r[e] <= 1'b0;
-        done_pending_r[e] <= 1'b0;
-        stdata_pending_r[e] <= 1'b0;
-        fault_r[e] <= 1'b0;
-        accepted_r[e] <= '0;
-        written_r[e] <= '0;
-        data_written_r[e] <= 1'b0;
-      end
-    end
-    if (!rst_n) begin
-      addr_valid_r <= '0;
-      done_pending_r <= '0;
-      stdata_pending_r <= '0;
-      accepted_r <= '0;
-      written_r <= '0;
-      data_written_r <= '0;
-    end
-  end
-
-  // Check the pointers and handshakes
-  assert property (@(posedge clk) disable iff (!rst_n) lsq_distance(
-      head, commit_r, DEPTH
-  ) <= lsq_distance(
-      head, tail, DEPTH
-  ))
-  else $error("sq: commit pointer outside the queue");
-  assert property (@(posedge clk) disable iff (!rst_n) LSQ_COUNT_W'(i_commit_count) <= lsq_distance(
-      commit_r, tail, DEPTH
-  ))
-  else $error("sq: commit of a store that was not allocated");
-  assert property (@(posedge clk) disable iff (!rst_n) lsq_distance(
-      head, drain_r, DEPTH
-  ) <= lsq_distance(
-      head, commit_r, DEPTH
-  ))
-  else $error("sq: drain pointer outside the committed stores");
-  for (genvar p = 0; p < PIPES; p++) begin : g_stdata_check
-    assert property (@(posedge clk) disable iff (!rst_n) !(stdata_r[p].valid && i_update[p].valid))
-    else $error("sq: pipe %0d writes a data part and an address in one cycle", p);
-    assert property (@(posedge clk) disable iff (!rst_n)
-        stdata_r[p].valid |-> live[stdata_r[p].sq_id.index])
-    else
-      $error(
-          "sq: pipe %0d writes a data part into entry %0d, which is not allocated",
-          p,
-          stdata_r[p].sq_id.index
-      );
-    assert property (@(posedge clk) disable iff (!rst_n)
-        stdata_r[p].valid |-> atomic_r[stdata_r[p].sq_id.index])
-    else
-      $error(
-          "sq: pipe %0d writes a data part into entry %0d, which holds no AMO or SC",
-          p,
-          stdata_r[p].sq_id.index
-      );
-  end
-  assert property (@(posedge clk) disable iff (!rst_n)
-      i_atomic_accept |-> i_atomic_index == drain_r.index)
-  else
-    $error("sq: atomic sent from entry %0d while the drain pointer is elsewhere", i_atomic_index);
+  // Check the retry handshake
   assert property (@(posedge clk) disable iff (!rst_n) i_retry_taken |-> o_retry.valid)
   else $error("sq: retry taken with none offered");
-  assert property (@(posedge clk) disable iff (!rst_n) i_done_taken |-> o_done.valid)
-  else $error("sq: completion taken with none offered");
-  for (genvar l = 0; l < DC_LANES; l++) begin : g_resp_check
-    assert property (@(posedge clk) disable iff (!rst_n) i_resp[l].valid && i_resp[l].store |->
-        accepted_r[i_resp[l].index][i_resp[l].half] && !written_r[i_resp[l].index][i_resp[l].half])
-    else
-      $error(
-          "sq: response for entry %0d half %0d that is not outstanding",
-          i_resp[l].index,
-          i_resp[l].half
-      );
-  end
 
 endmodule
