@@ -195,7 +195,7 @@ Targets and measurements
        address at two indices instead of six, and compares each SQ entry's pages once per search. Three attempts
        have been made at this clock, and the miss stands with these figures.
    * - Layouts not finished
-     - ``make pnr`` lists 38 units, and nine of them have been laid out and pass (figures in the README), two of them
+     - ``make pnr`` lists 40 units, and nine of them have been laid out and pass (figures in the README), two of them
        on earlier RTL: the divider before it registered the branch kill, and the memory pipe before its cache
        request, its store check and its LQ update changed with the kill paths. The CSR unit (``make pnr-unit
        UNIT=fl_csr``), the ROB's exception record (``UNIT=fl_rob_exception``), the memory pipe (``UNIT=fl_lsu_pipe``)
@@ -217,8 +217,8 @@ Targets and measurements
        ROB's dispatch routing (``UNIT=fl_rob_dispatch``) has 5,421 pins, more than the 4,516 places on the edge of a
        35% core, so the config now gives it a 22% core, and it has not been run again. The multiplier's second run
        (``UNIT=fl_mul``) was stopped in its first detailed-route pass at 8.9 GB of memory and 3,427 violations,
-       because the shared machine ran short of memory. The other 25 units have not been run, among them the LQ's and
-       the LSU's units and the SQ's drain window and retry pick. On the loaded machine (load average 12 to 43) with
+       because the shared machine ran short of memory. The other 27 units have not been run, among them the LQ's and
+       the LSU's units and the SQ's drain window, retry pick, entry control and footprint rebuild. On the loaded machine (load average 12 to 43) with
        two threads, the 5,016-cell memory pipe took 25 minutes, the 5,956-cell select 32, the 4,552-cell exception
        record 53, the 8,198-cell CSR unit 64, the 3,441-cell divider 54 and the 5,300-cell free list 91, most of it
        in detailed routing, and at most two runs go at once. The CSR unit's run peaked at 3.7 GB of memory.
@@ -245,8 +245,8 @@ Targets and measurements
        (64,581 cells) is built from layout units of at most 38,556 cells, its payload (``make synth-unit
        UNIT=fl_sched``). In ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` every LSU layout unit outside the SQ is under the limit,
        the largest being the LQ's dispatch fields (26,037). In ``make synth-unit UNIT=fl_sq`` every SQ layout unit
-       is under it, the largest being the second-page address slice with its window read (25,650) and the drain
-       window ``fl_sq_drain`` (23,287), and ``fl_sq`` itself holds 20,264 with its ring. No LQ field sits behind the RAM wrapper,
+       is under it, the largest being the second-page address slice with its window read (25,524) and the drain
+       window ``fl_sq_drain`` (25,140), and ``fl_sq`` itself holds 72 cells of connections. No LQ field sits behind the RAM wrapper,
        because each is read at several indices in one cycle, and the footprint is also read at every entry by the
        order checks. No SQ field sits behind it either, because the pipes write up to four entries of each per cycle
        and the wrapper has one write port.

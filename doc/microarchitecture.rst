@@ -879,11 +879,11 @@ full, or when an AMO, LR, SC or FENCE at the ROB head waits for the drain.
 Store queue structure
 ~~~~~~~~~~~~~~~~~~~~~
 
-The SQ is built from modules that can each be laid out on their own. An entry keeps its translated address as a
-first page, a second page and a page offset. The second doubleword of a split store lies at the next page offset,
-in the first page unless the store crosses a page, so the second page equals the first for every store that does
-not cross one. The byte lanes, the split flag and the page crossing follow from the low address bits and the size,
-and are not stored.
+The SQ is built from modules that can each be laid out on their own, and ``fl_sq`` only connects them. An entry keeps
+its translated address as a first page, a second page and a page offset. The second doubleword of a split store lies
+at the next page offset, in the first page unless the store crosses a page, so the second page equals the first for
+every store that does not cross one. The byte lanes, the split flag and the page crossing follow from the low address
+bits and the size, and are not stored.
 
 Every pipe has its own search module. In T it compares the load with every older store whose address is known, and
 it registers the overlapping byte lanes of each entry. Each entry compares its first page and its second page with
@@ -962,39 +962,43 @@ flush.
      - 5
      - the banked drain window read, one in each address and data slice
 
-``make synth-unit UNIT=fl_sq`` at default sizes gives the cells below for one instance of each module, 232,186 cells
-in all, and a worst setup slack of 627.1 ps at the slow corner before placement. The worst path runs from the refill
-pointer through the window reads and the overlap check to the drain offers. The retry leaves the SQ from its
-registered pick with 1,349.7 ps to spare against the output budget. ``make synth-unit UNIT=fl_lsu_pipe`` gives 3,769
-cells and a worst setup slack of 1,074.8 ps.
+``make synth-unit UNIT=fl_sq`` at default sizes gives the cells below for one instance of each module, 226,769 cells
+in all, and a worst setup slack of 638.3 ps at the slow corner before placement. The worst path runs from the refill
+pointer through the window reads and the overlap check to the drain offers. The worst output path, at 790.5 ps, runs
+from the ring's tail through the completion pick to ``o_done``. ``make synth-unit UNIT=fl_lsu_pipe`` gives 3,769 cells
+and a worst setup slack of 1,074.8 ps.
 
 .. list-table:: SQ cells from ``make synth-unit UNIT=fl_sq``
    :header-rows: 1
 
    * - Module
      - Cells per instance
-   * - ``fl_sq`` (without its submodules, ring included)
-     - 20,264
+   * - ``fl_sq`` (without its submodules)
+     - 72
+   * - ``fl_lsu_ring`` (48 entries)
+     - 1,229
+   * - ``fl_sq_control``
+     - 18,321
    * - ``fl_sq_drain``
-     - 23,287
+     - 25,140
    * - ``fl_sq_retry``
-     - 1,306
+     - 1,216
    * - ``fl_sq_search``
-     - 14,570
-   * - ``fl_sq_footprint`` (without its address slices)
-     - 11,357
+     - 14,767
+   * - ``fl_sq_footprint``
+     - 6,648
    * - ``fl_sq_address`` (with its window read)
-     - 22,232 (first page), 25,650 (second page), 11,577 (low slice)
+     - 21,939 (first page), 25,524 (second page), 11,621 (low slice)
    * - ``fl_sq_fields``
      - 15,513
    * - ``fl_sq_data`` (with its window read)
-     - 21,360
+     - 20,239
    * - ``fl_sq_window``
-     - 4,519 (page slices), 3,266 (data slices), 1,326 (low slice)
+     - 4,454 (page slices), 3,282 (data slices), 1,328 (low slice)
 
-The logic of every module is under the 40,000 cells of one layout run. ``fl_sq`` and ``fl_sq_footprint`` are not laid
-out, because
-the flow would lay out their children with them, and each address and data slice is laid out with its window read.
+The logic of every module is under the 40,000 cells of one layout run. ``fl_sq`` holds only the connections of its
+units, so every SQ cell except its 72 connection cells is in a layout run. The ring is laid out at the LQ's 64
+entries, and each address and data slice is laid out with its window read.
 
 Each pipe writes at most one data entry per cycle. The data part of an AMO or SC is written into the SQ a cycle after
 it leaves stage A, when the slot behind it in its pipe is empty, and its completion is sent from there. The atomic

@@ -2,8 +2,8 @@
 
 # Units laid out one per run, smallest first
 PNR_UNITS ?= fl_decoder fl_sq_retry fl_lsu_ring fl_lq_order_slice fl_lq_pick fl_lsu_result fl_lsu_pipe \
-	fl_rob_exception fl_wakeup fl_sched_select fl_freelist fl_csr fl_div fl_mul fl_rob_commit fl_rob_dispatch \
-	fl_rename_group fl_lq_address fl_pc_table fl_busy_table fl_sq_search fl_lq_status fl_rob_payload \
+	fl_rob_exception fl_wakeup fl_sched_select fl_freelist fl_sq_footprint fl_csr fl_div fl_mul fl_rob_commit fl_rob_dispatch \
+	fl_rename_group fl_lq_address fl_pc_table fl_busy_table fl_sq_search fl_sq_control fl_lq_status fl_rob_payload \
 	fl_sq_address fl_lsu_tags fl_rob_status fl_sq_fields fl_map_table fl_cluster fl_lq_fields fl_decode_crack \
 	fl_recover fl_steer fl_sq_data fl_sq_drain fl_decode_queue fl_regfile_copy fl_sched_payload
 PNR_WORK = $(abspath $(BUILD))/pnr

@@ -139,7 +139,7 @@ nothing but its own logic and RAM macros:
 | Reorder buffer | `fl_rob_payload` (with its 32 RAM macros), `fl_rob_status`, `fl_rob_dispatch`, `fl_rob_commit`, `fl_rob_exception` |
 | Scheduler | `fl_sched_payload`, `fl_sched_select`, `fl_wakeup` |
 | Execute | `fl_cluster`, `fl_regfile_copy`, `fl_mul`, `fl_div` |
-| Load-store unit | `fl_lsu_pipe`, `fl_lsu_tags`, `fl_lsu_result`, `fl_lsu_ring`, `fl_lq_fields`, `fl_lq_address`, `fl_lq_order_slice`, `fl_lq_status`, `fl_lq_pick`, `fl_sq_search`, `fl_sq_address`, `fl_sq_data`, `fl_sq_fields`, `fl_sq_drain`, `fl_sq_retry` |
+| Load-store unit | `fl_lsu_pipe`, `fl_lsu_tags`, `fl_lsu_result`, `fl_lsu_ring`, `fl_lq_fields`, `fl_lq_address`, `fl_lq_order_slice`, `fl_lq_status`, `fl_lq_pick`, `fl_sq_search`, `fl_sq_address`, `fl_sq_data`, `fl_sq_fields`, `fl_sq_drain`, `fl_sq_retry`, `fl_sq_control`, `fl_sq_footprint` |
 | CSR and traps | `fl_csr` |
 
 A unit that is instantiated several times (the eight decoders, four free lists, eight register-file copies, four
@@ -152,9 +152,9 @@ entries.
 
 The parents that hold logic of their own besides such units are not laid out, because the stock flow would lay out
 their children with them: `fl_decode`, `fl_rename`, `fl_rob`, `fl_sched`, `fl_regfile_subset`, `fl_muldiv`, `fl_lq`,
-`fl_lq_order`, `fl_sq`, `fl_sq_footprint`, `fl_lsu_writeback`, `fl_lsu` and `fl_backend`. Most hold a few hundred to a
-few thousand cells of glue, but `fl_sq` holds 20,264 cells of its own (`make synth-unit UNIT=fl_sq`), so its ring,
-pointers and ports have no layout run.
+`fl_lq_order`, `fl_lsu_writeback`, `fl_lsu` and `fl_backend`. Most hold a few hundred to a few thousand cells of
+glue. The SQ keeps its logic in layout units, and `fl_sq` itself holds 72 cells of connections
+(`make synth-unit UNIT=fl_sq`).
 
 The config places the cells at 35% core utilization and a placement density of 0.55, with one free site on each side
 of every cell, and global routing holds back half of each routing layer where the platform's own script holds back a
@@ -245,16 +245,18 @@ All figures are at the default sizes with random initial state.
 | Same, write-back and completion registers in `fl_lsu_writeback` itself, not laid out | 6,836 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, largest of four result buffers `fl_lsu_result` | 4,933 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, one of four memory pipes `fl_lsu_pipe` | 3,811 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, SQ second-page address slice `fl_sq_address` with its window read | 25,650 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, SQ drain window `fl_sq_drain` | 23,287 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, SQ first-page address slice `fl_sq_address` with its window read | 22,232 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, one of two SQ 32-bit data slices `fl_sq_data` with its window read | 21,360 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, SQ control and ring pointers in `fl_sq` itself, not laid out | 20,264 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, SQ entry fields `fl_sq_fields` | 15,513 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, one of four SQ searches `fl_sq_search` | 14,570 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, SQ low address slice `fl_sq_address` with its window read | 11,577 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, SQ footprint rebuild in `fl_sq_footprint` itself, not laid out | 11,357 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, SQ retry pick `fl_sq_retry` | 1,306 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, SQ second-page address slice `fl_sq_address` with its window read | 25,524 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, SQ drain window `fl_sq_drain` | 25,140 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, SQ first-page address slice `fl_sq_address` with its window read | 21,939 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, one of two SQ 32-bit data slices `fl_sq_data` with its window read | 20,239 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, SQ entry control, commit pointer and completion pick `fl_sq_control` | 18,321 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, SQ entry fields `fl_sq_fields` | 15,513 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, one of four SQ searches `fl_sq_search` | 14,767 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, SQ low address slice `fl_sq_address` with its window read | 11,621 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, SQ footprint rebuild `fl_sq_footprint` | 6,648 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, SQ ring pointers `fl_lsu_ring` at 48 entries | 1,229 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, SQ retry pick `fl_sq_retry` | 1,216 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, SQ connections in `fl_sq` itself, not laid out | 72 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Cells of the scheduler's layout units: payload `fl_sched_payload` (28 entries of 121 bits) | 38,556 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, dispatch, entry state, age matrix and occupancy counts in `fl_sched` itself | 15,743 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, select `fl_sched_select` | 5,128 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
