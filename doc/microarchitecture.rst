@@ -732,7 +732,7 @@ were filled a cycle ahead.
      - ``atomic_req_r`` in ``fl_lsu``
      - the atomic's fields and its data read at the drain pointer, once the older stores are written
    * - drain offers
-     - ``offer_r`` in ``fl_sq``
+     - ``offer_r`` in ``fl_sq_drain``
      - the drain window with the accepts of the cycle applied
    * - rejected load
      - ``resend_r`` in ``fl_lq``

@@ -89,7 +89,7 @@ module fl_sq
       .o_head       (head),
       .o_tail       (tail),
       .o_free       (free_count),
-      // The retry computes its one queue position itself, so the ring's positions stay open
+      // Leave the ring's positions open, because the control takes the retry entry's from the head
       /* verilator lint_off PINCONNECTEMPTY */
       .o_id         (),
       /* verilator lint_on PINCONNECTEMPTY */
