@@ -61,7 +61,7 @@ column names the test or run that covers it. A row whose test does not exist yet
        waiting on it, so it never drains.
      - critical
      - The drain takes every lane no load uses, and a store that has waited 16 cycles forces a lane.
-     - ``lsu_store_then_spin`` in ``make test-lsu``, ``make top-store-drain``, and the LSU pipeline model in
+     - ``lsu_store_then_spin`` in ``make test-lsu``, ``make top-drain-loads``, and the LSU pipeline model in
        ``make model``.
    * - With flop-based register-file copies, the register file, wakeup comparators and bypass muxes are about 42%
        of cell area.
@@ -158,10 +158,9 @@ the RTL, which already handled three of the four cases, and the fourth was fixed
      - critical
      - Already in the RTL. ``fl_ckpt`` removes every clear from its saved masks, and rename removes the clears of
        the kill cycle from the restored mask.
-     - The assertions of ``fl_rename_group`` on cleared and restored masks, in every top-level run. No directed
-       case yet. It would be a rename case that resolves an AUIPC correctly in the cycle of, and the cycles before, an older
-       checkpoint's younger mispredict, at 2 and 16 checkpoints, with an assertion that every live checkpoint has
-       an owner in flight.
+     - The assertions of ``fl_rename_group`` on cleared and restored masks, in every top-level run, and ``make
+       top-ckpt-clear-kill``, where AUIPCs and correct branches clear their checkpoints in the cycle of a younger
+       mispredict and in the cycles before it, at 16 and at 2 checkpoints.
    * - A wrong-path load at ROB entry 45 takes a DTLB page fault and completes, so ``fl_rob_exception`` keeps entry
        45 with cause 13. The branch at entry 40 mispredicts, and the kill moves the tail to 41, which alone is said
        to remove the younger entries. On the correct path a store at entry 47 faults with cause 15. The kept record
@@ -170,8 +169,8 @@ the RTL, which already handled three of the four cases, and the fourth was fixed
      - critical
      - Already in the RTL. ``fl_rob_exception`` drops its record, this cycle's completions included, when a kill
        removes its entry, and a flush clears it.
-     - No directed case yet. It would be a top-level case with a faulting wrong-path load followed by a faulting correct-path store,
-       compared against the golden log.
+     - ``make top-killed-fault``, where a wrong-path load or store takes its page fault before the kill and a
+       younger correct-path store or load then faults, checked against the reference model.
    * - The head window of ``fl_rob_payload`` is read when the head moves and held otherwise, as the wrapper's hold
        between reads allows. The ROB drains, the head moves to entry 16 and the read returns the old contents of
        rows 16 to 23. Two cycles later DS writes entries 16 to 23 at an edge with no read, so the forwarding flops

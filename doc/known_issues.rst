@@ -46,6 +46,14 @@ Tests expected to fail or not written
    * - Two mispredicts on different clusters in one cycle
      - ``make top-br-nested`` provokes them, but which cycle they resolve in cannot be seen at the ports, so the
        top level does not prove that the case occurred. ``make test-recover`` drives it directly.
+   * - ROB payload window after a drain and a refill
+     - The design review's case of a ROB that drains and is refilled one, two and three cycles later has no
+       directed test. ``make test-rob`` and ``make test-ram`` reach it only in random traffic, and the top level
+       cannot see the refill distance at the ports.
+   * - Operand reads from the allowed pair at the top level
+     - The requirement's invariant that a cluster reads each operand only from its allowed pair of subsets is
+       checked in ``make test-cluster``. The top-level checker sees only register writes at the ports, so the top
+       level checks the write half of the invariant alone.
 
 Targets and measurements
 ------------------------
@@ -75,6 +83,13 @@ Targets and measurements
        privileged and corner programs are short directed programs of three to nineteen groups of 128, mostly address
        chains from one base register or multiply chains ahead of a serializing instruction. ``br_jalr`` loops over a
        short body of jumps through a table whose address and index registers each allow only their read pair.
+
+       The release targets add ``subset_fill`` at 100% in every run (its own target and ``make top-subset-fill``),
+       which keeps every register in one subset on purpose, ``drain_among_loads`` at 100% in its own target and 95.2%
+       and 100% in ``make top-drain-loads``, whose loads all come from two base registers, ``csr_flush`` at 100% and
+       ``priv_csr`` at 100% under ``make top-csr-flush``, with one to three groups of 128 each, and
+       ``ckpt_clear_kill`` at 85.7% in the clean run of ``make top-ckpt-clear-kill``, whose chains each start from one
+       register.
    * - Load rate at the top level
      - ``make top-load-rate`` measures 3.11 committed loads per cycle on independent all-hit loads, against the
        plan's 4, with the cache requests sent from registered candidates, the load results sent through the

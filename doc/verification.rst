@@ -144,8 +144,9 @@ instruction which reuses its register has committed, which the value comparison 
 
 The programs live in ``dv/tests/cases``, except the access-fault and page-fault programs, which pass only with
 their faults injected and therefore sit in ``dv/tests/cases/fault``. ``dv/tb/tb.mk``, ``dv/tb/priv.mk``,
-``dv/tb/recover.mk``, ``dv/tb/fault.mk`` and, for the load-store programs, ``dv/tests/tests.mk`` list the top-level
-targets, the parameter sweeps and the tests that are expected to fail, which ``make test-known`` runs.
+``dv/tb/recover.mk``, ``dv/tb/fault.mk``, ``dv/tb/release.mk`` and, for the load-store programs,
+``dv/tests/tests.mk`` list the top-level targets, the parameter sweeps and the tests that are expected to fail,
+which ``make test-known`` runs.
 
 Front end, recovery and interrupts
 ----------------------------------
@@ -341,7 +342,9 @@ Corner cases
    * - Case
      - Where it is tested
    * - All 31 architectural registers mapped into one subset
-     - ``test-steer`` and ``test-rename`` (directed, at subset size 40), ``one_subset.S`` at the top level
+     - ``test-steer`` and ``test-rename`` (directed, at subset size 40), and ``top-subset-fill`` at the top level
+       at subset sizes 88 and 40. ``one_subset.S`` writes and reads every register but leaves them spread over
+       the subsets, so its run does not reach the case.
    * - A two-source instruction with both sources in one subset
      - ``test-steer`` (directed), ``dyadic_same.S`` at the top level
    * - A mispredict while an exact-count pick is in flight
@@ -868,11 +871,9 @@ Design review coverage
 ----------------------
 
 The table below pairs each row of the design review with the tests that exercise its failing case, in the order of
-the review. A test is named only where its stimulus builds the case and its checker would see the failure. Five rows
-have no test in ``make test``. Three of them (the steering chain, the area split and the layout units) are checked
-only by runs outside CI, and two (the checkpoint set again by a restore, and the record of a killed faulting load)
-have no directed test at all. Two more rows are covered only by a measurement that reports a figure and fails on
-nothing.
+the review. A test is named only where its stimulus builds the case and its checker would see the failure. Three rows
+(the steering chain, the area split and the layout units) have no test in ``make test`` and are checked only by
+runs outside CI. Two more rows are covered only by a measurement that reports a figure and fails on nothing.
 
 .. list-table::
    :header-rows: 1
@@ -899,7 +900,8 @@ nothing.
    * - Steering chain of about 4.6 ns
      - only ``make synth-steer``, outside CI. No test in ``make test`` checks timing.
    * - Committed store that never drains while the program spins on loads
-     - ``lsu_store_then_spin`` in ``make test-lsu`` and ``make top-store-drain``
+     - ``lsu_store_then_spin`` in ``make test-lsu`` and ``make top-drain-loads``. ``make top-store-drain`` bounds
+       the drain time of its one store, but that store is taken with fewer than three loads offered.
    * - Register file, wakeup comparators and bypass muxes at about 42% of cell area
      - ``make synth-area SYNTH_EMPTY_UNITS=fl_lq-base``, outside CI, which gives 28.6% without the LQ's logic. The
        split of the whole back end has not been measured.
@@ -923,13 +925,184 @@ nothing.
      - ``make test-steer`` (data parts in the last and the middle slots) and ``make top-amo-cut``, with the
        assertions of steering, rename and the SQ on data parts in every LSU and top-level run
    * - Checkpoint freed by an AUIPC clear and set again by the restore of a younger mispredict
-     - none. The assertions of ``fl_rename_group`` on cleared and restored masks run in every rename and top-level
-       test, but no test builds the case on purpose.
+     - ``make top-ckpt-clear-kill`` (see Release checks), with the assertions of ``fl_rename_group`` on cleared
+       and restored masks
    * - Exception record of a killed wrong-path load reported for a younger correct-path fault
-     - none. No test lets a wrong-path load fault ahead of a faulting correct-path access.
+     - ``make top-killed-fault`` (see Release checks)
    * - ROB payload window held across a drain and a refill two cycles later
      - ``make test-rob`` and ``make test-ram`` in random traffic only. No test drains the ROB and refills it at
        fixed distances.
+
+Release checks
+--------------
+
+Every rule that verification needs is listed below with the target that reaches it and what in that target's run
+shows that the case occurred. The rules are the requirement's corner cases, invariants and reset rule, the rows of
+the design review, and the places where the interface specification gives an outcome or a free order for requests
+that meet on one address or resource. A case counts as reached only where the run counts it, hits a cover point or
+makes a check that fails when the case does not occur. Cover-point hits are those of the target's own runs, read
+from the coverage data that ``make test`` writes (``build/coverage/data``).
+
+.. list-table:: Requirement and interface rules
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Rule
+     - Target
+     - How the run shows the case
+   * - All 31 architectural registers mapped into one subset
+     - ``top-subset-fill``
+     - 223, 504 and 237 cycles with every committed mapping in one subset (88 registers, 40, and 88 with mispredicts),
+       the same total as ``corner_all_registers_one_subset``. ``top-one_subset`` has no hit of that point.
+   * - A two-source instruction with both sources in one subset
+     - ``top-dyadic_same``
+     - 454 hits of ``corner_fixed_pair_one_subset``
+   * - A mispredict while an exact-count pick is in flight
+     - ``top-corner-pick``
+     - 768 hits of ``corner_kill_during_exact_pick`` in ``pick_default`` and 382 in ``pick_s40d8``
+   * - An interrupt on the cycle the oldest instruction faults
+     - ``top-corner-irq``
+     - 3 hits of ``corner_interrupt_on_faulting_head``, and the program fails unless one round took the interrupt in
+       place of the fault
+   * - An SC after a wrong-path store to its reservation
+     - ``top-corner-sc``
+     - 48 hits of ``corner_sc_after_wrong_path_store``
+   * - Every physical register in exactly one of its free list, the map table or a live allocation
+     - ``test-rename``, ``formal-rename``
+     - a check of every cycle, which needs no count. Not run again for this table.
+   * - A cluster writes only its own subset
+     - every top-level run
+     - the checker compares every write port's subset with its cluster. The read half is in the known issues.
+   * - A load returns the youngest older store's bytes
+     - every top-level run
+     - the checker compares every committed load with the reference model and every byte that the cache takes with the
+       oldest queued store byte
+   * - A reset in mid-traffic
+     - ``top-reset``, ``top-reset-miss``
+     - the checker fails a second reset that meets no running program. The resets came after 47, 120 and 5,263
+       instructions, and in ``top-reset-miss`` with 16 and 5 cache requests outstanding (2 hits of
+       ``review_reset_with_request_outstanding``).
+   * - No port transfers during reset
+     - every top-level run
+     - the checker fails any valid or ready at the ports in every reset cycle after the first edge
+   * - An access in the first cycle after each reset
+     - every top-level run
+     - the checker fails when the bundle offered in that cycle is not taken, after every reset. ``top-reset-miss``
+       drives noise on the cache response lanes during reset and in the cycle after it, and the DTLB model answers
+       every cycle without a lookup with noise.
+   * - A bundle offered in a redirect cycle is not taken
+     - every top-level run
+     - the checker fails ready in a redirect cycle. Ready does not depend on valid, so every redirect is checked (84
+       in ``rand_mix_5`` of ``top-rand-mem-wrong-path``).
+   * - A rejected cache request is offered again, and answers come in any order
+     - ``top-rand-mem-wrong-path``
+     - 15 bank conflicts and 335 misses of random latency in ``rand_mix_5``, with every value checked
+   * - Stores to one byte in program order, no two overlapping stores in a cycle, atomics after the older stores are
+       answered
+     - every top-level run
+     - the checker tests every request that the cache takes, but no run counts overlapping stores
+   * - A committed store drains while loads take the other lanes
+     - ``top-drain-loads``
+     - 96 and 23 stores taken beside three loads. ``top-store-drain`` takes its one store with fewer loads offered and
+       has no hit of ``review_store_among_loads``, also with stalls, one or two banks, or loads sharing a doubleword.
+   * - DTLB flush after SFENCE.VMA, with the older stores written
+     - ``top-sfence-drain``
+     - every run requires 8 SFENCE.VMA that found stores unwritten at the head, and 24 hits of
+       ``review_sfence_waits_for_drain``
+   * - DTLB flush after a write of satp, mstatus or sstatus
+     - ``top-csr-flush``
+     - 176 writes checked in each ``csr_flush`` run, and 10, 8 and 5 in ``priv_csr``, ``irq_timer`` and
+       ``sfence_remap``
+   * - An interrupt against a sent AMO or SC, and a woken WFI
+     - ``top-corner-irq-atomic``, ``top-corner-irq``
+     - 285 hits of ``review_interrupt_after_atomic_sent`` and 525 of ``review_interrupt_at_woken_wfi``
+   * - Interrupt priority among pending lines
+     - ``top-priv-rand``
+     - compared with the reference model at every commit, but no run counts two enabled lines pending at once, so the
+       case is not shown
+   * - A checkpoint freed by a clear and set again by a restore
+     - ``top-ckpt-clear-kill``
+     - 28, 28 and 22 kills whose broadcast also clears a checkpoint, and 215, 213 and 169 with a clear within four
+       cycles, at 16, 16 and 2 checkpoints
+   * - The exception record of a killed wrong-path access
+     - ``top-killed-fault``
+     - 71 and 64 kills after a wrong-path page fault, and every round's cause, epc and tval checked by the program and
+       the reference model
+   * - A store and a younger load to one address in the search stage in one cycle
+     - ``top-reset-miss``
+     - 156 hits of ``review_same_cycle_store_load``. The unit cases were not run again.
+   * - A mispredict kill with a load outstanding
+     - ``top-rand-mem-wrong-path``
+     - 84 hits of ``review_kill_with_load_outstanding``
+   * - Rename takes a group one or two cycles after a restore
+     - ``top-mispredict``
+     - no hit of ``review_group_renamed_after_restore``, because the first group comes 4 cycles after the branch
+       executes (known issues)
+   * - Loads behind an acquiring atomic and behind FENCE
+     - ``top-rand-mem-wrong-path``
+     - 2,022 hits of ``review_load_behind_acquire`` and 1,550 of ``review_load_behind_fence``
+   * - Two loads of one doubleword out of order
+     - ``top-reset-miss``, ``top-store-drain``
+     - 141 and 150 hits of ``review_loads_out_of_order``
+   * - The LR/SC reservation held by the cache, eight releases at the ring's end, the AMO data part, the ROB payload
+       window
+     - ``test-lsu``, ``test-rename``, ``top-amo-cut``, ``test-rob``
+     - not run again for this table. ``lsu_sc_failure`` had no hit in the top-level runs above.
+
+The targets of ``dv/tb/release.mk`` below were written for the rules that no run reached. Their counts come from a
+probe bound into ``fl_backend`` and from the SFENCE.VMA checker, and each run fails when a count stays below the
+minimum that it is given. The counts are reported at the first ECALL that commits, which is the exit call in these
+programs.
+
+.. list-table:: Release targets (``dv/tb/release.mk``)
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Target
+     - Program and stimulus
+     - Count required in every run
+   * - ``top-subset-fill``
+     - ``subset_fill.S`` derives every register from one register with two-source micro-ops only, whose sources share
+       a subset. Stressed front end and cache at 88 and at 40 registers per subset, and with 30% mispredicts.
+     - 100 cycles with all 31 registers in one subset
+   * - ``top-ckpt-clear-kill``
+     - ``ckpt_clear_kill.S`` places an AUIPC and a correct branch ahead of a mispredicted branch that reads the same
+       chain of 0 to 7 additions, 192 times. Clean and stressed at 16 checkpoints, clean at 2.
+     - 192 chosen mispredicts, 20 kills with a clear in their broadcast (16 at 2 checkpoints) and 150 within four
+       cycles (120)
+   * - ``top-killed-fault``
+     - ``fault/killed_fault.S`` mispredicts a branch behind two divides, and its wrong path loads from or stores to
+       the DTLB's faulting page. The correct path then stores to or loads from that page a few instructions on.
+       Stressed and clean.
+     - 24 kills after a wrong-path page fault
+   * - ``top-drain-loads``
+     - ``drain_among_loads.S`` stores once among sixteen independent loads in each of 128 passes. All-hit cache
+       answering in one cycle, and the stressed front end and cache, each with a drain bound of 64 cycles.
+     - 60 stores beside three loads with the all-hit cache, 10 with the stressed one
+   * - ``top-csr-flush``
+     - ``csr_flush.S`` writes satp, mstatus and sstatus in every CSR form, back to back and apart. Stressed with 20%
+       mispredicts and clean, then ``priv_csr``, ``irq_timer`` and ``sfence_remap`` with the check on.
+     - 176 checked writes in each ``csr_flush`` run
+
+.. list-table:: Release counts
+   :header-rows: 1
+
+   * - Plusarg
+     - Case counted
+   * - ``+one_subset_min``
+     - cycles in which x1 to x31 have all committed since reset and their committed registers lie in one subset
+   * - ``+kill_clear_min``
+     - mispredict kills whose branch broadcast also clears a checkpoint
+   * - ``+kill_clear_near_min``
+     - mispredict kills with a checkpoint clear in their cycle or in the four cycles before it
+   * - ``+killed_fault_min``
+     - mispredict kills after a DTLB page fault answered since the previous redirect. Kills of wrong-path branches
+       inside a wrong path count as well.
+   * - ``+store_among_loads_min``
+     - cycles in which the cache takes a store while the other three lanes offer loads
+   * - ``+csr_flush_check``, ``+csr_flush_min``
+     - check that every retired write of satp, mstatus or sstatus is followed by a DTLB flush of every entry in the
+       next cycle, and count those writes
 
 Coverage
 --------

@@ -32,6 +32,8 @@ module fl_tb_sfence_check
   u64_t younger_page;
   int younger_pages;
   int minimum_waits;
+  bit csr_flush_enabled;
+  int csr_flush_minimum;
 
   // Stores committed and not yet written, as bytes not sent and tags not answered
   int unsent_bytes;
@@ -56,11 +58,22 @@ module fl_tb_sfence_check
   int waits;
   longint unsigned early_lookups;
 
+  // CSR writes that must flush the DTLB in the next cycle
+  bit csr_flush_due;
+  u64_t csr_flush_pc;
+  int csr_flushes;
+  bit csr_reported;
+
   initial begin
     enabled = plusarg_int("sfence_check", 0) != 0;
     younger_page = plusarg_hex("sfence_younger_page", '1);
     younger_pages = plusarg_int("sfence_younger_pages", 0);
     minimum_waits = plusarg_int("sfence_min_waits", 0);
+    csr_flush_enabled = plusarg_int("csr_flush_check", 0) != 0;
+    csr_flush_minimum = plusarg_int("csr_flush_min", 0);
+    csr_flush_due = 0;
+    csr_flushes = 0;
+    csr_reported = 0;
     restart();
   end
 
@@ -83,6 +96,56 @@ module fl_tb_sfence_check
 
   function automatic bit is_sfence(u32_t word);
     return word[31:25] == 7'b0001001 && word[14:0] == {3'b000, 5'd0, OPC_SYSTEM};
+  endfunction
+
+  // A CSR instruction that writes satp, mstatus or sstatus. CSRRW and CSRRWI
+  // always write, the others only with a nonzero rs1 field or immediate.
+  function automatic bit writes_translation_csr(u32_t word);
+    logic [11:0] csr;
+    csr = word[31:20];
+    if (word[6:0] != OPC_SYSTEM || word[13:12] == 2'b00) return 0;
+    if (!(csr inside {12'h180, 12'h300, 12'h100})) return 0;
+    return word[13:12] == 2'b01 || word[19:15] != 5'd0;
+  endfunction
+
+  // Every retired write of satp, mstatus or sstatus flushes the DTLB in the next cycle
+  function automatic void watch_csr_flush();
+    if (csr_flush_due) begin
+      csr_flush_due = 0;
+      if (!i_tlb_flush.valid || !i_tlb_flush.all_addr || !i_tlb_flush.all_asid) begin
+        fail($sformatf(
+             "no DTLB flush of every entry in the cycle after the CSR write at pc %h", csr_flush_pc
+             ));
+      end else begin
+        csr_flushes++;
+      end
+    end
+    for (int slot = 0; slot < COMMIT_WIDTH; slot++) begin
+      if (!i_trace_commit[slot].valid) continue;
+      if (i_trace_commit[slot].trap) begin
+        if (!i_trace_commit[slot].irq && i_trace_commit[slot].word == ECALL) report_csr_flushes();
+        continue;
+      end
+      if (writes_translation_csr(i_trace_commit[slot].word)) begin
+        csr_flush_due = 1;
+        csr_flush_pc  = i_trace_commit[slot].pc;
+      end
+    end
+  endfunction
+
+  // Report at the first ECALL, which the programs that ask for a minimum use only to exit
+  function automatic void report_csr_flushes();
+    if (csr_reported) return;
+    csr_reported = 1;
+    $display("%s: %0d writes of satp, mstatus or sstatus flushed the DTLB in the next cycle",
+             test_name, csr_flushes);
+    if (csr_flushes < csr_flush_minimum) begin
+      fail($sformatf(
+           "only %0d CSR writes were checked for their DTLB flush, %0d wanted",
+           csr_flushes,
+           csr_flush_minimum
+           ));
+    end
   endfunction
 
   // Index of a page among the pages that only the accesses after SFENCE.VMA
@@ -260,6 +323,11 @@ module fl_tb_sfence_check
   initial begin
     forever begin
       @(posedge clk);
+      if (csr_flush_enabled && !rst_n) begin
+        csr_flush_due = 0;
+      end else if (csr_flush_enabled) begin
+        watch_csr_flush();
+      end
       if (!enabled) begin
         continue;
       end else if (!rst_n) begin

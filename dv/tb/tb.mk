@@ -295,7 +295,7 @@ TOP_TESTS += top-lsu-stress top-page-fault top-reset-miss top-rand-mem top-rand-
 	top-lsu-forward top-sweep-forward-s40d8 top-amo-cut top-rand-order
 
 # Expected failures, each with its reason, reported by test-known
-KNOWN_FAIL_TESTS := $(PRIV_KNOWN_FAIL) $(LSU_TOP_KNOWN_FAIL)
+KNOWN_FAIL_TESTS := $(PRIV_KNOWN_FAIL) $(LSU_TOP_KNOWN_FAIL) $(RELEASE_KNOWN_FAIL)
 
 .PHONY: test-known
 test-known:
