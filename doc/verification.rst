@@ -990,6 +990,10 @@ from the coverage data that ``make test`` writes (``build/coverage/data``).
      - the checker fails when the bundle offered in that cycle is not taken, after every reset. ``top-reset-miss``
        drives noise on the cache response lanes during reset and in the cycle after it, and the DTLB model answers
        every cycle without a lookup with noise.
+   * - A bundle that is not taken may be changed or withdrawn
+     - every top-level run with ``+fe_bubble`` or ``+fe_partial``
+     - the front-end model forms its offer again in every cycle, with a new size, new holes or none, but no run
+       counts the offers that changed
    * - A bundle offered in a redirect cycle is not taken
      - every top-level run
      - the checker fails ready in a redirect cycle. Ready does not depend on valid, so every redirect is checked (84
@@ -1001,6 +1005,9 @@ from the coverage data that ``make test`` writes (``build/coverage/data``).
        answered
      - every top-level run
      - the checker tests every request that the cache takes, but no run counts overlapping stores
+   * - A load requested in the cycle of its kill, and a load requested again after a dropped answer
+     - ``top-lsu-kill-near``
+     - counted there with minimums (Load-store programs), not run again for this table
    * - A committed store drains while loads take the other lanes
      - ``top-drain-loads``
      - 96 and 23 stores taken beside three loads. ``top-store-drain`` takes its one store with fewer loads offered and
@@ -1017,9 +1024,9 @@ from the coverage data that ``make test`` writes (``build/coverage/data``).
      - ``top-corner-irq-atomic``, ``top-corner-irq``
      - 285 hits of ``review_interrupt_after_atomic_sent`` and 525 of ``review_interrupt_at_woken_wfi``
    * - Interrupt priority among pending lines
-     - ``top-priv-rand``
-     - compared with the reference model at every commit, but no run counts two enabled lines pending at once, so the
-       case is not shown
+     - ``top-irq``
+     - ``irq_timer.S`` raises MEI, MSI and MTI in one cycle while mstatus.MIE is clear and fails unless they are then
+       taken in that order. No program raises the S-level lines together.
    * - A checkpoint freed by a clear and set again by a restore
      - ``top-ckpt-clear-kill``
      - 28, 28 and 22 kills whose broadcast also clears a checkpoint, and 215, 213 and 169 with a clear within four
