@@ -1091,6 +1091,12 @@ programs.
        mispredicts and clean, then ``priv_csr``, ``irq_timer`` and ``sfence_remap`` with the check on.
      - 176 checked writes in each ``csr_flush`` run
 
+The five targets and the case targets of their programs (``top-subset_fill``, ``top-ckpt_clear_kill``,
+``top-drain_among_loads`` and ``top-csr_flush``) passed and took 35 s in all with ``JOBS=2``, run one after
+another on the shared machine. Each count fails its run when it falls short. ``one_subset`` with
+``+one_subset_min=1`` failed with 0 cycles, ``lsu_store_then_spin`` with ``+store_among_loads_min=1`` failed with 0
+stores, and ``csr_flush`` with ``+csr_flush_min=177`` failed with 176 writes.
+
 .. list-table:: Release counts
    :header-rows: 1
 
