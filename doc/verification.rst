@@ -1051,10 +1051,21 @@ from the coverage data that ``make test`` writes (``build/coverage/data``).
    * - Two loads of one doubleword out of order
      - ``top-reset-miss``, ``top-store-drain``
      - 141 and 150 hits of ``review_loads_out_of_order``
-   * - The LR/SC reservation held by the cache, eight releases at the ring's end, the AMO data part, the ROB payload
-       window
-     - ``test-lsu``, ``test-rename``, ``top-amo-cut``, ``test-rob``
-     - not run again for this table. ``lsu_sc_failure`` had no hit in the top-level runs above.
+   * - The review cases of the load-store unit
+     - ``test-lsu``
+     - Each directed run on seed 1 hits the point of its case: 5 hits of ``review_same_cycle_store_load`` in each
+       ``lsu_same_cycle_store_load`` run, one of ``review_reset_with_request_outstanding``,
+       ``review_kill_with_load_outstanding``, ``review_store_among_loads``, ``review_load_behind_acquire``,
+       ``review_loads_out_of_order`` and ``review_load_behind_fence`` in ``lsu_reset_outstanding``,
+       ``lsu_kill_late_response``, ``lsu_store_then_spin``, ``lsu_acquire_forward``, ``lsu_load_load_forward`` and
+       ``lsu_fence_forward``, and one SC failure (``lsu_sc_failure``) in ``lsu_lr_remote_write``.
+       ``lsu_load_load_retry`` hits no point, because its older load generates its address first. The run builds the
+       case step by step instead. It waits for the cache to take the younger load before the remote write, and
+       releases the older one only after it.
+   * - Eight releases at the ring's end, the AMO data part and the ROB payload window
+     - ``test-rename``, ``top-amo-cut``, ``test-rob``
+     - not run again for this table. ``top-amo-cut`` reports its counts without a minimum, and the ROB case is in
+       the known issues.
 
 The targets of ``dv/tb/release.mk`` below were written for the rules that no run reached. Their counts come from a
 probe bound into ``fl_backend`` and from the SFENCE.VMA checker, and each run fails when a count stays below the
