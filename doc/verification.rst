@@ -1062,8 +1062,11 @@ from the coverage data that ``make test`` writes (``build/coverage/data``).
        ``lsu_load_load_retry`` hits no point, because its older load generates its address first. The run builds the
        case step by step instead. It waits for the cache to take the younger load before the remote write, and
        releases the older one only after it.
-   * - Eight releases at the ring's end, the AMO data part and the ROB payload window
-     - ``test-rename``, ``top-amo-cut``, ``test-rob``
+   * - Eight releases at the ring's end with a subset size that is not a multiple of 8
+     - ``top-sweep-s44``
+     - 56 hits of ``review_eight_releases_odd_ring`` at 44 registers per subset
+   * - The AMO data part and the ROB payload window
+     - ``top-amo-cut``, ``test-rob``
      - not run again for this table. ``top-amo-cut`` reports its counts without a minimum, and the ROB case is in
        the known issues.
 
