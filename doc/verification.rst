@@ -1065,10 +1065,13 @@ from the coverage data that ``make test`` writes (``build/coverage/data``).
    * - Eight releases at the ring's end with a subset size that is not a multiple of 8
      - ``top-sweep-s44``
      - 56 hits of ``review_eight_releases_odd_ring`` at 44 registers per subset
-   * - The AMO data part and the ROB payload window
-     - ``top-amo-cut``, ``test-rob``
-     - not run again for this table. ``top-amo-cut`` reports its counts without a minimum, and the ROB case is in
-       the known issues.
+   * - An AMO or SC data part that leaves its address part waiting in rename
+     - ``top-amo-cut``
+     - ``amo_cut_hit`` counts no group that ends with a data part, because steering now keeps a data part in the
+       first three slots. The case cannot occur, and the SQ's assertion on data parts is the check.
+   * - The ROB payload window after a drain and a refill
+     - ``test-rob``, ``test-ram``
+     - random traffic only, not run again for this table (known issues)
 
 The targets of ``dv/tb/release.mk`` below were written for the rules that no run reached. Their counts come from a
 probe bound into ``fl_backend`` and from the SFENCE.VMA checker, and each run fails when a count stays below the

@@ -1,7 +1,7 @@
 // Mispredict restart probe
 
 // The probe reads the back end's own recovery signals, so it is bound into every top-level build
-// and stays silent unless a mispredict is recovered.
+// and stays silent unless a mispredict is recovered or a run asks for one of its counts.
 module fl_tb_recover_probe
   import fl_pkg::*;
   import fl_tb_pkg::*;
