@@ -977,7 +977,7 @@ from the coverage data that ``make test`` writes (``build/coverage/data``).
      - every top-level run
      - the checker compares every committed load with the reference model and every byte that the cache takes with the
        oldest queued store byte
-   * - A reset in mid-traffic
+   * - A reset in mid-traffic. The block has one reset, ``rst_n``, which the cache and DTLB share.
      - ``top-reset``, ``top-reset-miss``
      - the checker fails a second reset that meets no running program. The resets came after 47, 120 and 5,263
        instructions, and in ``top-reset-miss`` with 16 and 5 cache requests outstanding (2 hits of
@@ -1037,7 +1037,7 @@ from the coverage data that ``make test`` writes (``build/coverage/data``).
        the reference model
    * - A store and a younger load to one address in the search stage in one cycle
      - ``top-reset-miss``
-     - 156 hits of ``review_same_cycle_store_load``. The unit cases were not run again.
+     - 156 hits of ``review_same_cycle_store_load``, and the unit cases below
    * - A mispredict kill with a load outstanding
      - ``top-rand-mem-wrong-path``
      - 84 hits of ``review_kill_with_load_outstanding``
@@ -1053,7 +1053,7 @@ from the coverage data that ``make test`` writes (``build/coverage/data``).
      - 141 and 150 hits of ``review_loads_out_of_order``
    * - The review cases of the load-store unit
      - ``test-lsu``
-     - Each directed run on seed 1 hits the point of its case: 5 hits of ``review_same_cycle_store_load`` in each
+     - each directed run on seed 1 hits the point of its case: 5 hits of ``review_same_cycle_store_load`` in each
        ``lsu_same_cycle_store_load`` run, one of ``review_reset_with_request_outstanding``,
        ``review_kill_with_load_outstanding``, ``review_store_among_loads``, ``review_load_behind_acquire``,
        ``review_loads_out_of_order`` and ``review_load_behind_fence`` in ``lsu_reset_outstanding``,
