@@ -1023,10 +1023,10 @@ from the coverage data that ``make test`` writes (``build/coverage/data``).
    * - An interrupt against a sent AMO or SC, and a woken WFI
      - ``top-corner-irq-atomic``, ``top-corner-irq``
      - 285 hits of ``review_interrupt_after_atomic_sent`` and 525 of ``review_interrupt_at_woken_wfi``
-   * - Interrupt priority among pending lines
-     - ``top-irq``
-     - ``irq_timer.S`` raises MEI, MSI and MTI in one cycle while mstatus.MIE is clear and fails unless they are then
-       taken in that order. No program raises the S-level lines together.
+   * - Interrupt priority among pending interrupts
+     - ``top-irq-priority``, ``top-irq``
+     - ``irq_priority.S`` waits in every round until mip shows all six interrupts, then fails unless they are taken
+       in the order MEI, MSI, MTI, SEI, SSI, STI. ``irq_timer.S`` does the same for MEI, MSI and MTI.
    * - A checkpoint freed by a clear and set again by a restore
      - ``top-ckpt-clear-kill``
      - 28, 28 and 22 kills whose broadcast also clears a checkpoint, and 215, 213 and 169 with a clear within four
@@ -1107,12 +1107,18 @@ programs.
      - ``csr_flush.S`` writes satp, mstatus and sstatus in every CSR form, back to back and apart. Stressed with 20%
        mispredicts and clean, then ``priv_csr``, ``irq_timer`` and ``sfence_remap`` with the check on.
      - 176 checked writes in each ``csr_flush`` run
+   * - ``top-irq-priority``
+     - ``irq_priority.S`` sets SSIP and STIP and raises the four lines with interrupts masked, eight times. Stressed
+       with 10% mispredicts, and clean.
+     - none, the program waits until all six are pending and checks the order in which they are taken
 
-The five targets and the case targets of their programs (``top-subset_fill``, ``top-ckpt_clear_kill``,
+The first five targets and the case targets of their programs (``top-subset_fill``, ``top-ckpt_clear_kill``,
 ``top-drain_among_loads`` and ``top-csr_flush``) passed and took 35 s in all with ``JOBS=2``, run one after
-another on the shared machine. Each count fails its run when it falls short. ``one_subset`` with
-``+one_subset_min=1`` failed with 0 cycles, ``lsu_store_then_spin`` with ``+store_among_loads_min=1`` failed with 0
-stores, and ``csr_flush`` with ``+csr_flush_min=177`` failed with 176 writes.
+another on the shared machine. ``make -j 2 top-irq-priority top-irq_priority JOBS=2`` passed in 5 s. Each count
+fails its run when it falls short. ``one_subset`` with ``+one_subset_min=1`` failed with 0 cycles,
+``lsu_store_then_spin`` with ``+store_among_loads_min=1`` failed with 0 stores, and ``csr_flush`` with
+``+csr_flush_min=177`` failed with 176 writes. A copy of ``irq_priority.S`` that expected SSI ahead of SEI failed
+at its exit call.
 
 .. list-table:: Release counts
    :header-rows: 1

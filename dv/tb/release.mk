@@ -3,7 +3,8 @@
 # This file is read before tb.mk, so prerequisites name the testbench builds
 # and programs through the helpers of priv.mk and fault.mk, and recipes use
 # the run helpers of tb.mk.
-.SECONDARY: $(foreach p,ckpt_clear_kill subset_fill csr_flush fault/killed_fault,$(PROG_DIR)/$(p).elf)
+.SECONDARY: $(foreach p,ckpt_clear_kill subset_fill csr_flush irq_priority drain_among_loads \
+	fault/killed_fault,$(PROG_DIR)/$(p).elf)
 
 # Checkpoint clears in the cycle of a younger mispredict and in the cycles
 # before it, at 16 checkpoints and at 2
@@ -89,7 +90,21 @@ DRAIN_LOADS_JOBS = \
 top-drain-loads: $(call priv_needs,default,drain_among_loads)
 	@$(call tb_execute,top-drain-loads,$(DRAIN_LOADS_JOBS),$(DRAIN_LOADS_RUNS))
 
-TOP_TESTS += top-drain-loads top-subset-fill top-ckpt-clear-kill top-killed-fault top-csr-flush
+# All six interrupts pending at once, taken in priority order. Branches read
+# mip, so the front-end model may leave its path and wait for the commits.
+MACHINE_PROGS += irq_priority
+refmodel-test: $(PROG_DIR)/irq_priority.hex
+TB_CASE_ARGS_irq_priority := +fe_diverge_ok=1
+IRQ_PRIORITY_RUNS := priority_stress priority_clean
+IRQ_PRIORITY_JOBS = \
+	$(call tb_job,top-irq-priority,default,priority_stress,irq_priority,$(TB_STRESS) +mispredict=10 \
+	  +fe_diverge_ok=1 +seed=101) \
+	$(call tb_job,top-irq-priority,default,priority_clean,irq_priority,$(TB_CLEAN) +fe_diverge_ok=1 +seed=102)
+.PHONY: top-irq-priority
+top-irq-priority: $(call priv_needs,default,irq_priority)
+	@$(call tb_execute,top-irq-priority,$(IRQ_PRIORITY_JOBS),$(IRQ_PRIORITY_RUNS))
+
+TOP_TESTS += top-irq-priority top-drain-loads top-subset-fill top-ckpt-clear-kill top-killed-fault top-csr-flush
 
 # Expected failures, reported by test-known through tb.mk
 RELEASE_KNOWN_FAIL :=
