@@ -1023,6 +1023,10 @@ from the coverage data that ``make test`` writes (``build/coverage/data``).
    * - An interrupt against a sent AMO or SC, and a woken WFI
      - ``top-corner-irq-atomic``, ``top-corner-irq``
      - 285 hits of ``review_interrupt_after_atomic_sent`` and 525 of ``review_interrupt_at_woken_wfi``
+   * - An interrupt with an empty reorder buffer is taken at the next instruction to commit
+     - ``top-irq``
+     - ``irq_timer.S`` enables a pending interrupt with a CSR write, whose serializing redirect leaves the ROB empty,
+       and fails unless mepc holds the instruction after the write
    * - Interrupt priority among pending interrupts
      - ``top-irq-priority``, ``top-irq``
      - ``irq_priority.S`` waits in every round until mip shows all six interrupts, then fails unless they are taken
