@@ -85,7 +85,8 @@ package fv_pkg;
   localparam int SCHED_ENTRY = 3;
   localparam int SCHED_AGE = 4;
   localparam int SCHED_FIELDS = 5;
-  localparam int SCHED_CHECKS = 6;
+  localparam int SCHED_STATE = 6;
+  localparam int SCHED_CHECKS = 7;
 
   // Cache tag pool environment, one cycle of free choices
   typedef struct packed {

@@ -3,8 +3,8 @@ progress
 
 [options]
 mode prove
-depth 4
-timeout 1500
+depth 1
+timeout 900
 
 [engines]
 smtbmc bitwuzla

@@ -399,14 +399,14 @@ module fv_sched
     end
     tracked_enter = pending_valid_r && (|pending_track_r) && !flush &&
         !(branch.kill && entering.bmask[branch.kill_id]);
-    enter_ready1 = !entering.src1_valid || entering.src1_ready || source_woken(
-        entering.psrc1, entering.psrc1.subset == CLUSTER_ID, own_wakeup, load_wakeup, lane1_r) ||
-        source_woken(entering.psrc1, entering.psrc1.subset == CLUSTER_ID, own_wakeup_r,
-                     load_wakeup_r, '0);
-    enter_ready2 = !entering.src2_valid || entering.src2_ready || source_woken(
-        entering.psrc2, entering.psrc2.subset == CLUSTER_ID, own_wakeup, load_wakeup, lane2_r) ||
-        source_woken(entering.psrc2, entering.psrc2.subset == CLUSTER_ID, own_wakeup_r,
-                     load_wakeup_r, '0);
+    enter_ready1 = !entering.src1_valid || entering.src1_ready ||
+        source_woken(entering.psrc1, entering.psrc1.subset == CLUSTER_ID, own_wakeup, load_wakeup,
+                     lane1_r) || source_woken(entering.psrc1, entering.psrc1.subset == CLUSTER_ID,
+                                              own_wakeup_r, load_wakeup_r, '0);
+    enter_ready2 = !entering.src2_valid || entering.src2_ready ||
+        source_woken(entering.psrc2, entering.psrc2.subset == CLUSTER_ID, own_wakeup, load_wakeup,
+                     lane2_r) || source_woken(entering.psrc2, entering.psrc2.subset == CLUSTER_ID,
+                                              own_wakeup_r, load_wakeup_r, '0);
     woken1 = source_woken(tracked_src1_r, tracked_src1_r.subset == CLUSTER_ID, own_wakeup,
                           load_wakeup, lane1_r);
     woken2 = source_woken(tracked_src2_r, tracked_src2_r.subset == CLUSTER_ID, own_wakeup,
@@ -536,11 +536,15 @@ module fv_sched
             (pending_uop_r[s].psrc2.subset[0] == pending_uop_r[s].cluster[0]) &&
             (!pending_track_r[s] ||
              ((pending_uop_r[s].cluster == CLUSTER_ID) && (pending_uop_r[s].cls != UC_SYSTEM)));
+        pending_ok = pending_ok && (pending_uop_r[s].op == OP_ADD) &&
+            (pending_uop_r[s].bmask[$bits(bmask_t)-1:2] == '0) &&
+            (pending_uop_r[s].prd.index == prd_next_r - PREG_IDX_W'(RENAME_WIDTH - s));
       end else begin
         pending_ok = pending_ok && !pending_track_r[s];
       end
     end
-    pending_ok = pending_ok && (pending_need_r == (pending_valid_r ? pending_own : '0));
+    pending_ok = pending_ok && (pending_need_r == (pending_valid_r ? pending_own : '0)) &&
+        (pending_own <= CREDIT_W'(CLUSTER_GROUP_LIMIT));
 
     for (int d = 0; d < MUL_STAGES; d++) begin
       fields_ok = fields_ok && (!u_dut.mul_tag_r[d].live || (u_dut.mul_tag_r[d].tag.subset == CLUSTER_ID));
@@ -560,6 +564,99 @@ module fv_sched
     end
   end
 
+  // Check the grant and pipeline state that the induction step starts from
+  logic grant_ok;
+  logic pipeline_ok;
+  logic [SCHED_DEPTH-1:0] granted;
+
+  always_comb begin
+    // Find one entry at most per RR port, each freed and not granted twice
+    grant_ok = 1'b1;
+    granted  = '0;
+    for (int p = 0; p < RESULTS_PER_CLUSTER; p++) begin
+      grant_ok = grant_ok && ((u_dut.issue_grant_r[p] & (u_dut.issue_grant_r[p] - 1'b1)) == '0) &&
+          ((granted & u_dut.issue_grant_r[p]) == '0) &&
+          ((u_dut.entry_valid_r & u_dut.issue_grant_r[p]) == '0);
+      granted = granted | u_dut.issue_grant_r[p];
+      for (int i = 0; i < SCHED_DEPTH; i++) begin
+        if (u_dut.issue_grant_r[p][i]) begin
+          grant_ok = grant_ok && (u_dut.class_r[i] == class_bits(u_dut.payload_r[i].cls)) &&
+              (u_dut.payload_r[i].prd.subset == CLUSTER_ID) &&
+              (u_dut.payload_r[i].bmask[$bits(bmask_t)-1:2] == '0);
+          if (u_dut.payload_r[i].imm[0]) begin
+            grant_ok = grant_ok && tracked_r &&
+                (u_dut.payload_r[i].cls == tracked_cls_r) &&
+                (u_dut.payload_r[i].bmask[1:0] == tracked_bmask_r);
+          end
+        end
+      end
+    end
+
+    // Match each grant to a port that its class may use
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      if (u_dut.issue_grant_r[PORT_ALU0][i]) begin
+        grant_ok = grant_ok && (u_dut.class_r[i].alu || u_dut.class_r[i].alu0_only);
+      end
+      if (u_dut.issue_grant_r[PORT_ALU1][i]) begin
+        grant_ok = grant_ok && (u_dut.class_r[i].alu || u_dut.class_r[i].mul || u_dut.class_r[i].div);
+      end
+      if (u_dut.issue_grant_r[PORT_LOAD][i]) begin
+        grant_ok = grant_ok && u_dut.class_r[i].mem;
+      end
+      if (u_dut.entry_valid_r[i]) begin
+        grant_ok = grant_ok && (u_dut.payload_r[i].bmask[$bits(bmask_t)-1:2] == '0);
+      end
+    end
+
+    // Follow a multiply from its grant to its broadcast, and a divide to the divider
+    pipeline_ok = 1'b1;
+    for (int d = 0; d < MUL_STAGES; d++) begin
+      pipeline_ok = pipeline_ok && (!u_dut.mul_tag_r[d].live || u_dut.mul_tag_r[d].reserve) &&
+          (!u_dut.mul_tag_r[d].reserve || (u_dut.mul_tag_r[d].tag.subset == CLUSTER_ID)) &&
+          (u_dut.mul_tag_r[d].bmask[$bits(bmask_t)-1:2] == '0);
+    end
+    if (|(u_dut.issue_grant_r[PORT_ALU1] & u_dut.entry_div)) begin
+      pipeline_ok = pipeline_ok && (divider_r == DIVIDER_WAIT);
+    end
+    for (int i = 0; i < SCHED_DEPTH; i++) begin
+      if (u_dut.issue_grant_r[PORT_ALU1][i] && u_dut.class_r[i].mul) begin
+        pipeline_ok = pipeline_ok && (u_dut.mul_tag_r[0].tag == u_dut.payload_r[i].prd) &&
+            (u_dut.mul_tag_r[0].rd_valid == u_dut.payload_r[i].rd_valid) &&
+            (u_dut.mul_tag_r[0].bmask == u_dut.payload_r[i].bmask);
+      end
+    end
+    pipeline_ok = pipeline_ok &&
+        (u_dut.mul_tag_r[0].live == |(u_dut.issue_grant_r[PORT_ALU1] & u_dut.entry_mul)) &&
+        (mul_in_ex_r == u_dut.mul_tag_r[1].live) &&
+        (!mul_broadcast_r || u_dut.mul_tag_r[2].reserve) &&
+        (!u_dut.mul_tag_r[2].live || mul_broadcast_r);
+
+    // Count waits only while the tracked micro-op is eligible
+    pipeline_ok = pipeline_ok && ((wait_r == '0) || eligible);
+
+    // Tie a multiply slot held without a broadcast to a recent kill
+    pipeline_ok = pipeline_ok &&
+        (!u_dut.mul_tag_r[0].reserve || u_dut.mul_tag_r[0].live || kill_seen_r[0]) &&
+        (!u_dut.mul_tag_r[1].reserve || mul_in_ex_r || (kill_seen_r[1:0] != '0)) &&
+        (!u_dut.mul_tag_r[2].reserve || mul_broadcast_r || (kill_seen_r[2:1] != '0));
+
+    // Match the delayed tags of the scheduler
+    pipeline_ok = pipeline_ok && (lane1_r == u_dut.neighbor1_r) && (lane2_r == u_dut.neighbor2_r);
+    for (int p = 0; p < ALU_PORTS; p++) begin
+      pipeline_ok = pipeline_ok && (own_wakeup_r[p].valid == u_dut.own_tag_r[p].valid) &&
+          (!own_wakeup_r[p].valid || (own_wakeup_r[p].tag == u_dut.own_tag_r[p].tag));
+    end
+    pipeline_ok = pipeline_ok && (load_wakeup_r.valid == u_dut.own_tag_r[PORT_LOAD].valid) &&
+        (!load_wakeup_r.valid || (load_wakeup_r.tag == u_dut.own_tag_r[PORT_LOAD].tag));
+    for (int k = 0; k < RESULTS_PER_CLUSTER; k++) begin
+      pipeline_ok = pipeline_ok && (!lane1_r[k].valid || (lane1_r[k].tag.subset == LANE1_SUBSET)) &&
+          (!lane2_r[k].valid || (lane2_r[k].tag.subset == LANE2_SUBSET)) &&
+          (!u_dut.own_tag_r[k].valid || (u_dut.own_tag_r[k].tag.subset == CLUSTER_ID));
+    end
+    pipeline_ok = pipeline_ok && ((divider_r == DIVIDER_IDLE) || (divider_r == DIVIDER_WAIT) ||
+                                  (divider_r == DIVIDER_OTHER) || (divider_tag_r.subset == CLUSTER_ID));
+  end
+
   // Results
   always_comb begin
     o_hold = '1;
@@ -571,6 +668,7 @@ module fv_sched
     o_hold[SCHED_ENTRY] = !tracked_r || entry_match;
     o_hold[SCHED_AGE] = age_ok;
     o_hold[SCHED_FIELDS] = fields_ok && pending_ok;
+    o_hold[SCHED_STATE] = grant_ok && pipeline_ok;
     o_hold = o_hold | ~CHECKS;
   end
 
@@ -603,5 +701,8 @@ module fv_sched
 
   assert property (@(posedge clk) disable iff (!rst_n) fields_ok && pending_ok)
   else $error("fv_sched: entry holds a class or subset that dispatch cannot write");
+
+  assert property (@(posedge clk) disable iff (!rst_n) grant_ok && pipeline_ok)
+  else $error("fv_sched: grant, multiply or tag state differs from the environment");
 
 endmodule
