@@ -37,7 +37,8 @@ package fv_pkg;
   localparam int RENAME_DISPATCH = 8;
   localparam int RENAME_CHECKPOINT = 9;
   localparam int RENAME_SPAN = 10;
-  localparam int RENAME_CHECKS = 11;
+  localparam int RENAME_RING = 11;
+  localparam int RENAME_CHECKS = 12;
 
 
   // Scheduler environment, one cycle of free choices

@@ -557,6 +557,38 @@ module fv_rename
     window_ok = window_ok && window_range_ok;
   end
 
+  // Check every writer in flight against the ring slot of its age rank
+  // This check and the recount run in simulation only. With them, k-induction of depth 1 over
+  // the count set gave no answer within 15 minutes, even with an 8-entry shadow ROB.
+  logic recount_ok;
+  logic ring_ok;
+  ring_pos_t [(1<<PREG_IDX_W)-1:0] focus_ring;
+
+  always_comb begin
+    free_count_t rank;
+    focus_ring = '0;
+    focus_ring[RING_SLOTS-1:0] = slot[focus.subset];
+    rank = '0;
+    ring_ok = recount_ok;
+    for (int i = 0; i < ROB_ENTRIES; i++) begin
+      if (entry_count_t'(i) < rob_count_r) begin
+        ring_ok = ring_ok && (rob_rd_r[i] != '0);
+        if (rob_prd_r[i].subset == focus.subset) begin
+          ring_ok = ring_ok && (rob_slot_r[i] == ring_slot(focus_committed, rank)) &&
+              (focus_ring[rob_slot_r[i]] == rob_prd_r[i].index);
+          rank = rank + 1'b1;
+        end
+      end
+    end
+    for (int s = 0; s < RENAME_WIDTH; s++) begin
+      if (ds_writer[s]) begin
+        ring_ok = ring_ok && (dispatch_uop[s].prd.subset == fired_cluster_r[s]) &&
+            ((fired_cluster_r[s] != focus.subset) ||
+             (focus_ring[ds_slot[s]] == dispatch_uop[s].prd.index));
+      end
+    end
+  end
+
   // Compare the maps for the focus architectural register
   logic map_ok;
   logic ckpt_ok;
@@ -752,6 +784,7 @@ module fv_rename
     o_hold[RENAME_DISPATCH] = dispatch_ok;
     o_hold[RENAME_CHECKPOINT] = ckpt_ok;
     o_hold[RENAME_SPAN] = &span_ok;
+    o_hold[RENAME_RING] = ring_ok;
     o_hold = o_hold | ~CHECKS;
   end
 
@@ -761,7 +794,6 @@ module fv_rename
   free_count_t [NUM_CLUSTERS-1:0] rob_recount;
   free_count_t [NUM_CLUSTERS-1:0] ckpt_recount;
   free_count_t [NUM_CLUSTERS-1:0] retired_recount;
-  logic recount_ok;
 
   always_comb begin
     rob_recount = '0;
@@ -785,6 +817,9 @@ module fv_rename
   // Concurrent forms of the checks for simulation
   assert property (@(posedge clk) disable iff (!rst_n) recount_ok)
   else $error("fv_rename: kept subset counts differ from a recount of the ROB and retirement map");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ring_ok)
+  else $error("fv_rename: an in-flight register is not in the ring slot of its age rank");
 
   assert property (@(posedge clk) disable iff (!rst_n) dispatch_valid |-> handout_ok)
   else $error("fv_rename: DS group holds a register that is already owned");
