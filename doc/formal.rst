@@ -129,6 +129,11 @@ flight.
      - the retirement map of the unit equals the shadow retirement map
    * - ``RENAME_OLD_PRD``
      - every ``old_prd`` in DS for the focus architectural register is its previous mapping
+   * - ``RENAME_RING``
+     - the kept subset counts equal a recount of the shadow ROB, its checkpoint and the retirement map, no writer
+       in the shadow ROB names x0, every register handed out in DS is in its cluster's subset, and every in-flight
+       register of the focus subset kept the ring slot of its age rank after the committed head and is still
+       held there (simulation only)
 
 ``RENAME_HANDOUT``, ``RENAME_OWNER``, ``RENAME_COUNT``, ``RENAME_SPAN``, ``RENAME_ORDER``, ``RENAME_WINDOW``,
 ``RENAME_DISPATCH`` and ``RENAME_CHECKPOINT`` form the conservation proof, run once per size with any focus register,
@@ -160,9 +165,16 @@ unreachable state whose counters add up to 39 registers while the shadow ROB hol
 one subset than its counter holds wrap the counter, and ``RENAME_COUNT`` fails two steps later. Adding the recount
 to the induction brings back the adder chains over the ROB. The earlier form of the wrapper, which added up the ROB
 and the ring in every cycle, gave no answer to k-induction of depth 1 after 30 minutes with Bitwuzla, Yices and
-Boolector, and ABC PDR did not converge in 10 minutes. Long runs of the same checks come from ``make
-formal-sim-rename``, which drains every free list to zero and refills it, with flushes, restores and a reset in
-mid-traffic.
+Boolector, and ABC PDR did not converge in 10 minutes.
+
+``RENAME_RING`` states the invariant that the first counterexamples to induction lacked. A writer that keeps a stale
+ring slot outside the in-flight part passes ``RENAME_ORDER`` when the stale slot still holds the focus index, and a
+group in DS whose register lies outside its cluster's subset passes the count set. With ``RENAME_RING`` added and
+the shadow ROB cut to 8 entries, k-induction of depth 1 over the count set (``count40``) gave no answer within the
+900 s limit with Bitwuzla or Yices, and neither did the conservation set (``conserve40``) with Bitwuzla. The check
+therefore runs only in ``make formal-sim-rename``, and the rename tasks stay bounded. Long runs of the same checks
+come from ``make formal-sim-rename``, which drains every free list to zero and refills it, with flushes, restores
+and a reset in mid-traffic.
 
 Scheduler progress
 ------------------
@@ -213,9 +225,17 @@ issue port shows. Any micro-op may be the tracked one, so a pass covers every mi
      - the age order of the valid entries is transitive
    * - ``SCHED_FIELDS``
      - every valid entry holds a legal class and subsets, the occupancy counts the valid entries, and the group in
-       DS is as it was formed
+       DS is as it was formed, with its own micro-ops within the four write ports and each destination the one the
+       environment gave its slot
+   * - ``SCHED_STATE``
+     - each RR port holds at most one granted entry, which is no longer valid, is granted on no other port and has
+       a class that the port takes, a granted tracked copy matches the tracked micro-op, the multiply tag pipeline
+       and the divider follow their grants, an ALU 1 slot held without a multiply broadcast follows a kill of the
+       last three cycles, and the delayed neighbor and own tags of the wrapper equal those of the scheduler
 
-The scheduler proof is unbounded: k-induction of depth 4 closes for all six checks.
+The scheduler proof is unbounded. k-induction of depth 1 closes for all seven checks, so every state that satisfies
+the checks leads only to states that satisfy them. ``SCHED_STATE`` and the DS part of ``SCHED_FIELDS`` hold the
+invariants that this needs. Without them the induction needed four steps.
 
 An offered cycle is any cycle for ALU, branch, jump, CSR and memory micro-ops. For a multiply it is a cycle of its
 multiply slot with no multiply result and no divider result due, and not within three cycles after a kill or flush, since
@@ -306,9 +326,9 @@ so a pass covers every entry.
 Results
 -------
 
-Every task was run in one ``make -j 2 formal`` on the shared 8-core machine, under a load average of 34 to 41 from
+Every task was run in one ``make -j 2 formal`` on the shared 8-core machine, under a load average of 15 to 19 from
 other builds. The wall-clock time is what the time limit in the ``.sby`` file is checked against, and the
-process time is the CPU time of SymbiYosys and its solvers.
+process time is the one that SymbiYosys reports for the task.
 
 .. list-table::
    :header-rows: 1
@@ -323,47 +343,45 @@ process time is the CPU time of SymbiYosys and its solvers.
      - SUBSET_SIZE 40 and 41, any focus register
      - bounded, depth 4
      - pass
-     - 2 min 41 s to 2 min 44 s
-     - 55 to 56 s
+     - 67 to 76 s
+     - 37 to 40 s
    * - rename count
      - SUBSET_SIZE 40 and 41, count set
      - bounded, depth 5
      - pass
-     - 2 min 21 s to 2 min 36 s
-     - 68 to 75 s
+     - 69 to 85 s
+     - 43 to 53 s
    * - rename mapping
      - SUBSET_SIZE 40 and 41, any focus register
      - bounded, depth 4
      - pass
-     - 3 min 27 s to 3 min 53 s
-     - 70 to 81 s
+     - 77 to 90 s
+     - 48 to 50 s
    * - scheduler progress
      - SCHED_DEPTH 8, cluster 1
-     - k-induction, depth 4
+     - k-induction, depth 1
      - pass (unbounded)
-     - 11 min 41 s
-     - 5 min 55 s
+     - 3 min 21 s
+     - 2 min 11 s
    * - cache tag pool
      - 16 tags, 4 lanes
      - k-induction, depth 3
      - pass (unbounded)
-     - 2 min 44 s
-     - 40 s
+     - 42 s
+     - 22 s
    * - reorder buffer commit order
      - 224 entries
      - bounded, depth 7
      - pass
-     - 4 min 23 s
-     - 86 s
+     - 81 s
+     - 47 s
 
-The time limits are 900 s for each rename task and for the reorder buffer, 1,500 s for the scheduler and 300 s for
-the tag pool. ``make -j 2 formal`` runs the nine tasks two at a time and took 20 min 19 s under that load. The
-process times add up to about 14.8 minutes, or about 7.4 minutes on two otherwise idle cores, of which the six
-rename tasks take 6.8 minutes. Process times grow under load as well, so an idle machine is expected to need less. A later
-``make -j 2 formal`` beside a clean build of ``make test``, at a load average of 13 to 37, took 19 min 21 s and
-passed every task, the scheduler proof in 692 s and the cache tag pool in 147 s. The
-reorder buffer proof was also run once at depth 9, where an entry allocated after a kill can commit. It passed in 16
-min 33 s (6 min 24 s of process time) and stays out of ``make formal`` for its time.
+The time limits are 900 s for each rename task, for the scheduler and for the reorder buffer, and 300 s for the tag
+pool. ``make -j 2 formal`` runs the nine tasks two at a time and took 7 min 8 s under that load, within the aim of
+about 10 minutes. The scheduler proof is the longest task, and most of its time is the induction step. At depth 4,
+before ``SCHED_STATE``, the same proof took 4 min 10 s at a load average of 4 to 12 (``make formal-sched``) and 11
+min 41 s at 34 to 41. The reorder buffer proof was also run once at depth 9, where an entry allocated after a kill
+can commit. It passed in 16 min 33 s (6 min 24 s of process time) and stays out of ``make formal`` for its time.
 
 Fault checks
 ------------
@@ -426,9 +444,11 @@ are not part of the design or of CI. The five rename faults were run against the
      - a check at step 5, and ``ROB_ORDER`` in the Verilator run of the wrapper
 
 The scheduler and cache tag pool faults were run as bounded proofs with only the named check enabled, so that each
-failure comes with a trace from reset. The full k-induction does not pass on either copy. The release-count fault and the issued-entry
-fault also stop the Verilator runs of the wrappers, through the concurrent forms of ``RENAME_COUNT`` and
-``SCHED_FIELDS``, and so does the second tag pool fault, through ``TAGS_STATE``.
+failure comes with a trace from reset. The full k-induction does not pass on either copy. On the issued-entry fault,
+the depth-1 induction of ``make formal`` fails as well, and a bounded run of all seven scheduler checks to depth 6
+fails ``SCHED_FIELDS`` and ``SCHED_STATE`` at step 4. The release-count fault and the issued-entry fault also stop
+the Verilator runs of the wrappers, through the concurrent forms of ``RENAME_COUNT`` and ``SCHED_FIELDS``, and so
+does the second tag pool fault, through ``TAGS_STATE``.
 
 What is not proved
 ------------------

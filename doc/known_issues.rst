@@ -271,14 +271,12 @@ Targets and measurements
        rename is bounded, because induction did not close. The count tasks reach depth 5, where a fault in the
        release count shows at step 4, and the per-register checks and the mapping checks reach depth 4. Depth 6 of
        the count tasks had not finished step 5 after 3 to 4 minutes of solver time per task, more than
-       ``make formal`` can afford. The reorder buffer proof is bounded at depth 7 and runs at the full 224 entries,
-       because ``fl_rob`` has no size parameter. Under a load average of 34 to 41 on the shared machine
-       ``make -j 2 formal`` took 20 min 19 s, against the 5 minutes planned (about 7.4 minutes of process time on two
-       cores). The proofs read the RTL with its own assertions ignored, because ``read_slang`` does not take the
-       ``|->`` and ``|=>`` forms that several units use. At a load average of 30 to 40, the induction step of the
-       scheduler proof (``make formal-sched``) did not finish within its limit of 1,500 s, both on the current RTL
-       and on the RTL before the scheduler kept the branch kill off its entry fields and count, while its base case
-       passed at depth 4 on both. ``make formal-sim-sched`` passes on the current RTL.
+       ``make formal`` can afford. With the ring and recount invariant of ``RENAME_RING`` and an 8-entry shadow ROB,
+       k-induction of depth 1 over the count and conservation sets gave no answer within 900 s, so that check runs
+       only in ``make formal-sim-rename``. The reorder buffer proof is bounded at depth 7 and runs at the full 224
+       entries, because ``fl_rob`` has no size parameter. ``make -j 2 formal`` took 7 min 8 s at a load average of 15
+       to 19, of which the scheduler proof took 3 min 21 s. The proofs read the RTL with its own assertions ignored,
+       because ``read_slang`` does not take the ``|->`` and ``|=>`` forms that several units use.
 
 Weaknesses found by review
 --------------------------
