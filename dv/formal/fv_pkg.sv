@@ -37,7 +37,8 @@ package fv_pkg;
   localparam int RENAME_DISPATCH = 8;
   localparam int RENAME_CHECKPOINT = 9;
   localparam int RENAME_SPAN = 10;
-  localparam int RENAME_CHECKS = 11;
+  localparam int RENAME_RING = 11;
+  localparam int RENAME_CHECKS = 12;
 
 
   // Scheduler environment, one cycle of free choices
@@ -85,7 +86,8 @@ package fv_pkg;
   localparam int SCHED_ENTRY = 3;
   localparam int SCHED_AGE = 4;
   localparam int SCHED_FIELDS = 5;
-  localparam int SCHED_CHECKS = 6;
+  localparam int SCHED_STATE = 6;
+  localparam int SCHED_CHECKS = 7;
 
   // Cache tag pool environment, one cycle of free choices
   typedef struct packed {
