@@ -40,6 +40,11 @@ module fl_tb_dcache
   bit reset_noise;
   logic [63:0] error_page;
   bit same_dword;
+  int batch;
+  logic [63:0] once_first;
+  int once_pages;
+  int resend_min;
+  int resend_window;
 
   fl_tb_random random;
   pending_t pending[$];
@@ -55,6 +60,7 @@ module fl_tb_dcache
   longint unsigned first_taken[logic [63:0]];
   longint unsigned first_answered[logic [63:0]];
   longint unsigned remote_taken[logic [63:0]];
+  longint unsigned once_answered[logic [63:0]];
 
   // Reservation of LR and SC
   bit reservation_valid;
@@ -69,6 +75,9 @@ module fl_tb_dcache
   longint unsigned load_errors;
   longint unsigned atomic_errors;
   longint unsigned store_errors;
+  longint unsigned batched;
+  longint unsigned resends;
+  longint unsigned quick_resends;
 
   initial begin
     if (!$value$plusargs("hex=%s", hex_path)) $fatal(1, "data cache: give +hex=IMAGE");
@@ -80,11 +89,18 @@ module fl_tb_dcache
     reset_noise = plusarg_int("dc_reset_noise", 0) != 0;
     error_page = plusarg_hex("dc_error_page", '1);
     same_dword = plusarg_int("dc_same_dword", 0) != 0;
+    batch = plusarg_int("dc_batch", 1);
+    once_first = plusarg_hex("dc_once_page", '1) << 9;
+    once_pages = (plusarg_hex("dc_once_page", '1) == '1) ? 0 : plusarg_int("dc_once_pages", 1);
+    resend_min = plusarg_int("dc_resend_min", 0);
+    resend_window = plusarg_int("dc_resend_window", 8);
     remote_first = plusarg_hex("dc_remote_page", '1) << 9;
     remote_dwords = (plusarg_hex("dc_remote_page", '1) == '1) ? 0 :
         plusarg_int("dc_remote_dwords", 8);
     remote_value = '0;
     if (!(banks inside {1, 2, 4, 8})) $fatal(1, "data cache: +dc_banks must be 1, 2, 4 or 8");
+    if (batch < 1) $fatal(1, "data cache: +dc_batch must be 1 or more");
+    if (resend_min > 0 && once_pages == 0) $fatal(1, "data cache: +dc_resend_min needs +dc_once_page");
     random = new(plusarg_int("seed", 1), 2);
     data_memory = new();
     data_memory.load_hex(hex_path);
@@ -96,6 +112,9 @@ module fl_tb_dcache
     load_errors = 0;
     atomic_errors = 0;
     store_errors = 0;
+    batched = 0;
+    resends = 0;
+    quick_resends = 0;
     in_reset = 0;
     running = 0;
     stall = '0;
@@ -154,6 +173,30 @@ module fl_tb_dcache
       data_memory.write_dword(remote_first + 64'(i), remote_value, '1);
       if (reservation_valid && reservation_word == remote_first + 64'(i)) reservation_valid = 0;
     end
+  endfunction
+
+  function automatic bit once_dword(logic [63:0] index);
+    return once_pages > 0 && index >= once_first && index < once_first + 64'(once_pages) * 512;
+  endfunction
+
+  // Count loads of the once-read pages that ask again for a doubleword that
+  // was answered before. A program reads each of those doublewords once, so
+  // only a dropped answer or a replay asks again. A replay asks only after
+  // the flush at commit and a new pass from fetch, so a request within
+  // +dc_resend_window cycles of the answer is counted as a drop. A reset
+  // starts afresh, because the program runs again.
+  function automatic void note_once_load(dc_req_t req);
+    logic [63:0] index;
+    index = 64'(req.paddr >> 3);
+    if (req.op != DC_LOAD || !once_dword(index) || !once_answered.exists(index)) return;
+    resends++;
+    if (cycle - once_answered[index] <= longint'(resend_window)) quick_resends++;
+  endfunction
+
+  function automatic void note_once_answer(dc_req_t req);
+    logic [63:0] index;
+    index = 64'(req.paddr >> 3);
+    if (req.op == DC_LOAD && once_dword(index)) once_answered[index] = cycle;
   endfunction
 
   // Note how loads of one remote doubleword were taken relative to each other
@@ -252,6 +295,7 @@ module fl_tb_dcache
     requested[req.tag]   = req;
     if (first_part(req)) first_taken[index] = cycle;
     note_remote_load(req);
+    note_once_load(req);
     if (!error_access(req, answer)) begin
       case (req.op)
         DC_STORE: write(index, req.data, req.mask);
@@ -276,6 +320,13 @@ module fl_tb_dcache
       answer.due = cycle + longint'(random.range(miss_latency / 2, miss_latency));
     end else begin
       answer.due = cycle + longint'(random.range(1, hit_latency));
+    end
+
+    // Hold the answer to the next multiple of the batch, so that the answers
+    // of several cycles leave together, four per cycle
+    if (batch > 1 && answer.due % longint'(batch) != 0) begin
+      answer.due += longint'(batch) - answer.due % longint'(batch);
+      batched++;
     end
     pending.push_back(answer);
   endfunction
@@ -303,6 +354,7 @@ module fl_tb_dcache
         $fatal(1, "data cache: answer for tag %0d, which is not outstanding", pending[due[i]].tag);
       arriving[pending[due[i]].tag] = 1'b1;
       note_split_answer(requested[pending[due[i]].tag]);
+      note_once_answer(requested[pending[due[i]].tag]);
       valid[lanes[sent]] = 1'b1;
       responses[lanes[sent]] = '{
           tag: pending[due[i]].tag,
@@ -335,6 +387,7 @@ module fl_tb_dcache
         end
         in_reset = 1;
         pending.delete();
+        once_answered.delete();
         outstanding = '0;
         arriving = '0;
         reservation_valid = 0;
@@ -379,6 +432,21 @@ module fl_tb_dcache
     if (error_page != '1) begin
       $display("%s: data cache answered with an error %0d loads and LR, %0d AMO and SC, %0d stores",
                test_name, load_errors, atomic_errors, store_errors);
+    end
+    if (batch > 1) $display("%s: data cache held %0d answers for a batch of %0d cycles", test_name,
+                            batched, batch);
+    if (once_pages != 0) begin
+      $display("%s: data cache was asked again for %0d answered doublewords of %0d once-read pages",
+               test_name, resends, once_pages);
+      $display("%s: %0d of them within %0d cycles of the answer", test_name, quick_resends,
+               resend_window);
+    end
+
+    // Fail a run that did not reach the count it asks for
+    if (quick_resends < longint'(resend_min)) begin
+      $display("%s: ERROR: loads asked again within %0d cycles of the answer %0d times, fewer than %0d",
+               test_name, resend_window, quick_resends, resend_min);
+      $fatal(1, "%s: FAILED, case not reached", test_name);
     end
   end
 

@@ -27,6 +27,14 @@ module fl_tb_dtlb
   u64_t fault_page;
   fl_tb_random random;
 
+  // Pages whose lookups are counted when an address comes again
+  u64_t once_page;
+  int once_pages;
+  bit miss_first;
+  int again_min;
+  int again_fault_min;
+  bit looked_up[u64_t];
+
   // Page-table walks
   bit walk_enabled;
   tlb_entry_t entries[u64_t];
@@ -39,12 +47,24 @@ module fl_tb_dtlb
   longint unsigned walk_faults;
   longint unsigned hits;
   longint unsigned dropped;
+  longint unsigned again;
+  longint unsigned again_faults;
 
   initial begin
     miss_percent = plusarg_int("tlb_miss", 0);
     fault_page = plusarg_hex("tlb_fault_page", '1);
     walk_enabled = plusarg_int("tlb_walk", 0) != 0;
     random = new(plusarg_int("seed", 1), 3);
+    once_page = plusarg_hex("tlb_once_page", '1);
+    once_pages = (once_page == '1) ? 0 : plusarg_int("tlb_once_pages", 1);
+    miss_first = plusarg_int("tlb_miss_first", 0) != 0;
+    again_min = plusarg_int("tlb_again_min", 0);
+    again_fault_min = plusarg_int("tlb_again_fault_min", 0);
+    if ((miss_first || again_min > 0 || again_fault_min > 0) && once_pages == 0) begin
+      $fatal(1, "DTLB: +tlb_miss_first and the minimums need +tlb_once_page");
+    end
+    again = 0;
+    again_faults = 0;
     lookups = 0;
     faults = 0;
     flushes = 0;
@@ -98,10 +118,20 @@ module fl_tb_dtlb
     return 1;
   endfunction
 
-  // Answer every lookup, after a flush of the same cycle
+  function automatic bit once_address(u64_t vaddr);
+    u64_t page;
+    page = vaddr >> PAGE_SHIFT;
+    return once_pages > 0 && page >= once_page && page < once_page + u64_t'(once_pages);
+  endfunction
+
+  // Answer every lookup, after a flush of the same cycle. With
+  // +tlb_miss_first, the first lookup of each address of the once pages
+  // misses, so that its access passes the pipe again, and a fault on that
+  // page is found by the second pass.
   initial begin
     bit miss;
     bit fault;
+    bit seen;
     logic [PADDR_W-1:0] paddr;
     tlb_resp_t [DC_LANES-1:0] responses;
     forever begin
@@ -111,10 +141,16 @@ module fl_tb_dtlb
         entries.delete();
       end
       if (rst_n && i_flush.valid) flushes++;
+      if (!rst_n) looked_up.delete();
       for (int lane = 0; lane < DC_LANES; lane++) begin
         if (rst_n && i_req_valid[lane]) begin
           lookups++;
+          seen  = looked_up.exists(i_req[lane].vaddr);
           miss  = random.chance(miss_percent);
+          if (once_address(i_req[lane].vaddr)) begin
+            if (miss_first && !seen) miss = 1;
+            looked_up[i_req[lane].vaddr] = 1;
+          end
           fault = 0;
           paddr = i_req[lane].vaddr[PADDR_W-1:0];
           if (!miss) begin
@@ -122,6 +158,10 @@ module fl_tb_dtlb
                 !translate(i_req[lane], paddr);
           end
           if (fault) faults++;
+          if (once_address(i_req[lane].vaddr) && seen) begin
+            again++;
+            if (fault) again_faults++;
+          end
           responses[lane].paddr = paddr;
           responses[lane].miss = miss;
           responses[lane].page_fault = fault;
@@ -141,6 +181,17 @@ module fl_tb_dtlb
     if (walk_enabled) begin
       $display("%s: DTLB walked %0d times (%0d faults), %0d hits, %0d entries flushed", test_name,
                walks, walk_faults, hits, dropped);
+    end
+    if (once_pages != 0) begin
+      $display("%s: DTLB saw %0d lookups of an address again on %0d once pages, %0d of them faulted",
+               test_name, again, once_pages, again_faults);
+    end
+
+    // Fail a run that did not reach the counts it asks for
+    if (again < longint'(again_min) || again_faults < longint'(again_fault_min)) begin
+      $display("%s: ERROR: lookups again %0d and faults on them %0d, fewer than %0d and %0d",
+               test_name, again, again_faults, again_min, again_fault_min);
+      $fatal(1, "%s: FAILED, case not reached", test_name);
     end
   end
 

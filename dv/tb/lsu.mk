@@ -1,0 +1,94 @@
+# Top-level load-store retry, drop and response tests
+
+# This file is read before tb.mk, so prerequisites name the build and the
+# programs directly, and recipes use the run helpers of tb.mk and fault.mk.
+
+# Load bursts whose answers the cache holds and releases together, four per
+# cycle, so that a cluster's result buffer overflows. Every doubleword of the
+# once pages is loaded once, so a load asks for one again only after its
+# answer was dropped or after a replay. A replayed load asks at least 11
+# cycles after the flush, and with hits answered in one cycle and held for at
+# most three more, at least 7 cycles after the answer. The run with those
+# settings must therefore see drops within 6 cycles of the answer, and the
+# others report them.
+LSU_DROP_ARGS = +dc_once_page=$$ONCE_PAGE +dc_once_pages=2 +dc_resend_window=6 +split_loads_min=64
+LSU_DROP_RUNS := drop_hit drop_miss drop_busy drop_reset
+LSU_DROP_JOBS = \
+	$(call tb_job,top-lsu-drop,default,drop_hit,lsu_drop_burst,+dc_batch=4 +dc_hit_latency=1 $(TB_CLEAN) \
+	  $(LSU_DROP_ARGS) +dc_resend_min=12 +seed=132) \
+	$(call tb_job,top-lsu-drop,default,drop_miss,lsu_drop_burst,+dc_batch=8 +dc_miss=60 +dc_miss_latency=24 \
+	  +dc_hit_latency=6 $(TB_CLEAN) $(LSU_DROP_ARGS) +cluster_burst_min=50 +forwarded_partial_min=20 +seed=131) \
+	$(call tb_job,top-lsu-drop,default,drop_busy,lsu_drop_burst,+dc_batch=16 +dc_banks=2 \
+	  $(TB_RAND_MEM_STRESS) $(LSU_DROP_ARGS) +seed=133) \
+	$(call tb_job,top-lsu-drop,default,drop_reset,lsu_drop_burst,+reset_at=400 +reset_outstanding=8 \
+	  +dc_reset_noise=1 +dc_batch=8 +dc_miss=60 +dc_miss_latency=24 $(TB_CLEAN) $(LSU_DROP_ARGS) +seed=134)
+.PHONY: top-lsu-drop
+top-lsu-drop: $(call lsu_top_needs,lsu_drop_burst)
+	@ONCE_PAGE=$(call tb_fault_page,lsu_drop_burst,once); \
+	test -n "$$ONCE_PAGE" || { echo "top-lsu-drop: the program has no once"; exit 1; }; \
+	export ONCE_PAGE; echo "top-lsu-drop: pages from $$ONCE_PAGE are loaded once"; \
+	$(call tb_execute,top-lsu-drop,$(LSU_DROP_JOBS),$(LSU_DROP_RUNS))
+
+# Loads that wait for store drains, and a mispredicted branch that resolves
+# next to those drains. The killed pages are loaded on wrong paths only, and
+# each of their addresses in one round only, so the DTLB counts the passes
+# that a load makes again.
+LSU_RETRY_ARGS = +mispredict_list=$(PROG_DIR)/lsu_retry_kill.mp +mispredict_min=32 \
+	+kill_page=$$KILL_PAGE +kill_pages=2 +tlb_once_page=$$KILL_PAGE +tlb_once_pages=2 +replay_min=16
+LSU_RETRY_RUNS := retry_hit retry_latency retry_banks_1 retry_reset
+LSU_RETRY_JOBS = \
+	$(call tb_job,top-lsu-retry-kill,default,retry_hit,lsu_retry_kill,+dc_hit_latency=1 $(TB_CLEAN) \
+	  $(LSU_RETRY_ARGS) +tlb_again_min=$(LSU_RETRY_MIN) +kill_near_min=10 +seed=141) \
+	$(call tb_job,top-lsu-retry-kill,default,retry_latency,lsu_retry_kill,+dc_hit_latency=6 +dc_miss=30 \
+	  +dc_miss_latency=24 $(TB_CLEAN) $(LSU_RETRY_ARGS) +tlb_again_min=$(LSU_RETRY_MIN) +seed=142) \
+	$(call tb_job,top-lsu-retry-kill,default,retry_banks_1,lsu_retry_kill,+dc_banks=1 +tlb_miss=30 \
+	  $(TB_RAND_MEM_STRESS) $(LSU_RETRY_ARGS) +tlb_again_min=$(LSU_RETRY_MIN) +seed=144) \
+	$(call tb_job,top-lsu-retry-kill,default,retry_reset,lsu_retry_kill,+reset_at=500 +reset_outstanding=2 \
+	  +dc_reset_noise=1 +dc_batch=8 +dc_miss=50 +dc_miss_latency=24 $(TB_CLEAN) $(LSU_RETRY_ARGS) +seed=145)
+LSU_RETRY_MIN := 20
+.PHONY: top-lsu-retry-kill
+top-lsu-retry-kill: $(call lsu_top_needs,lsu_retry_kill,lsu_retry_kill)
+	@KILL_PAGE=$(call tb_fault_page,lsu_retry_kill,killed); \
+	test -n "$$KILL_PAGE" || { echo "top-lsu-retry-kill: the program has no killed"; exit 1; }; \
+	export KILL_PAGE; echo "top-lsu-retry-kill: pages from $$KILL_PAGE are loaded on wrong paths only"; \
+	$(call tb_execute,top-lsu-retry-kill,$(LSU_RETRY_JOBS),$(LSU_RETRY_RUNS))
+
+# The page-fault program again, with the first lookup of every address of the
+# faulting page answered as a miss, so that each fault is found when the
+# access passes the pipe again
+LSU_RETRY_FAULT_ARGS = +tlb_fault_page=$$FAULT_PAGE +tlb_once_page=$$FAULT_PAGE +tlb_miss_first=1 \
+	+tlb_again_fault_min=12 +mispredict_list=$(PROG_DIR)/fault/lsu_fault_page.mp +mispredict_min=1
+LSU_RETRY_FAULT_RUNS := again_stress again_clean
+LSU_RETRY_FAULT_JOBS = \
+	$(call fault_job,top-lsu-retry-fault,again_stress,lsu_fault_page,$(TB_STRESS) $(LSU_RETRY_FAULT_ARGS) \
+	  +seed=151) \
+	$(call fault_job,top-lsu-retry-fault,again_clean,lsu_fault_page,$(TB_CLEAN) $(LSU_RETRY_FAULT_ARGS) \
+	  +seed=152)
+.PHONY: top-lsu-retry-fault
+top-lsu-retry-fault: $(BUILD)/tb_default/Vtb_default $(PROG_DIR)/fault/lsu_fault_page.hex \
+	$(PROG_DIR)/fault/lsu_fault_page.mp
+	@FAULT_PAGE=$(call tb_fault_page,fault/lsu_fault_page,fault_page); \
+	test -n "$$FAULT_PAGE" || { echo "top-lsu-retry-fault: the program has no fault_page"; exit 1; }; \
+	export FAULT_PAGE; echo "top-lsu-retry-fault: page $$FAULT_PAGE faults on the second lookup"; \
+	$(call tb_execute,top-lsu-retry-fault,$(LSU_RETRY_FAULT_JOBS),$(LSU_RETRY_FAULT_RUNS))
+
+# Random load-store programs on new seeds, with answers released in batches
+# and with DTLB misses, so that drops and retries meet wrong-path kills
+RAND_LSU_DROP_SEEDS := 9 10 11 12
+RAND_LSU_DROP_PROGS := $(addprefix rand_lsu_,$(RAND_LSU_DROP_SEEDS))
+.SECONDARY: $(foreach p,$(RAND_LSU_DROP_PROGS),$(PROG_DIR)/$(p).S $(PROG_DIR)/$(p).elf)
+RAND_LSU_DROP_RUNS := $(foreach n,$(RAND_LSU_DROP_SEEDS),rand_lsu_$(n)_batch rand_lsu_$(n)_tlb)
+rand_lsu_drop_jobs = \
+	$(call tb_job,top-rand-lsu-drop,default,rand_lsu_$(1)_batch,rand_lsu_$(1),+dc_batch=8 +dc_miss=40 \
+	  +dc_miss_latency=24 +dc_hit_latency=4 $(TB_CLEAN) $(call rand_lsu_args,$(1)) +seed=$(1)4) \
+	$(call tb_job,top-rand-lsu-drop,default,rand_lsu_$(1)_tlb,rand_lsu_$(1),+dc_batch=4 +tlb_miss=40 \
+	  +dc_banks=2 $(TB_STRESS) $(call rand_lsu_remote,$(1)) $(call rand_lsu_args,$(1)) +seed=$(1)5)
+.PHONY: top-rand-lsu-drop
+top-rand-lsu-drop: $(call lsu_top_needs,$(RAND_LSU_DROP_PROGS),$(RAND_LSU_DROP_PROGS)) \
+	$(foreach p,$(RAND_LSU_DROP_PROGS),$(PROG_DIR)/$(p).remote)
+	@$(call tb_execute,top-rand-lsu-drop,$(foreach n,$(RAND_LSU_DROP_SEEDS),$(call rand_lsu_drop_jobs,$(n))), \
+	  $(RAND_LSU_DROP_RUNS))
+
+# Targets of this file in make test, and those that fail on the current RTL
+LSU_RETRY_TESTS := top-lsu-drop top-lsu-retry-kill top-lsu-retry-fault top-rand-lsu-drop
+TOP_TESTS += $(filter-out $(LSU_TOP_KNOWN_FAIL),$(LSU_RETRY_TESTS))
