@@ -43,6 +43,14 @@ Tests expected to fail or not written
        before fully forwarded loads were registered for a cycle before they are placed on a lane, which moves
        their results a cycle later. The program's branch delays were chosen before that change. The same program
        passes its minimum at the default sizes in ``make top-lsu-kill-near``, and every result is still checked.
+   * - A dropped answer that held forwarded bytes
+     - ``make top-lsu-drop`` counts the loads that ask the cache again after a drop, but the ports do not show
+       whether the dropped answer held forwarded bytes. The search again that such a drop starts is therefore
+       reached only by chance, and no count proves it.
+   * - Queue retries in the cycle of a kill or flush
+     - ``make top-lsu-retry-kill`` moves the kill across the drains that wake waiting loads, and counts their
+       passes and the wrong-path answers near the kill. The ports do not show the cycle in which the LQ picks a
+       retry, so no count proves that a pick met a kill or a flush in its own cycle.
    * - Two mispredicts on different clusters in one cycle
      - ``make top-br-nested`` provokes them, but which cycle they resolve in cannot be seen at the ports, so the
        top level does not prove that the case occurred. ``make test-recover`` drives it directly.

@@ -144,8 +144,9 @@ instruction which reuses its register has committed, which the value comparison 
 
 The programs live in ``dv/tests/cases``, except the access-fault and page-fault programs, which pass only with
 their faults injected and therefore sit in ``dv/tests/cases/fault``. ``dv/tb/tb.mk``, ``dv/tb/priv.mk``,
-``dv/tb/recover.mk``, ``dv/tb/fault.mk`` and, for the load-store programs, ``dv/tests/tests.mk`` list the top-level
-targets, the parameter sweeps and the tests that are expected to fail, which ``make test-known`` runs.
+``dv/tb/recover.mk``, ``dv/tb/fault.mk`` and, for the load-store programs, ``dv/tests/tests.mk`` and
+``dv/tb/lsu.mk`` list the top-level targets, the parameter sweeps and the tests that are expected to fail, which
+``make test-known`` runs.
 
 Front end, recovery and interrupts
 ----------------------------------
@@ -561,6 +562,18 @@ runs the long programs, is optimized.
      - none, 4, 0
      - the second reset starts at the first cycle from ``reset_at`` on at which the cache holds at least
        ``reset_outstanding`` requests
+   * - ``+dc_batch``
+     - 1
+     - every answer is held until the next cycle number that is a multiple of this, so the answers of several
+       cycles leave together, four per cycle
+   * - ``+dc_once_page``, ``+dc_once_pages``, ``+dc_resend_window``
+     - none, 1, 8
+     - pages whose doublewords the program loads once. The cache model counts the loads that ask again for an
+       answered doubleword of them, and those that ask within the window of cycles after the answer.
+   * - ``+tlb_once_page``, ``+tlb_once_pages``, ``+tlb_miss_first``
+     - none, 1, 0
+     - pages on which the DTLB model counts lookups of an address it has looked up before, and the page faults
+       among them. With ``+tlb_miss_first`` the first lookup of each address there is answered with a miss.
 
 At a second reset the cache model abandons its outstanding requests and restores the program image, because the
 program and its golden trace start again from the beginning.
@@ -615,6 +628,18 @@ model.
        round. The handler resumes past the loads, so they are always flushed, and it reads their registers at
        once. Every round also raises the software interrupt line with its own delay, so interrupts flush loads
        at other points. The program checks its trap count and is compared with the reference model.
+   * - ``lsu_drop_burst.S``
+     - 32 rounds of 26 loads of every size and sign, each reading doublewords of two pages that no other load
+       reads, with a split load inside the round and one across its end, which crosses the page in two rounds.
+       Stores of the round before cover part of nine of the loads, some misaligned or split across a doubleword
+       or the page. Two stores follow loads of their bytes, and the loads and stores of four doublewords of
+       their own, with an AMO and an LR and SC pair, sit between the loads. The first bundle holds a load.
+   * - ``lsu_retry_kill.S``
+     - 32 rounds of a mispredicted branch behind four multiplies and 3 to 18 additions. Four stores behind the
+       multiplies drain when they finish, and two loads that need bytes of two of them each wait for those
+       drains. The wrong path holds loads that wait for two wrong-path stores or for a wrong-path AMO, a partly
+       forwarded load and loads that read only the ``killed`` pages. The correct path has a partly forwarded
+       load, a load that waits for an AMO and an LR and SC pair. The first bundle holds a load.
 
 A split load or store whose second part alone lies in the page of ``+tlb_fault_page`` takes a page fault in the
 reference model with the page's first byte as tval, which is the first byte of the part that faults.
@@ -668,6 +693,12 @@ first part ending at byte 7 and the second starting at byte 0.
      - loads and stores that the block took from the front-end model on wrong paths
    * - ``+wrong_atomic_min``
      - AMOs, LR and SC that the block took on wrong paths
+   * - ``+dc_resend_min``
+     - loads of the once pages that ask again within ``+dc_resend_window`` cycles of the answer, counted by the
+       cache model
+   * - ``+tlb_again_min``, ``+tlb_again_fault_min``
+     - lookups of an address of the DTLB's once pages that was looked up before, and page faults among them,
+       counted by the DTLB model
 
 .. list-table::
    :header-rows: 1
@@ -725,6 +756,46 @@ first part ending at byte 7 and the second starting at byte 0.
        stalls and the ``top-rand-mem`` stimulus, the remote page rewritten and 3 split loads in each order.
        ``rand_lsu_1`` runs again under the one-bank setting with a reset once the cache holds two requests and
        noise on the response lanes, and ``rand_lsu_2`` under the all-hit setting with a one-cycle reset.
+   * - ``top-lsu-drop``
+     - ``lsu_drop_burst``
+     - answers held for batches of 4 cycles on an all-hit cache, with at least 12 loads asked again within 6
+       cycles of their answer. Batches of 8 cycles with 60% misses up to 24 cycles, with at least 50 bursts and
+       20 partly forwarded loads. Batches of 16 cycles on two banks with the ``top-rand-mem`` stimulus. A reset
+       once the cache holds eight requests, with noise on the response lanes. Every run must see 64 loads across
+       a doubleword.
+   * - ``top-lsu-retry-kill``
+     - ``lsu_retry_kill``
+     - every round mispredicted, with an all-hit cache answering in one cycle, hits up to 6 cycles with 30%
+       misses, one bank with 30% DTLB misses and the ``top-rand-mem`` stimulus, and a reset once the cache holds
+       two requests, with batches of 8 cycles. Every run must see 32 chosen mispredicts and 16 replays, the first
+       three 20 lookups again of a wrong-path address, and the first 10 cycles with wrong-path answers within a
+       cycle of a kill.
+   * - ``top-lsu-retry-fault``
+     - ``fault/lsu_fault_page``
+     - the first lookup of each address of the faulting page answered with a miss, with the stressed front end
+       and cache and with a clean run, and at least 12 page faults found on a second lookup
+   * - ``top-rand-lsu-drop``
+     - ``rand_lsu_10`` to ``rand_lsu_12``
+     - each program twice, with the branches and minimums of ``top-rand-lsu``. Answers held for batches of 8
+       cycles with 40% misses, then batches of 4 cycles on two banks with 40% DTLB misses, the stressed front
+       end and the remote page rewritten.
+
+The ports do not show a dropped answer, so ``top-lsu-drop`` counts what follows it. Every doubleword of the two
+``once`` pages is loaded once, so a request for one that was answered before comes from a drop or from a replay. A
+replayed load asks again at least 11 cycles after the replay redirect, because rename takes 4 cycles after a
+redirect (the checker's restart report) and dispatch, select, register read, execute and stages A, T and S take
+one each. With hits answered in one cycle and held at most three more, the earlier answer arrived at most 4
+cycles after the flush, so a request within 6 cycles of it follows a drop. Only ``drop_hit`` has these settings,
+so only it has a minimum. A dropped answer that held forwarded bytes makes its load search again, and its request
+is counted in the same way, because the ports do not show which answers held forwarded bytes.
+
+In ``lsu_retry_kill`` the stores that the waiting loads need commit when the multiplies finish, and the branch
+resolves 3 to 18 cycles later, so the drains that wake the loads, and the passes that follow, fall before, in and
+after the cycle of the kill. The wrong-path loads that wait for wrong-path stores pass the pipe again at every
+drain until the kill removes them, and the DTLB model counts those passes on the ``killed`` pages. The count
+also takes in the wrong paths that a replay fetches again. The replays are flushes among the waiting loads.
+With the load that waits for the correct-path AMO taken out, ``retry_hit`` saw 8 replays instead of 35, so most
+of them mark that load.
 
 Every run of ``top-rand-lsu`` must also reach 15 chosen mispredicts, 500 wrong-path loads and stores, 30
 wrong-path AMOs, LR and SC, 8 replays, 15 loads of a byte that a store at most 8 instructions older wrote, 3 loads

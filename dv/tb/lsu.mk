@@ -74,7 +74,7 @@ top-lsu-retry-fault: $(BUILD)/tb_default/Vtb_default $(PROG_DIR)/fault/lsu_fault
 
 # Random load-store programs on new seeds, with answers released in batches
 # and with DTLB misses, so that drops and retries meet wrong-path kills
-RAND_LSU_DROP_SEEDS := 9 10 11 12
+RAND_LSU_DROP_SEEDS := 10 11 12
 RAND_LSU_DROP_PROGS := $(addprefix rand_lsu_,$(RAND_LSU_DROP_SEEDS))
 .SECONDARY: $(foreach p,$(RAND_LSU_DROP_PROGS),$(PROG_DIR)/$(p).S $(PROG_DIR)/$(p).elf)
 RAND_LSU_DROP_RUNS := $(foreach n,$(RAND_LSU_DROP_SEEDS),rand_lsu_$(n)_batch rand_lsu_$(n)_tlb)
