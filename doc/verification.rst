@@ -774,6 +774,10 @@ first part ending at byte 7 and the second starting at byte 0.
      - ``fault/lsu_fault_page``
      - the first lookup of each address of the faulting page answered with a miss, with the stressed front end
        and cache and with a clean run, and at least 12 page faults found on a second lookup
+   * - ``top-lsu-retry-s40d8``
+     - ``lsu_drop_burst``, ``lsu_retry_kill``
+     - the first run of ``top-lsu-drop`` without its drop minimum and of ``top-lsu-retry-kill`` with hits up to 3
+       cycles and 20% misses, with a 16-entry load queue and a 12-entry store queue
    * - ``top-rand-lsu-drop``
      - ``rand_lsu_10`` to ``rand_lsu_12``
      - each program twice, with the branches and minimums of ``top-rand-lsu``. Answers held for batches of 8
@@ -796,6 +800,18 @@ drain until the kill removes them, and the DTLB model counts those passes on the
 also takes in the wrong paths that a replay fetches again. The replays are flushes among the waiting loads.
 With the load that waits for the correct-path AMO taken out, ``retry_hit`` saw 8 replays instead of 35, so most
 of them mark that load.
+
+Every run of ``top-lsu-drop``, ``top-lsu-retry-kill``, ``top-lsu-retry-fault``, ``top-lsu-retry-s40d8`` and
+``top-rand-lsu-drop`` passes on the current RTL. In ``make top-lsu-drop`` the run ``drop_hit`` counts 32 loads
+asked again within 6 cycles of their answer and 195 cycles with answers of two or more loads of one cluster, and
+``drop_miss`` counts 170 such cycles and 55 partly forwarded loads. The same ``drop_hit`` run without batches
+counts 4 loads asked again and fails its minimum. At the smallest queues ``drop_s40d8`` counts only 1, because
+the 16-entry load queue holds too few loads to fill a result buffer. In ``make top-lsu-retry-kill`` the run
+``retry_hit`` counts 391 lookups again of wrong-path addresses, 71 cycles with wrong-path answers within a cycle of
+a kill and 35 replays, and ``retry_reset`` abandons two requests at its reset in mid-traffic. In ``make
+top-lsu-retry-fault`` each run finds 27 page faults on a second lookup. The five targets and the two case runs
+``top-lsu_drop_burst`` and ``top-lsu_retry_kill`` took 72 seconds with ``make -j 2 JOBS=2`` and 97 seconds of CPU
+time, at a load average of 20.
 
 Every run of ``top-rand-lsu`` must also reach 15 chosen mispredicts, 500 wrong-path loads and stores, 30
 wrong-path AMOs, LR and SC, 8 replays, 15 loads of a byte that a store at most 8 instructions older wrote, 3 loads

@@ -100,7 +100,9 @@ module fl_tb_dcache
     remote_value = '0;
     if (!(banks inside {1, 2, 4, 8})) $fatal(1, "data cache: +dc_banks must be 1, 2, 4 or 8");
     if (batch < 1) $fatal(1, "data cache: +dc_batch must be 1 or more");
-    if (resend_min > 0 && once_pages == 0) $fatal(1, "data cache: +dc_resend_min needs +dc_once_page");
+    if (resend_min > 0 && once_pages == 0) begin
+      $fatal(1, "data cache: +dc_resend_min needs +dc_once_page");
+    end
     random = new(plusarg_int("seed", 1), 2);
     data_memory = new();
     data_memory.load_hex(hex_path);
@@ -433,8 +435,10 @@ module fl_tb_dcache
       $display("%s: data cache answered with an error %0d loads and LR, %0d AMO and SC, %0d stores",
                test_name, load_errors, atomic_errors, store_errors);
     end
-    if (batch > 1) $display("%s: data cache held %0d answers for a batch of %0d cycles", test_name,
-                            batched, batch);
+    if (batch > 1) begin
+      $display("%s: data cache held %0d answers for a batch of %0d cycles", test_name, batched,
+               batch);
+    end
     if (once_pages != 0) begin
       $display("%s: data cache was asked again for %0d answered doublewords of %0d once-read pages",
                test_name, resends, once_pages);
@@ -444,8 +448,9 @@ module fl_tb_dcache
 
     // Fail a run that did not reach the count it asks for
     if (quick_resends < longint'(resend_min)) begin
-      $display("%s: ERROR: loads asked again within %0d cycles of the answer %0d times, fewer than %0d",
-               test_name, resend_window, quick_resends, resend_min);
+      $display(
+          "%s: ERROR: loads asked again within %0d cycles of the answer %0d times, fewer than %0d",
+          test_name, resend_window, quick_resends, resend_min);
       $fatal(1, "%s: FAILED, case not reached", test_name);
     end
   end

@@ -145,8 +145,8 @@ module fl_tb_dtlb
       for (int lane = 0; lane < DC_LANES; lane++) begin
         if (rst_n && i_req_valid[lane]) begin
           lookups++;
-          seen  = looked_up.exists(i_req[lane].vaddr);
-          miss  = random.chance(miss_percent);
+          seen = looked_up.exists(i_req[lane].vaddr);
+          miss = random.chance(miss_percent);
           if (once_address(i_req[lane].vaddr)) begin
             if (miss_first && !seen) miss = 1;
             looked_up[i_req[lane].vaddr] = 1;
@@ -183,8 +183,9 @@ module fl_tb_dtlb
                walks, walk_faults, hits, dropped);
     end
     if (once_pages != 0) begin
-      $display("%s: DTLB saw %0d lookups of an address again on %0d once pages, %0d of them faulted",
-               test_name, again, once_pages, again_faults);
+      $display(
+          "%s: DTLB saw %0d lookups of an address again on %0d once pages, %0d of them faulted",
+          test_name, again, once_pages, again_faults);
     end
 
     // Fail a run that did not reach the counts it asks for

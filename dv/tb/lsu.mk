@@ -89,6 +89,23 @@ top-rand-lsu-drop: $(call lsu_top_needs,$(RAND_LSU_DROP_PROGS),$(RAND_LSU_DROP_P
 	@$(call tb_execute,top-rand-lsu-drop,$(foreach n,$(RAND_LSU_DROP_SEEDS),$(call rand_lsu_drop_jobs,$(n))), \
 	  $(RAND_LSU_DROP_RUNS))
 
+# The drop and retry programs again with the smallest load and store queues
+# (16 and 12 entries)
+LSU_RETRY_SMALL_RUNS := drop_s40d8 retry_s40d8
+LSU_RETRY_SMALL_JOBS = \
+	$(call tb_job,top-lsu-retry-s40d8,s40d8,drop_s40d8,lsu_drop_burst,+dc_batch=4 +dc_hit_latency=1 \
+	  $(TB_CLEAN) $(LSU_DROP_ARGS) +seed=161) \
+	$(call tb_job,top-lsu-retry-s40d8,s40d8,retry_s40d8,lsu_retry_kill,+dc_hit_latency=3 +dc_miss=20 \
+	  $(TB_CLEAN) $(LSU_RETRY_ARGS) +tlb_again_min=$(LSU_RETRY_MIN) +seed=162)
+.PHONY: top-lsu-retry-s40d8
+top-lsu-retry-s40d8: $(BUILD)/tb_s40d8/Vtb_s40d8 $(call lsu_top_needs,lsu_drop_burst lsu_retry_kill,lsu_retry_kill)
+	@ONCE_PAGE=$(call tb_fault_page,lsu_drop_burst,once); \
+	KILL_PAGE=$(call tb_fault_page,lsu_retry_kill,killed); \
+	test -n "$$ONCE_PAGE" -a -n "$$KILL_PAGE" || { echo "top-lsu-retry-s40d8: a program has no once or killed"; \
+	  exit 1; }; \
+	export ONCE_PAGE KILL_PAGE; \
+	$(call tb_execute,top-lsu-retry-s40d8,$(LSU_RETRY_SMALL_JOBS),$(LSU_RETRY_SMALL_RUNS))
+
 # Targets of this file in make test, and those that fail on the current RTL
-LSU_RETRY_TESTS := top-lsu-drop top-lsu-retry-kill top-lsu-retry-fault top-rand-lsu-drop
+LSU_RETRY_TESTS := top-lsu-drop top-lsu-retry-kill top-lsu-retry-fault top-rand-lsu-drop top-lsu-retry-s40d8
 TOP_TESTS += $(filter-out $(LSU_TOP_KNOWN_FAIL),$(LSU_RETRY_TESTS))
