@@ -760,16 +760,18 @@ first part ending at byte 7 and the second starting at byte 0.
      - ``lsu_drop_burst``
      - answers held for batches of 4 cycles on an all-hit cache, with at least 12 loads asked again within 6
        cycles of their answer. Batches of 8 cycles with 60% misses up to 24 cycles, with at least 50 bursts and
-       20 partly forwarded loads. Batches of 16 cycles on two banks with the ``top-rand-mem`` stimulus. A reset
-       once the cache holds eight requests, with noise on the response lanes. Every run must see 64 loads across
-       a doubleword.
+       20 partly forwarded loads. Batches of 16 cycles on two banks with the ``top-rand-mem`` stimulus. These
+       three must hit the cover point ``lsu_result_dropped`` in 10 cycles. A reset once the cache holds eight
+       requests, with noise on the response lanes, which must hit ``review_reset_with_request_outstanding``.
+       Every run must see 64 loads across a doubleword.
    * - ``top-lsu-retry-kill``
      - ``lsu_retry_kill``
      - every round mispredicted, with an all-hit cache answering in one cycle, hits up to 6 cycles with 30%
        misses, one bank with 30% DTLB misses and the ``top-rand-mem`` stimulus, and a reset once the cache holds
-       two requests, with batches of 8 cycles. Every run must see 32 chosen mispredicts and 16 replays, the first
-       three 20 lookups again of a wrong-path address, and the first 10 cycles with wrong-path answers within a
-       cycle of a kill.
+       two requests, with batches of 8 cycles. Every run must see 32 chosen mispredicts and 16 replays and hit
+       the cover point ``review_kill_with_load_outstanding`` in 10 cycles, the first three 20 lookups again of a
+       wrong-path address, the first 10 cycles with wrong-path answers within a cycle of a kill, and the last
+       ``review_reset_with_request_outstanding``.
    * - ``top-lsu-retry-fault``
      - ``fault/lsu_fault_page``
      - the first lookup of each address of the faulting page answered with a miss, with the stressed front end
@@ -793,6 +795,11 @@ cycles after the flush, so a request within 6 cycles of it follows a drop. Only 
 so only it has a minimum. A dropped answer that held forwarded bytes makes its load search again, and its request
 is counted in the same way, because the ports do not show which answers held forwarded bytes.
 
+The target also counts the LSU's own cover point of a dropped answer. Those runs write their coverage to a file
+named after the target and the run in the coverage folder of the make invocation, so ``make coverage`` still
+merges them, and the recipe reads the cover point's count from that file. In ``drop_hit`` the two counts agree,
+with 32 loads asked again and 32 cycles with a dropped answer.
+
 In ``lsu_retry_kill`` the stores that the waiting loads need commit when the multiplies finish, and the branch
 resolves 3 to 18 cycles later, so the drains that wake the loads, and the passes that follow, fall before, in and
 after the cycle of the kill. The wrong-path loads that wait for wrong-path stores pass the pipe again at every
@@ -805,10 +812,12 @@ Every run of ``top-lsu-drop``, ``top-lsu-retry-kill``, ``top-lsu-retry-fault``, 
 ``top-rand-lsu-drop`` passes on the current RTL. In ``make top-lsu-drop`` the run ``drop_hit`` counts 32 loads
 asked again within 6 cycles of their answer and 195 cycles with answers of two or more loads of one cluster, and
 ``drop_miss`` counts 170 such cycles and 55 partly forwarded loads. The same ``drop_hit`` run without batches
-counts 4 loads asked again and fails its minimum. At the smallest queues ``drop_s40d8`` counts only 1, because
+counts 4 loads asked again and fails its minimum. ``drop_miss`` and ``drop_busy`` hit ``lsu_result_dropped`` in
+26 and 98 cycles. At the smallest queues ``drop_s40d8`` counts only 1, because
 the 16-entry load queue holds too few loads to fill a result buffer. In ``make top-lsu-retry-kill`` the run
 ``retry_hit`` counts 391 lookups again of wrong-path addresses, 71 cycles with wrong-path answers within a cycle of
-a kill and 35 replays, and ``retry_reset`` abandons two requests at its reset in mid-traffic. In ``make
+a kill and 35 replays, and ``review_kill_with_load_outstanding`` in 21 cycles, and ``retry_reset`` abandons two
+requests at its reset in mid-traffic. In ``make
 top-lsu-retry-fault`` each run finds 27 page faults on a second lookup. The five targets and the two case runs
 ``top-lsu_drop_burst`` and ``top-lsu_retry_kill`` took 72 seconds with ``make -j 2 JOBS=2`` and 97 seconds of CPU
 time, at a load average of 20.

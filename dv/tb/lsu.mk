@@ -3,6 +3,20 @@
 # This file is read before tb.mk, so prerequisites name the build and the
 # programs directly, and recipes use the run helpers of tb.mk and fault.mk.
 
+# One run whose coverage goes to a file named after it, so that a cover point
+# of that run can be counted: $(call lsu_cover_job,TEST,CONFIG,RUN,PROGRAM,PLUSARGS)
+lsu_cover_file = $(COVERAGE_DATA)/$(1)-$(2).dat
+lsu_cover_job = 'echo "$(1): $(3) started"; mkdir -p $(COVERAGE_DATA); \
+	$(call tb_bin,$(2)) +verilator+rand+reset+2 +verilator+coverage+file+$(call lsu_cover_file,$(1),$(3)) \
+	+verilator+quiet +name=$(1)/$(3) +hex=$(PROG_DIR)/$(4).hex +trace=$(PROG_DIR)/$(4).trace $(5) \
+	> $(BUILD)/tb_logs/$(1)/$(3).log 2>&1; echo $$? > $(BUILD)/tb_logs/$(1)/$(3).rc'
+
+# Fail unless a cover point was hit often enough in one run:
+# $(call lsu_cover_min,TEST,RUN,POINT,MINIMUM)
+lsu_cover_min = hits=$$(grep -a "[.]$(3)' " $(call lsu_cover_file,$(1),$(2)) | sed 's/.* //'); \
+	echo "$(1): $(2) hit $(3) in $${hits:-no} cycles, at least $(4) wanted"; \
+	test -n "$$hits" && test "$$hits" -ge $(4)
+
 # Load bursts whose answers the cache holds and releases together, four per
 # cycle, so that a cluster's result buffer overflows. Every doubleword of the
 # once pages is loaded once, so a load asks for one again only after its
@@ -10,40 +24,48 @@
 # cycles after the flush, and with hits answered in one cycle and held for at
 # most three more, at least 7 cycles after the answer. The run with those
 # settings must therefore see drops within 6 cycles of the answer, and the
-# others report them.
+# others report them. The first three runs must also hit the LSU's cover
+# point of a dropped answer, and the last its cover point of a reset with a
+# request outstanding.
 LSU_DROP_ARGS = +dc_once_page=$$ONCE_PAGE +dc_once_pages=2 +dc_resend_window=6 +split_loads_min=64
 LSU_DROP_RUNS := drop_hit drop_miss drop_busy drop_reset
 LSU_DROP_JOBS = \
-	$(call tb_job,top-lsu-drop,default,drop_hit,lsu_drop_burst,+dc_batch=4 +dc_hit_latency=1 $(TB_CLEAN) \
-	  $(LSU_DROP_ARGS) +dc_resend_min=12 +seed=132) \
-	$(call tb_job,top-lsu-drop,default,drop_miss,lsu_drop_burst,+dc_batch=8 +dc_miss=60 +dc_miss_latency=24 \
-	  +dc_hit_latency=6 $(TB_CLEAN) $(LSU_DROP_ARGS) +cluster_burst_min=50 +forwarded_partial_min=20 +seed=131) \
-	$(call tb_job,top-lsu-drop,default,drop_busy,lsu_drop_burst,+dc_batch=16 +dc_banks=2 \
+	$(call lsu_cover_job,top-lsu-drop,default,drop_hit,lsu_drop_burst,+dc_batch=4 +dc_hit_latency=1 \
+	  $(TB_CLEAN) $(LSU_DROP_ARGS) +dc_resend_min=12 +seed=132) \
+	$(call lsu_cover_job,top-lsu-drop,default,drop_miss,lsu_drop_burst,+dc_batch=8 +dc_miss=60 \
+	  +dc_miss_latency=24 +dc_hit_latency=6 $(TB_CLEAN) $(LSU_DROP_ARGS) +cluster_burst_min=50 \
+	  +forwarded_partial_min=20 +seed=131) \
+	$(call lsu_cover_job,top-lsu-drop,default,drop_busy,lsu_drop_burst,+dc_batch=16 +dc_banks=2 \
 	  $(TB_RAND_MEM_STRESS) $(LSU_DROP_ARGS) +seed=133) \
-	$(call tb_job,top-lsu-drop,default,drop_reset,lsu_drop_burst,+reset_at=400 +reset_outstanding=8 \
+	$(call lsu_cover_job,top-lsu-drop,default,drop_reset,lsu_drop_burst,+reset_at=400 +reset_outstanding=8 \
 	  +dc_reset_noise=1 +dc_batch=8 +dc_miss=60 +dc_miss_latency=24 $(TB_CLEAN) $(LSU_DROP_ARGS) +seed=134)
 .PHONY: top-lsu-drop
 top-lsu-drop: $(call lsu_top_needs,lsu_drop_burst)
 	@ONCE_PAGE=$(call tb_fault_page,lsu_drop_burst,once); \
 	test -n "$$ONCE_PAGE" || { echo "top-lsu-drop: the program has no once"; exit 1; }; \
 	export ONCE_PAGE; echo "top-lsu-drop: pages from $$ONCE_PAGE are loaded once"; \
-	$(call tb_execute,top-lsu-drop,$(LSU_DROP_JOBS),$(LSU_DROP_RUNS))
+	$(call tb_execute,top-lsu-drop,$(LSU_DROP_JOBS),$(LSU_DROP_RUNS)) && \
+	$(foreach run,drop_hit drop_miss drop_busy,{ $(call lsu_cover_min,top-lsu-drop,$(run),lsu_result_dropped,10); } &&) \
+	{ $(call lsu_cover_min,top-lsu-drop,drop_reset,review_reset_with_request_outstanding,1); } && \
+	echo "top-lsu-drop: the runs dropped answers and reset with requests outstanding"
 
 # Loads that wait for store drains, and a mispredicted branch that resolves
 # next to those drains. The killed pages are loaded on wrong paths only, and
 # each of their addresses in one round only, so the DTLB counts the passes
-# that a load makes again.
+# that a load makes again. Every run must also hit the LSU's cover point of a
+# kill while a load request is outstanding, and the last one that of a reset
+# with a request outstanding.
 LSU_RETRY_ARGS = +mispredict_list=$(PROG_DIR)/lsu_retry_kill.mp +mispredict_min=32 \
 	+kill_page=$$KILL_PAGE +kill_pages=2 +tlb_once_page=$$KILL_PAGE +tlb_once_pages=2 +replay_min=16
 LSU_RETRY_RUNS := retry_hit retry_latency retry_banks_1 retry_reset
 LSU_RETRY_JOBS = \
-	$(call tb_job,top-lsu-retry-kill,default,retry_hit,lsu_retry_kill,+dc_hit_latency=1 $(TB_CLEAN) \
+	$(call lsu_cover_job,top-lsu-retry-kill,default,retry_hit,lsu_retry_kill,+dc_hit_latency=1 $(TB_CLEAN) \
 	  $(LSU_RETRY_ARGS) +tlb_again_min=$(LSU_RETRY_MIN) +kill_near_min=10 +seed=141) \
-	$(call tb_job,top-lsu-retry-kill,default,retry_latency,lsu_retry_kill,+dc_hit_latency=6 +dc_miss=30 \
+	$(call lsu_cover_job,top-lsu-retry-kill,default,retry_latency,lsu_retry_kill,+dc_hit_latency=6 +dc_miss=30 \
 	  +dc_miss_latency=24 $(TB_CLEAN) $(LSU_RETRY_ARGS) +tlb_again_min=$(LSU_RETRY_MIN) +seed=142) \
-	$(call tb_job,top-lsu-retry-kill,default,retry_banks_1,lsu_retry_kill,+dc_banks=1 +tlb_miss=30 \
+	$(call lsu_cover_job,top-lsu-retry-kill,default,retry_banks_1,lsu_retry_kill,+dc_banks=1 +tlb_miss=30 \
 	  $(TB_RAND_MEM_STRESS) $(LSU_RETRY_ARGS) +tlb_again_min=$(LSU_RETRY_MIN) +seed=144) \
-	$(call tb_job,top-lsu-retry-kill,default,retry_reset,lsu_retry_kill,+reset_at=500 +reset_outstanding=2 \
+	$(call lsu_cover_job,top-lsu-retry-kill,default,retry_reset,lsu_retry_kill,+reset_at=500 +reset_outstanding=2 \
 	  +dc_reset_noise=1 +dc_batch=8 +dc_miss=50 +dc_miss_latency=24 $(TB_CLEAN) $(LSU_RETRY_ARGS) +seed=145)
 LSU_RETRY_MIN := 20
 .PHONY: top-lsu-retry-kill
@@ -51,7 +73,11 @@ top-lsu-retry-kill: $(call lsu_top_needs,lsu_retry_kill,lsu_retry_kill)
 	@KILL_PAGE=$(call tb_fault_page,lsu_retry_kill,killed); \
 	test -n "$$KILL_PAGE" || { echo "top-lsu-retry-kill: the program has no killed"; exit 1; }; \
 	export KILL_PAGE; echo "top-lsu-retry-kill: pages from $$KILL_PAGE are loaded on wrong paths only"; \
-	$(call tb_execute,top-lsu-retry-kill,$(LSU_RETRY_JOBS),$(LSU_RETRY_RUNS))
+	$(call tb_execute,top-lsu-retry-kill,$(LSU_RETRY_JOBS),$(LSU_RETRY_RUNS)) && \
+	$(foreach run,$(LSU_RETRY_RUNS), \
+	  { $(call lsu_cover_min,top-lsu-retry-kill,$(run),review_kill_with_load_outstanding,10); } &&) \
+	{ $(call lsu_cover_min,top-lsu-retry-kill,retry_reset,review_reset_with_request_outstanding,1); } && \
+	echo "top-lsu-retry-kill: the runs killed loads and reset with requests outstanding"
 
 # The page-fault program again, with the first lookup of every address of the
 # faulting page answered as a miss, so that each fault is found when the
