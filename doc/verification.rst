@@ -776,6 +776,12 @@ first part ending at byte 7 and the second starting at byte 0.
      - ``fault/lsu_fault_page``
      - the first lookup of each address of the faulting page answered with a miss, with the stressed front end
        and cache and with a clean run, and at least 12 page faults found on a second lookup
+   * - ``top-lsu-drop-flush``
+     - ``lsu_kill_flush``
+     - answers held for batches of 16 cycles on an all-hit cache answering in one cycle, and of 32 cycles with
+       hits up to 2 cycles, with the minimums of ``top-lsu-kill-flush`` and at least 10 cycles with a dropped
+       answer (``lsu_result_dropped``) in each run, so that drops and the loads sent again meet trap and
+       interrupt flushes
    * - ``top-lsu-retry-s40d8``
      - ``lsu_drop_burst``, ``lsu_retry_kill``
      - the first run of ``top-lsu-drop`` without its drop minimum and of ``top-lsu-retry-kill`` with hits up to 3
@@ -808,8 +814,8 @@ also takes in the wrong paths that a replay fetches again. The replays are flush
 With the load that waits for the correct-path AMO taken out, ``retry_hit`` saw 8 replays instead of 35, so most
 of them mark that load.
 
-Every run of ``top-lsu-drop``, ``top-lsu-retry-kill``, ``top-lsu-retry-fault``, ``top-lsu-retry-s40d8`` and
-``top-rand-lsu-drop`` passes on the current RTL. In ``make top-lsu-drop`` the run ``drop_hit`` counts 32 loads
+Every run of ``top-lsu-drop``, ``top-lsu-retry-kill``, ``top-lsu-retry-fault``, ``top-lsu-drop-flush``,
+``top-lsu-retry-s40d8`` and ``top-rand-lsu-drop`` passes on the current RTL. In ``make top-lsu-drop`` the run ``drop_hit`` counts 32 loads
 asked again within 6 cycles of their answer and 195 cycles with answers of two or more loads of one cluster, and
 ``drop_miss`` counts 170 such cycles and 55 partly forwarded loads. The same ``drop_hit`` run without batches
 counts 4 loads asked again and fails its minimum. ``drop_miss`` and ``drop_busy`` hit ``lsu_result_dropped`` in
@@ -818,7 +824,8 @@ the 16-entry load queue holds too few loads to fill a result buffer. In ``make t
 ``retry_hit`` counts 391 lookups again of wrong-path addresses, 71 cycles with wrong-path answers within a cycle of
 a kill and 35 replays, and ``review_kill_with_load_outstanding`` in 21 cycles, and ``retry_reset`` abandons two
 requests at its reset in mid-traffic. In ``make
-top-lsu-retry-fault`` each run finds 27 page faults on a second lookup. The five targets and the two case runs
+top-lsu-retry-fault`` each run finds 27 page faults on a second lookup. In ``make top-lsu-drop-flush`` the runs
+hit ``lsu_result_dropped`` in 25 and 21 cycles. The five targets and the two case runs
 ``top-lsu_drop_burst`` and ``top-lsu_retry_kill`` took 72 seconds with ``make -j 2 JOBS=2`` and 97 seconds of CPU
 time, at a load average of 20.
 

@@ -8,7 +8,8 @@
 lsu_cover_file = $(COVERAGE_DATA)/$(1)-$(2).dat
 lsu_cover_job = 'echo "$(1): $(3) started"; mkdir -p $(COVERAGE_DATA); \
 	$(call tb_bin,$(2)) +verilator+rand+reset+2 +verilator+coverage+file+$(call lsu_cover_file,$(1),$(3)) \
-	+verilator+quiet +name=$(1)/$(3) +hex=$(PROG_DIR)/$(4).hex +trace=$(PROG_DIR)/$(4).trace $(5) \
+	+verilator+quiet +name=$(1)/$(3) +hex=$(PROG_DIR)/$(4).hex \
+	$(if $(filter $(4),$(MACHINE_PROGS)),,+trace=$(PROG_DIR)/$(4).trace) $(5) \
 	> $(BUILD)/tb_logs/$(1)/$(3).log 2>&1; echo $$? > $(BUILD)/tb_logs/$(1)/$(3).rc'
 
 # Fail unless a cover point was hit often enough in one run:
@@ -115,6 +116,23 @@ top-rand-lsu-drop: $(call lsu_top_needs,$(RAND_LSU_DROP_PROGS),$(RAND_LSU_DROP_P
 	@$(call tb_execute,top-rand-lsu-drop,$(foreach n,$(RAND_LSU_DROP_SEEDS),$(call rand_lsu_drop_jobs,$(n))), \
 	  $(RAND_LSU_DROP_RUNS))
 
+# Trap and interrupt flushes among loads whose answers leave in batches, so
+# that dropped answers and the loads sent again meet the flushes
+LSU_DROP_FLUSH_RUNS := flush_batch_16 flush_batch_32
+LSU_DROP_FLUSH_JOBS = \
+	$(call lsu_cover_job,top-lsu-drop-flush,default,flush_batch_16,lsu_kill_flush,+dc_batch=16 \
+	  +dc_hit_latency=1 $(TB_CLEAN) $(LSU_FLUSH_ARGS) +seed=171) \
+	$(call lsu_cover_job,top-lsu-drop-flush,default,flush_batch_32,lsu_kill_flush,+dc_batch=32 \
+	  +dc_hit_latency=2 $(TB_CLEAN) $(LSU_FLUSH_ARGS) +seed=172)
+.PHONY: top-lsu-drop-flush
+top-lsu-drop-flush: $(BUILD)/tb_default/Vtb_default $(PROG_DIR)/lsu_kill_flush.hex
+	@KILL_PAGE=$(call tb_fault_page,lsu_kill_flush,flushed); \
+	test -n "$$KILL_PAGE" || { echo "top-lsu-drop-flush: the program has no flushed"; exit 1; }; \
+	export KILL_PAGE; \
+	$(call tb_execute,top-lsu-drop-flush,$(LSU_DROP_FLUSH_JOBS),$(LSU_DROP_FLUSH_RUNS)) && \
+	$(foreach run,$(LSU_DROP_FLUSH_RUNS),{ $(call lsu_cover_min,top-lsu-drop-flush,$(run),lsu_result_dropped,10); } &&) \
+	echo "top-lsu-drop-flush: every run dropped answers"
+
 # The drop and retry programs again with the smallest load and store queues
 # (16 and 12 entries)
 LSU_RETRY_SMALL_RUNS := drop_s40d8 retry_s40d8
@@ -133,5 +151,6 @@ top-lsu-retry-s40d8: $(BUILD)/tb_s40d8/Vtb_s40d8 $(call lsu_top_needs,lsu_drop_b
 	$(call tb_execute,top-lsu-retry-s40d8,$(LSU_RETRY_SMALL_JOBS),$(LSU_RETRY_SMALL_RUNS))
 
 # Targets of this file in make test, and those that fail on the current RTL
-LSU_RETRY_TESTS := top-lsu-drop top-lsu-retry-kill top-lsu-retry-fault top-rand-lsu-drop top-lsu-retry-s40d8
+LSU_RETRY_TESTS := top-lsu-drop top-lsu-retry-kill top-lsu-retry-fault top-rand-lsu-drop top-lsu-retry-s40d8 \
+	top-lsu-drop-flush
 TOP_TESTS += $(filter-out $(LSU_TOP_KNOWN_FAIL),$(LSU_RETRY_TESTS))
