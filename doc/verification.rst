@@ -792,43 +792,6 @@ first part ending at byte 7 and the second starting at byte 0.
        cycles with 40% misses, then batches of 4 cycles on two banks with 40% DTLB misses, the stressed front
        end and the remote page rewritten.
 
-The ports do not show a dropped answer, so ``top-lsu-drop`` counts what follows it. Every doubleword of the two
-``once`` pages is loaded once, so a request for one that was answered before comes from a drop or from a replay. A
-replayed load asks again at least 11 cycles after the replay redirect, because rename takes 4 cycles after a
-redirect (the checker's restart report) and dispatch, select, register read, execute and stages A, T and S take
-one each. With hits answered in one cycle and held at most three more, the earlier answer arrived at most 4
-cycles after the flush, so a request within 6 cycles of it follows a drop. Only ``drop_hit`` has these settings,
-so only it has a minimum. A dropped answer that held forwarded bytes makes its load search again, and its request
-is counted in the same way, because the ports do not show which answers held forwarded bytes.
-
-The target also counts the LSU's own cover point of a dropped answer. Those runs write their coverage to a file
-named after the target and the run in the coverage folder of the make invocation, so ``make coverage`` still
-merges them, and the recipe reads the cover point's count from that file. In ``drop_hit`` the two counts agree,
-with 32 loads asked again and 32 cycles with a dropped answer.
-
-In ``lsu_retry_kill`` the stores that the waiting loads need commit when the multiplies finish, and the branch
-resolves 3 to 18 cycles later, so the drains that wake the loads, and the passes that follow, fall before, in and
-after the cycle of the kill. The wrong-path loads that wait for wrong-path stores pass the pipe again at every
-drain until the kill removes them, and the DTLB model counts those passes on the ``killed`` pages. The count
-also takes in the wrong paths that a replay fetches again. The replays are flushes among the waiting loads.
-With the load that waits for the correct-path AMO taken out, ``retry_hit`` saw 8 replays instead of 35, so most
-of them mark that load.
-
-Every run of ``top-lsu-drop``, ``top-lsu-retry-kill``, ``top-lsu-retry-fault``, ``top-lsu-drop-flush``,
-``top-lsu-retry-s40d8`` and ``top-rand-lsu-drop`` passes on the current RTL. In ``make top-lsu-drop`` the run ``drop_hit`` counts 32 loads
-asked again within 6 cycles of their answer and 195 cycles with answers of two or more loads of one cluster, and
-``drop_miss`` counts 170 such cycles and 55 partly forwarded loads. The same ``drop_hit`` run without batches
-counts 4 loads asked again and fails its minimum. ``drop_miss`` and ``drop_busy`` hit ``lsu_result_dropped`` in
-26 and 98 cycles. At the smallest queues ``drop_s40d8`` counts only 1, because
-the 16-entry load queue holds too few loads to fill a result buffer. In ``make top-lsu-retry-kill`` the run
-``retry_hit`` counts 391 lookups again of wrong-path addresses, 71 cycles with wrong-path answers within a cycle of
-a kill and 35 replays, and ``review_kill_with_load_outstanding`` in 21 cycles, and ``retry_reset`` abandons two
-requests at its reset in mid-traffic. In ``make
-top-lsu-retry-fault`` each run finds 27 page faults on a second lookup. In ``make top-lsu-drop-flush`` the runs
-hit ``lsu_result_dropped`` in 25 and 21 cycles. The five targets and the two case runs
-``top-lsu_drop_burst`` and ``top-lsu_retry_kill`` took 72 seconds with ``make -j 2 JOBS=2`` and 97 seconds of CPU
-time, at a load average of 20.
-
 Every run of ``top-rand-lsu`` must also reach 15 chosen mispredicts, 500 wrong-path loads and stores, 30
 wrong-path AMOs, LR and SC, 8 replays, 15 loads of a byte that a store at most 8 instructions older wrote, 3 loads
 across a doubleword and, with the remote page, 5 remote loads with a newer value. A short run can show no
@@ -853,6 +816,42 @@ A run of ``burst_miss`` with one value of its golden log changed by hand failed 
 ``remote_hit`` with the cache model's counter running backwards failed at the first remote load. A run of
 ``near_hit`` with a checker that never released the register left by a commit failed at cycle 295, at the first
 write to a register that a commit had freed.
+
+The ports do not show a dropped answer, so ``top-lsu-drop`` counts what follows it. Every doubleword of the two
+``once`` pages is loaded once, so a request for one that was answered before comes from a drop or from a replay. A
+replayed load asks again at least 11 cycles after the replay redirect, because rename takes 4 cycles after a
+redirect (the checker's restart report) and dispatch, select, register read, execute and stages A, T and S take
+one each. With hits answered in one cycle and held at most three more, the earlier answer arrived at most 4
+cycles after the flush, so a request within 6 cycles of it follows a drop. Only ``drop_hit`` has these settings,
+so only it has a minimum. A dropped answer that held forwarded bytes makes its load search again, and its request
+is counted in the same way, because the ports do not show which answers held forwarded bytes.
+
+The target also counts the LSU's own cover point of a dropped answer. Those runs write their coverage to a file
+named after the target and the run in the coverage folder of the make invocation, so ``make coverage`` still
+merges them, and the recipe reads the cover point's count from that file. In ``drop_hit`` the two counts agree,
+with 32 loads asked again and 32 cycles with a dropped answer.
+
+In ``lsu_retry_kill`` the stores that the waiting loads need commit when the multiplies finish, and the branch
+resolves 3 to 18 cycles later, so the drains that wake the loads, and the passes that follow, fall before, in and
+after the cycle of the kill. The wrong-path loads that wait for wrong-path stores pass the pipe again at every
+drain until the kill removes them, and the DTLB model counts those passes on the ``killed`` pages. The count
+also takes in the wrong paths that a replay fetches again. The replays are flushes among the waiting loads.
+With the load that waits for the correct-path AMO taken out, ``retry_hit`` saw 8 replays instead of 35, so most
+of them mark that load.
+
+Every run of ``top-lsu-drop``, ``top-lsu-retry-kill``, ``top-lsu-retry-fault``, ``top-lsu-drop-flush``,
+``top-lsu-retry-s40d8`` and ``top-rand-lsu-drop`` passes on the current RTL. In ``make top-lsu-drop`` the run
+``drop_hit`` counts 32 loads asked again within 6 cycles of their answer and 195 cycles with answers of two or more
+loads of one cluster, and ``drop_miss`` counts 170 such cycles and 55 partly forwarded loads. The same ``drop_hit``
+run without batches counts 4 loads asked again and fails its minimum. ``drop_miss`` and ``drop_busy`` hit
+``lsu_result_dropped`` in 26 and 98 cycles. At the smallest queues ``drop_s40d8`` counts only 1, because the 16-entry
+load queue holds too few loads to fill a result buffer. In ``make top-lsu-retry-kill`` the run ``retry_hit`` counts
+391 lookups again of wrong-path addresses, 71 cycles with wrong-path answers within a cycle of a kill and 35 replays,
+and hits ``review_kill_with_load_outstanding`` in 21 cycles, and ``retry_reset`` abandons two requests at its reset in
+mid-traffic. In ``make top-lsu-retry-fault`` each run finds 27 page faults on a second lookup. In
+``make top-lsu-drop-flush`` the runs hit ``lsu_result_dropped`` in 25 and 21 cycles. The six targets and the two case
+runs ``top-lsu_drop_burst`` and ``top-lsu_retry_kill`` took 56 seconds with ``make -j 2 JOBS=2`` and 90 seconds of CPU
+time, at a load average of 18.
 
 Load-store unit test
 --------------------
