@@ -245,12 +245,23 @@ class LsuProgram(OrderProgram):
     """Dense accesses on a few doublewords around the page boundary, with
     data-dependent branches, late store data and loads of the remote page."""
 
-    def __init__(self, rng, misaligned, window, mark_share):
+    def __init__(self, rng, misaligned, window, mark_share, burst_share=0.0):
         super().__init__(rng, misaligned, window)
         self.pool = LSU_POOL
         self.sources = [0] + LSU_POOL
         self.mark_share = mark_share
+        self.burst_share = burst_share
         self.marks = 0
+
+    # Six to twelve loads in a row, whose answers can reach one cluster
+    # together. The random stream is drawn from only when bursts are asked for,
+    # so programs without them stay as they were.
+    def burst(self):
+        if self.burst_share <= 0 or self.rng.random() >= self.burst_share:
+            return False
+        for _ in range(self.rng.randrange(6, 13)):
+            self.load()
+        return True
 
     # Read back at least one byte of the given store
     def overlapping_load(self, offset, size):
@@ -306,6 +317,8 @@ class LsuProgram(OrderProgram):
     # mispredicted
     def arm_operation(self, depth):
         rng = self.rng
+        if self.burst():
+            return
         roll = rng.random()
         if roll < 0.32:
             self.load()
@@ -354,6 +367,8 @@ class LsuProgram(OrderProgram):
 
     def operation(self, depth):
         rng = self.rng
+        if self.burst():
+            return
         roll = rng.random()
         if roll < 0.15:
             self.emit(alu_instruction(rng, self.pool, self.sources))
@@ -398,11 +413,13 @@ def main():
                         help="load-store mode on the window, with mispredicted branches and remote loads")
     parser.add_argument("--mark", type=float, default=0.5,
                         help="share of load-store mode branches at an mp_ label")
+    parser.add_argument("--load-burst", type=float, default=0.0,
+                        help="share of load-store mode operations that are a run of six to twelve loads")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
     rng = random.Random(args.seed)
     if args.lsu:
-        program = LsuProgram(rng, args.misaligned, args.window or 32, args.mark)
+        program = LsuProgram(rng, args.misaligned, args.window or 32, args.mark, args.load_burst)
     elif args.window:
         program = OrderProgram(rng, args.misaligned, args.window)
     else:

@@ -99,22 +99,33 @@ top-lsu-retry-fault: $(BUILD)/tb_default/Vtb_default $(PROG_DIR)/fault/lsu_fault
 	export FAULT_PAGE; echo "top-lsu-retry-fault: page $$FAULT_PAGE faults on the second lookup"; \
 	$(call tb_execute,top-lsu-retry-fault,$(LSU_RETRY_FAULT_JOBS),$(LSU_RETRY_FAULT_RUNS))
 
-# Random load-store programs on new seeds, with answers released in batches
-# and with DTLB misses, so that drops and retries meet wrong-path kills
-RAND_LSU_DROP_SEEDS := 10 11 12
-RAND_LSU_DROP_PROGS := $(addprefix rand_lsu_,$(RAND_LSU_DROP_SEEDS))
-.SECONDARY: $(foreach p,$(RAND_LSU_DROP_PROGS),$(PROG_DIR)/$(p).S $(PROG_DIR)/$(p).elf)
-RAND_LSU_DROP_RUNS := $(foreach n,$(RAND_LSU_DROP_SEEDS),rand_lsu_$(n)_batch rand_lsu_$(n)_tlb)
-rand_lsu_drop_jobs = \
-	$(call tb_job,top-rand-lsu-drop,default,rand_lsu_$(1)_batch,rand_lsu_$(1),+dc_batch=8 +dc_miss=40 \
-	  +dc_miss_latency=24 +dc_hit_latency=4 $(TB_CLEAN) $(call rand_lsu_args,$(1)) +seed=$(1)4) \
-	$(call tb_job,top-rand-lsu-drop,default,rand_lsu_$(1)_tlb,rand_lsu_$(1),+dc_batch=4 +tlb_miss=40 \
-	  +dc_banks=2 $(TB_STRESS) $(call rand_lsu_remote,$(1)) $(call rand_lsu_args,$(1)) +seed=$(1)5)
+# Random load-store programs with runs of six to twelve loads, on seeds of
+# their own, with answers released in batches and with DTLB misses, so that
+# drops and retries meet wrong-path kills. Each run must also reach the
+# minimums of top-rand-lsu and hit the cover point of a dropped answer.
+RAND_BURST_SEEDS := 31 32 33
+RAND_BURST_PROGS := $(addprefix rand_burst_,$(RAND_BURST_SEEDS))
+RAND_BURST_RUNS := $(foreach n,$(RAND_BURST_SEEDS),rand_burst_$(n)_batch rand_burst_$(n)_tlb)
+.SECONDARY: $(foreach p,$(RAND_BURST_PROGS),$(PROG_DIR)/$(p).S $(PROG_DIR)/$(p).elf)
+
+$(PROG_DIR)/rand_burst_%.S: $(SCRIPT_DIR)/gen_rand.py $(SCRIPT_DIR)/gen_alu.py
+	@mkdir -p $(@D)
+	$(PYTHON) $< --seed $* --count $(RAND_LSU_COUNT) --lsu --misaligned 0.4 --load-burst 0.2 -o $@
+
+rand_burst_args = +mispredict=15 +fe_diverge_ok=1 +mispredict_list=$(PROG_DIR)/rand_burst_$(1).mp $(RAND_LSU_MIN)
+rand_burst_jobs = \
+	$(call lsu_cover_job,top-rand-lsu-drop,default,rand_burst_$(1)_batch,rand_burst_$(1),+dc_batch=8 \
+	  +dc_miss=40 +dc_miss_latency=24 +dc_hit_latency=4 $(TB_CLEAN) $(call rand_burst_args,$(1)) +seed=$(1)4) \
+	$(call lsu_cover_job,top-rand-lsu-drop,default,rand_burst_$(1)_tlb,rand_burst_$(1),+dc_batch=4 \
+	  +tlb_miss=40 +dc_banks=2 $(TB_STRESS) +dc_remote_page=$$(cat $(PROG_DIR)/rand_burst_$(1).remote) \
+	  +remote_changes_min=5 $(call rand_burst_args,$(1)) +seed=$(1)5)
 .PHONY: top-rand-lsu-drop
-top-rand-lsu-drop: $(call lsu_top_needs,$(RAND_LSU_DROP_PROGS),$(RAND_LSU_DROP_PROGS)) \
-	$(foreach p,$(RAND_LSU_DROP_PROGS),$(PROG_DIR)/$(p).remote)
-	@$(call tb_execute,top-rand-lsu-drop,$(foreach n,$(RAND_LSU_DROP_SEEDS),$(call rand_lsu_drop_jobs,$(n))), \
-	  $(RAND_LSU_DROP_RUNS))
+top-rand-lsu-drop: $(call lsu_top_needs,$(RAND_BURST_PROGS),$(RAND_BURST_PROGS)) \
+	$(foreach p,$(RAND_BURST_PROGS),$(PROG_DIR)/$(p).remote)
+	@$(call tb_execute,top-rand-lsu-drop,$(foreach n,$(RAND_BURST_SEEDS),$(call rand_burst_jobs,$(n))), \
+	  $(RAND_BURST_RUNS)) && \
+	$(foreach run,$(RAND_BURST_RUNS),{ $(call lsu_cover_min,top-rand-lsu-drop,$(run),lsu_result_dropped,5); } &&) \
+	echo "top-rand-lsu-drop: every run dropped answers"
 
 # Trap and interrupt flushes among loads whose answers leave in batches, so
 # that dropped answers and the loads sent again meet the flushes
