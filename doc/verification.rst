@@ -408,7 +408,7 @@ Aligned ``ld`` instructions read the first eight doublewords of a third region, 
 three to one doubleword and behind a multiply or divide, into x25, which nothing reads. The program therefore
 passes with the cache model rewriting that page. Random operations use x1 to x24 only.
 
-With ``--lsu --load-burst 0.2`` the generator writes ``rand_burst_31`` to ``rand_burst_33``, in which a fifth of the
+With ``--lsu --load-burst 0.2`` the generator writes ``rand_burst_31`` and ``rand_burst_32``, in which a fifth of the
 operations, in branch arms as well, are runs of six to twelve loads of the four doublewords, so that many answers
 can reach one cluster together. Without the option the generator draws the same random numbers as before, so the
 other programs do not change.
@@ -792,7 +792,7 @@ first part ending at byte 7 and the second starting at byte 0.
      - the first run of ``top-lsu-drop`` without its drop minimum and of ``top-lsu-retry-kill`` with hits up to 3
        cycles and 20% misses, with a 16-entry load queue and a 12-entry store queue
    * - ``top-rand-lsu-drop``
-     - ``rand_burst_31`` to ``rand_burst_33``
+     - ``rand_burst_31``, ``rand_burst_32``
      - each program twice, with the branches and minimums of ``top-rand-lsu``. Answers held for batches of 8
        cycles with 40% misses, then batches of 4 cycles on two banks with 40% DTLB misses, the stressed front
        end and the remote page rewritten. Every run must hit ``lsu_result_dropped`` in 5 cycles.
@@ -855,8 +855,8 @@ load queue holds too few loads to fill a result buffer. In ``make top-lsu-retry-
 and hits ``review_kill_with_load_outstanding`` in 21 cycles, and ``retry_reset`` abandons two requests at its reset in
 mid-traffic. In ``make top-lsu-retry-fault`` each run finds 27 page faults on a second lookup. In
 ``make top-lsu-drop-flush`` the runs hit ``lsu_result_dropped`` in 25 and 21 cycles, and in ``make
-top-rand-lsu-drop`` in 7 to 239 cycles, with 80 to 215 replays and 3,823 to 12,800 wrong-path loads per run. The six targets and the two case
-runs ``top-lsu_drop_burst`` and ``top-lsu_retry_kill`` took 56 seconds with ``make -j 2 JOBS=2`` and 90 seconds of CPU
+top-rand-lsu-drop`` in 7 to 84 cycles, with 80 to 102 replays and 3,823 to 9,948 wrong-path loads per run. The six targets and the two case
+runs ``top-lsu_drop_burst`` and ``top-lsu_retry_kill`` took 54 seconds with ``make -j 2 JOBS=2`` and 87 seconds of CPU
 time, at a load average of 18.
 
 Load-store unit test

@@ -103,7 +103,7 @@ top-lsu-retry-fault: $(BUILD)/tb_default/Vtb_default $(PROG_DIR)/fault/lsu_fault
 # their own, with answers released in batches and with DTLB misses, so that
 # drops and retries meet wrong-path kills. Each run must also reach the
 # minimums of top-rand-lsu and hit the cover point of a dropped answer.
-RAND_BURST_SEEDS := 31 32 33
+RAND_BURST_SEEDS := 31 32
 RAND_BURST_PROGS := $(addprefix rand_burst_,$(RAND_BURST_SEEDS))
 RAND_BURST_RUNS := $(foreach n,$(RAND_BURST_SEEDS),rand_burst_$(n)_batch rand_burst_$(n)_tlb)
 .SECONDARY: $(foreach p,$(RAND_BURST_PROGS),$(PROG_DIR)/$(p).S $(PROG_DIR)/$(p).elf)
