@@ -849,15 +849,15 @@ Every run of ``top-lsu-drop``, ``top-lsu-retry-kill``, ``top-lsu-retry-fault``, 
 ``drop_hit`` counts 32 loads asked again within 6 cycles of their answer and 195 cycles with answers of two or more
 loads of one cluster, and ``drop_miss`` counts 170 such cycles and 55 partly forwarded loads. The same ``drop_hit``
 run without batches counts 4 loads asked again and fails its minimum. ``drop_miss`` and ``drop_busy`` hit
-``lsu_result_dropped`` in 26 and 98 cycles. At the smallest queues ``drop_s40d8`` counts only 1, because the 16-entry
-load queue holds too few loads to fill a result buffer. In ``make top-lsu-retry-kill`` the run ``retry_hit`` counts
-391 lookups again of wrong-path addresses, 71 cycles with wrong-path answers within a cycle of a kill and 35 replays,
-and hits ``review_kill_with_load_outstanding`` in 21 cycles, and ``retry_reset`` abandons two requests at its reset in
-mid-traffic. In ``make top-lsu-retry-fault`` each run finds 27 page faults on a second lookup. In
-``make top-lsu-drop-flush`` the runs hit ``lsu_result_dropped`` in 25 and 21 cycles, and in ``make
-top-rand-lsu-drop`` in 7 to 84 cycles, with 80 to 102 replays and 3,823 to 9,948 wrong-path loads per run. The six targets and the two case
-runs ``top-lsu_drop_burst`` and ``top-lsu_retry_kill`` took 54 seconds with ``make -j 2 JOBS=2`` and 87 seconds of CPU
-time, at a load average of 18.
+``lsu_result_dropped`` in 26 and 98 cycles. At the smallest queues ``drop_s40d8`` counts only 1, because the
+16-entry load queue holds too few loads to fill a result buffer. In ``make top-lsu-retry-kill`` the run
+``retry_hit`` counts 391 lookups again of wrong-path addresses, 71 cycles with wrong-path answers within a cycle of
+a kill and 35 replays, and hits ``review_kill_with_load_outstanding`` in 21 cycles, and ``retry_reset`` abandons two
+requests at its reset in mid-traffic. In ``make top-lsu-retry-fault`` each run finds 27 page faults on a second
+lookup. In ``make top-lsu-drop-flush`` the runs hit ``lsu_result_dropped`` in 25 and 21 cycles, and in
+``make top-rand-lsu-drop`` in 7 to 84 cycles, with 80 to 102 replays and 3,823 to 9,948 wrong-path loads per run.
+The six targets and the two case runs ``top-lsu_drop_burst`` and ``top-lsu_retry_kill`` took 54 seconds with
+``make -j 2 JOBS=2`` and 87 seconds of CPU time, at a load average of 18.
 
 Load-store unit test
 --------------------
