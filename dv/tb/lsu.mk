@@ -161,7 +161,7 @@ top-lsu-retry-s40d8: $(BUILD)/tb_s40d8/Vtb_s40d8 $(call lsu_top_needs,lsu_drop_b
 	export ONCE_PAGE KILL_PAGE; \
 	$(call tb_execute,top-lsu-retry-s40d8,$(LSU_RETRY_SMALL_JOBS),$(LSU_RETRY_SMALL_RUNS))
 
-# Targets of this file in make test, and those that fail on the current RTL
+# Targets of this file in make test, less those on the known-fail list
 LSU_RETRY_TESTS := top-lsu-drop top-lsu-retry-kill top-lsu-retry-fault top-rand-lsu-drop top-lsu-retry-s40d8 \
 	top-lsu-drop-flush
 TOP_TESTS += $(filter-out $(LSU_TOP_KNOWN_FAIL),$(LSU_RETRY_TESTS))
