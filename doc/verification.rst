@@ -145,8 +145,8 @@ instruction which reuses its register has committed, which the value comparison 
 The programs live in ``dv/tests/cases``, except the access-fault and page-fault programs, which pass only with
 their faults injected and therefore sit in ``dv/tests/cases/fault``. ``dv/tb/tb.mk``, ``dv/tb/priv.mk``,
 ``dv/tb/recover.mk``, ``dv/tb/fault.mk``, ``dv/tb/release.mk`` and, for the load-store programs,
-``dv/tests/tests.mk`` list the top-level targets, the parameter sweeps and the tests that are expected to fail,
-which ``make test-known`` runs.
+``dv/tests/tests.mk`` and ``dv/tb/lsu.mk`` list the top-level targets, the parameter sweeps and the tests that are
+expected to fail, which ``make test-known`` runs.
 
 Front end, recovery and interrupts
 ----------------------------------
@@ -410,6 +410,11 @@ Aligned ``ld`` instructions read the first eight doublewords of a third region, 
 three to one doubleword and behind a multiply or divide, into x25, which nothing reads. The program therefore
 passes with the cache model rewriting that page. Random operations use x1 to x24 only.
 
+With ``--lsu --load-burst 0.2`` the generator writes ``rand_burst_31`` and ``rand_burst_32``, in which a fifth of the
+operations, in branch arms as well, are runs of six to twelve loads of the four doublewords, so that many answers
+can reach one cluster together. Without the option the generator draws the same random numbers as before, so the
+other programs do not change.
+
 The forwarding programs below are written against the store-to-load forwarding rules of the load-store chapter.
 Store data comes from multiply and divide chains, so most stores have their address long before their data, and
 some addresses come from a divide, so a load or store can find its address after younger accesses have executed.
@@ -564,6 +569,18 @@ runs the long programs, is optimized.
      - none, 4, 0
      - the second reset starts at the first cycle from ``reset_at`` on at which the cache holds at least
        ``reset_outstanding`` requests
+   * - ``+dc_batch``
+     - 1
+     - every answer is held until the next cycle number that is a multiple of this, so the answers of several
+       cycles leave together, four per cycle
+   * - ``+dc_once_page``, ``+dc_once_pages``, ``+dc_resend_window``
+     - none, 1, 8
+     - pages whose doublewords the program loads once. The cache model counts the loads that ask again for an
+       answered doubleword of them, and those that ask within the window of cycles after the answer.
+   * - ``+tlb_once_page``, ``+tlb_once_pages``, ``+tlb_miss_first``
+     - none, 1, 0
+     - pages on which the DTLB model counts lookups of an address it has looked up before, and the page faults
+       among them. With ``+tlb_miss_first`` the first lookup of each address there is answered with a miss.
 
 At a second reset the cache model abandons its outstanding requests and restores the program image, because the
 program and its golden trace start again from the beginning.
@@ -618,6 +635,18 @@ model.
        round. The handler resumes past the loads, so they are always flushed, and it reads their registers at
        once. Every round also raises the software interrupt line with its own delay, so interrupts flush loads
        at other points. The program checks its trap count and is compared with the reference model.
+   * - ``lsu_drop_burst.S``
+     - 32 rounds of 26 loads of every size and sign, each reading doublewords of two pages that no other load
+       reads, with a split load inside the round and one across its end, which crosses the page in two rounds.
+       Stores of the round before cover part of nine of the loads, some misaligned or split across a doubleword
+       or the page. Two stores follow loads of their bytes, and the loads and stores of four doublewords of
+       their own, with an AMO and an LR and SC pair, sit between the loads. The first bundle holds a load.
+   * - ``lsu_retry_kill.S``
+     - 32 rounds of a mispredicted branch behind four multiplies and 3 to 18 additions. Four stores behind the
+       multiplies drain when they finish, and two loads that need bytes of two of them each wait for those
+       drains. The wrong path holds loads that wait for two wrong-path stores or for a wrong-path AMO, a partly
+       forwarded load and loads that read only the ``killed`` pages. The correct path has a partly forwarded
+       load, a load that waits for an AMO and an LR and SC pair. The first bundle holds a load.
 
 A split load or store whose second part alone lies in the page of ``+tlb_fault_page`` takes a page fault in the
 reference model with the page's first byte as tval, which is the first byte of the part that faults.
@@ -671,6 +700,12 @@ first part ending at byte 7 and the second starting at byte 0.
      - loads and stores that the block took from the front-end model on wrong paths
    * - ``+wrong_atomic_min``
      - AMOs, LR and SC that the block took on wrong paths
+   * - ``+dc_resend_min``
+     - loads of the once pages that ask again within ``+dc_resend_window`` cycles of the answer, counted by the
+       cache model
+   * - ``+tlb_again_min``, ``+tlb_again_fault_min``
+     - lookups of an address of the DTLB's once pages that was looked up before, and page faults among them,
+       counted by the DTLB model
 
 .. list-table::
    :header-rows: 1
@@ -728,6 +763,41 @@ first part ending at byte 7 and the second starting at byte 0.
        stalls and the ``top-rand-mem`` stimulus, the remote page rewritten and 3 split loads in each order.
        ``rand_lsu_1`` runs again under the one-bank setting with a reset once the cache holds two requests and
        noise on the response lanes, and ``rand_lsu_2`` under the all-hit setting with a one-cycle reset.
+   * - ``top-lsu-drop``
+     - ``lsu_drop_burst``
+     - answers held for batches of 4 cycles on an all-hit cache, with at least 12 loads asked again within 6
+       cycles of their answer. Batches of 8 cycles with 60% misses up to 24 cycles, with at least 50 bursts and
+       20 partly forwarded loads. Batches of 16 cycles on two banks with the ``top-rand-mem`` stimulus. These
+       three must hit the cover point ``lsu_result_dropped`` in 10 cycles. A reset once the cache holds eight
+       requests, with noise on the response lanes, which must hit ``review_reset_with_request_outstanding``.
+       Every run must see 64 loads across a doubleword.
+   * - ``top-lsu-retry-kill``
+     - ``lsu_retry_kill``
+     - every round mispredicted, with an all-hit cache answering in one cycle, hits up to 6 cycles with 30%
+       misses, one bank with 30% DTLB misses and the ``top-rand-mem`` stimulus, and a reset once the cache holds
+       two requests, with batches of 8 cycles. Every run must see 32 chosen mispredicts and 16 replays and hit
+       the cover point ``review_kill_with_load_outstanding`` in 10 cycles, the first three 20 lookups again of a
+       wrong-path address, the first 10 cycles with wrong-path answers within a cycle of a kill, and the last
+       ``review_reset_with_request_outstanding``.
+   * - ``top-lsu-retry-fault``
+     - ``fault/lsu_fault_page``
+     - the first lookup of each address of the faulting page answered with a miss, with the stressed front end
+       and cache and with a clean run, and at least 12 page faults found on a second lookup
+   * - ``top-lsu-drop-flush``
+     - ``lsu_kill_flush``
+     - answers held for batches of 16 cycles on an all-hit cache answering in one cycle, and of 32 cycles with
+       hits up to 2 cycles, with the minimums of ``top-lsu-kill-flush`` and at least 10 cycles with a dropped
+       answer (``lsu_result_dropped``) in each run, so that drops and the loads sent again meet trap and
+       interrupt flushes
+   * - ``top-lsu-retry-s40d8``
+     - ``lsu_drop_burst``, ``lsu_retry_kill``
+     - the first run of ``top-lsu-drop`` without its drop minimum and of ``top-lsu-retry-kill`` with hits up to 3
+       cycles and 20% misses, with a 16-entry load queue and a 12-entry store queue
+   * - ``top-rand-lsu-drop``
+     - ``rand_burst_31``, ``rand_burst_32``
+     - each program twice, with the branches and minimums of ``top-rand-lsu``. Answers held for batches of 8
+       cycles with 40% misses, then batches of 4 cycles on two banks with 40% DTLB misses, the stressed front
+       end and the remote page rewritten. Every run must hit ``lsu_result_dropped`` in 5 cycles.
 
 Every run of ``top-rand-lsu`` must also reach 15 chosen mispredicts, 500 wrong-path loads and stores, 30
 wrong-path AMOs, LR and SC, 8 replays, 15 loads of a byte that a store at most 8 instructions older wrote, 3 loads
@@ -753,6 +823,43 @@ A run of ``burst_miss`` with one value of its golden log changed by hand failed 
 ``remote_hit`` with the cache model's counter running backwards failed at the first remote load. A run of
 ``near_hit`` with a checker that never released the register left by a commit failed at cycle 295, at the first
 write to a register that a commit had freed.
+
+The ports do not show a dropped answer, so ``top-lsu-drop`` counts what follows it. Every doubleword of the two
+``once`` pages is loaded once, so a request for one that was answered before comes from a drop or from a replay. A
+replayed load asks again at least 11 cycles after the replay redirect, because rename takes 4 cycles after a
+redirect (the checker's restart report) and dispatch, select, register read, execute and stages A, T and S take
+one each. With hits answered in one cycle and held at most three more, the earlier answer arrived at most 4
+cycles after the flush, so a request within 6 cycles of it follows a drop. Only ``drop_hit`` has these settings,
+so only it has a minimum. A dropped answer that held forwarded bytes makes its load search again, and its request
+is counted in the same way, because the ports do not show which answers held forwarded bytes.
+
+The target also counts the LSU's own cover point of a dropped answer. Those runs write their coverage to a file
+named after the target and the run in the coverage folder of the make invocation, so ``make coverage`` still
+merges them, and the recipe reads the cover point's count from that file. In ``drop_hit`` the two counts agree,
+with 32 loads asked again and 32 cycles with a dropped answer.
+
+In ``lsu_retry_kill`` the stores that the waiting loads need commit when the multiplies finish, and the branch
+resolves 3 to 18 cycles later, so the drains that wake the loads, and the passes that follow, fall before, in and
+after the cycle of the kill. The wrong-path loads that wait for wrong-path stores pass the pipe again at every
+drain until the kill removes them, and the DTLB model counts those passes on the ``killed`` pages. The count
+also takes in the wrong paths that a replay fetches again. The replays are flushes among the waiting loads.
+With the load that waits for the correct-path AMO taken out, ``retry_hit`` saw 8 replays instead of 35, so most
+of them mark that load.
+
+Every run of ``top-lsu-drop``, ``top-lsu-retry-kill``, ``top-lsu-retry-fault``, ``top-lsu-drop-flush``,
+``top-lsu-retry-s40d8`` and ``top-rand-lsu-drop`` passes on the current RTL. In ``make top-lsu-drop`` the run
+``drop_hit`` counts 32 loads asked again within 6 cycles of their answer and 195 cycles with answers of two or more
+loads of one cluster, and ``drop_miss`` counts 170 such cycles and 55 partly forwarded loads. The same ``drop_hit``
+run without batches counts 4 loads asked again and fails its minimum. ``drop_miss`` and ``drop_busy`` hit
+``lsu_result_dropped`` in 26 and 98 cycles. At the smallest queues ``drop_s40d8`` counts only 1, because the
+16-entry load queue holds too few loads to fill a result buffer. In ``make top-lsu-retry-kill`` the run
+``retry_hit`` counts 391 lookups again of wrong-path addresses, 71 cycles with wrong-path answers within a cycle of
+a kill and 35 replays, and hits ``review_kill_with_load_outstanding`` in 21 cycles, and ``retry_reset`` abandons two
+requests at its reset in mid-traffic. In ``make top-lsu-retry-fault`` each run finds 27 page faults on a second
+lookup. In ``make top-lsu-drop-flush`` the runs hit ``lsu_result_dropped`` in 25 and 21 cycles, and in
+``make top-rand-lsu-drop`` in 7 to 84 cycles, with 80 to 102 replays and 3,823 to 9,948 wrong-path loads per run.
+The six targets and the two case runs ``top-lsu_drop_burst`` and ``top-lsu_retry_kill`` took 54 seconds with
+``make -j 2 JOBS=2`` and 87 seconds of CPU time, at a load average of 18.
 
 Load-store unit test
 --------------------
