@@ -33,9 +33,12 @@ module fl_lq
     input  logic        [NUM_CLUSTERS-1:0] i_result_full,
     output logic        [       PIPES-1:0] o_update_held,
 
-    // Requests sent again after a rejection
-    output resend_t o_resend,
-    output lanes_t  o_resend_fill,
+    // Requests sent again after a rejection, and fault flags for the tag pool
+    output resend_t                o_resend,
+    output lanes_t                 o_resend_fill,
+    output load_dest_t             o_resend_dest,
+    output logic       [      2:0] o_resend_offset,
+    output logic       [DEPTH-1:0] o_fault,
 
     // Searches started again
     output pipe_op_t o_retry,
@@ -70,11 +73,7 @@ module fl_lq
   localparam int VADDR_SIDE = 1;
   localparam int VADDR_READS = 2;
 
-  // Reads of the access offset: the resend and one per cache lane
   localparam int OFFSET_W = 3;
-  localparam int OFFSET_RESEND = 0;
-  localparam int OFFSET_LANE = 1;
-  localparam int OFFSET_READS = OFFSET_LANE + DC_LANES;
 
   typedef logic [IDX_W-1:0] index_t;
   typedef logic [FOOTPRINT_SLICES*FOOTPRINT_SLICE_W-1:0] footprint_bits_t;
@@ -155,14 +154,9 @@ module fl_lq
   cluster_t [DEPTH-1:0] subset;
   logic [DEPTH-1:0] head_match;
   lq_fields_t retry_fields;
-  mem_size_e resend_size;
+  load_dest_t resend_dest;
   rob_id_t side_rob_id;
   index_t [DC_LANES-1:0] resp_index;
-  rob_id_t [DC_LANES-1:0] resp_rob_id;
-  logic [DC_LANES-1:0] resp_rd_valid;
-  preg_t [DC_LANES-1:0] resp_prd;
-  mem_size_e [DC_LANES-1:0] resp_size;
-  logic [DC_LANES-1:0] resp_unsigned;
 
   fl_lq_fields #(
       .DEPTH(DEPTH)
@@ -180,15 +174,9 @@ module fl_lq
       .i_retry_index        (retry_index),
       .o_retry              (retry_fields),
       .i_resend_index       (resend_index),
-      .o_resend_size        (resend_size),
+      .o_resend             (resend_dest),
       .i_side_index         (side_index),
-      .o_side_rob_id        (side_rob_id),
-      .i_result_index       (resp_index),
-      .o_result_rob_id      (resp_rob_id),
-      .o_result_rd_valid    (resp_rd_valid),
-      .o_result_prd         (resp_prd),
-      .o_result_size        (resp_size),
-      .o_result_unsigned    (resp_unsigned)
+      .o_side_rob_id        (side_rob_id)
   );
 
   always_comb begin
@@ -281,25 +269,21 @@ module fl_lq
     end
   end
 
-  // Keep the access offset apart, for the resend and the result of each lane
+  // Keep the access offset apart for the resend
+  // The responses take their offset from the tag slot instead.
   logic [PIPES-1:0][OFFSET_W-1:0] update_offset;
-  logic [OFFSET_READS-1:0][IDX_W-1:0] offset_read_index;
-  logic [OFFSET_READS-1:0][OFFSET_W-1:0] offset_read;
+  logic [OFFSET_W-1:0] resend_offset;
 
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
       update_offset[p] = update_vaddr[p][OFFSET_W-1:0];
-    end
-    offset_read_index[OFFSET_RESEND] = resend_index;
-    for (int l = 0; l < DC_LANES; l++) begin
-      offset_read_index[OFFSET_LANE+l] = resp_index[l];
     end
   end
 
   fl_lq_address #(
       .DEPTH(DEPTH),
       .WIDTH(OFFSET_W),
-      .READS(OFFSET_READS)
+      .READS(1)
   ) u_offset (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -307,8 +291,8 @@ module fl_lq
       .i_write_index(update_index),
       .i_write_data (update_offset),
       .o_entry      (),
-      .i_read_index (offset_read_index),
-      .o_read_data  (offset_read)
+      .i_read_index (resend_index),
+      .o_read_data  (resend_offset)
   );
 
   // Keep the forwarded lanes of a finished pass only
@@ -455,8 +439,8 @@ module fl_lq
   logic [PIPES-1:0] full_r;
   lanes_t [PIPES-1:0] full_lanes_r;
   lane_data_t [PIPES-1:0] full_data_r;
+  load_dest_t [PIPES-1:0] full_dest_r;
   logic [PIPES-1:0][OFFSET_W-1:0] full_offset_r;
-  lq_fields_t [PIPES-1:0] full_fields_r;
   lq_id_t [PIPES-1:0] full_id;
   index_t [PIPES-1:0] pass_index_r;
 
@@ -465,13 +449,12 @@ module fl_lq
       full_r[p] <= i_update[p].valid && (i_update[p].pass == PASS_DONE) && (i_update[p].need == '0);
       full_lanes_r[p] <= i_update[p].forward_lanes;
       full_data_r[p] <= i_update[p].forward_data;
+      full_dest_r[p].rob_id <= i_update[p].rob_id;
+      full_dest_r[p].rd_valid <= i_update[p].rd_valid;
+      full_dest_r[p].prd <= i_update[p].prd;
+      full_dest_r[p].size <= i_update[p].size;
+      full_dest_r[p].is_unsigned <= i_update[p].is_unsigned;
       full_offset_r[p] <= i_update[p].vaddr[OFFSET_W-1:0];
-      full_fields_r[p] <= '0;
-      full_fields_r[p].rob_id <= i_update[p].rob_id;
-      full_fields_r[p].rd_valid <= i_update[p].rd_valid;
-      full_fields_r[p].prd <= i_update[p].prd;
-      full_fields_r[p].size <= i_update[p].size;
-      full_fields_r[p].is_unsigned <= i_update[p].is_unsigned;
       pass_index_r[p] <= i_update[p].index;
     end
     if (!rst_n) begin
@@ -535,7 +518,8 @@ module fl_lq
 
   // Join the two halves of a split load that answer in one cycle on the lower lane
   // A response of a load that has already faulted goes no further, and an error takes the
-  // buffered half of its load out again.
+  // buffered half of its load out again. The fault flag and the destination come with the
+  // response from its tag slot.
   logic [DC_LANES-1:0][DC_LANES-1:0] slot_pair;
   logic [DC_LANES-1:0] slot_joined;
   logic [DC_LANES-1:0] slot_kept;
@@ -568,29 +552,29 @@ module fl_lq
         end
       end
 
-      // Take the fields of a response from its entry, and those of a pass from its register
+      // Take the fields of a response from its tag slot, and those of a pass from its register
       o_arrival[l] = '0;
       o_arrival[l].valid = slot_update[l] ||
-          (slot_resp[l] && !slot_joined[l] && (error || !fault[resp_index[l]]));
+          (slot_resp[l] && !slot_joined[l] && (error || !i_resp[l].faulted));
       o_arrival[l].discard = error;
       o_arrival[l].last = slot_update[l] ||
           ((need[resp_index[l]] & ~got[resp_index[l]] & ~halves) == '0);
       o_arrival[l].id = slot_id[l];
       o_arrival[l].lanes = lanes;
       o_arrival[l].data = data;
-      o_arrival[l].rob_id = resp_rob_id[l];
-      o_arrival[l].rd_valid = resp_rd_valid[l];
-      o_arrival[l].prd = resp_prd[l];
-      o_arrival[l].size = resp_size[l];
-      o_arrival[l].is_unsigned = resp_unsigned[l];
-      o_arrival[l].offset = offset_read[OFFSET_LANE+l];
+      o_arrival[l].rob_id = i_resp[l].dest.rob_id;
+      o_arrival[l].rd_valid = i_resp[l].dest.rd_valid;
+      o_arrival[l].prd = i_resp[l].dest.prd;
+      o_arrival[l].size = i_resp[l].dest.size;
+      o_arrival[l].is_unsigned = i_resp[l].dest.is_unsigned;
+      o_arrival[l].offset = i_resp[l].offset;
       for (int p = 0; p < PIPES; p++) begin
         if (lane_pipe[l][p]) begin
-          o_arrival[l].rob_id = full_fields_r[p].rob_id;
-          o_arrival[l].rd_valid = full_fields_r[p].rd_valid;
-          o_arrival[l].prd = full_fields_r[p].prd;
-          o_arrival[l].size = full_fields_r[p].size;
-          o_arrival[l].is_unsigned = full_fields_r[p].is_unsigned;
+          o_arrival[l].rob_id = full_dest_r[p].rob_id;
+          o_arrival[l].rd_valid = full_dest_r[p].rd_valid;
+          o_arrival[l].prd = full_dest_r[p].prd;
+          o_arrival[l].size = full_dest_r[p].size;
+          o_arrival[l].is_unsigned = full_dest_r[p].is_unsigned;
           o_arrival[l].offset = full_offset_r[p];
         end
       end
@@ -655,7 +639,7 @@ module fl_lq
   ) u_status (
       .clk           (clk),
       .rst_n         (rst_n),
-      .i_head_index  (head.index),
+      .i_head        (head),
       .i_live        (live),
       .i_allocate    (allocate),
       .i_lr_written  (lr_written),
@@ -689,7 +673,9 @@ module fl_lq
       .o_need        (need),
       .o_sent        (sent),
       .o_got         (got),
-      .o_done        (done)
+      .o_done        (done),
+      .i_branch      (i_branch),
+      .i_flush       (i_flush)
   );
 
   // Skip the entry on offer, the loads taken last cycle and those taken back
@@ -738,6 +724,8 @@ module fl_lq
   footprint_t resend_footprint;
   resend_t resend_nxt;
   lanes_t resend_fill_nxt;
+  load_dest_t resend_dest_r;
+  logic [OFFSET_W-1:0] resend_offset_r;
 
   always_comb begin
     resend_footprint = footprint_t'(resend_footprint_bits[FOOTPRINT_W-1:0]);
@@ -748,9 +736,9 @@ module fl_lq
     resend_nxt.half = resend_half;
     resend_nxt.req.op = DC_LOAD;
     resend_nxt.req.paddr = {
-      resend_footprint.dword[resend_half], resend_half ? 3'b000 : offset_read[OFFSET_RESEND]
+      resend_footprint.dword[resend_half], resend_half ? 3'b000 : resend_offset
     };
-    resend_nxt.req.size = resend_size;
+    resend_nxt.req.size = resend_dest.size;
     resend_nxt.req.mask = resend_footprint.lanes[resend_half];
     resend_nxt.req.amo = AMO_SWAP;
     resend_fill_nxt = resend_footprint.lanes[resend_half] & ~resend_forward;
@@ -759,6 +747,8 @@ module fl_lq
   always_ff @(posedge clk) begin
     resend_r <= resend_nxt;
     resend_fill_r <= resend_fill_nxt;
+    resend_dest_r <= resend_dest;
+    resend_offset_r <= resend_offset;
     if (!rst_n) begin
       resend_r.valid <= 1'b0;
     end
@@ -766,6 +756,9 @@ module fl_lq
 
   assign o_resend = resend_r;
   assign o_resend_fill = resend_fill_r;
+  assign o_resend_dest = resend_dest_r;
+  assign o_resend_offset = resend_offset_r;
+  assign o_fault = fault;
 
   // Search a load again
   always_comb begin
@@ -774,12 +767,12 @@ module fl_lq
     o_retry.from_queue = 1'b1;
     o_retry.cls = retry_fields.lr ? UC_LR : UC_LOAD;
     o_retry.op = retry_fields.lr ? OP_LR : OP_LOAD;
-    o_retry.size = retry_fields.size;
-    o_retry.is_unsigned = retry_fields.is_unsigned;
+    o_retry.size = retry_fields.dest.size;
+    o_retry.is_unsigned = retry_fields.dest.is_unsigned;
     o_retry.vaddr = vaddr_read[VADDR_RETRY];
-    o_retry.rd_valid = retry_fields.rd_valid;
-    o_retry.prd = retry_fields.prd;
-    o_retry.rob_id = retry_fields.rob_id;
+    o_retry.rd_valid = retry_fields.dest.rd_valid;
+    o_retry.prd = retry_fields.dest.prd;
+    o_retry.rob_id = retry_fields.dest.rob_id;
     o_retry.lq_id = entry_id(retry_index, head);
     o_retry.sq_id = retry_fields.bound;
     o_retry.footprint = footprint_t'(retry_footprint_bits[FOOTPRINT_W-1:0]);

@@ -29,20 +29,12 @@ module fl_lq_fields
     output lq_fields_t             o_retry,
 
     // Entry whose request is sent again
-    input  logic      [IDX_W-1:0] i_resend_index,
-    output mem_size_e             o_resend_size,
+    input  logic       [IDX_W-1:0] i_resend_index,
+    output load_dest_t             o_resend,
 
     // Entry whose replay mark or fault is sent on the side port
     input  logic    [IDX_W-1:0] i_side_index,
-    output rob_id_t             o_side_rob_id,
-
-    // Entries whose responses arrive on the cache lanes
-    input  logic      [DC_LANES-1:0][IDX_W-1:0] i_result_index,
-    output rob_id_t   [DC_LANES-1:0]            o_result_rob_id,
-    output logic      [DC_LANES-1:0]            o_result_rd_valid,
-    output preg_t     [DC_LANES-1:0]            o_result_prd,
-    output mem_size_e [DC_LANES-1:0]            o_result_size,
-    output logic      [DC_LANES-1:0]            o_result_unsigned
+    output rob_id_t             o_side_rob_id
 );
 
   // Loads of one dispatch group hold consecutive entries, so with a depth that is a multiple
@@ -63,11 +55,11 @@ module fl_lq_fields
     for (int s = 0; s < RENAME_WIDTH; s++) begin
       slot_load[s] = i_dispatch_valid && i_dispatch_slot_valid[s] &&
           (i_dispatch_uop[s].cls inside {UC_LOAD, UC_LR});
-      slot_fields[s].rob_id = i_dispatch_uop[s].rob_id;
-      slot_fields[s].rd_valid = i_dispatch_uop[s].rd_valid;
-      slot_fields[s].prd = i_dispatch_uop[s].prd;
-      slot_fields[s].size = i_dispatch_uop[s].mem_size;
-      slot_fields[s].is_unsigned = i_dispatch_uop[s].mem_unsigned;
+      slot_fields[s].dest.rob_id = i_dispatch_uop[s].rob_id;
+      slot_fields[s].dest.rd_valid = i_dispatch_uop[s].rd_valid;
+      slot_fields[s].dest.prd = i_dispatch_uop[s].prd;
+      slot_fields[s].dest.size = i_dispatch_uop[s].mem_size;
+      slot_fields[s].dest.is_unsigned = i_dispatch_uop[s].mem_unsigned;
       slot_fields[s].lr = i_dispatch_uop[s].cls == UC_LR;
       slot_fields[s].bound = i_dispatch_uop[s].sq_id;
     end
@@ -146,23 +138,16 @@ module fl_lq_fields
     for (int e = 0; e < DEPTH; e++) begin
       o_lr_written[e] = write_entry[e] && write_fields[e].lr;
       o_lr[e] = fields_r[e].lr;
-      o_subset[e] = fields_r[e].prd.subset;
-      o_head_match[e] = fields_r[e].rob_id == i_rob_head;
+      o_subset[e] = fields_r[e].dest.prd.subset;
+      o_head_match[e] = fields_r[e].dest.rob_id == i_rob_head;
     end
   end
 
   // Read the picked entries
   always_comb begin
     o_retry = fields_r[i_retry_index];
-    o_resend_size = fields_r[i_resend_index].size;
-    o_side_rob_id = fields_r[i_side_index].rob_id;
-    for (int l = 0; l < DC_LANES; l++) begin
-      o_result_rob_id[l] = fields_r[i_result_index[l]].rob_id;
-      o_result_rd_valid[l] = fields_r[i_result_index[l]].rd_valid;
-      o_result_prd[l] = fields_r[i_result_index[l]].prd;
-      o_result_size[l] = fields_r[i_result_index[l]].size;
-      o_result_unsigned[l] = fields_r[i_result_index[l]].is_unsigned;
-    end
+    o_resend = fields_r[i_resend_index].dest;
+    o_side_rob_id = fields_r[i_side_index].dest.rob_id;
   end
 
   // Check that no two loads of a group write one entry

@@ -11,12 +11,12 @@ module fl_lq_status
     input logic rst_n,
 
     // Entry classes from the ring and the fields
-    input logic [IDX_W-1:0] i_head_index,
-    input logic [DEPTH-1:0] i_live,
-    input logic [DEPTH-1:0] i_allocate,
-    input logic [DEPTH-1:0] i_lr_written,
-    input logic [DEPTH-1:0] i_lr,
-    input logic [DEPTH-1:0] i_head_match,
+    input lq_id_t             i_head,
+    input logic   [DEPTH-1:0] i_live,
+    input logic   [DEPTH-1:0] i_allocate,
+    input logic   [DEPTH-1:0] i_lr_written,
+    input logic   [DEPTH-1:0] i_lr,
+    input logic   [DEPTH-1:0] i_head_match,
 
     // Pipe passes, and the passes of the previous cycle whose forwarded bytes were lost
     input lq_update_t [PIPES-1:0]            i_update,
@@ -59,7 +59,10 @@ module fl_lq_status
     output logic [DEPTH-1:0][HALVES-1:0] o_need,
     output logic [DEPTH-1:0][HALVES-1:0] o_sent,
     output logic [DEPTH-1:0][HALVES-1:0] o_got,
-    output logic [DEPTH-1:0]             o_done
+    output logic [DEPTH-1:0]             o_done,
+
+    input branch_bcast_t i_branch,
+    input logic          i_flush
 );
 
   typedef logic [IDX_W-1:0] index_t;
@@ -88,20 +91,59 @@ module fl_lq_status
   assign o_done = done_r;
 
   // Pick a load to search again
-  index_t retry_index;
+  // The pick is registered to keep the ring's head off the path to the DTLB request, so a
+  // load is offered from the second cycle after its flag is set. The entry on offer is left
+  // out when it is taken, because its flag clears only at the end of that cycle. A pick that
+  // this cycle's kill or flush removes is dropped.
+  index_t retry_index_r;
+  logic retry_valid_r;
+  logic [DEPTH-1:0] retry_stay;
+  logic [DEPTH-1:0] retry_after_take;
+  index_t retry_stay_index;
+  logic retry_stay_found;
+  index_t retry_take_index;
+  logic retry_take_found;
+  index_t retry_index_nxt;
+  logic retry_found_nxt;
+
   always_comb begin
-    logic found;
-    found = 1'b0;
-    retry_index = '0;
+    retry_stay = i_live & retry_r;
+    retry_after_take = retry_stay;
+    retry_after_take[retry_index_r] = 1'b0;
+
+    // Take the lowest waiting entry
+    retry_stay_index = '0;
+    retry_stay_found = 1'b0;
+    retry_take_index = '0;
+    retry_take_found = 1'b0;
     for (int e = DEPTH - 1; e >= 0; e--) begin
-      if (i_live[e] && retry_r[e]) begin
-        found = 1'b1;
-        retry_index = index_t'(e);
+      if (retry_stay[e]) begin
+        retry_stay_index = index_t'(e);
+        retry_stay_found = 1'b1;
+      end
+      if (retry_after_take[e]) begin
+        retry_take_index = index_t'(e);
+        retry_take_found = 1'b1;
       end
     end
-    o_retry_valid = found;
-    o_retry_index = retry_index;
+
+    retry_index_nxt = i_retry_taken ? retry_take_index : retry_stay_index;
+    retry_found_nxt = i_retry_taken ? retry_take_found : retry_stay_found;
   end
+
+  always_ff @(posedge clk) begin
+    retry_index_r <= retry_index_nxt;
+    retry_valid_r <= retry_found_nxt && !load_removed(
+        entry_id(retry_index_nxt, i_head), i_branch, i_flush
+    );
+    if (!rst_n) begin
+      retry_index_r <= '0;
+      retry_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_retry_valid = retry_valid_r;
+  assign o_retry_index = retry_index_r;
 
   // Pick a replay mark to send on its own
   // Send the oldest waiting mark first. A store's completion can take another port in the
@@ -116,7 +158,7 @@ module fl_lq_status
     end
 
     // Take the first mark at or after the head
-    o_replay_valid = first_from(waiting, i_head_index, replay_index);
+    o_replay_valid = first_from(waiting, i_head.index, replay_index);
     o_replay_index = replay_index;
   end
 
@@ -149,7 +191,7 @@ module fl_lq_status
       end
     end
     if (i_retry_taken) begin
-      retry_r[retry_index] <= 1'b0;
+      retry_r[retry_index_r] <= 1'b0;
     end
     for (int p = 0; p < PIPES; p++) begin
       if (i_update[p].valid) begin
@@ -277,6 +319,9 @@ module fl_lq_status
 
   assert property (@(posedge clk) disable iff (!rst_n) i_retry_taken |-> o_retry_valid)
   else $error("lq: retry taken with none offered");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_retry_valid |-> i_live[retry_index_r] && retry_r[retry_index_r])
+  else $error("lq: retry offer of entry %0d, which is gone or not waiting", retry_index_r);
   assert property (@(posedge clk) disable iff (!rst_n) i_replay_taken |-> o_replay_valid)
   else $error("lq: replay mark taken with none offered");
   for (genvar l = 0; l < DC_LANES; l++) begin : g_resp_check

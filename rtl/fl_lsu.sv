@@ -159,6 +159,9 @@ module fl_lsu
   owned_resp_t [DC_LANES-1:0] owned_resp;
   resend_t resend;
   lanes_t resend_fill;
+  load_dest_t resend_dest;
+  logic [2:0] resend_offset;
+  logic [LQ_DEPTH-1:0] load_fault;
   resend_t [DRAIN_WIDTH-1:0] drain;
   logic [DRAIN_WIDTH-1:0] drain_accept;
   logic drain_force;
@@ -219,6 +222,9 @@ module fl_lsu
       .o_update_held        (pipe_held),
       .o_resend             (resend),
       .o_resend_fill        (resend_fill),
+      .o_resend_dest        (resend_dest),
+      .o_resend_offset      (resend_offset),
+      .o_fault              (load_fault),
       .o_retry              (lq_retry),
       .i_retry_taken        (lq_retry_taken),
       .i_store_event        (store_event_r),
@@ -517,6 +523,8 @@ module fl_lsu
         lane_owner[l].half = resend.half;
         lane_owner[l].id = resend.id;
         lane_owner[l].fill = resend_fill;
+        lane_owner[l].dest = resend_dest;
+        lane_owner[l].offset = resend_offset;
       end
     end
 
@@ -530,6 +538,12 @@ module fl_lsu
         lane_owner[c].fill = pipe_req[c].mask & ~lq_update[c].forward_lanes;
         lane_owner[c].forward_lanes = lq_update[c].forward_lanes;
         lane_owner[c].forward_data = lq_update[c].forward_data;
+        lane_owner[c].dest.rob_id = lq_update[c].rob_id;
+        lane_owner[c].dest.rd_valid = lq_update[c].rd_valid;
+        lane_owner[c].dest.prd = lq_update[c].prd;
+        lane_owner[c].dest.size = lq_update[c].size;
+        lane_owner[c].dest.is_unsigned = lq_update[c].is_unsigned;
+        lane_owner[c].offset = lq_update[c].vaddr[2:0];
       end
     end
 
@@ -580,6 +594,7 @@ module fl_lsu
       .i_resp_valid(i_dc_resp_valid & {DC_LANES{started_r}}),
       .i_resp      (i_dc_resp),
       .o_resp      (owned_resp),
+      .i_load_fault((2 ** LSQ_IDX_W)'(load_fault)),
       .i_branch    (i_branch),
       .i_flush     (i_flush)
   );

@@ -72,13 +72,18 @@ package fl_lsu_pkg;
     logic is_unsigned;
   } lq_update_t;
 
-  // Load queue fields written at dispatch
+  // Destination of a load
   typedef struct packed {
     rob_id_t rob_id;
     logic rd_valid;
     preg_t prd;
     mem_size_e size;
     logic is_unsigned;
+  } load_dest_t;
+
+  // Load queue fields written at dispatch
+  typedef struct packed {
+    load_dest_t dest;
     logic lr;
     sq_id_t bound;
   } lq_fields_t;
@@ -250,7 +255,9 @@ package fl_lsu_pkg;
   } forward_t;
 
   // Owner of an outstanding cache tag. A load's first request also carries the bytes that
-  // it forwarded from the SQ, so that its response writes them with the cache bytes.
+  // it forwarded from the SQ, so that its response writes them with the cache bytes. A load
+  // request also carries its destination and the offset of its first byte, so that the
+  // response needs no LQ read.
   typedef struct packed {
     logic store;
     logic atomic;
@@ -259,9 +266,12 @@ package fl_lsu_pkg;
     lanes_t fill;
     lanes_t forward_lanes;
     lane_data_t forward_data;
+    load_dest_t dest;
+    logic [2:0] offset;
   } tag_owner_t;
 
-  // Cache response after the tag lookup, with forwarded bytes merged in
+  // Cache response after the tag lookup, with forwarded bytes merged in. The faulted bit
+  // is the LQ fault flag of the owner's entry, for load owners only.
   typedef struct packed {
     logic valid;
     logic store;
@@ -272,6 +282,9 @@ package fl_lsu_pkg;
     logic error;
     lanes_t write;
     logic forwarded;
+    logic faulted;
+    load_dest_t dest;
+    logic [2:0] offset;
   } owned_resp_t;
 
   // Queue entry sent back to the cache after a rejected or held request

@@ -18,6 +18,9 @@ module fl_lsu_tags
     input  dc_resp_t    [DC_LANES-1:0] i_resp,
     output owned_resp_t [DC_LANES-1:0] o_resp,
 
+    // LQ fault flags, read at each load owner's entry
+    input logic [2**LSQ_IDX_W-1:0] i_load_fault,
+
     input branch_bcast_t i_branch,
     input logic          i_flush
 );
@@ -78,6 +81,17 @@ module fl_lsu_tags
     end
   end
 
+  // Read the fault flag of each owner's entry
+  // The flag is read per tag from registers and then picked by the response tag, which keeps the
+  // LQ read off the path from the response tag to the result buffers.
+  logic [DC_TAGS-1:0] owner_faulted;
+
+  always_comb begin
+    for (int t = 0; t < DC_TAGS; t++) begin
+      owner_faulted[t] = i_load_fault[owner_r[t].id.index];
+    end
+  end
+
   // Find the owners of the responses and merge the forwarded bytes
   always_comb begin
     arrived = '0;
@@ -91,6 +105,9 @@ module fl_lsu_tags
       o_resp[l].error = i_resp[l].error;
       o_resp[l].write = owner_r[i_resp[l].tag].fill | owner_r[i_resp[l].tag].forward_lanes;
       o_resp[l].forwarded = owner_r[i_resp[l].tag].forward_lanes != '0;
+      o_resp[l].faulted = owner_faulted[i_resp[l].tag];
+      o_resp[l].dest = owner_r[i_resp[l].tag].dest;
+      o_resp[l].offset = owner_r[i_resp[l].tag].offset;
       for (int b = 0; b < DC_BYTES; b++) begin
         o_resp[l].data[8*b+:8] = owner_r[i_resp[l].tag].forward_lanes[b] ?
             owner_r[i_resp[l].tag].forward_data[b] : i_resp[l].data[8*b+:8];

@@ -36,6 +36,7 @@ module fv_lsu_tags
       .i_resp_valid(resp_valid),
       .i_resp      (resp),
       .o_resp      (owned),
+      .i_load_fault(i_choice.load_fault),
       .i_branch    (branch),
       .i_flush     (flush)
   );
@@ -79,6 +80,8 @@ module fv_lsu_tags
       owner[l].atomic = i_choice.owner_atomic[l];
       owner[l].half = i_choice.owner_half[l];
       owner[l].id = i_choice.owner_id[l];
+      owner[l].dest = load_dest_t'(i_choice.owner_dest[l][7:3]);
+      owner[l].offset = i_choice.owner_dest[l][2:0];
     end
   end
 
@@ -157,7 +160,10 @@ module fv_lsu_tags
             (owned[l].index == holder_r[resp[l].tag].id.index) &&
             (owned[l].data == merged_data(holder_r[resp[l].tag], resp[l].data)) &&
             (owned[l].write == (holder_r[resp[l].tag].fill | holder_r[resp[l].tag].forward_lanes)) &&
-            (owned[l].error == resp[l].error);
+            (owned[l].error == resp[l].error) &&
+            (owned[l].dest == holder_r[resp[l].tag].dest) &&
+            (owned[l].offset == holder_r[resp[l].tag].offset) &&
+            (owned[l].faulted == i_choice.load_fault[holder_r[resp[l].tag].id.index]);
       end else begin
         response_ok = response_ok && !owned[l].valid;
       end

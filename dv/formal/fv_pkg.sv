@@ -94,6 +94,8 @@ package fv_pkg;
     logic [DC_LANES-1:0] owner_atomic;
     logic [DC_LANES-1:0] owner_half;
     lsq_id_t [DC_LANES-1:0] owner_id;
+    logic [DC_LANES-1:0][7:0] owner_dest;
+    logic [2**LSQ_IDX_W-1:0] load_fault;
     logic [DC_LANES-1:0] resp_valid;
     dc_tag_t [DC_LANES-1:0] resp_tag;
     logic [DC_LANES-1:0] resp_error;
