@@ -714,6 +714,12 @@ place. A load that forwarded bytes and whose first request was rejected, or whos
 searches again instead, because only that request's tag slot held its forwarded bytes. The LQ learns of the rejection from
 the registered accepts a cycle later, so such a load counts as passed for one cycle.
 
+The LQ picks the load to search again a cycle ahead and holds it in a register, so the ring's head does not reach
+the DTLB request through the pick. The pick takes the live entry with the lowest index among the retry flags of the
+current cycle. When the entry on offer is taken, it is left out of the pick, because its flag clears only at the end
+of that cycle. A pick that the cycle's kill or flush removes is dropped. A load is therefore offered two cycles after
+the event that sets its retry flag, one cycle later than with an unregistered pick.
+
 Cache lanes
 ~~~~~~~~~~~
 
@@ -825,26 +831,37 @@ module reads its own bits at those indices. No entry holds load data.
      - Contents
    * - ``fl_lq``
      - 1
-     - order-check keys, placement of the load bytes on the cache lanes, the registered resend candidate, and
-       the retry and side-port records
+     - connections only
    * - ``fl_lsu_ring``
      - 1
      - head, tail, free count and entry classes
    * - ``fl_lq_fields``
      - 1
      - ROB id, destination, size, sign, LR flag and SQ bound written in DS, with the head match of every entry, read
-       at the entry of each cache lane's response
+       at the retry, resend and side-port entries
    * - ``fl_lq_address``
      - 16
      - six 21-bit slices of the footprint with the retry and resend reads, eight byte slices of the virtual address
-       with the retry and side-port reads, the access offset with the resend read and one read per cache lane, and
-       the forwarded lanes
+       with the retry and side-port reads, the access offset with the resend read, and the forwarded lanes
    * - ``fl_lq_status``
      - 1
-     - entry state, the retry pick and the replay-mark pick
+     - entry state, the registered retry pick and the replay-mark pick
    * - ``fl_lq_pick``
      - 1
      - the resend pick and the fault pick
+   * - ``fl_lq_resend``
+     - 1
+     - the entries that the resend pick skips and the registered resend candidate with its destination
+   * - ``fl_lq_arrival``
+     - 1
+     - the registered fully forwarded passes, placement of the load bytes on the cache lanes, the join of split
+       responses, the lanes' outcome and the loads taken back, and the hold of pipe loads of a full cluster
+   * - ``fl_lq_keys``
+     - 1
+     - decoded accepts, order-check keys and the merge of the eight checks' marks
+   * - ``fl_lq_side``
+     - 1
+     - the retry record and the side-port record
    * - ``fl_lq_order``
      - 8
      - one order check each, with its pick of the oldest candidate
@@ -853,7 +870,7 @@ module reads its own bits at those indices. No entry holds load data.
      - the compare of one check with 16 entries
 
 No LQ field sits behind the RAM wrapper. Each field is read at several indices in the cycle of its pick (retry,
-resend, side port and the four cache lanes), and the order checks read the footprint of every entry.
+resend and side port), and the order checks read the footprint of every entry.
 
 Stores
 ~~~~~~
@@ -1013,8 +1030,10 @@ Results and latency
 
 Load data never enters the LQ. A load response goes from the cache tag pool, where the forwarded bytes that the tag
 slot records are merged in, straight to the result buffer of the load's cluster (``fl_lsu_result``, one per cluster
-in ``fl_lsu_writeback``). On its way the LQ reads the load's destination, ROB id, size, sign and access offset at the
-response's entry. A load that forwards every byte is registered at the end of S together with the destination,
+in ``fl_lsu_writeback``). The tag slot also records the load's destination, ROB id, size, sign and access offset
+when the cache takes the request, from the pipe or from the resend register, and the tag pool reads the LQ fault
+flag of each slot's entry ahead of the response. A response therefore reads its tag slot and no LQ field on its way
+to the result buffer. A load that forwards every byte is registered at the end of S together with the destination,
 ROB id, size and sign that its micro-op carries through the pipe, and in the next cycle it takes a cache lane that no response uses. If no lane is left, or its buffer has no room, it
 searches again, and it counts as passed in the cycle between. When both parts of a split load answer in one cycle,
 the lower lane carries them together.

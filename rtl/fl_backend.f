@@ -44,6 +44,10 @@ rtl/fl_lq_fields.sv
 rtl/fl_lq_address.sv
 rtl/fl_lq_status.sv
 rtl/fl_lq_pick.sv
+rtl/fl_lq_keys.sv
+rtl/fl_lq_arrival.sv
+rtl/fl_lq_resend.sv
+rtl/fl_lq_side.sv
 rtl/fl_lq.sv
 rtl/fl_sq_search.sv
 rtl/fl_sq_window.sv

@@ -125,7 +125,6 @@ module fl_lq
   logic fault_valid;
   index_t fault_index;
   index_t side_index;
-  index_t [DC_LANES-1:0] slot_index;
 
   // Address fields written by the pipes
   logic [PIPES-1:0] update_valid;
@@ -156,7 +155,6 @@ module fl_lq
   lq_fields_t retry_fields;
   load_dest_t resend_dest;
   rob_id_t side_rob_id;
-  index_t [DC_LANES-1:0] resp_index;
 
   fl_lq_fields #(
       .DEPTH(DEPTH)
@@ -178,12 +176,6 @@ module fl_lq
       .i_side_index         (side_index),
       .o_side_rob_id        (side_rob_id)
   );
-
-  always_comb begin
-    for (int l = 0; l < DC_LANES; l++) begin
-      resp_index[l] = i_resp[l].index;
-    end
-  end
 
   footprint_bits_t [DEPTH-1:0] footprint_entry;
   footprint_bits_t retry_footprint_bits;
@@ -298,7 +290,6 @@ module fl_lq
   // Keep the forwarded lanes of a finished pass only
   lanes_t resend_forward;
   lanes_t [DEPTH-1:0] forward_entry;
-  logic [DEPTH-1:0] forwarded;
 
   fl_lq_address #(
       .DEPTH(DEPTH),
@@ -315,24 +306,18 @@ module fl_lq
       .o_read_data  (resend_forward)
   );
 
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      forwarded[e] = forward_entry[e] != '0;
-    end
-  end
-
   // Order checks
   // Each check marks only the oldest younger load that overlaps it, because the replay flush
   // discards every younger entry anyway. Store checks also see the loads in the search
   // stage of every pipe in the same cycle, which did not yet see the store's address. They
   // see them whatever this cycle's kill, which removes every load younger than a removed one.
+  footprint_t [DEPTH-1:0] footprint_full;
   order_check_t [PIPES-1:0] store_check;
   order_check_t [DC_LANES-1:0] load_check;
   order_key_t [DEPTH-1:0] entry_key;
   order_key_t [PIPES-1:0] update_key;
   logic [DEPTH-1:0] open;
   logic [DEPTH-1:0] passed;
-  logic [DEPTH-1:0] store_ready;
   logic [DEPTH-1:0] load_ready;
   logic [PIPES-1:0][DEPTH-1:0] store_mark;
   logic [DC_LANES-1:0][DEPTH-1:0] load_mark;
@@ -340,43 +325,32 @@ module fl_lq
   logic [DEPTH-1:0] accepted;
   logic [DEPTH-1:0][HALVES-1:0] sent;
 
-  // Decode the loads taken in the previous cycle
-  always_comb begin
-    accepted = '0;
-    for (int l = 0; l < DC_LANES; l++) begin
-      if (i_accepted[l].valid) begin
-        accepted[i_accepted[l].id.index] = 1'b1;
-      end
-    end
+  for (genvar e = 0; e < DEPTH; e++) begin : g_footprint_entry
+    assign footprint_full[e] = footprint_t'(footprint_entry[e][FOOTPRINT_W-1:0]);
   end
 
-  // Build the compare keys
-  // A load check leaves out the loads whose first request was taken in the same cycle,
-  // because they read the same memory. A load with an earlier half already taken, or whose
-  // resend is taken in the check's own cycle, is still marked.
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      entry_key[e] = order_key(footprint_t'(footprint_entry[e][FOOTPRINT_W-1:0]));
-    end
-    open = live & ~lr;
-    store_ready = passed;
-    for (int e = 0; e < DEPTH; e++) begin
-      load_ready[e] = passed[e] && !(accepted[e] && (sent[e] == '0));
-    end
-    for (int p = 0; p < PIPES; p++) begin
-      store_check[p].valid = i_store_check[p].valid;
-      store_check[p].bound = i_store_check[p].bound;
-      store_check[p].key = order_key(i_store_check[p].footprint);
-      update_key[p] = order_key(i_update[p].footprint);
-    end
-    for (int l = 0; l < DC_LANES; l++) begin
-      load_check[l] = '0;
-      load_check[l].valid = i_accepted[l].valid;
-      load_check[l].bound = lsq_advance(i_accepted[l].id, count_t'(1), DEPTH);
-      load_check[l].key.dword = i_accepted[l].dword;
-      load_check[l].key.lanes[0] = i_accepted[l].lanes;
-    end
-  end
+  fl_lq_keys #(
+      .DEPTH(DEPTH)
+  ) u_keys (
+      .i_live       (live),
+      .i_lr         (lr),
+      .i_passed     (passed),
+      .i_sent       (sent),
+      .i_footprint  (footprint_full),
+      .i_update     (i_update),
+      .i_store_check(i_store_check),
+      .i_accepted   (i_accepted),
+      .o_accepted   (accepted),
+      .o_open       (open),
+      .o_load_ready (load_ready),
+      .o_entry_key  (entry_key),
+      .o_update_key (update_key),
+      .o_store_check(store_check),
+      .o_load_check (load_check),
+      .i_store_mark (store_mark),
+      .i_load_mark  (load_mark),
+      .o_mark       (mark)
+  );
 
   // Run each check in its own instance, one layout unit each
   for (genvar p = 0; p < PIPES; p++) begin : g_store_order
@@ -387,7 +361,7 @@ module fl_lq
         .i_head        (head),
         .i_id          (id),
         .i_open        (open),
-        .i_ready       (store_ready),
+        .i_ready       (passed),
         .i_key         (entry_key),
         .i_update_valid(update_staged),
         .i_update_index(update_index),
@@ -415,222 +389,19 @@ module fl_lq
     );
   end
 
-  always_comb begin
-    mark = '0;
-    for (int p = 0; p < PIPES; p++) begin
-      mark |= store_mark[p];
-    end
-    for (int l = 0; l < DC_LANES; l++) begin
-      mark |= load_mark[l];
-    end
-  end
-
-  // Entry status
+  // Entry status and the picks
   logic [DEPTH-1:0] fault;
   logic [DEPTH-1:0] fault_second;
   logic [DEPTH-1:0][HALVES-1:0] need;
   logic [DEPTH-1:0][HALVES-1:0] got;
   logic [DEPTH-1:0] done;
-
-  // Register each pipe's fully forwarded pass, with the destination that its micro-op carries
-  // Its bytes are placed on a lane in the next cycle, so that the kill, which gates the pass,
-  // does not reach the lane choice and the result buffers' answer. The load counts as passed
-  // for that cycle and is taken back if its bytes find no room.
-  logic [PIPES-1:0] full_r;
-  lanes_t [PIPES-1:0] full_lanes_r;
-  lane_data_t [PIPES-1:0] full_data_r;
-  load_dest_t [PIPES-1:0] full_dest_r;
-  logic [PIPES-1:0][OFFSET_W-1:0] full_offset_r;
-  lq_id_t [PIPES-1:0] full_id;
-  index_t [PIPES-1:0] pass_index_r;
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < PIPES; p++) begin
-      full_r[p] <= i_update[p].valid && (i_update[p].pass == PASS_DONE) && (i_update[p].need == '0);
-      full_lanes_r[p] <= i_update[p].forward_lanes;
-      full_data_r[p] <= i_update[p].forward_data;
-      full_dest_r[p].rob_id <= i_update[p].rob_id;
-      full_dest_r[p].rd_valid <= i_update[p].rd_valid;
-      full_dest_r[p].prd <= i_update[p].prd;
-      full_dest_r[p].size <= i_update[p].size;
-      full_dest_r[p].is_unsigned <= i_update[p].is_unsigned;
-      full_offset_r[p] <= i_update[p].vaddr[OFFSET_W-1:0];
-      pass_index_r[p] <= i_update[p].index;
-    end
-    if (!rst_n) begin
-      full_r <= '0;
-    end
-  end
-
-  // Place the load bytes on the cache lanes
-  // A response carries the cache bytes of its half, and also the bytes that its load forwarded
-  // when it is the load's first request. A fully forwarded load takes a lane that no response
-  // uses. A load whose forwarded bytes did not go out with an accepted request searches again,
-  // because only the tag slot of that request holds them.
-  logic [DC_LANES-1:0] slot_resp;
-  logic [DC_LANES-1:0] slot_update;
-  logic [DC_LANES-1:0][HALVES-1:0] slot_half;
-  lanes_t [DC_LANES-1:0] slot_lanes;
-  lane_data_t [DC_LANES-1:0] slot_data;
-  logic [DC_LANES-1:0] slot_error;
-  lq_id_t [DC_LANES-1:0] slot_id;
-  logic [PIPES-1:0] update_placed;
-  logic [PIPES-1:0][DC_LANES-1:0] update_lane;
-  logic [DC_LANES-1:0][PIPES-1:0] lane_pipe;
-
-  always_comb begin
-    for (int p = 0; p < PIPES; p++) begin
-      full_id[p] = entry_id(pass_index_r[p], head);
-    end
-    for (int l = 0; l < DC_LANES; l++) begin
-      slot_resp[l] = i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic;
-      slot_update[l] = 1'b0;
-      slot_index[l] = resp_index[l];
-      slot_id[l] = entry_id(resp_index[l], head);
-      slot_half[l] = '0;
-      slot_half[l][i_resp[l].half] = 1'b1;
-      slot_lanes[l] = i_resp[l].write;
-      slot_data[l] = i_resp[l].data;
-      slot_error[l] = i_resp[l].error;
-      lane_pipe[l] = '0;
-    end
-    for (int p = 0; p < PIPES; p++) begin
-      update_placed[p] = 1'b0;
-      update_lane[p]   = '0;
-      if (full_r[p]) begin
-        for (int l = 0; l < DC_LANES; l++) begin
-          if (!update_placed[p] && !slot_resp[l] && !slot_update[l]) begin
-            update_placed[p] = 1'b1;
-            update_lane[p][l] = 1'b1;
-            lane_pipe[l][p] = 1'b1;
-            slot_update[l] = 1'b1;
-            slot_index[l] = pass_index_r[p];
-            slot_id[l] = full_id[p];
-            slot_half[l] = '0;
-            slot_lanes[l] = full_lanes_r[p];
-            slot_data[l] = full_data_r[p];
-            slot_error[l] = 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // Join the two halves of a split load that answer in one cycle on the lower lane
-  // A response of a load that has already faulted goes no further, and an error takes the
-  // buffered half of its load out again. The fault flag and the destination come with the
-  // response from its tag slot.
-  logic [DC_LANES-1:0][DC_LANES-1:0] slot_pair;
-  logic [DC_LANES-1:0] slot_joined;
-  logic [DC_LANES-1:0] slot_kept;
-  logic [DC_LANES-1:0] resp_kept;
-
-  always_comb begin
-    for (int l = 0; l < DC_LANES; l++) begin
-      logic [HALVES-1:0] halves;
-      logic error;
-      lanes_t lanes;
-      lane_data_t data;
-      halves = slot_half[l];
-      error = slot_error[l];
-      lanes = slot_lanes[l];
-      data = slot_data[l];
-      slot_joined[l] = 1'b0;
-      for (int m = 0; m < DC_LANES; m++) begin
-        slot_pair[l][m] = (m != l) && slot_resp[l] && slot_resp[m] &&
-            (resp_index[l] == resp_index[m]);
-        if (slot_pair[l][m]) begin
-          slot_joined[l] = slot_joined[l] || (m < l);
-          halves |= slot_half[m];
-          error |= slot_error[m];
-          lanes |= slot_lanes[m];
-          for (int b = 0; b < DC_BYTES; b++) begin
-            if (slot_lanes[m][b]) begin
-              data[b] = slot_data[m][b];
-            end
-          end
-        end
-      end
-
-      // Take the fields of a response from its tag slot, and those of a pass from its register
-      o_arrival[l] = '0;
-      o_arrival[l].valid = slot_update[l] ||
-          (slot_resp[l] && !slot_joined[l] && (error || !i_resp[l].faulted));
-      o_arrival[l].discard = error;
-      o_arrival[l].last = slot_update[l] ||
-          ((need[resp_index[l]] & ~got[resp_index[l]] & ~halves) == '0);
-      o_arrival[l].id = slot_id[l];
-      o_arrival[l].lanes = lanes;
-      o_arrival[l].data = data;
-      o_arrival[l].rob_id = i_resp[l].dest.rob_id;
-      o_arrival[l].rd_valid = i_resp[l].dest.rd_valid;
-      o_arrival[l].prd = i_resp[l].dest.prd;
-      o_arrival[l].size = i_resp[l].dest.size;
-      o_arrival[l].is_unsigned = i_resp[l].dest.is_unsigned;
-      o_arrival[l].offset = i_resp[l].offset;
-      for (int p = 0; p < PIPES; p++) begin
-        if (lane_pipe[l][p]) begin
-          o_arrival[l].rob_id = full_dest_r[p].rob_id;
-          o_arrival[l].rd_valid = full_dest_r[p].rd_valid;
-          o_arrival[l].prd = full_dest_r[p].prd;
-          o_arrival[l].size = full_dest_r[p].size;
-          o_arrival[l].is_unsigned = full_dest_r[p].is_unsigned;
-          o_arrival[l].offset = full_offset_r[p];
-        end
-      end
-    end
-  end
-
-  // Give a joined lane the outcome of the lane that carried it
-  always_comb begin
-    for (int l = 0; l < DC_LANES; l++) begin
-      slot_kept[l] = !o_arrival[l].valid || i_kept[l];
-    end
-    for (int l = 0; l < DC_LANES; l++) begin
-      resp_kept[l] = slot_kept[l];
-      for (int m = DC_LANES - 1; m >= 0; m--) begin
-        if ((m < l) && slot_pair[l][m]) begin
-          resp_kept[l] = slot_kept[m];
-        end
-      end
-    end
-  end
-
-  // Hold back the requests of pipe loads whose result buffer is full
-  always_comb begin
-    for (int p = 0; p < PIPES; p++) begin
-      o_update_held[p] = i_result_full[subset[i_update[p].index]];
-    end
-  end
-
-  // Search again a load whose forwarded bytes did not go out with an accepted request
-  // Only the tag slot of that request holds them. The accept is known a cycle after the
-  // pass, so the load counts as passed for that cycle and is taken back in the next. A fully
-  // forwarded load is taken back the same way when its bytes found no lane or no room.
-  logic [PIPES-1:0] forward_sent_r;
   logic [PIPES-1:0] late_lost;
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < PIPES; p++) begin
-      forward_sent_r[p] <= i_update[p].valid && (i_update[p].pass == PASS_DONE) &&
-          (i_update[p].need != '0) && (i_update[p].forward_lanes != '0);
-    end
-    if (!rst_n) begin
-      forward_sent_r <= '0;
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < PIPES; p++) begin
-      late_lost[p] = (forward_sent_r[p] && !accepted[pass_index_r[p]]) ||
-          (full_r[p] && (!update_placed[p] || ((update_lane[p] & ~slot_kept) != '0)));
-    end
-  end
-
-  // Entry status and the picks
-  logic   fault_taken;
+  index_t [PIPES-1:0] pass_index;
+  logic [PIPES-1:0] forward_sent;
+  logic [DC_LANES-1:0] resp_kept;
+  logic fault_taken;
   cause_t fault_cause;
-  logic   fault_replay;
+  logic fault_replay;
 
   assign fault_taken = i_replay_taken && !replay_valid;
 
@@ -647,7 +418,7 @@ module fl_lq
       .i_head_match  (head_match),
       .i_update      (i_update),
       .i_late_lost   (late_lost),
-      .i_late_index  (pass_index_r),
+      .i_late_index  (pass_index),
       .i_accepted    (i_accepted),
       .i_resp        (i_resp),
       .i_resp_kept   (resp_kept),
@@ -678,24 +449,35 @@ module fl_lq
       .i_flush       (i_flush)
   );
 
-  // Skip the entry on offer, the loads taken last cycle and those taken back
-  // The status shows a request as sent only a cycle after it is taken, and the registered
-  // candidate is offered a cycle after it is picked, so each of these would go out twice.
-  logic [DEPTH-1:0] resend_skip;
-  resend_t resend_r;
-  lanes_t resend_fill_r;
+  assign o_fault = fault;
 
-  always_comb begin
-    resend_skip = accepted;
-    if (resend_r.valid) begin
-      resend_skip[resend_r.id.index] = 1'b1;
-    end
-    for (int p = 0; p < PIPES; p++) begin
-      if (forward_sent_r[p]) begin
-        resend_skip[pass_index_r[p]] = 1'b1;
-      end
-    end
-  end
+  // Load bytes on the cache lanes
+  fl_lq_arrival #(
+      .DEPTH(DEPTH)
+  ) u_arrival (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_update      (i_update),
+      .i_accepted    (accepted),
+      .i_head        (head),
+      .i_resp        (i_resp),
+      .o_arrival     (o_arrival),
+      .i_kept        (i_kept),
+      .o_resp_kept   (resp_kept),
+      .i_live        (live),
+      .i_fault       (fault),
+      .i_need        (need),
+      .i_got         (got),
+      .i_subset      (subset),
+      .i_result_full (i_result_full),
+      .o_update_held (o_update_held),
+      .o_late_lost   (late_lost),
+      .o_pass_index  (pass_index),
+      .o_forward_sent(forward_sent)
+  );
+
+  // Rejected requests sent again
+  logic [DEPTH-1:0] resend_skip;
 
   fl_lq_pick #(
       .DEPTH(DEPTH)
@@ -711,7 +493,7 @@ module fl_lq
       .i_got         (got),
       .i_done        (done),
       .i_resend_skip (resend_skip),
-      .i_forwarded   (forwarded),
+      .i_forward     (forward_entry),
       .i_result_full (i_result_full),
       .o_resend_valid(resend_valid),
       .o_resend_index(resend_index),
@@ -720,80 +502,54 @@ module fl_lq
       .o_fault_index (fault_index)
   );
 
-  // Register the oldest rejected request for the next cycle
-  footprint_t resend_footprint;
-  resend_t resend_nxt;
-  lanes_t resend_fill_nxt;
-  load_dest_t resend_dest_r;
-  logic [OFFSET_W-1:0] resend_offset_r;
+  fl_lq_resend #(
+      .DEPTH(DEPTH)
+  ) u_resend (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_accepted    (accepted),
+      .i_forward_sent(forward_sent),
+      .i_pass_index  (pass_index),
+      .o_skip        (resend_skip),
+      .i_pick_valid  (resend_valid),
+      .i_pick_index  (resend_index),
+      .i_pick_half   (resend_half),
+      .i_footprint   (footprint_t'(resend_footprint_bits[FOOTPRINT_W-1:0])),
+      .i_offset      (resend_offset),
+      .i_forward     (resend_forward),
+      .i_dest        (resend_dest),
+      .i_head        (head),
+      .o_resend      (o_resend),
+      .o_fill        (o_resend_fill),
+      .o_dest        (o_resend_dest),
+      .o_offset      (o_resend_offset),
+      .i_branch      (i_branch),
+      .i_flush       (i_flush)
+  );
 
-  always_comb begin
-    resend_footprint = footprint_t'(resend_footprint_bits[FOOTPRINT_W-1:0]);
-    resend_nxt = '0;
-    resend_nxt.valid = resend_valid &&
-        !load_removed(entry_id(resend_index, head), i_branch, i_flush);
-    resend_nxt.id = entry_id(resend_index, head);
-    resend_nxt.half = resend_half;
-    resend_nxt.req.op = DC_LOAD;
-    resend_nxt.req.paddr = {
-      resend_footprint.dword[resend_half], resend_half ? 3'b000 : resend_offset
-    };
-    resend_nxt.req.size = resend_dest.size;
-    resend_nxt.req.mask = resend_footprint.lanes[resend_half];
-    resend_nxt.req.amo = AMO_SWAP;
-    resend_fill_nxt = resend_footprint.lanes[resend_half] & ~resend_forward;
-  end
-
-  always_ff @(posedge clk) begin
-    resend_r <= resend_nxt;
-    resend_fill_r <= resend_fill_nxt;
-    resend_dest_r <= resend_dest;
-    resend_offset_r <= resend_offset;
-    if (!rst_n) begin
-      resend_r.valid <= 1'b0;
-    end
-  end
-
-  assign o_resend = resend_r;
-  assign o_resend_fill = resend_fill_r;
-  assign o_resend_dest = resend_dest_r;
-  assign o_resend_offset = resend_offset_r;
-  assign o_fault = fault;
-
-  // Search a load again
-  always_comb begin
-    o_retry = '0;
-    o_retry.valid = retry_valid;
-    o_retry.from_queue = 1'b1;
-    o_retry.cls = retry_fields.lr ? UC_LR : UC_LOAD;
-    o_retry.op = retry_fields.lr ? OP_LR : OP_LOAD;
-    o_retry.size = retry_fields.dest.size;
-    o_retry.is_unsigned = retry_fields.dest.is_unsigned;
-    o_retry.vaddr = vaddr_read[VADDR_RETRY];
-    o_retry.rd_valid = retry_fields.dest.rd_valid;
-    o_retry.prd = retry_fields.dest.prd;
-    o_retry.rob_id = retry_fields.dest.rob_id;
-    o_retry.lq_id = entry_id(retry_index, head);
-    o_retry.sq_id = retry_fields.bound;
-    o_retry.footprint = footprint_t'(retry_footprint_bits[FOOTPRINT_W-1:0]);
-  end
-
-  // Send a replay mark, else a fault, on the side port
-  // A cache error on the second part of a split load reports the first byte of that part.
-  assign side_index = replay_valid ? replay_index : fault_index;
-
-  always_comb begin
-    o_replay = '0;
-    o_replay.valid = replay_valid || fault_valid;
-    o_replay.rob_id = side_rob_id;
-    o_replay.replay = replay_valid || fault_replay;
-    o_replay.exc_valid = !replay_valid;
-    o_replay.exc_cause = fault_cause;
-    o_replay.tval = vaddr_read[VADDR_SIDE];
-    if (fault_second[fault_index]) begin
-      o_replay.tval = {vaddr_read[VADDR_SIDE][XLEN-1:3] + 1'b1, 3'b000};
-    end
-  end
+  // Retry and side-port records
+  fl_lq_side #(
+      .DEPTH(DEPTH)
+  ) u_side (
+      .i_head           (head),
+      .i_retry_valid    (retry_valid),
+      .i_retry_index    (retry_index),
+      .i_retry_fields   (retry_fields),
+      .i_retry_vaddr    (vaddr_read[VADDR_RETRY]),
+      .i_retry_footprint(footprint_t'(retry_footprint_bits[FOOTPRINT_W-1:0])),
+      .o_retry          (o_retry),
+      .i_replay_valid   (replay_valid),
+      .i_replay_index   (replay_index),
+      .i_fault_valid    (fault_valid),
+      .i_fault_index    (fault_index),
+      .i_fault_replay   (fault_replay),
+      .i_fault_cause    (fault_cause),
+      .i_fault_second   (fault_second),
+      .o_side_index     (side_index),
+      .i_side_rob_id    (side_rob_id),
+      .i_side_vaddr     (vaddr_read[VADDR_SIDE]),
+      .o_replay         (o_replay)
+  );
 
   // Check that every pick is a live entry
   assert property (@(posedge clk) disable iff (!rst_n) o_resend.valid |-> live[o_resend.id.index])
@@ -810,14 +566,5 @@ module fl_lq
   else $error("lq: retry of entry %0d outside the queue", retry_index);
   assert property (@(posedge clk) disable iff (!rst_n) fault_valid |-> live[fault_index] && fault[fault_index])
   else $error("lq: fault of entry %0d, which is not a live faulting load", fault_index);
-  for (genvar p = 0; p < PIPES; p++) begin : g_full_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-        full_r[p] |-> live[pass_index_r[p]] && !fault[pass_index_r[p]])
-    else $error("lq: fully forwarded pass of entry %0d, which is gone or faulted", pass_index_r[p]);
-  end
-  for (genvar l = 0; l < DC_LANES; l++) begin : g_arrival_check
-    assert property (@(posedge clk) disable iff (!rst_n) o_arrival[l].valid |-> live[slot_index[l]])
-    else $error("lq: lane %0d carries bytes of entry %0d outside the queue", l, slot_index[l]);
-  end
 
 endmodule

@@ -12,14 +12,14 @@ module fl_lq_pick
     input cluster_t [DEPTH-1:0] i_subset,
 
     // Entry status
-    input logic [DEPTH-1:0]             i_passed,
-    input logic [DEPTH-1:0]             i_fault,
-    input logic [DEPTH-1:0]             i_fault_second,
-    input logic [DEPTH-1:0][HALVES-1:0] i_need,
-    input logic [DEPTH-1:0][HALVES-1:0] i_sent,
-    input logic [DEPTH-1:0][HALVES-1:0] i_got,
-    input logic [DEPTH-1:0]             i_done,
-    input logic [DEPTH-1:0]             i_forwarded,
+    input logic   [DEPTH-1:0]             i_passed,
+    input logic   [DEPTH-1:0]             i_fault,
+    input logic   [DEPTH-1:0]             i_fault_second,
+    input logic   [DEPTH-1:0][HALVES-1:0] i_need,
+    input logic   [DEPTH-1:0][HALVES-1:0] i_sent,
+    input logic   [DEPTH-1:0][HALVES-1:0] i_got,
+    input logic   [DEPTH-1:0]             i_done,
+    input lanes_t [DEPTH-1:0]             i_forward,
 
     // Entries not to resend in this cycle, and result buffers without room
     input logic [       DEPTH-1:0] i_resend_skip,
@@ -49,7 +49,7 @@ module fl_lq_pick
     for (int e = 0; e < DEPTH; e++) begin
       unsent[e] = i_live[e] && i_passed[e] && (!i_fault[e] || i_fault_second[e]) &&
           (|(i_need[e] & ~i_sent[e])) && !i_resend_skip[e] && (!i_result_full[i_subset[e]] || (i_got[e] != '0)) &&
-          !(i_forwarded[e] && i_need[e][0] && !i_got[e][0]);
+          !((i_forward[e] != '0) && i_need[e][0] && !i_got[e][0]);
     end
     o_resend_valid = first_from(unsent, i_head_index, pick);
     o_resend_index = pick;

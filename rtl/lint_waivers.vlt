@@ -39,6 +39,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu.sv" -match "*'atomic_resp'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lq_order.sv" -match "*'i_head'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'footprint'*"
 
+// The LQ resend builds its request from the doublewords and byte lanes of the footprint alone
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lq_resend.sv" -match "*'i_footprint'*"
+
 // The removal helpers read only the kill and the tails of the branch broadcast
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'branch'*"
 
