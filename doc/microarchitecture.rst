@@ -723,7 +723,7 @@ the event that sets its retry flag, one cycle later than with an unregistered pi
 Cache lanes
 ~~~~~~~~~~~
 
-Every cycle the lane arbitration in ``fl_lsu`` chooses up to four requests from these candidates, in this order of
+Every cycle the lane arbitration in ``fl_lsu_lanes`` chooses up to four requests from these candidates, in this order of
 priority: the atomic at the ROB head on lane 0, a forced store on lane 3, the oldest rejected load, the load in S of
 each pipe on its own lane, and the drain offers on the lanes left. All but the pipe loads come from registers that
 were filled a cycle ahead.
@@ -735,7 +735,7 @@ were filled a cycle ahead.
      - Register
      - Filled from
    * - atomic
-     - ``atomic_req_r`` in ``fl_lsu``
+     - ``atomic_req_r`` in ``fl_lsu_atomic``
      - the atomic's fields and its data read at the drain pointer, once the older stores are written
    * - drain offers
      - ``offer_r`` in ``fl_sq``
@@ -753,10 +753,15 @@ takes it. It also skips the loads of a cluster whose result buffer is full, unle
 held there. A kill or flush in the pick's cycle clears the registered candidate.
 
 The lanes' ready reaches only registers in its cycle: the tag pool, the SQ's drain window and ``accepted`` flags,
-the atomic's state, and the accept record that ``fl_lsu`` keeps for the LQ (``load_accept_r``) together with the
-store event (``store_event_r``). The LQ sets ``sent``, runs its load order checks and takes back lost forwards from
+the atomic's state, and the accept record that the lane arbitration keeps for the LQ (``load_accept_r``) together
+with the store event (``store_event_r`` in ``fl_lsu``). The LQ sets ``sent``, runs its load order checks and takes back lost forwards from
 that record in the next cycle, and wakes loads that wait for a store from the registered event. A load that
 starts waiting in the cycle of an event is woken by the event's register a cycle later.
+
+``fl_lsu`` itself holds connections, the store event register and the flag that ignores cache responses in the
+first cycle after reset. The pipe feed, the commit counts and the fence barrier sit in ``fl_lsu_feed``, the atomic
+at the ROB head with its request and result in ``fl_lsu_atomic``, and the lane arbitration with the accept record in
+``fl_lsu_lanes``. Each is a layout unit of its own.
 
 Queues
 ~~~~~~

@@ -59,6 +59,9 @@ rtl/fl_sq_drain.sv
 rtl/fl_sq_retry.sv
 rtl/fl_sq.sv
 rtl/fl_lsu_tags.sv
+rtl/fl_lsu_feed.sv
+rtl/fl_lsu_atomic.sv
+rtl/fl_lsu_lanes.sv
 rtl/fl_lsu_pipe.sv
 rtl/fl_lsu_result.sv
 rtl/fl_lsu_writeback.sv

@@ -31,8 +31,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pipe.sv" -match "*'op'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pipe.sv" -match "*'footprint'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_writeback.sv" -match "*'stage'*"
 lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_result.sv" -match "*'i_branch'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu.sv" -match "*'atomic_r'*"
-lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu.sv" -match "*'atomic_resp'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_atomic.sv" -match "*'atomic_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_atomic.sv" -match "*'atomic_resp'*"
 
 // An LQ order check needs only the index of the head, and its key leaves out the
 // translation state and the second doubleword of a footprint
