@@ -145,11 +145,16 @@ Targets and measurements
        - The tag of a cache response (``i_dc_resp``) reaches the LQ's retry flags (``u_lsu/u_lq/u_status/retry_r``,
          −339.3 ps). The path runs through the tag pool's owner read, the LQ's read of the destination at the
          response's entry and the result buffer's answer into the retry flag that a dropped response with forwarded
-         bytes sets, and it pays the SDC's 520 ps input budget. Keeping the destination's cluster in the tag slot
-         when the request is taken would take the field read off this path. That has not been done.
+         bytes sets, and it pays the SDC's 520 ps input budget. The tag slot now keeps the load's destination,
+         ROB id, size, sign and offset from the take of its request, and the tag pool reads the LQ fault flag of
+         each slot's entry ahead of the response, so this path reads no LQ field.
        - The LQ's head pointer reaches the DTLB request outputs (``o_tlb_req_valid``, −191.5 ps), through the LQ's
-         retry pick from the head into the pipe's lookup, and pays the 520 ps output budget. Registering that pick,
-         as the SQ does with its own, would end the path at a flop. That has not been done.
+         retry pick from the head into the pipe's lookup, and pays the 520 ps output budget. The LQ now registers
+         that pick as the SQ does with its own, so the path ends at a flop, and a load that must search again is
+         offered a cycle later than before.
+
+       The whole back end has not been synthesized since these two changes, so the figures above are from the RTL
+       before them.
 
        Every other endpoint has at least +38.4 ps, the worst of them cluster 3's operand ready flags, reached from
        the ROB's redirect register.
@@ -178,13 +183,21 @@ Targets and measurements
        corner before placement. The worst path starts at the tag of a cache response (``i_dc_resp``) and runs through
        the tag pool's owner read, the LQ's read of the destination at the response's entry and the result buffer's
        answer into the retry flag (``u_lq/u_status/retry_r``) that a dropped response with forwarded bytes sets. It
-       pays the SDC's 520 ps input budget. Keeping the destination's cluster in the tag slot when the request is
-       taken would take the field read off this path, which has not been done. The SQ's drain offers
+       pays the SDC's 520 ps input budget. The tag slot now keeps the destination, as the row above says, and the
+       unit target has not been run since. The SQ's drain offers
        (``u_sq/o_drain``) follow at −236.9 ps and the DTLB request outputs, from the SQ's head, at −48.1 ps. That
        run did not yet have the SQ's split and registered retry pick, nor the store checks without the kill. In
        ``make synth`` of the current RTL the LSU holds 592,807 cells (the LQ 285,859, the SQ 232,186, the
        write-back 25,552 and the tag pool 20,449), and its failing paths are those of the row above. The unit
        target has not been run on the current RTL.
+
+       ``make synth-unit UNIT=fl_lq`` on the current RTL gives 281,050 cells and a worst setup slack of −145.5 ps,
+       against 285,863 cells and −81.4 ps on the RTL before the tag slot kept the destination. Both fail on a path
+       that exists only in the unit run: from the store check input (``i_store_check``) through an order check, the
+       mark of the faulting load and its replay bit to ``o_replay``, which pays both the 520 ps input budget and the
+       520 ps output budget. The LQ's dispatch fields fell from 26,092 to 17,296 cells, because they lost their four
+       reads per cache lane. The registered retry pick leaves the unit at ``o_retry`` with +1411.1 ps against the
+       output budget.
 
        Before the kill paths were taken off, the same target gave 588,337 cells and −1031.0 ps on the kill path of
        the row above, and the LQ's completions reached the outputs without a register (−515.2 ps). Before the LSU
@@ -195,7 +208,7 @@ Targets and measurements
        address at two indices instead of six, and compares each SQ entry's pages once per search. Three attempts
        have been made at this clock, and the miss stands with these figures.
    * - Layouts not finished
-     - ``make pnr`` lists 38 units, and nine of them have been laid out and pass (figures in the README), two of them
+     - ``make pnr`` lists 45 units, and nine of them have been laid out and pass (figures in the README), two of them
        on earlier RTL: the divider before it registered the branch kill, and the memory pipe before its cache
        request, its store check and its LQ update changed with the kill paths. The CSR unit (``make pnr-unit
        UNIT=fl_csr``), the ROB's exception record (``UNIT=fl_rob_exception``), the memory pipe (``UNIT=fl_lsu_pipe``)
@@ -217,7 +230,7 @@ Targets and measurements
        ROB's dispatch routing (``UNIT=fl_rob_dispatch``) has 5,421 pins, more than the 4,516 places on the edge of a
        35% core, so the config now gives it a 22% core, and it has not been run again. The multiplier's second run
        (``UNIT=fl_mul``) was stopped in its first detailed-route pass at 8.9 GB of memory and 3,427 violations,
-       because the shared machine ran short of memory. The other 25 units have not been run, among them the LQ's and
+       because the shared machine ran short of memory. The other 32 units have not been run, among them the LQ's and
        the LSU's units and the SQ's drain window and retry pick. On the loaded machine (load average 12 to 43) with
        two threads, the 5,016-cell memory pipe took 25 minutes, the 5,956-cell select 32, the 4,552-cell exception
        record 53, the 8,198-cell CSR unit 64, the 3,441-cell divider 54 and the 5,300-cell free list 91, most of it
@@ -244,7 +257,12 @@ Targets and measurements
        whole ROB, 22,025 of them in ``fl_rob_payload``, so every ROB layout unit is under the limit. Each scheduler
        (64,581 cells) is built from layout units of at most 38,556 cells, its payload (``make synth-unit
        UNIT=fl_sched``). In ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` every LSU layout unit outside the SQ is under the limit,
-       the largest being the LQ's dispatch fields (26,037). In ``make synth-unit UNIT=fl_sq`` every SQ layout unit
+       the largest being the LQ's dispatch fields (26,037). The logic that ``fl_lq`` and ``fl_lsu`` held themselves is
+       now in layout units as well. ``make synth-unit UNIT=fl_lq`` gives ``fl_lq_arrival`` 7,759 cells,
+       ``fl_lq_keys`` 6,200, ``fl_lq_resend`` 776 and ``fl_lq_side`` 706, and leaves 4.0 µm² in ``fl_lq`` itself,
+       against 1,202.0 µm² before. ``make synth-unit UNIT=fl_lsu_lanes`` gives 5,163 cells and +852.8 ps,
+       ``UNIT=fl_lsu_feed`` 4,218 cells and +1088.4 ps, and ``UNIT=fl_lsu_atomic`` 4,224 cells and +1434.3 ps. The
+       write-back's own logic in ``fl_lsu_writeback`` has not been moved. In ``make synth-unit UNIT=fl_sq`` every SQ layout unit
        is under it, the largest being the second-page address slice with its window read (25,650) and the drain
        window ``fl_sq_drain`` (23,287), and ``fl_sq`` itself holds 20,264 with its ring. No LQ field sits behind the RAM wrapper,
        because each is read at several indices in one cycle, and the footprint is also read at every entry by the

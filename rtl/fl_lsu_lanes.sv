@@ -59,6 +59,7 @@ module fl_lsu_lanes
   accept_t [DC_LANES-1:0]                          load_accept_r;
   logic    [DC_LANES-1:0]                          lane_take;
 
+  // Choose the request of each lane
   always_comb begin
     logic [DC_LANES-1:0] lane_idle;
     logic [DC_LANES-1:0] lane_younger;
