@@ -714,10 +714,16 @@ place. A load that forwarded bytes and whose first request was rejected, or whos
 searches again instead, because only that request's tag slot held its forwarded bytes. The LQ learns of the rejection from
 the registered accepts a cycle later, so such a load counts as passed for one cycle.
 
+The LQ picks the load to search again a cycle ahead and holds it in a register, so the ring's head does not reach
+the DTLB request through the pick. The pick takes the live entry with the lowest index among the retry flags of the
+current cycle. When the entry on offer is taken, it is left out of the pick, because its flag clears only at the end
+of that cycle. A pick that the cycle's kill or flush removes is dropped. A load is therefore offered two cycles after
+the event that sets its retry flag, one cycle later than with an unregistered pick.
+
 Cache lanes
 ~~~~~~~~~~~
 
-Every cycle the lane arbitration in ``fl_lsu`` chooses up to four requests from these candidates, in this order of
+Every cycle the lane arbitration in ``fl_lsu_lanes`` chooses up to four requests from these candidates, in this order of
 priority: the atomic at the ROB head on lane 0, a forced store on lane 3, the oldest rejected load, the load in S of
 each pipe on its own lane, and the drain offers on the lanes left. All but the pipe loads come from registers that
 were filled a cycle ahead.
@@ -729,7 +735,7 @@ were filled a cycle ahead.
      - Register
      - Filled from
    * - atomic
-     - ``atomic_req_r`` in ``fl_lsu``
+     - ``atomic_req_r`` in ``fl_lsu_atomic``
      - the atomic's fields and its data read at the drain pointer, once the older stores are written
    * - drain offers
      - ``offer_r`` in ``fl_sq_drain``
@@ -747,10 +753,15 @@ takes it. It also skips the loads of a cluster whose result buffer is full, unle
 held there. A kill or flush in the pick's cycle clears the registered candidate.
 
 The lanes' ready reaches only registers in its cycle: the tag pool, the SQ's drain window and ``accepted`` flags,
-the atomic's state, and the accept record that ``fl_lsu`` keeps for the LQ (``load_accept_r``) together with the
-store event (``store_event_r``). The LQ sets ``sent``, runs its load order checks and takes back lost forwards from
+the atomic's state, and the accept record that the lane arbitration keeps for the LQ (``load_accept_r``) together
+with the store event (``store_event_r`` in ``fl_lsu``). The LQ sets ``sent``, runs its load order checks and takes back lost forwards from
 that record in the next cycle, and wakes loads that wait for a store from the registered event. A load that
 starts waiting in the cycle of an event is woken by the event's register a cycle later.
+
+``fl_lsu`` itself holds connections, the store event register and the flag that ignores cache responses in the
+first cycle after reset. The pipe feed, the commit counts and the fence barrier sit in ``fl_lsu_feed``, the atomic
+at the ROB head with its request and result in ``fl_lsu_atomic``, and the lane arbitration with the accept record in
+``fl_lsu_lanes``. Each is a layout unit of its own.
 
 Queues
 ~~~~~~
@@ -825,26 +836,37 @@ module reads its own bits at those indices. No entry holds load data.
      - Contents
    * - ``fl_lq``
      - 1
-     - order-check keys, placement of the load bytes on the cache lanes, the registered resend candidate, and
-       the retry and side-port records
+     - connections only
    * - ``fl_lsu_ring``
      - 1
      - head, tail, free count and entry classes
    * - ``fl_lq_fields``
      - 1
      - ROB id, destination, size, sign, LR flag and SQ bound written in DS, with the head match of every entry, read
-       at the entry of each cache lane's response
+       at the retry, resend and side-port entries
    * - ``fl_lq_address``
      - 16
      - six 21-bit slices of the footprint with the retry and resend reads, eight byte slices of the virtual address
-       with the retry and side-port reads, the access offset with the resend read and one read per cache lane, and
-       the forwarded lanes
+       with the retry and side-port reads, the access offset with the resend read, and the forwarded lanes
    * - ``fl_lq_status``
      - 1
-     - entry state, the retry pick and the replay-mark pick
+     - entry state, the registered retry pick and the replay-mark pick
    * - ``fl_lq_pick``
      - 1
      - the resend pick and the fault pick
+   * - ``fl_lq_resend``
+     - 1
+     - the entries that the resend pick skips and the registered resend candidate with its destination
+   * - ``fl_lq_arrival``
+     - 1
+     - the registered fully forwarded passes, placement of the load bytes on the cache lanes, the join of split
+       responses, the lanes' outcome and the loads taken back, and the hold of pipe loads of a full cluster
+   * - ``fl_lq_keys``
+     - 1
+     - decoded accepts, order-check keys and the merge of the eight checks' marks
+   * - ``fl_lq_side``
+     - 1
+     - the retry record and the side-port record
    * - ``fl_lq_order``
      - 8
      - one order check each, with its pick of the oldest candidate
@@ -853,7 +875,7 @@ module reads its own bits at those indices. No entry holds load data.
      - the compare of one check with 16 entries
 
 No LQ field sits behind the RAM wrapper. Each field is read at several indices in the cycle of its pick (retry,
-resend, side port and the four cache lanes), and the order checks read the footprint of every entry.
+resend and side port), and the order checks read the footprint of every entry.
 
 Stores
 ~~~~~~
@@ -1025,8 +1047,10 @@ Results and latency
 
 Load data never enters the LQ. A load response goes from the cache tag pool, where the forwarded bytes that the tag
 slot records are merged in, straight to the result buffer of the load's cluster (``fl_lsu_result``, one per cluster
-in ``fl_lsu_writeback``). On its way the LQ reads the load's destination, ROB id, size, sign and access offset at the
-response's entry. A load that forwards every byte is registered at the end of S together with the destination,
+in ``fl_lsu_writeback``). The tag slot also records the load's destination, ROB id, size, sign and access offset
+when the cache takes the request, from the pipe or from the resend register, and the tag pool reads the LQ fault
+flag of each slot's entry ahead of the response. A response therefore reads its tag slot and no LQ field on its way
+to the result buffer. A load that forwards every byte is registered at the end of S together with the destination,
 ROB id, size and sign that its micro-op carries through the pipe, and in the next cycle it takes a cache lane that no response uses. If no lane is left, or its buffer has no room, it
 searches again, and it counts as passed in the cycle between. When both parts of a split load answer in one cycle,
 the lower lane carries them together.

@@ -44,6 +44,10 @@ rtl/fl_lq_fields.sv
 rtl/fl_lq_address.sv
 rtl/fl_lq_status.sv
 rtl/fl_lq_pick.sv
+rtl/fl_lq_keys.sv
+rtl/fl_lq_arrival.sv
+rtl/fl_lq_resend.sv
+rtl/fl_lq_side.sv
 rtl/fl_lq.sv
 rtl/fl_sq_search.sv
 rtl/fl_sq_window.sv
@@ -56,6 +60,9 @@ rtl/fl_sq_retry.sv
 rtl/fl_sq_control.sv
 rtl/fl_sq.sv
 rtl/fl_lsu_tags.sv
+rtl/fl_lsu_feed.sv
+rtl/fl_lsu_atomic.sv
+rtl/fl_lsu_lanes.sv
 rtl/fl_lsu_pipe.sv
 rtl/fl_lsu_result.sv
 rtl/fl_lsu_writeback.sv
