@@ -1323,15 +1323,23 @@ The gate-level runs take the netlist that synthesis writes and check it in two w
 top-level testbench under Verilator around the joined netlist of ``fl_backend`` and runs ``mem_ldst`` with the
 stressed front end and cache (seed 1). The checker compares every committed PC, destination value and store with the
 QEMU log of the program, as in the RTL runs. The mispredict probe reads internal signals of the RTL and is left out.
-Verilator reads the library's models of the combinational cells and ``dv/gate/asap7_seq_models.v`` for the flops,
-latches and clock gate, whose library models are built on tables that Verilator does not read.
 
-``make gate-reset`` starts the same netlist from X in Icarus with the library's own cell models. The testbench holds
-every input idle, with no bundle, no cache response and no interrupt, asserts the reset for 4 cycles and then
-requires all 34 control bits to be known at each falling edge of the 64 idle cycles that follow. These bits are
-``o_bundle_ready``, ``o_redirect_valid``, the 3 bits of ``o_redirect_kind``, the 4 cache and 4 DTLB request valids,
-the DTLB flush valid, and the valid bits of the 8 commit and 12 write trace ports. It also prints how many were
-unknown before the first edge, so that you can see that the run did start from X.
+``make gate-reset`` starts the same netlist from X in Icarus. The testbench holds every input idle, with no bundle,
+no cache response and no interrupt, asserts the reset for 4 cycles and then requires all 34 control bits to be known
+at each falling edge of the 64 idle cycles that follow. These bits are ``o_bundle_ready``, ``o_redirect_valid``, the
+3 bits of ``o_redirect_kind``, the 4 cache and 4 DTLB request valids, the DTLB flush valid, and the valid bits of the
+8 commit and 12 write trace ports. It also prints how many were unknown before the first edge, so that you can see
+that the run did start from X.
+
+Both runs take the function of each cell from the ASAP7 Liberty files (typical corner, RVT). Yosys reads them and
+writes one model per cell into ``build/gate``, and ``dv/gate/inline_cells.py`` puts that function in place of every
+cell instance of the netlist. Verilator gets a continuous assignment for each combinational cell and keeps the flops
+and latches as instances of their models. Icarus gets a UDP instance for every cell. A flop's UDP takes its data on
+each rising clock edge, including the edges from 0 to X and from X to 1, and holds on every other change. A latch
+follows its data while its enable is 1 and holds while the enable is 0 or X, as the always block of its model does.
+Every UDP starts at X. The clock gate has no function in the Liberty file, so ``dv/gate/asap7_clock_gate.v`` models it.
+The netlist's attributes are dropped. Verilator builds each unit of the netlist (the rows of the synthesis unit
+table) as a hierarchical block, so that a unit that is placed more than once is built once.
 
 Each simulator process may use at most ``GATE_MEMORY_GB`` of address space, 8 by default. A run that reaches the
 limit fails with an allocation error, which is reported as a failed build.

@@ -173,10 +173,18 @@ read.
 `make gate` runs the netlist of the whole back end from `make synth`. `make gate-sim` runs the top-level testbench
 with `mem_ldst` against its golden log under Verilator, and `make gate-reset` starts the netlist from X in Icarus,
 holds the reset for 4 cycles and requires every control output (ready, valid and kind bits) to be known in each of
-the 64 idle cycles after it. Verilator reads the ASAP7 cell models for the combinational cells and
-`dv/gate/asap7_seq_models.v` for the flops, latches and clock gates, whose library models it cannot read. Icarus reads
-the library's own models. `make gate-csr` and `make gate-reset-csr` run the CSR unit's test and the same reset check
-on the netlist of `fl_csr` alone. Both runs of the whole back end read the simulation models of the ROB's RAM macros from `rtl/macro`.
+the 64 idle cycles after it. `make gate-csr` and `make gate-reset-csr` run the CSR unit's test and the same reset
+check on the netlist of `fl_csr` alone.
+
+The cell models are written at run time by Yosys from the functions in the ASAP7 Liberty files, into `build/gate`.
+`dv/gate/inline_cells.py` then puts each cell's function in place of its instance, because a scope and port nets
+for each of 1.8 million cells do not fit in memory. Verilator gets one continuous assignment per combinational cell
+and keeps the flops and latches as instances of their models. Icarus gets one UDP per cell, flops and latches
+included, tabulated from the same functions, and a flop starts at X. The clock gate has no function in the Liberty
+file and keeps its own model in `dv/gate/asap7_clock_gate.v`. Verilator builds each unit of the netlist as a
+hierarchical block of its own (`dv/gate/gate_units.vlt`). Both runs of the whole back end read the simulation
+models of the ROB's RAM macros from `rtl/macro`.
+
 Each simulator process of these runs may take at most `GATE_MEMORY_GB` of address space (8 by default), so that a
 run that needs more stops with an allocation error instead of pushing the other jobs of a shared machine into swap.
 On a larger host you can raise it, for example `make gate GATE_MEMORY_GB=32`. The Verilator build of the whole
