@@ -223,14 +223,11 @@ Targets and measurements
        record 53, the 8,198-cell CSR unit 64, the 3,441-cell divider 54 and the 5,300-cell free list 91, most of it
        in detailed routing, and at most two runs go at once. The CSR unit's run peaked at 3.7 GB of memory.
    * - Gate-level run of the whole back end
-     - The requirement asks that the synthesized netlist pass one top-level test and leave reset from X in Icarus
-       with every control output known. Neither run of the joined netlist of 1,797,456 cells finishes on the
-       shared 24 GB machine. ``make gate-reset`` stops at its 8 GB limit after 51 s, while Icarus still compiles the
-       netlist. ``make -j 2 gate-sim JOBS=2`` stops at the same limit after 92 s, while Verilator still elaborates,
-       before it writes any C++. Both runs fail and check nothing
-       yet. They can be run on a larger host with ``GATE_MEMORY_GB``. Only the CSR unit's netlist has passed both
-       checks (``make gate-csr`` and ``make gate-reset-csr``). The mispredict probe that the testbench binds into
-       ``fl_backend`` reads internal signals and is left out of the gate-level build.
+     - Both runs of the joined netlist pass within the 8 GB limit (verification chapter, Gate-level runs), but
+       they stay outside CI, because ``make gate-sim`` takes 27 minutes, most of it to build the 18 unit libraries.
+       The netlist runs one program on one seed. The mispredict probe that the testbench binds into ``fl_backend``
+       reads internal signals and is left out of the gate-level build, so on the netlist the recovery is checked
+       only through the golden log.
    * - Units above the layout limit
      - One layout run takes at most 40,000 cells. Rename is built from layout units of at most 24,019 cells
        (``make synth-unit UNIT=fl_rename`` lists them), and ``fl_rename`` itself holds no logic. Decode (126,592

@@ -1338,8 +1338,15 @@ and latches as instances of their models. Icarus gets a UDP instance for every c
 each rising clock edge, including the edges from 0 to X and from X to 1, and holds on every other change. A latch
 follows its data while its enable is 1 and holds while the enable is 0 or X, as the always block of its model does.
 Every UDP starts at X. The clock gate has no function in the Liberty file, so ``dv/gate/asap7_clock_gate.v`` models it.
-The netlist's attributes are dropped. Verilator builds each unit of the netlist (the rows of the synthesis unit
-table) as a hierarchical block, so that a unit that is placed more than once is built once.
+The netlist's attributes are dropped.
+
+Verilator needs most of the memory limit just to read the whole inlined netlist, and in its hierarchical mode the
+run of every block reads the whole netlist again. The script therefore also writes each of the 18 units below
+``fl_backend`` to a file of its own, with the modules under it. Each unit is verilated alone into a library
+(``--lib-create``), and the top-level build reads ``fl_backend`` itself and the libraries' wrappers. A unit is named
+after its library, so the scheduler of cluster 0 (``fl_sched$c0`` in the netlist) becomes ``fl_sched_c0``. A unit
+that is placed more than once, such as the register-file subset, is built once. The load-store unit, with its LQ and
+SQ inside, is the largest build.
 
 Each simulator process may use at most ``GATE_MEMORY_GB`` of address space, 8 by default. A run that reaches the
 limit fails with an allocation error, which is reported as a failed build.
@@ -1352,29 +1359,28 @@ limit fails with an allocation error, which is reported as a failed build.
      - Result
      - Time
      - Peak memory
-   * - ``make gate-reset``
-     - ``fl_backend``, 1,797,456 cells
-     - fail, the Icarus compile stops at the 8 GB limit
-     - 51 s
-     - 8.0 GB
    * - ``make -j 2 gate-sim JOBS=2``
      - ``fl_backend``, 1,797,456 cells
-     - fail, verilation stops at the 8 GB limit before any C++ is written
-     - 92 s
-     - 7.9 GB
+     - pass, 257 instructions retired in 1,435 cycles and 17,108 checks against the golden log
+     - 26 min 43 s, of which 25 min 44 s build the 18 unit libraries
+     - 4.3 GB (verilation of ``fl_lsu``)
+   * - ``make gate-reset``
+     - ``fl_backend``, 1,797,456 cells
+     - pass, 21 of 34 control bits unknown before reset and all known in each of the 64 cycles after it
+     - 4 min 20 s, of which the Icarus compile 178 s and the simulation 70 s
+     - 4.8 GB (Icarus compile)
    * - ``make gate-reset-csr``
      - ``fl_csr``
      - pass, 16 control bits unknown before reset and known in each of the 16 cycles after it
-     - 4 s
+     - 3 s
      - 0.2 GB
    * - ``make gate-csr JOBS=2``
      - ``fl_csr``
      - pass on three seeds
-     - 76 s
+     - 85 s
      - 0.4 GB
 
-The runs of the whole back end therefore check nothing yet, and they stay on the known-issues list. Neither tool
-reached its simulation, so no behaviour of the netlist has been seen to differ from the RTL.
+The runs were made on a machine shared with other builds and layout runs.
 
 Continuous integration
 ----------------------
