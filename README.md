@@ -183,7 +183,7 @@ and keeps the flops and latches as instances of their models. Icarus gets one UD
 included, tabulated from the same functions, and a flop starts at X. The clock gate has no function in the Liberty
 file and keeps its own model in `dv/gate/asap7_clock_gate.v`. For Verilator the netlist is also split by unit, and
 each of the 18 units below `fl_backend` is verilated alone into a library that the top-level build links, because
-the whole netlist does not fit in memory in one Verilator run. Both runs of the whole back end read the simulation
+Verilator needs most of the memory limit just to read the whole netlist. Both runs of the whole back end read the simulation
 models of the ROB's RAM macros from `rtl/macro`.
 
 Each simulator process of these runs may take at most `GATE_MEMORY_GB` of address space (8 by default), so that a
