@@ -1362,7 +1362,8 @@ limit fails with an allocation error, which is reported as a failed build.
    * - ``make -j 2 gate-sim JOBS=2``
      - ``fl_backend``, 1,797,456 cells
      - pass, 257 instructions retired in 1,435 cycles and 17,108 checks against the golden log
-     - 26 min 43 s, of which 25 min 44 s build the 18 unit libraries
+     - 26 min 43 s, of which 25 min 44 s build the 18 unit libraries, and 16 min 43 s again with the C++ in the
+       compiler cache
      - 4.3 GB (verilation of ``fl_lsu``)
    * - ``make gate-reset``
      - ``fl_backend``, 1,797,456 cells

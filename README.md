@@ -303,7 +303,7 @@ the reset check finds 21 of the 34 control bits unknown before reset and every o
 
 | Run | Result | Time | Peak memory | Measured by |
 |---|---|---|---|---|
-| Program `mem_ldst` on the whole back end in Verilator | PASS | 26 min 43 s | 4.3 GB | `make -j 2 gate-sim JOBS=2` |
+| Program `mem_ldst` on the whole back end in Verilator | PASS | 26 min 43 s (16 min 43 s with the C++ cached) | 4.3 GB | `make -j 2 gate-sim JOBS=2` |
 | Reset from X of the whole back end in Icarus | PASS | 4 min 20 s | 4.8 GB | `make gate-reset` |
 | CSR unit test on the `fl_csr` netlist, three seeds | PASS | 85 s | 0.4 GB | `make gate-csr JOBS=2` |
 | Reset from X of the `fl_csr` netlist | PASS | 3 s | 0.2 GB | `make gate-reset-csr` |
