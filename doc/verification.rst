@@ -1643,15 +1643,30 @@ The gate-level runs take the netlist that synthesis writes and check it in two w
 top-level testbench under Verilator around the joined netlist of ``fl_backend`` and runs ``mem_ldst`` with the
 stressed front end and cache (seed 1). The checker compares every committed PC, destination value and store with the
 QEMU log of the program, as in the RTL runs. The mispredict probe reads internal signals of the RTL and is left out.
-Verilator reads the library's models of the combinational cells and ``dv/gate/asap7_seq_models.v`` for the flops,
-latches and clock gate, whose library models are built on tables that Verilator does not read.
 
-``make gate-reset`` starts the same netlist from X in Icarus with the library's own cell models. The testbench holds
-every input idle, with no bundle, no cache response and no interrupt, asserts the reset for 4 cycles and then
-requires all 34 control bits to be known at each falling edge of the 64 idle cycles that follow. These bits are
-``o_bundle_ready``, ``o_redirect_valid``, the 3 bits of ``o_redirect_kind``, the 4 cache and 4 DTLB request valids,
-the DTLB flush valid, and the valid bits of the 8 commit and 12 write trace ports. It also prints how many were
-unknown before the first edge, so that you can see that the run did start from X.
+``make gate-reset`` starts the same netlist from X in Icarus. The testbench holds every input idle, with no bundle,
+no cache response and no interrupt, asserts the reset for 4 cycles and then requires all 34 control bits to be known
+at each falling edge of the 64 idle cycles that follow. These bits are ``o_bundle_ready``, ``o_redirect_valid``, the
+3 bits of ``o_redirect_kind``, the 4 cache and 4 DTLB request valids, the DTLB flush valid, and the valid bits of the
+8 commit and 12 write trace ports. It also prints how many were unknown before the first edge, so that you can see
+that the run did start from X.
+
+Both runs take the function of each cell from the ASAP7 Liberty files (typical corner, RVT). Yosys reads them and
+writes one model per cell into ``build/gate``, and ``dv/gate/inline_cells.py`` puts that function in place of every
+cell instance of the netlist. Verilator gets a continuous assignment for each combinational cell and keeps the flops
+and latches as instances of their models. Icarus gets a UDP instance for every cell. A flop's UDP takes its data on
+each rising clock edge, including the edges from 0 to X and from X to 1, and holds on every other change. A latch
+follows its data while its enable is 1 and holds while the enable is 0 or X, as the always block of its model does.
+Every UDP starts at X. The clock gate has no function in the Liberty file, so ``dv/gate/asap7_clock_gate.v`` models it.
+The netlist's attributes are dropped.
+
+Verilator needs most of the memory limit just to read the whole inlined netlist, and in its hierarchical mode the
+run of every block reads the whole netlist again. The script therefore also writes each of the 18 units below
+``fl_backend`` to a file of its own, with the modules under it. Each unit is verilated alone into a library
+(``--lib-create``), and the top-level build reads ``fl_backend`` itself and the libraries' wrappers. A unit is named
+after its library, so the scheduler of cluster 0 (``fl_sched$c0`` in the netlist) becomes ``fl_sched_c0``. A unit
+that is placed more than once, such as the register-file subset, is built once. The load-store unit, with its LQ and
+SQ inside, is the largest build.
 
 Each simulator process may use at most ``GATE_MEMORY_GB`` of address space, 8 by default. A run that reaches the
 limit fails with an allocation error, which is reported as a failed build.
@@ -1664,29 +1679,29 @@ limit fails with an allocation error, which is reported as a failed build.
      - Result
      - Time
      - Peak memory
-   * - ``make gate-reset``
-     - ``fl_backend``, 1,797,456 cells
-     - fail, the Icarus compile stops at the 8 GB limit
-     - 51 s
-     - 8.0 GB
    * - ``make -j 2 gate-sim JOBS=2``
      - ``fl_backend``, 1,797,456 cells
-     - fail, verilation stops at the 8 GB limit before any C++ is written
-     - 92 s
-     - 7.9 GB
+     - pass, 257 instructions retired in 1,435 cycles and 17,108 checks against the golden log
+     - 26 min 43 s, of which 25 min 44 s build the 18 unit libraries, and 16 min 43 s again with the C++ in the
+       compiler cache
+     - 4.3 GB (verilation of ``fl_lsu``)
+   * - ``make gate-reset``
+     - ``fl_backend``, 1,797,456 cells
+     - pass, 21 of 34 control bits unknown before reset and all known in each of the 64 cycles after it
+     - 4 min 20 s, of which the Icarus compile 178 s and the simulation 70 s
+     - 4.8 GB (Icarus compile)
    * - ``make gate-reset-csr``
      - ``fl_csr``
      - pass, 16 control bits unknown before reset and known in each of the 16 cycles after it
-     - 4 s
+     - 3 s
      - 0.2 GB
    * - ``make gate-csr JOBS=2``
      - ``fl_csr``
      - pass on three seeds
-     - 76 s
+     - 85 s
      - 0.4 GB
 
-The runs of the whole back end therefore check nothing yet, and they stay on the known-issues list. Neither tool
-reached its simulation, so no behaviour of the netlist has been seen to differ from the RTL.
+The runs were made on a machine shared with other builds and layout runs.
 
 Continuous integration
 ----------------------
