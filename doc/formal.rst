@@ -34,6 +34,11 @@ Running the proofs
      - the cache tag pool proof (``dv/formal/fv_lsu_tags.sby``)
    * - ``make formal-rob``
      - the reorder buffer proof (``dv/formal/fv_rob.sby``)
+   * - ``make formal-freelist``
+     - the free list proofs, one task per subset size (``dv/formal/fv_freelist.sby``), not part of ``make formal``
+   * - ``make formal-sim-freelist``
+     - the free list wrapper under Verilator at SUBSET_SIZE 40, 41 and 44, 5,000 random cycles on two seeds, in
+       ``make test``
    * - ``make formal-sim-rename``
      - the rename wrapper under Verilator at SUBSET_SIZE 40 and 41, 5,000 random cycles on two seeds, in ``make test``
    * - ``make formal-sim-sched``
@@ -175,6 +180,88 @@ the shadow ROB cut to 8 entries, k-induction of depth 1 over the count set (``co
 therefore runs only in ``make formal-sim-rename``, and the rename tasks stay bounded. Long runs of the same checks
 come from ``make formal-sim-rename``, which drains every free list to zero and refills it, with flushes, restores
 and a reset in mid-traffic.
+
+Free list ring
+--------------
+
+The wrapper ``fv_freelist`` instantiates one ``fl_freelist`` for subset 1 at SUBSET_SIZE 40, 41 or 44. Its ring has
+40, 48 and 48 slots, so size 40 fills the ring, size 41 leaves seven slots unused, and size 44 is the size that the
+ring rounds up to a multiple of 8 with four slots spare. The unit shows only its heads, so the wrapper reads the
+tail and the ring slots from inside it.
+
+Environment
+~~~~~~~~~~~
+
+The ports of the list are driven from free inputs. In the proof, each rule that the users of the list keep is an
+assumption. In simulation the stimulus is built to keep them, and each rule is also a concurrent assertion, so a
+fault in the stimulus stops the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Rule
+     - Statement
+   * - ``RULE_PICK``
+     - a pick asks for at most 4 registers and at most the free count, because rename takes registers only from
+       the window and waits in R when the count is short
+   * - ``RULE_COMMIT``
+     - the commits of the subset are at most the in-flight allocations, because only picked registers commit, oldest
+       first
+   * - ``RULE_RELEASE``
+     - every released register is in range, held by the retirement map or committed in the same cycle, and released
+       once, because ``old_prd`` is the retirement map entry forwarded within the commit group
+   * - ``RULE_RESTORE``
+     - a restored head lies in the ring between the committed head after this cycle's commits and the head, because
+       it was saved by a live branch
+
+A flush, a restore and a pick may come in any cycle, together with any commits. The wrapper keeps the retired and the
+in-flight registers of the subset as two bit masks and its own copy of the three pointers. A commit moves the
+registers in the ring slots after the committed head from in flight to retired, a release clears the retired bit, a
+pick sets the in-flight bit of each window entry taken, and a flush or restore clears the in-flight bits of the ring
+slots that it gives back.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Check
+     - Statement
+   * - ``FREELIST_POINTERS``
+     - the head, committed head and tail equal the copies kept from the picks, commits, releases, flushes and
+       restores, so a pick moves the head by exactly the count asked for and a restore sets it. The free count
+       equals the ring distance from head to tail, every pointer lies in the ring, and the committed head, head and
+       tail are in that order and span at most the subset size.
+   * - ``FREELIST_UNIQUE``
+     - every register from the committed head to the tail is in range, and no register is there twice
+   * - ``FREELIST_STATE``
+     - every register between the committed head and the head is in flight, every register between the head and the
+       tail is neither in flight nor retired, and no register is both
+   * - ``FREELIST_PRESENT``
+     - every register that is not retired is in the ring between the committed head and the tail
+   * - ``FREELIST_WINDOW``
+     - each window entry below the free count is the ring slot at that distance from the head
+   * - ``FREELIST_PICK``
+     - the registers that a pick takes are in range, neither in flight nor retired, and distinct
+   * - ``FREELIST_TOTAL``
+     - the ring distance from the committed head to the tail plus the retired registers is the subset size
+
+``FREELIST_UNIQUE``, ``FREELIST_PRESENT`` and ``FREELIST_TOTAL`` together say that the banked writes of the
+releases (the merge) and the rotated window read (the expand) lose and duplicate nothing. A released register
+re-enters the free part exactly once, and a picked register cannot be picked again until it has been retired and
+released. ``FREELIST_TOTAL`` and ``FREELIST_POINTERS`` are the relations between the pointers, the counts and the
+ring contents that the induction needs.
+
+The proof asks for k-induction of depth 1 (``mode prove``), so a pass covers every trace. It does not finish. The
+base case passes in a few seconds, and before ``FREELIST_POINTERS`` bounded each pointer distance the induction step
+failed within 10 s, from an unreachable state whose committed head lay after the head. With that bound, the step of
+``ring40`` gave no answer within 5 minutes with Bitwuzla or within 7 minutes with Yices, and ABC PDR had not
+converged after 7 minutes. A bounded run of depth 10 had reached step 4 after 10 minutes. The free list tasks therefore
+stay out of ``make formal``. The checks and rules run as concurrent assertions in ``make formal-sim-freelist``, which
+drains the list to zero and refills it, wraps the ring many times, and restores, flushes and resets in mid-traffic.
 
 Scheduler progress
 ------------------

@@ -12,6 +12,7 @@ FORMAL_SCHED_SOURCES := rtl/fl_pkg.sv rtl/fl_wakeup.sv rtl/fl_sched_select.sv rt
 	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_sched.sv
 FORMAL_TAGS_SOURCES := rtl/fl_pkg.sv rtl/fl_lsu_pkg.sv rtl/fl_lsu_tags.sv \
 	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_lsu_tags.sv
+FORMAL_FREELIST_SOURCES := rtl/fl_pkg.sv rtl/fl_freelist.sv $(FORMAL_DIR)/fv_freelist.sv
 FORMAL_ROB_SOURCES := rtl/fl_pkg.sv rtl/fl_ram_1r1w.sv $(MACRO_MODEL_FILES) rtl/fl_rob_status.sv rtl/fl_rob_payload.sv \
 	rtl/fl_rob_dispatch.sv rtl/fl_rob_exception.sv rtl/fl_rob_commit.sv rtl/fl_rob.sv \
 	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_rob.sv
@@ -21,9 +22,10 @@ FORMAL_RENAME_TASKS := conserve40 conserve41 count40 count41 map40 map41
 FORMAL_SCHED_TASKS := progress
 FORMAL_TAGS_TASKS := pool
 FORMAL_ROB_TASKS := commit
+FORMAL_FREELIST_TASKS := ring40 ring41 ring44
 
 .PHONY: formal-rename formal-sched formal-lsu-tags formal-rob formal-sim-rename formal-sim-sched \
-	formal-sim-lsu-tags formal-sim-rob
+	formal-sim-lsu-tags formal-sim-rob formal-freelist formal-sim-freelist
 
 formal-rename: $(addprefix formal-rename-,$(FORMAL_RENAME_TASKS))
 	@echo "formal: rename proofs passed"
@@ -33,6 +35,9 @@ formal-sched: $(addprefix formal-sched-,$(FORMAL_SCHED_TASKS))
 
 formal-lsu-tags: $(addprefix formal-lsu_tags-,$(FORMAL_TAGS_TASKS))
 	@echo "formal: cache tag pool proofs passed"
+
+formal-freelist: $(addprefix formal-freelist-,$(FORMAL_FREELIST_TASKS))
+	@echo "formal: free list proofs passed"
 
 formal-rob: $(addprefix formal-rob-,$(FORMAL_ROB_TASKS))
 	@echo "formal: reorder buffer proofs passed"
@@ -53,6 +58,7 @@ $(foreach task,$(FORMAL_RENAME_TASKS),$(eval $(call formal_task,rename,$(task)))
 $(foreach task,$(FORMAL_SCHED_TASKS),$(eval $(call formal_task,sched,$(task))))
 $(foreach task,$(FORMAL_TAGS_TASKS),$(eval $(call formal_task,lsu_tags,$(task))))
 $(foreach task,$(FORMAL_ROB_TASKS),$(eval $(call formal_task,rob,$(task))))
+$(foreach task,$(FORMAL_FREELIST_TASKS),$(eval $(call formal_task,freelist,$(task))))
 
 # Random simulation of the wrappers, with the unit assertions and the concurrent forms of the
 # checks enabled
@@ -69,6 +75,20 @@ formal-sim-rename-$(1):
 	done
 endef
 $(foreach size,40 41,$(eval $(call formal_sim_rename,$(size))))
+
+formal-sim-freelist: formal-sim-freelist-40 formal-sim-freelist-41 formal-sim-freelist-44
+
+define formal_sim_freelist
+.PHONY: formal-sim-freelist-$(1)
+formal-sim-freelist-$(1):
+	@echo "formal-sim: building the free list wrapper, SUBSET_SIZE $(1)"
+	$$(call verilate,formal_freelist_$(1),fv_freelist_sim,$$(FORMAL_FREELIST_SOURCES) $$(FORMAL_DIR)/fv_freelist_sim.sv,-GSUBSET_SIZE=$(1))
+	@set -e; for seed in $$(FORMAL_SEEDS); do \
+		echo "formal-sim: free list SUBSET_SIZE $(1) seed $$$$seed"; \
+		$$(BUILD)/formal_freelist_$(1)/Vformal_freelist_$(1) $$(SIM_RUN_FLAGS) +verilator+seed+$$$$seed; \
+	done
+endef
+$(foreach size,40 41 44,$(eval $(call formal_sim_freelist,$(size))))
 
 formal-sim-sched:
 	@echo "formal-sim: building the scheduler wrapper"
@@ -96,5 +116,5 @@ formal-sim-rob:
 
 # The wrappers under random stimulus run in make test, so that every check also runs as a
 # concurrent assertion in CI
-UNIT_TESTS += formal-sim-rename formal-sim-sched formal-sim-lsu-tags formal-sim-rob
+UNIT_TESTS += formal-sim-rename formal-sim-sched formal-sim-lsu-tags formal-sim-rob formal-sim-freelist
 FORMAL_TESTS += formal-rename formal-sched formal-lsu-tags formal-rob
