@@ -462,9 +462,16 @@ process time is the one that SymbiYosys reports for the task.
      - pass
      - 81 s
      - 47 s
+   * - free list ring (``make formal-freelist``)
+     - SUBSET_SIZE 40 and 41, subset 1
+     - k-induction, depth 1
+     - fail (time limit, base case passed)
+     - 600 s limit reached
+     - not reported, the solver was stopped
 
 The time limits are 900 s for each rename task, for the scheduler and for the reorder buffer, and 300 s for the tag
-pool. ``make -j 2 formal`` runs the nine tasks two at a time and took 7 min 8 s under that load, within the aim of
+pool. The free list tasks were run in one ``make -j 2 formal-freelist-ring40 formal-freelist-ring41`` at a load
+average of about 15, outside ``make formal``, with a limit of 600 s each. ``make -j 2 formal`` runs the nine tasks two at a time and took 7 min 8 s under that load, within the aim of
 about 10 minutes. The scheduler proof is the longest task, and most of its time is the induction step. At depth 4,
 before ``SCHED_STATE``, the same proof took 4 min 10 s at a load average of 4 to 12 (``make formal-sched``) and 11
 min 41 s at 34 to 41. The reorder buffer proof was also run once at depth 9, where an entry allocated after a kill
@@ -529,6 +536,22 @@ are not part of the design or of CI. The five rename faults were run against the
      - the committing run does not stop at the branch in a kill cycle
      - reorder buffer, depth 9 (step 5 is within depth 7)
      - a check at step 5, and ``ROB_ORDER`` in the Verilator run of the wrapper
+   * - ``fl_freelist``
+     - the window is read one bank past the head
+     - free list wrapper in Verilator, SUBSET_SIZE 41, seed 1
+     - ``FREELIST_STATE``, ``FREELIST_WINDOW`` and ``FREELIST_PICK``
+   * - ``fl_freelist``
+     - a restore leaves the head where it was
+     - free list wrapper in Verilator, SUBSET_SIZE 41, seed 1
+     - ``FREELIST_POINTERS``, ``FREELIST_STATE``, ``FREELIST_WINDOW`` and ``FREELIST_PICK``
+   * - ``fl_freelist``
+     - each release is written one bank past its rank
+     - free list wrapper in Verilator, SUBSET_SIZE 41, seed 1
+     - ``FREELIST_UNIQUE``, ``FREELIST_STATE``, ``FREELIST_PRESENT``, ``FREELIST_PICK`` and ``FREELIST_TOTAL``
+   * - ``fl_freelist``
+     - reset leaves the last free register out of the ring
+     - free list wrapper in Verilator, SUBSET_SIZE 41, seed 1
+     - ``FREELIST_UNIQUE``, ``FREELIST_STATE``, ``FREELIST_PRESENT``, ``FREELIST_PICK`` and ``FREELIST_TOTAL``
 
 The scheduler and cache tag pool faults were run as bounded proofs with only the named check enabled, so that each
 failure comes with a trace from reset. The full k-induction does not pass on either copy. On the issued-entry fault,
@@ -537,9 +560,14 @@ fails ``SCHED_FIELDS`` and ``SCHED_STATE`` at step 4. The release-count fault an
 the Verilator runs of the wrappers, through the concurrent forms of ``RENAME_COUNT`` and ``SCHED_FIELDS``, and so
 does the second tag pool fault, through ``TAGS_STATE``.
 
+The free list faults were run in the Verilator wrapper with the error limit raised, so that every check that fails in
+the run is listed. The proof gives no answer on the correct RTL, so it was not run on the faults.
+
 What is not proved
 ------------------
 
+* Any property of ``fl_freelist`` alone. Its proof does not finish, and its checks run only in
+  ``make formal-sim-freelist``.
 * Rename conservation and mapping beyond depth 4 from reset, and the count, span, dispatch and checkpoint checks
   beyond depth 5. The random runs of the wrapper cover long traces but are not a proof.
 * More than 40 writers in flight. The shadow ROB of the random runs holds 40 writers, enough to empty any one free

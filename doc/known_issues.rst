@@ -292,6 +292,9 @@ Targets and measurements
        entries, because ``fl_rob`` has no size parameter. ``make -j 2 formal`` took 7 min 8 s at a load average of 15
        to 19, of which the scheduler proof took 3 min 21 s. The proofs read the RTL with its own assertions ignored,
        because ``read_slang`` does not take the ``|->`` and ``|=>`` forms that several units use.
+       The unbounded proof of one free list alone (``make formal-freelist``, k-induction of depth 1 at SUBSET_SIZE
+       40, 41 and 44) does not finish within its 600 s limit, so it fails and stays out of ``make formal``. Its seven
+       checks run as concurrent assertions in ``make formal-sim-freelist``.
 
 Weaknesses found by review
 --------------------------
