@@ -258,8 +258,9 @@ ring contents that the induction needs.
 The proof asks for k-induction of depth 1 (``mode prove``), so a pass covers every trace. It does not finish. The
 base case passes in a few seconds, and before ``FREELIST_POINTERS`` bounded each pointer distance the induction step
 failed within 10 s, from an unreachable state whose committed head lay after the head. With that bound, the step of
-``ring40`` gave no answer within 5 minutes with Bitwuzla or within 7 minutes with Yices, and ABC PDR had not
-converged after 7 minutes. A bounded run of depth 10 had reached step 4 after 10 minutes. The free list tasks therefore
+``ring40``, ``ring41`` and ``ring44`` gave no answer within the 600 s limit with Bitwuzla, the step of ``ring40`` gave none
+within 7 minutes with Yices, and ABC PDR had not converged on ``ring40`` after 7 minutes. A bounded run of the
+earlier checks to depth 10 had reached step 4 after 10 minutes. The free list tasks therefore
 stay out of ``make formal``. The checks and rules run as concurrent assertions in ``make formal-sim-freelist``, which
 drains the list to zero and refills it, wraps the ring many times, and restores, flushes and resets in mid-traffic.
 
@@ -463,7 +464,7 @@ process time is the one that SymbiYosys reports for the task.
      - 81 s
      - 47 s
    * - free list ring (``make formal-freelist``)
-     - SUBSET_SIZE 40 and 41, subset 1
+     - SUBSET_SIZE 40, 41 and 44, subset 1
      - k-induction, depth 1
      - fail (time limit, base case passed)
      - 600 s limit reached
@@ -471,7 +472,7 @@ process time is the one that SymbiYosys reports for the task.
 
 The time limits are 900 s for each rename task, for the scheduler and for the reorder buffer, and 300 s for the tag
 pool. The free list tasks were run in one ``make -j 2 formal-freelist-ring40 formal-freelist-ring41`` at a load
-average of about 15, outside ``make formal``, with a limit of 600 s each. ``make -j 2 formal`` runs the nine tasks two at a time and took 7 min 8 s under that load, within the aim of
+average of about 15, and ``ring44`` alone beside them, outside ``make formal``, with a limit of 600 s each. ``make -j 2 formal`` runs the nine tasks two at a time and took 7 min 8 s under that load, within the aim of
 about 10 minutes. The scheduler proof is the longest task, and most of its time is the induction step. At depth 4,
 before ``SCHED_STATE``, the same proof took 4 min 10 s at a load average of 4 to 12 (``make formal-sched``) and 11
 min 41 s at 34 to 41. The reorder buffer proof was also run once at depth 9, where an entry allocated after a kill
