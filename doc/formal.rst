@@ -255,14 +255,14 @@ re-enters the free part exactly once, and a picked register cannot be picked aga
 released. ``FREELIST_TOTAL`` and ``FREELIST_POINTERS`` are the relations between the pointers, the counts and the
 ring contents that the induction needs.
 
-The proof asks for k-induction of depth 1 (``mode prove``), so a pass covers every trace. It does not finish. The
-base case passes in a few seconds, and before ``FREELIST_POINTERS`` bounded each pointer distance the induction step
-failed within 10 s, from an unreachable state whose committed head lay after the head. With that bound, the step of
-``ring40``, ``ring41`` and ``ring44`` gave no answer within the 600 s limit with Bitwuzla, the step of ``ring40`` gave none
-within 7 minutes with Yices, and ABC PDR had not converged on ``ring40`` after 7 minutes. A bounded run of the
-earlier checks to depth 10 had reached step 4 after 10 minutes. The free list tasks therefore
-stay out of ``make formal``. The checks and rules run as concurrent assertions in ``make formal-sim-freelist``, which
-drains the list to zero and refills it, wraps the ring many times, and restores, flushes and resets in mid-traffic.
+The proof asks for k-induction of depth 1 (``mode prove``), so a pass covers every trace. It does not finish. The base
+case passes in a few seconds, and before ``FREELIST_POINTERS`` bounded each pointer distance the induction step failed
+within 10 s, from an unreachable state whose committed head lay after the head. With that bound, the step of
+``ring40``, ``ring41`` and ``ring44`` gave no answer within the 600 s limit with Bitwuzla, the step of ``ring40`` gave
+none within 7 minutes with Yices, and ABC PDR had not converged on ``ring40`` after 7 minutes. A bounded run of the
+earlier checks to depth 10 had reached step 4 after 10 minutes. The free list tasks therefore stay out of ``make
+formal``. The checks and rules run as concurrent assertions in ``make formal-sim-freelist``, which drains the list to
+zero and refills it, wraps the ring many times, and restores, flushes and resets in mid-traffic.
 
 Scheduler progress
 ------------------
@@ -472,11 +472,12 @@ process time is the one that SymbiYosys reports for the task.
 
 The time limits are 900 s for each rename task, for the scheduler and for the reorder buffer, and 300 s for the tag
 pool. The free list tasks were run in one ``make -j 2 formal-freelist-ring40 formal-freelist-ring41`` at a load
-average of about 15, and ``ring44`` alone beside them, outside ``make formal``, with a limit of 600 s each. ``make -j 2 formal`` runs the nine tasks two at a time and took 7 min 8 s under that load, within the aim of
-about 10 minutes. The scheduler proof is the longest task, and most of its time is the induction step. At depth 4,
-before ``SCHED_STATE``, the same proof took 4 min 10 s at a load average of 4 to 12 (``make formal-sched``) and 11
-min 41 s at 34 to 41. The reorder buffer proof was also run once at depth 9, where an entry allocated after a kill
-can commit. It passed in 16 min 33 s (6 min 24 s of process time) and stays out of ``make formal`` for its time.
+average of about 15, and ``ring44`` alone beside them, outside ``make formal``, with a limit of 600 s each. ``make -j
+2 formal`` runs the nine tasks two at a time and took 7 min 8 s under that load, within the aim of about 10 minutes.
+The scheduler proof is the longest task, and most of its time is the induction step. At depth 4, before
+``SCHED_STATE``, the same proof took 4 min 10 s at a load average of 4 to 12 (``make formal-sched``) and 11 min 41 s
+at 34 to 41. The reorder buffer proof was also run once at depth 9, where an entry allocated after a kill can commit.
+It passed in 16 min 33 s (6 min 24 s of process time) and stays out of ``make formal`` for its time.
 
 Fault checks
 ------------
