@@ -34,6 +34,11 @@ Running the proofs
      - the cache tag pool proof (``dv/formal/fv_lsu_tags.sby``)
    * - ``make formal-rob``
      - the reorder buffer proof (``dv/formal/fv_rob.sby``)
+   * - ``make formal-freelist``
+     - the free list proofs, one task per subset size (``dv/formal/fv_freelist.sby``), not part of ``make formal``
+   * - ``make formal-sim-freelist``
+     - the free list wrapper under Verilator at SUBSET_SIZE 40, 41 and 44, 5,000 random cycles on two seeds, in
+       ``make test``
    * - ``make formal-sim-rename``
      - the rename wrapper under Verilator at SUBSET_SIZE 40 and 41, 5,000 random cycles on two seeds, in ``make test``
    * - ``make formal-sim-sched``
@@ -175,6 +180,89 @@ the shadow ROB cut to 8 entries, k-induction of depth 1 over the count set (``co
 therefore runs only in ``make formal-sim-rename``, and the rename tasks stay bounded. Long runs of the same checks
 come from ``make formal-sim-rename``, which drains every free list to zero and refills it, with flushes, restores
 and a reset in mid-traffic.
+
+Free list ring
+--------------
+
+The wrapper ``fv_freelist`` instantiates one ``fl_freelist`` for subset 1 at SUBSET_SIZE 40, 41 or 44. Its ring has
+40, 48 and 48 slots, so size 40 fills the ring, size 41 leaves seven slots unused, and size 44 is the size that the
+ring rounds up to a multiple of 8 with four slots spare. The unit shows only its heads, so the wrapper reads the
+tail and the ring slots from inside it.
+
+Environment
+~~~~~~~~~~~
+
+The ports of the list are driven from free inputs. In the proof, each rule that the users of the list keep is an
+assumption. In simulation the stimulus is built to keep them, and each rule is also a concurrent assertion, so a
+fault in the stimulus stops the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Rule
+     - Statement
+   * - ``RULE_PICK``
+     - a pick asks for at most 4 registers and at most the free count, because rename takes registers only from
+       the window and waits in R when the count is short
+   * - ``RULE_COMMIT``
+     - the commits of the subset are at most the in-flight allocations, because only picked registers commit, oldest
+       first
+   * - ``RULE_RELEASE``
+     - every released register is in range, held by the retirement map or committed in the same cycle, and released
+       once, because ``old_prd`` is the retirement map entry forwarded within the commit group
+   * - ``RULE_RESTORE``
+     - a restored head lies in the ring between the committed head after this cycle's commits and the head, because
+       it was saved by a live branch
+
+A flush, a restore and a pick may come in any cycle, together with any commits. The wrapper keeps the retired and the
+in-flight registers of the subset as two bit masks and its own copy of the three pointers. A commit moves the
+registers in the ring slots after the committed head from in flight to retired, a release clears the retired bit, a
+pick sets the in-flight bit of each window entry taken, and a flush or restore clears the in-flight bits of the ring
+slots that it gives back.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Check
+     - Statement
+   * - ``FREELIST_POINTERS``
+     - the head, committed head and tail equal the copies kept from the picks, commits, releases, flushes and
+       restores, so a pick moves the head by exactly the count asked for and a restore sets it. The free count
+       equals the ring distance from head to tail, every pointer lies in the ring, and the committed head, head and
+       tail are in that order and span at most the subset size.
+   * - ``FREELIST_UNIQUE``
+     - every register from the committed head to the tail is in range, and no register is there twice
+   * - ``FREELIST_STATE``
+     - every register between the committed head and the head is in flight, every register between the head and the
+       tail is neither in flight nor retired, and no register is both
+   * - ``FREELIST_PRESENT``
+     - every register that is not retired is in the ring between the committed head and the tail
+   * - ``FREELIST_WINDOW``
+     - each window entry below the free count is the ring slot at that distance from the head
+   * - ``FREELIST_PICK``
+     - the registers that a pick takes are in range, neither in flight nor retired, and distinct
+   * - ``FREELIST_TOTAL``
+     - the ring distance from the committed head to the tail plus the retired registers is the subset size
+
+``FREELIST_UNIQUE``, ``FREELIST_PRESENT`` and ``FREELIST_TOTAL`` together say that the banked writes of the
+releases (the merge) and the rotated window read (the expand) lose and duplicate nothing. A released register
+re-enters the free part exactly once, and a picked register cannot be picked again until it has been retired and
+released. ``FREELIST_TOTAL`` and ``FREELIST_POINTERS`` are the relations between the pointers, the counts and the
+ring contents that the induction needs.
+
+The proof asks for k-induction of depth 1 (``mode prove``), so a pass covers every trace. It does not finish. The base
+case passes in a few seconds, and before ``FREELIST_POINTERS`` bounded each pointer distance the induction step failed
+within 10 s, from an unreachable state whose committed head lay after the head. With that bound, the step of
+``ring40``, ``ring41`` and ``ring44`` gave no answer within the 600 s limit with Bitwuzla, the step of ``ring40`` gave
+none within 7 minutes with Yices, and ABC PDR had not converged on ``ring40`` after 7 minutes. A bounded run of the
+earlier checks to depth 10 had reached step 4 after 10 minutes. The free list tasks therefore stay out of ``make
+formal``. The checks and rules run as concurrent assertions in ``make formal-sim-freelist``, which drains the list to
+zero and refills it, wraps the ring many times, and restores, flushes and resets in mid-traffic.
 
 Scheduler progress
 ------------------
@@ -375,13 +463,21 @@ process time is the one that SymbiYosys reports for the task.
      - pass
      - 81 s
      - 47 s
+   * - free list ring (``make formal-freelist``)
+     - SUBSET_SIZE 40, 41 and 44, subset 1
+     - k-induction, depth 1
+     - fail (time limit, base case passed)
+     - 600 s limit reached
+     - not reported, the solver was stopped
 
 The time limits are 900 s for each rename task, for the scheduler and for the reorder buffer, and 300 s for the tag
-pool. ``make -j 2 formal`` runs the nine tasks two at a time and took 7 min 8 s under that load, within the aim of
-about 10 minutes. The scheduler proof is the longest task, and most of its time is the induction step. At depth 4,
-before ``SCHED_STATE``, the same proof took 4 min 10 s at a load average of 4 to 12 (``make formal-sched``) and 11
-min 41 s at 34 to 41. The reorder buffer proof was also run once at depth 9, where an entry allocated after a kill
-can commit. It passed in 16 min 33 s (6 min 24 s of process time) and stays out of ``make formal`` for its time.
+pool. The free list tasks were run in one ``make -j 2 formal-freelist-ring40 formal-freelist-ring41`` at a load
+average of about 15, and ``ring44`` alone beside them, outside ``make formal``, with a limit of 600 s each. ``make -j
+2 formal`` runs the nine tasks two at a time and took 7 min 8 s under that load, within the aim of about 10 minutes.
+The scheduler proof is the longest task, and most of its time is the induction step. At depth 4, before
+``SCHED_STATE``, the same proof took 4 min 10 s at a load average of 4 to 12 (``make formal-sched``) and 11 min 41 s
+at 34 to 41. The reorder buffer proof was also run once at depth 9, where an entry allocated after a kill can commit.
+It passed in 16 min 33 s (6 min 24 s of process time) and stays out of ``make formal`` for its time.
 
 Fault checks
 ------------
@@ -442,6 +538,22 @@ are not part of the design or of CI. The five rename faults were run against the
      - the committing run does not stop at the branch in a kill cycle
      - reorder buffer, depth 9 (step 5 is within depth 7)
      - a check at step 5, and ``ROB_ORDER`` in the Verilator run of the wrapper
+   * - ``fl_freelist``
+     - the window is read one bank past the head
+     - free list wrapper in Verilator, SUBSET_SIZE 41, seed 1
+     - ``FREELIST_STATE``, ``FREELIST_WINDOW`` and ``FREELIST_PICK``
+   * - ``fl_freelist``
+     - a restore leaves the head where it was
+     - free list wrapper in Verilator, SUBSET_SIZE 41, seed 1
+     - ``FREELIST_POINTERS``, ``FREELIST_STATE``, ``FREELIST_WINDOW`` and ``FREELIST_PICK``
+   * - ``fl_freelist``
+     - each release is written one bank past its rank
+     - free list wrapper in Verilator, SUBSET_SIZE 41, seed 1
+     - ``FREELIST_UNIQUE``, ``FREELIST_STATE``, ``FREELIST_PRESENT``, ``FREELIST_PICK`` and ``FREELIST_TOTAL``
+   * - ``fl_freelist``
+     - reset leaves the last free register out of the ring
+     - free list wrapper in Verilator, SUBSET_SIZE 41, seed 1
+     - ``FREELIST_UNIQUE``, ``FREELIST_STATE``, ``FREELIST_PRESENT``, ``FREELIST_PICK`` and ``FREELIST_TOTAL``
 
 The scheduler and cache tag pool faults were run as bounded proofs with only the named check enabled, so that each
 failure comes with a trace from reset. The full k-induction does not pass on either copy. On the issued-entry fault,
@@ -450,9 +562,14 @@ fails ``SCHED_FIELDS`` and ``SCHED_STATE`` at step 4. The release-count fault an
 the Verilator runs of the wrappers, through the concurrent forms of ``RENAME_COUNT`` and ``SCHED_FIELDS``, and so
 does the second tag pool fault, through ``TAGS_STATE``.
 
+The free list faults were run in the Verilator wrapper with the error limit raised, so that every check that fails in
+the run is listed. The proof gives no answer on the correct RTL, so it was not run on the faults.
+
 What is not proved
 ------------------
 
+* Any property of ``fl_freelist`` alone. Its proof does not finish, and its checks run only in
+  ``make formal-sim-freelist``.
 * Rename conservation and mapping beyond depth 4 from reset, and the count, span, dispatch and checkpoint checks
   beyond depth 5. The random runs of the wrapper cover long traces but are not a proof.
 * More than 40 writers in flight. The shadow ROB of the random runs holds 40 writers, enough to empty any one free
