@@ -60,8 +60,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Size the core and spread the cells
 # The ROB's dispatch routing has 5,421 pins, more than the edge of a 35% core holds one track apart,
-# so its core is made larger.
+# so its core is made larger. Rename's group control gets room for the hold buffers of its input-fed
+# dispatch register, which left global routing too congested at 35%.
 FL_UTILIZATION_fl_rob_dispatch = 22
+FL_UTILIZATION_fl_rename_group = 25
 export CORE_UTILIZATION = $(or $(FL_UTILIZATION_$(FL_TOP)),35)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
