@@ -194,3 +194,34 @@ reads after reset with an empty ROB showed no fault beyond the hold row. The loa
 by byte with the youngest older store per byte rather than by doubleword, and a split load with bytes from a store
 and from the cache, an older store address known late, and a rejected request that keeps its forwarded bytes
 showed no fault.
+
+A fourth review covered the tag slot's recorded destination and fault flag and the LQ's registered retry pick, with
+the load-store chapters of the plan only. It reported the two cases below, both from the plan's wording that the
+tag pool read the fault flag "ahead of the response". The RTL was then read for both. The tag pool reads the flag in
+the response's own cycle, from the slot as it stands then and the LQ's registered flag, so neither case fails, and
+the plan now says when the flag is read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Tag 0 last served a load in LQ entry 9, and entry 9 now holds load Q, which took a DTLB page fault and waits
+       to trap. An older load M is taken on tag 0 in cycle t and the cache answers in t+1. If the flag were read in
+       t, the slot would still name entry 9, M's answer would be dropped as that of a faulted load, M would never
+       complete and Q would never trap.
+     - critical
+     - Already in the RTL. The flag is read in t+1, when the slot names M's entry.
+     - No directed case. ``make top-lsu-retry-fault`` (page faults found on a second lookup, all-hit cache) and
+       ``make test-lsu`` pass, which does not show that a tag was reused in this way.
+   * - A split load that forwarded nothing has both parts taken. The second part is answered with an error in t and
+       the first part in t+1. If the flag for the first answer were read in t, the first part would take a result
+       buffer entry that waits for a second part that never comes, and four such loads of one cluster would fill
+       its buffer.
+     - major
+     - Already in the RTL. The error sets the fault flag at the end of t, and the answer in t+1 reads it then.
+     - No directed case. The access-fault runs of split loads (``make top-fault-split``) pass, which does not show
+       that the two parts were answered one cycle apart.

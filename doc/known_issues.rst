@@ -159,44 +159,45 @@ Targets and measurements
        order check at acceptance marks a younger load to an overlapping byte once it has passed its search, as the
        Replay section of the load-store ordering chapter specifies, so loads of one doubleword that the cache takes
        out of program order replay even when no store or remote write came between them. The results are correct.
+   * - Replays of loads that wait for an AMO
+     - In ``make top-lsu-retry-kill`` (``retry_hit``), the correct-path load that waits for an older AMO to its bytes
+       is replayed in most of the program's rounds. With that load taken out of the program, the run's replays fell
+       from 35 to 8. The specification leaves a load that still waits out of the order checks, so these replays
+       may not be needed. Their cause has not been traced, and the results are correct.
    * - Full-design timing
-     - ``make synth`` times the joined netlist of the whole back end (1,805,740 cells and 32 RAM macros) at 384 MHz
-       on the slow corner before placement with a worst setup slack of −339.3 ps and a total of −222,348 ps. Its
-       area split passes (24.5%). The unit netlists whose sources had not changed since the run before were reused,
-       so no run time of the whole is given. Two paths fail:
+     - ``make synth`` times the joined netlist of the whole back end (1,801,691 cells and 32 RAM macros) at 384 MHz
+       on the slow corner before placement with a worst setup slack of −206.4 ps and a total of −158,977 ps. Its
+       area split passes (24.5%). Only the LQ, the SQ and the rest of the LSU were synthesized again for this run
+       (in 9.3, 10 and 6 minutes, three at a time with two threads each), and the other unit netlists were reused.
 
-       - The tag of a cache response (``i_dc_resp``) reaches the LQ's retry flags (``u_lsu/u_lq/u_status/retry_r``,
-         −339.3 ps). The path runs through the tag pool's owner read, the LQ's read of the destination at the
-         response's entry and the result buffer's answer into the retry flag that a dropped response with forwarded
-         bytes sets, and it pays the SDC's 520 ps input budget. The tag slot now keeps the load's destination,
-         ROB id, size, sign and offset from the take of its request, and the tag pool reads the LQ fault flag of
-         each slot's entry ahead of the response, so this path reads no LQ field.
-       - The LQ's head pointer reaches the DTLB request outputs (``o_tlb_req_valid``, −191.5 ps), through the LQ's
-         retry pick from the head into the pipe's lookup, and pays the 520 ps output budget. The LQ now registers
-         that pick as the SQ does with its own, so the path ends at a flop, and a load that must search again is
-         offered a cycle later than before.
+       One path fails. The tag of a cache response (``i_dc_resp``) reaches the LQ's retry and need flags
+       (``u_lsu/u_lq/u_status/retry_r`` and ``o_need``) and pays the SDC's 520 ps input budget. It runs through the
+       tag pool's slot read (about 550 ps, most of it buffering of the tag bits), the join of split halves in
+       ``fl_lq_arrival`` (about 500 ps), the result buffer's room and match (about 670 ps), and the LQ's record of
+       a dropped response with forwarded bytes and of a lost forwarded pass (about 460 ps). The tag slot now keeps
+       the load's destination and offset, and the tag pool reads the LQ's fault flag of every slot's entry from
+       registers, which took the LQ's field reads off this path (−339.3 ps before). Two fixes remain. The LQ can
+       record a response's outcome a cycle after the response, with its received and fault flags passed on to
+       that cycle's picks and responses, or the LSU can register the cache response at its port, which adds a
+       cycle to every load's latency. Neither has been made.
 
-       The whole back end has not been synthesized since these two changes, so the figures above are from the RTL
-       before them.
+       The LQ's head no longer reaches the DTLB request outputs (−191.5 ps before), because the LQ registers its
+       retry pick as the SQ does, and a load that must search again is offered a cycle later. ``make top-ipc``
+       (7.73) and ``make top-load-rate`` (3.11) gave the same figures after that change. Every other endpoint has
+       at least +55.2 ps, the worst of them cluster 3's operand ready flags, reached from the ROB's redirect
+       register, and every output at least +266.3 ps.
 
-       Every other endpoint has at least +38.4 ps, the worst of them cluster 3's operand ready flags, reached from
-       the ROB's redirect register.
+       Earlier runs gave −339.3 ps, −622.9 ps and −1624.6 ps, with the branch kill reaching the LQ's retry flags
+       through the fully forwarded load's lane placement and the result buffers' answer, and the ROB's replay flags
+       through the LQ's unregistered completions. The fully forwarded update is now registered with the destination
+       that its micro-op carries and placed a cycle later, the result buffers answer without the kill of the cycle,
+       the completions leave ``fl_lsu_writeback`` from a register, a pipe load offers its cache request without the
+       kill of its cycle, the SQ and the LQ register their retry picks, and the LQ's store order checks leave out
+       the kill of their cycle, because a store or pipe load that the kill removes can only mark loads that the
+       same kill removes.
 
-       The run before this one, on the RTL of the branch merges before these last LSU changes, gave −1624.6 ps,
-       with the branch kill reaching the LQ's retry flags through the fully forwarded load's lane placement and the
-       result buffers' answer, and the ROB's replay flags through the LQ's unregistered completions (−1024.7 ps).
-       The fully forwarded update is now registered with the destination that its micro-op carries and placed a
-       cycle later, the result buffers answer without the kill of the cycle, the completions leave
-       ``fl_lsu_writeback`` from a register, a pipe load offers its cache request without the kill of its cycle,
-       the SQ registers its retry pick, and the LQ's store order checks leave out the kill of their cycle, because
-       a store or pipe load that the kill removes can only mark loads that the same kill removes. An intermediate
-       run with all but the last change gave −622.9 ps from a cluster's resolve register through ``fl_recover`` and
-       a pipe's store check into ``u_lsu/u_lq/u_status/replay_sent_r``. The ROB now also keeps the valid bit of
-       its redirect output in a flop of its own, which took cluster 3's operand ready flags from −16.5 ps to the
-       +38.4 ps above, and the steering pop count has +282.3 ps in this netlist.
-
-       Three attempts have now been made at this clock for the whole back end, and the miss stands with the
-       figures above.
+       Four attempts have now been made at this clock for the whole back end, and the miss stands with the figures
+       above.
    * - Load-store unit timing and synthesis time
      - ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` wrote its netlist after 47.5 minutes and finished in 49.6
        minutes on the 8-core machine at a load average of 20 to 35, against the aim of 30 minutes. The same target
@@ -210,8 +211,8 @@ Targets and measurements
        unit target has not been run since. The SQ's drain offers
        (``u_sq/o_drain``) follow at −236.9 ps and the DTLB request outputs, from the SQ's head, at −48.1 ps. That
        run did not yet have the SQ's split and registered retry pick, nor the store checks without the kill. In
-       ``make synth`` of the current RTL the LSU holds 592,807 cells (the LQ 285,859, the SQ 232,186, the
-       write-back 25,552 and the tag pool 20,449), and its failing paths are those of the row above. The unit
+       ``make synth`` of the current RTL the LSU holds 588,758 cells (the LQ 281,050, the SQ 226,769, the
+       write-back 23,782 and the tag pool 27,652), and its failing path is that of the row above. The unit
        target has not been run on the current RTL.
 
        ``make synth-unit UNIT=fl_lq`` on the current RTL gives 281,050 cells and a worst setup slack of −145.5 ps,

@@ -741,7 +741,7 @@ were filled a cycle ahead.
      - ``offer_r`` in ``fl_sq_drain``
      - the drain window with the accepts of the cycle applied
    * - rejected load
-     - ``resend_r`` in ``fl_lq``
+     - ``resend_r`` in ``fl_lq_resend``
      - the oldest passed load with an untaken half, its footprint and the forwarded lanes
    * - pipe load
      - none
@@ -1048,9 +1048,11 @@ Results and latency
 Load data never enters the LQ. A load response goes from the cache tag pool, where the forwarded bytes that the tag
 slot records are merged in, straight to the result buffer of the load's cluster (``fl_lsu_result``, one per cluster
 in ``fl_lsu_writeback``). The tag slot also records the load's destination, ROB id, size, sign and access offset
-when the cache takes the request, from the pipe or from the resend register, and the tag pool reads the LQ fault
-flag of each slot's entry ahead of the response. A response therefore reads its tag slot and no LQ field on its way
-to the result buffer. A load that forwards every byte is registered at the end of S together with the destination,
+when the cache takes the request, from the pipe or from the resend register. In every cycle the tag pool reads the
+LQ fault flag at the entry that each slot names, and a response selects its slot's flag by tag. A slot names the
+entry of a request taken in one cycle from the next cycle on, and an error sets the LQ fault flag at the end of its
+own cycle, so a response in the next cycle, the other part of a split load among them, sees the flag of its own load.
+A response therefore reads its tag slot and no LQ field on its way to the result buffer. A load that forwards every byte is registered at the end of S together with the destination,
 ROB id, size and sign that its micro-op carries through the pipe, and in the next cycle it takes a cache lane that no response uses. If no lane is left, or its buffer has no room, it
 searches again, and it counts as passed in the cycle between. When both parts of a split load answer in one cycle,
 the lower lane carries them together.

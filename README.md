@@ -139,7 +139,7 @@ nothing but its own logic and RAM macros:
 | Reorder buffer | `fl_rob_payload` (with its 32 RAM macros), `fl_rob_status`, `fl_rob_dispatch`, `fl_rob_commit`, `fl_rob_exception` |
 | Scheduler | `fl_sched_payload`, `fl_sched_select`, `fl_wakeup` |
 | Execute | `fl_cluster`, `fl_regfile_copy`, `fl_mul`, `fl_div` |
-| Load-store unit | `fl_lsu_pipe`, `fl_lsu_tags`, `fl_lsu_result`, `fl_lsu_ring`, `fl_lq_fields`, `fl_lq_address`, `fl_lq_order_slice`, `fl_lq_status`, `fl_lq_pick`, `fl_sq_search`, `fl_sq_address`, `fl_sq_data`, `fl_sq_fields`, `fl_sq_drain`, `fl_sq_retry`, `fl_sq_control`, `fl_sq_footprint` |
+| Load-store unit | `fl_lsu_pipe`, `fl_lsu_tags`, `fl_lsu_result`, `fl_lsu_feed`, `fl_lsu_atomic`, `fl_lsu_lanes`, `fl_lsu_ring`, `fl_lq_fields`, `fl_lq_address`, `fl_lq_order_slice`, `fl_lq_status`, `fl_lq_pick`, `fl_lq_keys`, `fl_lq_arrival`, `fl_lq_resend`, `fl_lq_side`, `fl_sq_search`, `fl_sq_address`, `fl_sq_data`, `fl_sq_fields`, `fl_sq_drain`, `fl_sq_retry`, `fl_sq_control`, `fl_sq_footprint` |
 | CSR and traps | `fl_csr` |
 
 A unit that is instantiated several times (the eight decoders, four free lists, eight register-file copies, four
@@ -152,9 +152,9 @@ entries.
 
 The parents that hold logic of their own besides such units are not laid out, because the stock flow would lay out
 their children with them: `fl_decode`, `fl_rename`, `fl_rob`, `fl_sched`, `fl_regfile_subset`, `fl_muldiv`, `fl_lq`,
-`fl_lq_order`, `fl_lsu_writeback`, `fl_lsu` and `fl_backend`. Most hold a few hundred to a few thousand cells of
-glue. The SQ keeps its logic in layout units, and `fl_sq` itself holds 72 cells of connections
-(`make synth-unit UNIT=fl_sq`).
+`fl_lq_order`, `fl_sq`, `fl_lsu_writeback`, `fl_lsu` and `fl_backend`. Most hold a few hundred to a few thousand cells
+of glue. The LQ, the SQ and the LSU keep their logic in layout units, and `fl_lq`, `fl_sq` and `fl_lsu` themselves
+hold 38, 72 and 19 cells of connections (`make synth`, `synth-area`).
 
 The config places the cells at 35% core utilization and a placement density of 0.55, with one free site on each side
 of every cell, and global routing holds back half of each routing layer where the platform's own script holds back a
@@ -209,8 +209,8 @@ All figures are at the default sizes with random initial state.
 | Unbalance degree, 20 random ALU programs | 0% to 16% | report, above 85% listed | `make top-rand-alu` |
 | Unbalance degree, dependent chains across clusters | 100% | report, above 85% listed | `make top-chain_cross` |
 | Unbalance degree, independent loads | 4.9% | report, above 85% listed | `make top-load-rate` |
-| Share of register-file copies, wakeup arrays and bypass networks in the cell area of the whole back end (218,542 µm² in 1,805,740 cells, 32 RAM macros of 2,637 µm² included) | 24.5% | under 40% | `make synth` (`synth-area`) |
-| Worst setup slack at 384 MHz, slow corner, before placement: whole back end | −339.3 ps | no negative slack, missed | `make synth` (`synth-timing`) |
+| Share of register-file copies, wakeup arrays and bypass networks in the cell area of the whole back end (218,375 µm² in 1,801,691 cells, 32 RAM macros of 2,637 µm² included) | 24.5% | under 40% | `make synth` (`synth-area`) |
+| Worst setup slack at 384 MHz, slow corner, before placement: whole back end | −206.4 ps | no negative slack, missed | `make synth` (`synth-timing`) |
 | Same, back end without the LSU's logic | +74.5 ps | no negative slack | `make synth-timing SYNTH_EMPTY_UNITS="fl_lq-base fl_sq-base fl_lsu-base"` |
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (79,740 cells) | +327 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,850 cells) | +755 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
@@ -238,22 +238,29 @@ All figures are at the default sizes with random initial state.
 | Same, commit selection and outputs `fl_rob_commit` | 10,173 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, exception record `fl_rob_exception` | 3,824 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, pointers in `fl_rob` itself | 610 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
-| Cells of the LSU's layout units: LQ dispatch fields `fl_lq_fields` | 26,092 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ entry status `fl_lq_status` | 18,510 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, one of six LQ footprint slices `fl_lq_address` | 13,847 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ control in `fl_lq` itself, not laid out | 10,746 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, one of eight LQ virtual-address byte slices `fl_lq_address` | 5,472 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ forwarded-lane slice `fl_lq_address` | 4,647 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ access-offset slice `fl_lq_address` | 3,366 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ resend and fault picks `fl_lq_pick` | 2,538 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, one of four compare slices of an LQ order check `fl_lq_order_slice` | 2,403 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, pick of one of eight LQ order checks in `fl_lq_order` itself, not laid out | 1,837 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ ring pointers `fl_lsu_ring` | 1,510 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, cache tag pool `fl_lsu_tags` | 20,449 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, lane arbitration, atomic and barrier control in `fl_lsu` itself, not laid out | 13,517 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, write-back and completion registers in `fl_lsu_writeback` itself, not laid out | 6,836 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, largest of four result buffers `fl_lsu_result` | 4,933 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, one of four memory pipes `fl_lsu_pipe` | 3,811 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Cells of the LSU's layout units: cache tag pool `fl_lsu_tags` | 27,652 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ entry status `fl_lq_status` | 18,551 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ dispatch fields `fl_lq_fields` | 17,296 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, one of six LQ footprint slices `fl_lq_address` | 13,931 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ arrivals `fl_lq_arrival` | 7,759 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ order-check keys `fl_lq_keys` | 6,200 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, one of eight LQ virtual-address byte slices `fl_lq_address` | 5,485 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, cache lane arbitration `fl_lsu_lanes` | 5,487 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ forwarded-lane slice `fl_lq_address` | 4,525 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, largest of four result buffers `fl_lsu_result` | 4,567 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, memory pipe feed and fence barrier `fl_lsu_feed` | 4,380 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, atomic at the ROB head `fl_lsu_atomic` | 4,343 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, one of four memory pipes `fl_lsu_pipe` | 3,819 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ resend and fault picks `fl_lq_pick` | 2,577 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, one of four compare slices of an LQ order check `fl_lq_order_slice` | 2,407 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ access-offset slice `fl_lq_address` | 2,015 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ ring pointers `fl_lsu_ring` | 1,477 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ resend candidate `fl_lq_resend` | 776 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ retry and side-port records `fl_lq_side` | 706 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, write-back and completion registers in `fl_lsu_writeback` itself, not laid out | 6,927 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, pick of one of eight LQ order checks in `fl_lq_order` itself, not laid out | 1,830 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, connections in `fl_lq` itself, not laid out | 38 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, connections in `fl_lsu` itself, not laid out | 19 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, SQ second-page address slice `fl_sq_address` with its window read | 25,524 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Same, SQ drain window `fl_sq_drain` | 25,140 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Same, SQ first-page address slice `fl_sq_address` with its window read | 21,939 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
@@ -277,27 +284,25 @@ All figures are at the default sizes with random initial state.
 | Same, one of eight word decoders `fl_decoder` | 956 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
 | Same, bundle handshake in `fl_decode` itself | 682 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
 
-These layout runs have finished, each on the loaded 8-core machine with two threads, and every net is routed in each.
-Cells and area count every placed cell except tap, filler and decap cells. Slacks are the worst over all paths at
-each corner, and the run time is the wall time of the whole flow. The free list and the divider were laid out with
-the current `syn/config.mk`, except that their pins were two tracks apart, and the divider before it registered the
-branch kill. The ROB exception record, the CSR unit, the memory pipe and the scheduler's select ran with the current
-config unchanged, and so did rename's busy table. The memory pipe ran on its RTL before its cache request, store
-check and LQ update changed with the kill paths. The word decoder and the wakeup array were laid out before the cells
-were spread and padded, at 40% utilization and a density of 0.60 with the platform's routing script, and have not
-been run again with the current config.
+These layout runs have finished on the loaded 8-core machine with two or three threads each, and every net is routed
+in each. Cells and area count every placed cell except tap, filler and decap cells. Slacks are the worst over all
+paths at each corner, and the run time is the wall time of the whole flow. Every run used the current RTL and
+`syn/config.mk`, with two exceptions. The free list's pins were two tracks apart, and the memory pipe ran on its RTL
+before its cache request, store check and LQ update changed with the kill paths.
 
 | Unit | Cells | Area (µm²) | Utilization | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | Router DRC | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|
-| Word decoder | 887 | 79.2 | 37.0% | +545 ps | +130 ps | +1111 ps | +130 ps | 0 | 17 min | `make pnr-unit UNIT=fl_decoder` |
-| Wakeup array | 4,035 | 532.1 | 38.6% | +1026 ps | +218 ps | +1322 ps | +173 ps | 0 | 39 min | `make pnr-unit UNIT=fl_wakeup` |
+| Word decoder | 867 | 76.8 | 32.1% | +658 ps | +130 ps | +1142 ps | +130 ps | 0 | 8 min | `make pnr-unit UNIT=fl_decoder` |
+| Wakeup array | 4,039 | 533.0 | 33.7% | +1020 ps | +219 ps | +1323 ps | +174 ps | 0 | 18 min | `make pnr-unit UNIT=fl_wakeup` |
 | Free list | 5,300 | 704.9 | 34.5% | +811 ps | +102 ps | +1488 ps | +53 ps | 0 | 91 min | `make pnr-unit UNIT=fl_freelist` |
-| Divider | 3,441 | 432.0 | 37.1% | +791 ps | +26 ps | +1361 ps | +46 ps | 0 | 54 min | `make pnr-unit UNIT=fl_div` |
+| Divider | 3,676 | 454.7 | 37.1% | +826 ps | +30 ps | +1472 ps | +48 ps | 0 | 25 min | `make pnr-unit UNIT=fl_div` |
 | ROB exception record | 4,552 | 521.9 | 39.6% | +977 ps | +108 ps | +1588 ps | +89 ps | 0 | 53 min | `make pnr-unit UNIT=fl_rob_exception` |
 | CSR and trap unit | 8,198 | 1173.1 | 35.7% | +1250 ps | +38 ps | +1718 ps | +49 ps | 0 | 64 min | `make pnr-unit UNIT=fl_csr` |
 | Memory pipe | 5,016 | 595.9 | 42.5% | +969 ps | +31 ps | +1286 ps | +32 ps | 0 | 25 min | `make pnr-unit UNIT=fl_lsu_pipe` |
 | Scheduler select | 5,956 | 646.8 | 40.3% | +304 ps | +255 ps | +992 ps | +191 ps | 0 | 32 min | `make pnr-unit UNIT=fl_sched_select` |
 | Rename's busy table | 17,464 | 1840.0 | 33.8% | +618 ps | +37 ps | +1115 ps | +65 ps | 0 | 66 min | `make pnr-unit UNIT=fl_busy_table` |
+| ROB commit selection | 13,243 | 1674.2 | 41.5% | +575 ps | +35 ps | +1125 ps | +44 ps | 0 | 49 min | `make pnr-unit UNIT=fl_rob_commit` |
+| ROB dispatch routing (22% core) | 12,437 | 1024.4 | 24.3% | +457 ps | +204 ps | +1030 ps | +164 ps | 0 | 22 min | `make pnr-unit UNIT=fl_rob_dispatch` |
 
 Every gate-level run passes within the 8 GB limit. On the whole back end's joined netlist (1,797,456 cells),
 `mem_ldst` retires its 257 instructions in 1,435 cycles and passes all 17,108 checks against its golden log, and
