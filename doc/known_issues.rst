@@ -168,7 +168,7 @@ Targets and measurements
      - ``make synth`` times the joined netlist of the whole back end (1,801,691 cells and 32 RAM macros) at 384 MHz
        on the slow corner before placement with a worst setup slack of −206.4 ps and a total of −158,977 ps. Its
        area split passes (24.5%). Only the LQ, the SQ and the rest of the LSU were synthesized again for this run
-       (in 9.3, 10 and 6 minutes, three at a time with two threads each), and the other unit netlists were reused.
+       (in 9.3, 19.6 and 6.0 minutes, three at a time with two threads each), and the other unit netlists were reused.
 
        One path fails. The tag of a cache response (``i_dc_resp``) reaches the LQ's retry and need flags
        (``u_lsu/u_lq/u_status/retry_r`` and ``o_need``) and pays the SDC's 520 ps input budget. It runs through the

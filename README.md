@@ -318,7 +318,7 @@ the reset check finds 21 of the 34 control bits unknown before reset and every o
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
 85%. `make synth` has run on the whole back end. Its 21 unit runs took at most 17 minutes each (the SQ and each
 scheduler) with one or two threads, three at a time, and joining the netlists and timing the whole took 6 minutes
-more. In the latest run only the four units whose sources had changed were synthesized again, with two threads
-each and four at a time, the SQ taking the longest at 10 minutes, and the whole target took 13 minutes 40 seconds.
-The other netlists were made earlier from the same sources and reused, so no single run of the whole has been
-timed. The layout of the other units has not been made yet.
+more. In the latest run only the LQ, the SQ and the rest of the LSU were synthesized again, with two threads each
+and three at a time, the SQ taking the longest at 19.6 minutes, and the whole target took 26 minutes. The other
+netlists were made earlier from the same sources and reused, so no single run of the whole has been timed. Most
+units have not been laid out yet (see `doc/known_issues.rst`).
