@@ -303,6 +303,7 @@ before its cache request, store check and LQ update changed with the kill paths.
 | Rename's busy table | 17,464 | 1840.0 | 33.8% | +618 ps | +37 ps | +1115 ps | +65 ps | 0 | 66 min | `make pnr-unit UNIT=fl_busy_table` |
 | ROB commit selection | 13,243 | 1674.2 | 41.5% | +575 ps | +35 ps | +1125 ps | +44 ps | 0 | 49 min | `make pnr-unit UNIT=fl_rob_commit` |
 | ROB dispatch routing (22% core) | 12,437 | 1024.4 | 24.3% | +457 ps | +204 ps | +1030 ps | +164 ps | 0 | 22 min | `make pnr-unit UNIT=fl_rob_dispatch` |
+| PC table of the checkpoints | 17,583 | 2433.8 | 36.7% | +591 ps | +95 ps | +1076 ps | +53 ps | 0 | 76 min | `make pnr-unit UNIT=fl_pc_table` |
 
 Every gate-level run passes within the 8 GB limit. On the whole back end's joined netlist (1,797,456 cells),
 `mem_ldst` retires its 257 instructions in 1,435 cycles and passes all 17,108 checks against its golden log, and
