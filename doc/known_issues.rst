@@ -232,33 +232,27 @@ Targets and measurements
        address at two indices instead of six, and compares each SQ entry's pages once per search. Three attempts
        have been made at this clock, and the miss stands with these figures.
    * - Layouts not finished
-     - ``make pnr`` lists 47 units, and nine of them have been laid out and pass (figures in the README), two of them
-       on earlier RTL: the divider before it registered the branch kill, and the memory pipe before its cache
-       request, its store check and its LQ update changed with the kill paths. The CSR unit (``make pnr-unit
-       UNIT=fl_csr``), the ROB's exception record (``UNIT=fl_rob_exception``), the memory pipe (``UNIT=fl_lsu_pipe``)
-       and the scheduler's select (``UNIT=fl_sched_select``) passed with the current config. Their first
-       detailed-route passes left 2,526, 1,127, 487 and 2,479 violations, which the router cleared in six, four,
-       three and six more passes. Rename's busy table (``UNIT=fl_busy_table``) passed with the same config in 66
-       minutes, after 7,267 violations in its first pass. The free list and the divider ran with the current config,
-       except that their pins were two tracks apart. The word decoder and the wakeup array ran with the earlier
-       settings of 40% utilization and a density of 0.60 and have not been run again.
+     - ``make pnr`` lists 47 units, and 12 of them have been laid out and pass (figures in the README). Ten ran on
+       the current RTL and config: the word decoder, the wakeup array, the divider, the ROB's commit selection,
+       dispatch routing and exception record, the PC table, the CSR unit, the scheduler's select and rename's busy
+       table. The free list ran with its pins two tracks apart, and the memory pipe on its RTL before its cache
+       request, store check and LQ update changed with the kill paths. The ROB's dispatch routing has 5,421 pins,
+       more than the edge of a 35% core holds, and passed with a 22% core.
 
-       The ROB's commit selection (``UNIT=fl_rob_commit``, 13,226 cells after placement) passed in 100 minutes with
-       no DRC violation, +526.5 ps and +33.6 ps of setup and hold slack at the slow corner and +1104.7 ps and +45.0
-       ps at the fast one, but on the RTL before its redirect valid bit got a flop of its own, so it is not in the
-       README's table. Three runs failed. Rename's group control (``UNIT=fl_rename_group``) stopped in clock tree
-       synthesis: 2,202 endpoints of its dispatch register, fed from the inputs with little logic between, missed
-       hold by up to 58.8 ps as the repair counts it with the config's 20 ps margin, and the repair stopped at its
-       cap of 3,994 buffers with −32.1 ps left by the same count. The 130 ps minimum input delay of the SDC is
-       measured from the ideal clock edge, while the register's clock arrives after the tree's insertion delay. The
-       ROB's dispatch routing (``UNIT=fl_rob_dispatch``) has 5,421 pins, more than the 4,516 places on the edge of a
-       35% core, so the config now gives it a 22% core, and it has not been run again. The multiplier's second run
-       (``UNIT=fl_mul``) was stopped in its first detailed-route pass at 8.9 GB of memory and 3,427 violations,
-       because the shared machine ran short of memory. The other 34 units have not been run, among them the LQ's and
-       the LSU's units and the SQ's drain window, retry pick, entry control and footprint rebuild. On the loaded machine (load average 12 to 43) with
-       two threads, the 5,016-cell memory pipe took 25 minutes, the 5,956-cell select 32, the 4,552-cell exception
-       record 53, the 8,198-cell CSR unit 64, the 3,441-cell divider 54 and the 5,300-cell free list 91, most of it
-       in detailed routing, and at most two runs go at once. The CSR unit's run peaked at 3.7 GB of memory.
+       Rename's group control (``make pnr-unit UNIT=fl_rename_group``) has failed twice. Its dispatch register
+       takes 2,202 bits straight from the inputs, and their hold slack at the fast corner depends on the SDC's
+       130 ps minimum input delay, which is measured from the ideal clock edge, while the register's clock arrives
+       after the tree's insertion delay. In the first run the hold repair stopped at the flow's cap of 3,994
+       buffers (20% of the instances) with −32.1 ps left as it counts with the config's 20 ps margin. The config
+       now lets this unit repair with a cap of half its instances, and in the second run the repair closed hold with
+       5,157 buffers, but global routing then stopped on congestion at 35% utilization. The config now gives the
+       unit a 25% core. The multiplier's last run (``UNIT=fl_mul``) was stopped in its first detailed-route pass at
+       8.9 GB of memory and 3,427 violations, because the shared machine ran short of memory.
+
+       The other 33 units have not been run, among them every new LQ, LSU and SQ leaf, the decode queue, the
+       scheduler's payload, the ROB's status and payload, the map table, recovery, steering, the cluster and the
+       register-file copy. On the loaded 8-core machine (load average 10 to 20) with two or three threads, the
+       runs took 8 to 76 minutes each, most of it in detailed routing, and the PC table's run was the longest.
    * - Gate-level run of the whole back end
      - Both runs of the joined netlist pass within the 8 GB limit (verification chapter, Gate-level runs), but
        they stay outside CI, because ``make gate-sim`` takes 27 minutes, most of it to build the 18 unit libraries.
