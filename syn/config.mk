@@ -60,10 +60,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Size the core and spread the cells
 # The ROB's dispatch routing has 5,421 pins, more than the edge of a 35% core holds one track apart,
-# so its core is made larger. Rename's group control gets room for the hold buffers of its input-fed
-# dispatch register, which left global routing too congested at 35%.
+# so its core is made larger. Rename's group control and steering get room for the hold buffers of their
+# input-fed registers, which left global routing of the group control too congested at 35%.
 FL_UTILIZATION_fl_rob_dispatch = 22
 FL_UTILIZATION_fl_rename_group = 25
+FL_UTILIZATION_fl_steer = 25
 export CORE_UTILIZATION = $(or $(FL_UTILIZATION_$(FL_TOP)),35)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
@@ -93,10 +94,11 @@ export PRE_FLOORPLAN_TCL = $(FL_ROOT)/syn/reset_untimed.tcl
 export PRE_CTS_TCL = $(FL_ROOT)/syn/reset_timed.tcl
 
 # Allow more hold buffers where many registers are fed straight from the inputs
-# Rename's group control registers 2,202 bits of its dispatch micro-ops from its inputs, and their hold repair
-# after clock tree synthesis needs more buffers than the flow's cap of 20% of the instances. Such a unit
-# skips the flow's repair there and repairs in the hook with its own cap.
+# Rename's group control and steering register over 2,000 bits of their micro-ops from their inputs, and the
+# hold repair of those bits after clock tree synthesis needs more buffers than the flow's cap of 20% of the
+# instances. Such a unit skips the flow's repair there and repairs in the hook with its own cap.
 FL_HOLD_BUFFER_PERCENT_fl_rename_group = 50
+FL_HOLD_BUFFER_PERCENT_fl_steer = 50
 ifneq ($(FL_HOLD_BUFFER_PERCENT_$(FL_TOP)),)
 export FL_HOLD_BUFFER_PERCENT = $(FL_HOLD_BUFFER_PERCENT_$(FL_TOP))
 export SKIP_CTS_REPAIR_TIMING = 1
