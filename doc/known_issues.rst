@@ -255,7 +255,8 @@ Targets and measurements
        runs took 8 to 76 minutes each, most of it in detailed routing, and the PC table's run was the longest.
    * - Gate-level run of the whole back end
      - Both runs of the joined netlist pass within the 8 GB limit (verification chapter, Gate-level runs), but
-       they stay outside CI, because ``make gate-sim`` takes 27 minutes, most of it to build the 18 unit libraries.
+       they stay outside CI, because ``make gate-sim`` takes 27 to 36 minutes, most of it to build the 18 unit
+       libraries.
        The netlist runs one program on one seed. The mispredict probe that the testbench binds into ``fl_backend``
        reads internal signals and is left out of the gate-level build, so on the netlist the recovery is checked
        only through the golden log.

@@ -1680,16 +1680,16 @@ limit fails with an allocation error, which is reported as a failed build.
      - Time
      - Peak memory
    * - ``make -j 2 gate-sim JOBS=2``
-     - ``fl_backend``, 1,797,456 cells
-     - pass, 257 instructions retired in 1,435 cycles and 17,108 checks against the golden log
-     - 26 min 43 s, of which 25 min 44 s build the 18 unit libraries, and 16 min 43 s again with the C++ in the
-       compiler cache
-     - 4.3 GB (verilation of ``fl_lsu``)
+     - ``fl_backend``, 1,801,691 cells
+     - pass, 257 instructions retired in 1,502 cycles and 17,693 checks against the golden log
+     - 36 min 23 s on the loaded machine. On the earlier netlist of 1,797,456 cells it took 26 min 43 s, of which
+       25 min 44 s built the 18 unit libraries, and 16 min 43 s again with the C++ in the compiler cache.
+     - 4.3 GB (verilation of ``fl_lsu``), measured on the earlier netlist
    * - ``make gate-reset``
-     - ``fl_backend``, 1,797,456 cells
+     - ``fl_backend``, 1,801,691 cells
      - pass, 21 of 34 control bits unknown before reset and all known in each of the 64 cycles after it
-     - 4 min 20 s, of which the Icarus compile 178 s and the simulation 70 s
-     - 4.8 GB (Icarus compile)
+     - 5 min 5 s, of which the Icarus compile 212 s and the simulation 79 s
+     - 4.8 GB (Icarus compile), measured on the earlier netlist
    * - ``make gate-reset-csr``
      - ``fl_csr``
      - pass, 16 control bits unknown before reset and known in each of the 16 cycles after it
@@ -1728,8 +1728,8 @@ the top-level tests come ahead of the unit tests. Every test runs ``JOBS`` simul
 A planted-fault run passes ``STOP_AT_FAILURE=1``, so that ``test-lsu`` starts no more runs after the first one that
 fails. One failing run is enough to catch the fault, and a fault that survives still runs every run.
 
-``.ci/run`` on a clean clone of the current RTL with an empty HOME took 22 min 28 s on the 8-core machine with
-nothing else running, against the requirement's aim of half an hour. ``make -j 8 elab lint test coverage JOBS=2``
-took 12 min 37 s, and ``make mutants`` and ``make -j 2 formal`` then ran side by side and both ended after 9 min
-47 s. With synthesis and a layout run sharing the machine, the same script took 34 min 41 s (19 min 51 s and
-14 min 48 s).
+``.ci/run`` on a clean clone of the current RTL with an empty HOME took 25 min 38 s on the 8-core machine while
+layout runs and a gate-level build shared it (load average 14 to 22), against the requirement's aim of half an
+hour. ``make -j 8 elab lint test coverage JOBS=2`` took 14 min 57 s, and ``make mutants`` and ``make -j 2 formal``
+then ran side by side and both ended after 10 min 38 s. On the RTL before the last LSU changes, with nothing else
+running, the same script took 22 min 28 s.

@@ -305,14 +305,17 @@ before its cache request, store check and LQ update changed with the kill paths.
 | ROB dispatch routing (22% core) | 12,437 | 1024.4 | 24.3% | +457 ps | +204 ps | +1030 ps | +164 ps | 0 | 22 min | `make pnr-unit UNIT=fl_rob_dispatch` |
 | PC table of the checkpoints | 17,583 | 2433.8 | 36.7% | +591 ps | +95 ps | +1076 ps | +53 ps | 0 | 76 min | `make pnr-unit UNIT=fl_pc_table` |
 
-Every gate-level run passes within the 8 GB limit. On the whole back end's joined netlist (1,797,456 cells),
-`mem_ldst` retires its 257 instructions in 1,435 cycles and passes all 17,108 checks against its golden log, and
-the reset check finds 21 of the 34 control bits unknown before reset and every one known in the 64 cycles after it.
+Every gate-level run passes within the 8 GB limit. On the whole back end's joined netlist of the current RTL
+(1,801,691 cells), `mem_ldst` retires its 257 instructions in 1,502 cycles and passes all 17,693 checks against its
+golden log, and the reset check finds 21 of the 34 control bits unknown before reset and every one known in the 64
+cycles after it. The times are those of the loaded 8-core machine. The peak memory of the whole back end's runs was
+measured on the netlist of the RTL before the last LSU changes, and the runs on the current netlist stayed under the
+same 8 GB cap.
 
 | Run | Result | Time | Peak memory | Measured by |
 |---|---|---|---|---|
-| Program `mem_ldst` on the whole back end in Verilator | PASS | 26 min 43 s (16 min 43 s with the C++ cached) | 4.3 GB | `make -j 2 gate-sim JOBS=2` |
-| Reset from X of the whole back end in Icarus | PASS | 4 min 20 s | 4.8 GB | `make gate-reset` |
+| Program `mem_ldst` on the whole back end in Verilator | PASS | 36 min 23 s (26 min 43 s on the earlier netlist) | 4.3 GB | `make -j 2 gate-sim JOBS=2` |
+| Reset from X of the whole back end in Icarus | PASS | 5 min 5 s | 4.8 GB | `make gate-reset` |
 | CSR unit test on the `fl_csr` netlist, three seeds | PASS | 85 s | 0.4 GB | `make gate-csr JOBS=2` |
 | Reset from X of the `fl_csr` netlist | PASS | 3 s | 0.2 GB | `make gate-reset-csr` |
 
