@@ -246,13 +246,22 @@ Targets and measurements
        buffers (20% of the instances) with −32.1 ps left as it counts with the config's 20 ps margin. The config
        now lets this unit repair with a cap of half its instances, and in the second run the repair closed hold with
        5,157 buffers, but global routing then stopped on congestion at 35% utilization. The config now gives the
-       unit a 25% core. The multiplier's last run (``UNIT=fl_mul``) was stopped in its first detailed-route pass at
-       8.9 GB of memory and 3,427 violations, because the shared machine ran short of memory.
+       unit a 25% core. Steering (``UNIT=fl_steer``) stopped the same way in its first run, with 2,096 input-fed
+       endpoints of its group register and the repair at its cap of 5,868 buffers with −47.2 ps left, and the config
+       gives it the same cap and core. With them, its hold repair closed with 2,632 buffers.
 
-       The other 33 units have not been run, among them every new LQ, LSU and SQ leaf, the decode queue, the
-       scheduler's payload, the ROB's status and payload, the map table, recovery, steering, the cluster and the
-       register-file copy. On the loaded 8-core machine (load average 10 to 20) with two or three threads, the
-       runs took 8 to 76 minutes each, most of it in detailed routing, and the PC table's run was the longest.
+       Three runs were stopped for memory on the shared 24 GB machine, which none of them reached as a fault of
+       its own. The multiplier's last run (``UNIT=fl_mul``) was stopped in its first detailed-route pass at 8.9 GB
+       of memory and 3,427 violations. Recovery's run (``UNIT=fl_recover``) was ended by the system at 8.3 GB in
+       its first detailed-route pass, with no violation at 20% of it, while four other layout runs, a gate-level
+       build and CI shared the machine. The runs of the map table and of decode's crack logic were stopped early
+       to keep memory for CI.
+
+       The other units have not been run, among them every new LQ, LSU and SQ leaf, the decode queue, the
+       scheduler's payload, the ROB's status and payload and the cluster. On the loaded 8-core machine (load
+       average 10 to 22) with two or three threads, the finished runs took 8 to 76 minutes each, most of it in
+       detailed routing, and the PC table's run was the longest. The register-file copy's detailed routing used
+       11.7 GB.
    * - Gate-level run of the whole back end
      - Both runs of the joined netlist pass within the 8 GB limit (verification chapter, Gate-level runs), but
        they stay outside CI, because ``make gate-sim`` takes 27 to 36 minutes, most of it to build the 18 unit
