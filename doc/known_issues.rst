@@ -248,7 +248,10 @@ Targets and measurements
        5,157 buffers, but global routing then stopped on congestion at 35% utilization. The config now gives the
        unit a 25% core. Steering (``UNIT=fl_steer``) stopped the same way in its first run, with 2,096 input-fed
        endpoints of its group register and the repair at its cap of 5,868 buffers with −47.2 ps left by the same
-       count, and the config gives it the same cap and core. With them, its hold repair closed with 2,632 buffers.
+       count, and the config gives it the same cap and core. With them, its hold repair closed with 2,632 buffers in
+       the second run, but global routing then ended with congestion even in the 25% core, and the router proposed
+       holding back 23% of each layer instead of the config's 50%. Both of steering's runs have failed, and no run
+       with a smaller reserve has been made.
 
        Three runs were stopped for memory on the shared 24 GB machine, which none of them reached as a fault of
        its own. The multiplier's last run (``UNIT=fl_mul``) was stopped in its first detailed-route pass at 8.9 GB
