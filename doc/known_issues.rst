@@ -246,8 +246,10 @@ Targets and measurements
        buffers (20% of the instances) with −32.1 ps left as it counts with the config's 20 ps margin. The config
        now lets this unit repair with a cap of half its instances, and in the second run the repair closed hold with
        5,157 buffers, but global routing then stopped on congestion at 35% utilization. The config now gives the
-       unit a 25% core. In the third run, with that core, hold closed with 6,705 buffers and global routing passed,
-       and detailed routing still had 2 violations after 57 optimization passes when the run was left unfinished. Steering (``UNIT=fl_steer``) stopped the same way in its first run, with 2,096 input-fed
+       unit a 25% core. The third run, with that core, closed hold with 6,705 buffers and finished in 69 minutes with
+       every net routed and 25,739 cells, +103.1 ps and +44.3 ps of setup and hold slack at the slow corner and
+       +901.3 ps and +49.8 ps at the fast one, but detailed routing left 2 violations, so the unit fails. Three runs
+       have now failed, and the miss stands with these figures. Steering (``UNIT=fl_steer``) stopped the same way in its first run, with 2,096 input-fed
        endpoints of its group register and the repair at its cap of 5,868 buffers with −47.2 ps left by the same
        count, and the config gives it the same cap and core. With them, its hold repair closed with 2,632 buffers in
        the second run, but global routing then ended with congestion even in the 25% core, and the router proposed
