@@ -226,10 +226,11 @@ given below.
      - ``DC_LOAD``, ``DC_STORE``, ``DC_AMO``, ``DC_LR`` or ``DC_SC``
    * - ``paddr``
      - 56
-     - physical byte address of the access
+     - physical address of the first byte in ``mask``
    * - ``size``
      - 2
-     - access size (byte, half, word, double), as ``mem_size_e``
+     - size of the whole access (byte, half, word, double), as ``mem_size_e``, also on both requests of a split
+       access (``mask`` gives the bytes of each)
    * - ``mask``
      - 8
      - byte enables within the aligned 8-byte word that contains ``paddr``
@@ -359,7 +360,7 @@ follow a lookup on that lane.
      - the access raises a load or store access fault
 
 ``o_tlb_flush.valid`` is high for one cycle after SFENCE.VMA retires, and after a write to satp, mstatus or sstatus
-retires. The block always sets ``all_addr`` and ``all_asid``, so the DTLB flushes every entry, and ``vaddr`` and
+by a CSR instruction retires. MRET, SRET and trap entry do not flush. The block always sets ``all_addr`` and ``all_asid``, so the DTLB flushes every entry, and ``vaddr`` and
 ``asid`` are 0. SFENCE.VMA waits until every older store has been written, flushes the DTLB, and then discards every
 younger instruction and redirects fetch to the next instruction, so no access after it uses a translation made
 before it.
@@ -371,9 +372,10 @@ Interrupt lines
 that sets the matching bit of mip while it is high. An interrupt that is pending and enabled is taken at commit, in
 place of the oldest instruction, and xepc gets that instruction's PC. If the oldest instruction would trap in the
 same cycle, the interrupt is taken and the instruction is executed again after the handler returns. An AMO, LR or SC
-that has already been sent to the cache, and a WFI that has woken, commit first, and the interrupt is taken before
-the next instruction. With an empty reorder buffer the interrupt is taken at the next instruction to commit. The
-priority among interrupts is the privileged specification's (MEI, MSI, MTI, SEI, SSI, STI).
+that has already been sent to the cache, and a legal WFI at the head of the reorder buffer, also when the interrupt
+was pending before it got there, commit first, and the interrupt is taken before the next instruction. With an empty
+reorder buffer the interrupt is taken at the next instruction to commit. The priority among interrupts is the
+privileged specification's (MEI, MSI, MTI, SEI, SSI, STI).
 
 Trace port
 ----------
@@ -434,9 +436,9 @@ make the ones below. The CSR numbers and fields are listed in ``include/fl_csr.h
    * - Misaligned load or store
      - split into two accesses, no trap
    * - Misaligned LR
-     - load address misaligned trap (cause 4)
+     - load address misaligned trap (cause 4), ahead of any page or access fault of the same access
    * - Misaligned SC or AMO
-     - store address misaligned trap (cause 6)
+     - store address misaligned trap (cause 6), ahead of any page or access fault of the same access
    * - WFI
      - illegal in U mode, and in S mode while mstatus.TW is set; otherwise it waits at the head of the reorder
        buffer until an interrupt is pending in mip and enabled in mie, then retires. The wait changes no
@@ -449,8 +451,9 @@ make the ones below. The CSR numbers and fields are listed in ``include/fl_csr.h
    * - SFENCE.VMA
      - illegal in U mode, and in S mode while mstatus.TVM is set. It flushes the whole DTLB (``o_tlb_flush`` with
        ``all_addr`` and ``all_asid`` set, whatever rs1 and rs2 hold) and redirects fetch to the next instruction.
-   * - Writes to satp, mstatus and sstatus
-     - flush the whole DTLB, as SFENCE.VMA does, one cycle after the write retires
+   * - Writes to satp, mstatus and sstatus by a CSR instruction
+     - flush the whole DTLB, as SFENCE.VMA does, one cycle after the write retires. MRET, SRET and trap entry do
+       not flush.
    * - mstatus.MPP written with 2
      - keeps its old value
    * - mtvec and stvec

@@ -231,7 +231,7 @@ All figures are at the default sizes with random initial state.
 | Same, in every 32 instructions on average, 20 and 44 apart | 6.90 | report | `make top-ipc-auipc` (`ipc_auipc_32_uneven`) |
 | Mispredict resolution to rename able to take a group with the restored map and free lists | 2 cycles | at most 2 | `make top-mispredict` |
 | Mispredict resolution to the first correct-path micro-op in rename, front end answering next cycle | 4 cycles | at most 2, missed | `make top-mispredict` |
-| Committed loads per cycle, independent all-hit loads, whole back end | 3.11 | 4, missed | `make top-load-rate` |
+| Committed loads per cycle, groups of eight loads of consecutive doublewords, each through its own base register, all-hit cache, whole back end | 3.11 | 4, missed | `make top-load-rate` |
 | Loads per cycle, independent all-hit loads, load-store unit alone | 4.00 | 4 | `make test-lsu` (`lsu_load_stream`) |
 | Load-to-use latency of an all-hit load, from address generation to the tag and to the value | 4 and 6 cycles | report | `make test-lsu` (`lsu_load_stream`) |
 | Unbalance degree, 3/4 `addi` from one register and 1/4 `lui` | 0.0% | report, above 85% listed | `make top-unbalance` |
@@ -328,7 +328,7 @@ before and after that change are these:
 |---|---|---|---|
 | Load-to-use latency of an all-hit load, from address generation to the tag and to the value | 4 and 6 cycles | 4 and 6 cycles | `make test-lsu` (`lsu_load_stream`) |
 | Loads per cycle, independent all-hit loads, load-store unit alone | 4.00 | 4.00 | `make test-lsu` (`lsu_load_stream`) |
-| Committed loads per cycle, independent all-hit loads, whole back end | 3.11 | 3.11 | `make top-load-rate` |
+| Committed loads per cycle, groups of eight loads of consecutive doublewords, each through its own base register, whole back end | 3.11 | 3.11 | `make top-load-rate` |
 | Committed IPC, unrolled kernel of independent one-source and no-source ALU operations | 7.73 | 7.73 | `make top-ipc` |
 
 These layout runs have finished on the loaded 8-core machine with two or three threads each, and every net is routed
