@@ -66,8 +66,9 @@ Targets and measurements
      - Reason
    * - Mispredict restart of 4 cycles
      - The requirement is 2 cycles from resolution to the first correct-path micro-op in rename. ``make
-       top-mispredict`` measures 4. Rename state is restored 2 cycles after the branch executes, but the first
-       correct-path instruction still spends one cycle each in the redirect, decode and steering before rename.
+       top-restart`` measures 4 and is a known failing test. Rename state is restored 2 cycles after the branch
+       executes, but the first correct-path instruction still spends one cycle each in the redirect, decode and
+       steering before rename.
    * - Unbalance above 85%
      - ``make test`` reports 100% for ``chain_cross`` (``make top-chain_cross``, ``make top-reset``), ``swap_forms``,
        ``corner_pick`` and the three runs of ``make top-corner-pick``, ``corner_irq_atomic``, ``corner_sc_wrong_path``,
@@ -96,11 +97,11 @@ Targets and measurements
        the reads of the loop counter and the trees of dependent additions that read the registers back fix the
        clusters, which is the likely cause, but it was not traced.
    * - Load rate at the top level
-     - ``make top-load-rate`` measures 3.11 committed loads per cycle on independent all-hit loads, against the
-       plan's 4, with the cache requests sent from registered candidates, the load results sent through the
-       result buffers and the completions sent from a register. It measured 3.15 before that register was added,
-       which makes each load hold its LQ entry one cycle longer. The analysis below was made on earlier RTL, which
-       measured 2.82, and has not been repeated.
+     - ``make top-load-rate`` is a known failing test. It measures 3.11 committed loads per cycle on independent
+       all-hit loads, against the plan's 4, with the cache requests sent from registered candidates, the load
+       results sent through the result buffers and the completions sent from a register. It measured 3.15 before
+       that register was added, which makes each load hold its LQ entry one cycle longer. The analysis below was
+       made on earlier RTL, which measured 2.82, and has not been repeated.
 
        The limit is the 64-entry LQ against the time each load holds its entry. From allocation in rename to reuse,
        a load needs at least 15 cycles (one in rename, two from dispatch to issue, four to the cache, five

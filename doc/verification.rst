@@ -160,7 +160,9 @@ The programs live in ``dv/tests/cases``, except the access-fault and page-fault 
 their faults injected and therefore sit in ``dv/tests/cases/fault``. ``dv/tb/tb.mk``, ``dv/tb/priv.mk``,
 ``dv/tb/recover.mk``, ``dv/tb/fault.mk``, ``dv/tb/release.mk`` and, for the load-store programs,
 ``dv/tests/tests.mk`` and ``dv/tb/lsu.mk`` list the top-level targets, the parameter sweeps and the tests that are
-expected to fail, which ``make test-known`` runs.
+expected to fail, which ``make test-known`` runs. A run that is given a target (``+ipc_target``,
+``+load_rate_target`` or ``+restart_target``) fails when it misses it. ``top-load-rate`` and ``top-restart`` miss
+theirs and are on the known-fail list.
 
 .. list-table:: Program, throughput, reset and size targets
    :header-rows: 1
@@ -176,7 +178,11 @@ expected to fail, which ``make test-known`` runs.
      - the common stressed front end and cache, one seed per program
    * - ``top-ipc``
      - ``ipc_kernel``
-     - full bundles and an all-hit cache, with the IPC reported against 5.0 and a miss not failed
+     - full bundles and an all-hit cache, and the run fails below an IPC of 5.0
+   * - ``top-ipc-miss``
+     - ``ipc_kernel``
+     - as ``top-ipc`` against an IPC of 9.0, which an 8-wide commit cannot reach. The test passes only if the checker
+       fails the run with the missed target as its one error.
    * - ``top-ipc-auipc``
      - ``ipc_auipc_8``, ``ipc_auipc_32``, ``ipc_auipc_8_uneven``, ``ipc_auipc_32_uneven``
      - full bundles and an all-hit cache, with the IPC reported and no target. Each kernel has the operations of
@@ -557,8 +563,7 @@ that never commits.
      - all hits, and one store must reach the cache within 64 cycles of its commit while loads take every lane
    * - ``top-load-rate``
      - ``mem_load_rate``
-     - every access hits and is answered in the next cycle, and the committed loads per cycle are reported against
-       the figure of four
+     - every access hits and is answered in the next cycle, and the run fails below four committed loads per cycle
 
 The default build has a 64-entry load queue and a 48-entry store queue, so ``top-rand-mem`` covers the top of both
 ranges.
@@ -1345,7 +1350,8 @@ runs outside CI. Two more rows are covered only by a measurement that reports a 
        entry's next owner
    * - Mispredict figure counted from a rename stage that is always flushed
      - ``make top-mispredict`` measures the restart, and the kill-in-pick cases of ``make test-rename`` check the
-       restore in the kill cycle. The figure of 2 cycles is not met and stands on the known-issues list.
+       restore in the kill cycle. ``make top-restart`` fails the same runs on the figure of 2 cycles, which is not
+       met, so it stands on the known-issues list.
    * - Steering chain of about 4.6 ns
      - only ``make synth-steer``, outside CI. No test in ``make test`` checks timing.
    * - Committed store that never drains while the program spins on loads

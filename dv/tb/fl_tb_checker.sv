@@ -867,19 +867,23 @@ module fl_tb_checker
     $display("%s: %0d instructions retired in %0d cycles from cycle %0d", test_name, retired,
              end_cycle - first_commit_cycle + 1, first_commit_cycle);
     $display("%s: ipc: %0.2f", test_name, ipc);
-    if (ipc_target > 0 && ipc * 100.0 >= real'(ipc_target)) begin
-      $display("%s: ipc target %0.2f met", test_name, real'(ipc_target) / 100.0);
-    end else if (ipc_target > 0) begin
-      $display("%s: ipc target %0.2f missed, reported and not failed", test_name,
-               real'(ipc_target) / 100.0);
+    if (ipc_target > 0) begin
+      checks++;
+      if (ipc * 100.0 >= real'(ipc_target)) begin
+        $display("%s: ipc target %0.2f met", test_name, real'(ipc_target) / 100.0);
+      end else begin
+        fail($sformatf("ipc target %0.2f missed with %0.2f", real'(ipc_target) / 100.0, ipc));
+      end
     end
     if (load_rate_target > 0) begin
       $display("%s: loads per cycle: %0.2f (%0d loads)", test_name, load_rate, loads);
+      checks++;
       if (load_rate * 100.0 >= real'(load_rate_target)) begin
         $display("%s: load rate target %0.2f met", test_name, real'(load_rate_target) / 100.0);
       end else begin
-        $display("%s: load rate target %0.2f missed, reported and not failed", test_name,
-                 real'(load_rate_target) / 100.0);
+        fail($sformatf(
+             "load rate target %0.2f missed with %0.2f", real'(load_rate_target) / 100.0, load_rate
+             ));
       end
     end
     $display("%s: unbalance: %0.1f%% (%0d of %0d groups of %0d outside %0d..%0d)", test_name,

@@ -29,7 +29,6 @@ module fl_tb_recover_probe
 
   // Figures are counted from the cycle in which the branch executes, one before its kill
   localparam int RESTORE_LIMIT = 2;
-  localparam int RESTART_TARGET = 2;
   localparam int CLEAR_WINDOW = 4;
 
   // Open measurement
@@ -54,6 +53,7 @@ module fl_tb_recover_probe
   int held_min;
   int held_max;
   bit required;
+  int restart_target;
 
   // Kills that meet checkpoint clears and wrong-path faults
   int kill_clear_min;
@@ -92,6 +92,7 @@ module fl_tb_recover_probe
     waiting_restore = 0;
     waiting_rename = 0;
     required = plusarg_int("measure_restart", 0) != 0;
+    restart_target = plusarg_int("restart_target", 0);
     kill_clear_min = plusarg_int("kill_clear_min", 0);
     kill_clear_near_min = plusarg_int("kill_clear_near_min", 0);
     killed_fault_min = plusarg_int("killed_fault_min", 0);
@@ -131,11 +132,18 @@ module fl_tb_recover_probe
     return 1;
   endfunction
 
-  // Report the counts at the exit call and fail a run below its minimums. The programs that ask
-  // for them make no other ECALL.
+  // Report the counts at the exit call and fail a run below its minimums or past its restart
+  // target. The programs that ask for them make no other ECALL.
   function automatic void report_counts();
     if (kill_report_done) return;
     kill_report_done = 1;
+    if (restart_target > 0 && restart_samples == 0) begin
+      fail("no mispredict restart was measured against the restart target");
+    end else if (restart_target > 0 && restart_max > restart_target) begin
+      fail($sformatf("restart target of %0d cycles missed with %0d", restart_target, restart_max));
+    end else if (restart_target > 0) begin
+      $display("%s: restart target of %0d cycles met", test_name, restart_target);
+    end
     if (one_subset_min > 0) begin
       $display("%s: all 31 registers mapped into one subset in %0d cycles", test_name,
                one_subset_cycles);
@@ -288,12 +296,6 @@ module fl_tb_recover_probe
       if (held_samples > 0) begin
         $display("%s: %0d restarts waited in rename for room, after %0d to %0d cycles", test_name,
                  held_samples, held_min, held_max);
-      end
-      if (restart_samples > 0 && restart_max <= RESTART_TARGET) begin
-        $display("%s: restart target of %0d cycles met", test_name, RESTART_TARGET);
-      end else if (restart_samples > 0) begin
-        $display("%s: restart target of %0d cycles missed, reported and not failed", test_name,
-                 RESTART_TARGET);
       end
     end
   end

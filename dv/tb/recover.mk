@@ -23,3 +23,19 @@ top-mispredict: $(RECOVER_NEEDS)
 	done; \
 	echo "top-mispredict: PASS"
 TOP_TESTS += top-mispredict
+
+# The same runs against the 2-cycle restart target, which fails every run that
+# misses it. A run whose probe never judged the target fails as well.
+RESTART_JOBS = $(foreach p,$(RECOVER_PROGS),$(call tb_job,top-restart,default,$(p),$(p), \
+	$(TB_CLEAN) +mispredict=25 +measure_restart=1 +restart_target=2 +seed=4))
+.PHONY: top-restart
+top-restart: $(RECOVER_NEEDS)
+	@$(call tb_execute,top-restart,$(RESTART_JOBS),$(RECOVER_PROGS))
+	@for run in $(RECOVER_PROGS); do \
+	  if ! grep -q ': restart target of 2 cycles met$$' $(BUILD)/tb_logs/top-restart/$$run.log; then \
+	    echo "top-restart: $$run has no judged restart"; echo "top-restart: FAIL"; exit 1; \
+	  fi; \
+	done; \
+	echo "top-restart: PASS"
+RECOVER_KNOWN_FAIL := top-restart
+TB_REASON_top-restart := the first correct-path micro-op reaches rename 4 cycles after the branch executes

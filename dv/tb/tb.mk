@@ -87,13 +87,28 @@ top-rand-alu: $(call tb_needs,default,$(TB_RAND_PROGS))
 	@$(call tb_execute,top-rand-alu,$(TB_RAND_JOBS),$(TB_RAND_PROGS))
 TOP_TESTS += top-rand-alu
 
-# Throughput with an all-hit cache and full bundles. The 5.0 target is
-# reported, and a miss stands on the known-issues list.
+# Throughput with an all-hit cache and full bundles. A run below its target fails.
 TB_IPC_JOBS = $(call tb_job,top-ipc,default,ipc_kernel,ipc_kernel,$(TB_CLEAN) +ipc_target=500)
 .PHONY: top-ipc
 top-ipc: $(call tb_needs,default,ipc_kernel)
 	@$(call tb_execute,top-ipc,$(TB_IPC_JOBS),ipc_kernel)
 TOP_TESTS += top-ipc
+
+# The same run against 9.0, which no 8-wide commit can reach. The test passes
+# only if the checker fails the run on that target and on nothing else.
+TB_IPC_MISS_JOBS = $(call tb_job,top-ipc-miss,default,ipc_kernel,ipc_kernel,$(TB_CLEAN) +ipc_target=900)
+.PHONY: top-ipc-miss
+top-ipc-miss: $(call tb_needs,default,ipc_kernel)
+	@if { $(call tb_execute,top-ipc-miss,$(TB_IPC_MISS_JOBS),ipc_kernel); }; then \
+	  echo "top-ipc-miss: the run passed with its target missed"; echo "top-ipc-miss: FAIL"; exit 1; \
+	fi; \
+	log=$(BUILD)/tb_logs/top-ipc-miss/ipc_kernel.log; \
+	if ! grep -q ': ERROR at cycle [0-9]*: ipc target 9.00 missed' $$log || \
+	    ! grep -q ': FAILED with 1 errors' $$log; then \
+	  echo "top-ipc-miss: the run did not fail on its missed target alone"; echo "top-ipc-miss: FAIL"; exit 1; \
+	fi; \
+	echo "top-ipc-miss: PASS"
+TOP_TESTS += top-ipc-miss
 
 # The same kind of kernel with a PC-relative address (AUIPC and ADDI) in every 8
 # and every 32 instructions, evenly and unevenly spaced. Each AUIPC takes a
@@ -224,8 +239,8 @@ TB_SWEEP_MEM_JOBS = $(foreach p,$(TB_SWEEP_MEM_PROGS),$(call tb_job,top-sweep-me
 top-sweep-mem-s40d8: $(call tb_needs,s40d8,$(TB_SWEEP_MEM_PROGS))
 	@$(call tb_execute,top-sweep-mem-s40d8,$(TB_SWEEP_MEM_JOBS),$(TB_SWEEP_MEM_PROGS) mem_forward_seed_2)
 
-# Committed loads per cycle on independent loads with an all-hit cache. The
-# plan's figure of four is reported, and a miss stands on the known-issues list.
+# Committed loads per cycle on independent loads with an all-hit cache. A run
+# below the plan's figure of four fails, and this one stands on the known-fail list.
 TB_LOAD_RATE_JOBS = $(call tb_job,top-load-rate,default,mem_load_rate,mem_load_rate, \
 	$(TB_CLEAN) +dc_hit_latency=1 +load_rate_target=400)
 .PHONY: top-load-rate
@@ -303,11 +318,14 @@ top-rand-order: $(call tb_needs,default,$(RAND_ORDER_PROGS)) $(call tb_bin,s40d8
 
 # Memory targets in make test
 TOP_TESTS += top-lsu-stress top-page-fault top-reset-miss top-rand-mem top-rand-mem-wrong-path \
-	top-sweep-mem-s40d8 top-load-rate top-store-drain \
+	top-sweep-mem-s40d8 top-store-drain \
 	top-lsu-forward top-sweep-forward-s40d8 top-amo-cut top-rand-order
 
 # Expected failures, each with its reason, reported by test-known
-KNOWN_FAIL_TESTS := $(PRIV_KNOWN_FAIL) $(LSU_TOP_KNOWN_FAIL) $(RELEASE_KNOWN_FAIL)
+TB_KNOWN_FAIL := top-load-rate
+TB_REASON_top-load-rate := the LQ holds each load too long for 4 committed loads per cycle
+KNOWN_FAIL_TESTS := $(TB_KNOWN_FAIL) $(RECOVER_KNOWN_FAIL) $(PRIV_KNOWN_FAIL) $(LSU_TOP_KNOWN_FAIL) \
+	$(RELEASE_KNOWN_FAIL)
 
 .PHONY: test-known
 test-known:

@@ -230,7 +230,7 @@ All figures are at the default sizes with random initial state.
 | Same, in every 8 instructions on average, 3 to 13 apart | 5.19 | report | `make top-ipc-auipc` (`ipc_auipc_8_uneven`) |
 | Same, in every 32 instructions on average, 20 and 44 apart | 6.90 | report | `make top-ipc-auipc` (`ipc_auipc_32_uneven`) |
 | Mispredict resolution to rename able to take a group with the restored map and free lists | 2 cycles | at most 2 | `make top-mispredict` |
-| Mispredict resolution to the first correct-path micro-op in rename, front end answering next cycle | 4 cycles | at most 2, missed | `make top-mispredict` |
+| Mispredict resolution to the first correct-path micro-op in rename, front end answering next cycle | 4 cycles | at most 2, missed | `make top-restart` |
 | Committed loads per cycle, groups of eight loads of consecutive doublewords, each through its own base register, all-hit cache, whole back end | 3.11 | 4, missed | `make top-load-rate` |
 | Loads per cycle, independent all-hit loads, load-store unit alone | 4.00 | 4 | `make test-lsu` (`lsu_load_stream`) |
 | Load-to-use latency of an all-hit load, from address generation to the tag and to the value | 4 and 6 cycles | report | `make test-lsu` (`lsu_load_stream`) |
