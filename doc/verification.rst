@@ -162,7 +162,8 @@ their faults injected and therefore sit in ``dv/tests/cases/fault``. ``dv/tb/tb.
 ``dv/tests/tests.mk`` and ``dv/tb/lsu.mk`` list the top-level targets, the parameter sweeps and the tests that are
 expected to fail, which ``make test-known`` runs. A run that is given a target (``+ipc_target``,
 ``+load_rate_target`` or ``+restart_target``) fails when it misses it. ``top-load-rate`` and ``top-restart`` miss
-theirs and are on the known-fail list.
+theirs and are on the known-fail list. ``make test-known`` counts a listed test as an expected failure only when its
+checker gave the failing verdict, and fails when one stopped before that, in its build for example.
 
 .. list-table:: Program, throughput, reset and size targets
    :header-rows: 1

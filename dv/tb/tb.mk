@@ -330,7 +330,10 @@ KNOWN_FAIL_TESTS := $(TB_KNOWN_FAIL) $(RECOVER_KNOWN_FAIL) $(PRIV_KNOWN_FAIL) $(
 .PHONY: test-known
 test-known:
 	@mkdir -p $(BUILD)/tb_known
-	@$(foreach t,$(KNOWN_FAIL_TESTS),if $(MAKE) --no-print-directory $(t) \
+	@status=0; $(foreach t,$(KNOWN_FAIL_TESTS),if $(MAKE) --no-print-directory $(t) \
 	  > $(BUILD)/tb_known/$(t).log 2>&1; then echo "test-known: $(t) passes now"; \
-	else echo "test-known: $(t) fails as expected, because $(TB_REASON_$(t))"; fi;)
-	@echo "test-known: $(words $(KNOWN_FAIL_TESTS)) expected failures run, logs in $(BUILD)/tb_known"
+	elif grep -q ': FAILED' $(BUILD)/tb_known/$(t).log; then \
+	  echo "test-known: $(t) fails as expected, because $(TB_REASON_$(t))"; \
+	else echo "test-known: $(t) stopped before a checker verdict"; status=1; fi;) \
+	echo "test-known: $(words $(KNOWN_FAIL_TESTS)) expected failures run, logs in $(BUILD)/tb_known"; \
+	exit $$status
