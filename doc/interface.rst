@@ -477,7 +477,8 @@ make the ones below. The CSR numbers and fields are listed in ``include/fl_csr.h
        the faulting address is the first byte of that part.
    * - mcycle and minstret
      - mcycle counts clock cycles and minstret counts retired instructions, so a cracked instruction counts once. A
-       CSR write to either replaces its step in that cycle.
+       CSR write to either replaces its step in that cycle. CSRRS and CSRRC write the value that they returned in
+       ``rd`` with the operand's bits set or cleared, not the count reached by the time they retire.
    * - mcountinhibit
      - CY and IR are writable and stop mcycle and minstret, and the other bits read 0. A write applies from the
        next instruction, so the instruction that writes mcountinhibit is counted under the old value.

@@ -1248,11 +1248,13 @@ enables, the counters and satp. Its registers and their choices are in the inter
 A CSR access issues on ALU 0 only at the ROB head, so at most one is in flight and it always reads state that every
 older instruction has finished with. Its cluster sends the CSR number in RR (``csr_req_t``, with ``writes`` low when
 rs1 is x0 or the immediate is zero). The CSR unit registers the old value and the legality check, so both reach the
-cluster in EX (``csr_resp_t``). ALU 0 writes the old value to ``rd`` and completes the access, with an
-illegal-instruction exception when the check failed. The write operand leaves the cluster in WB (``csr_write_t``),
-and the CSR unit holds it until the ROB reports the commit (``o_commit_csr``), computes the new value from the
-current one, and writes it. A flush drops a held operand. A write then redirects fetch to the next instruction
-through the ROB, so no younger instruction has seen the old state.
+cluster in EX (``csr_resp_t``). It also registers the value that a write starts from, which is the old value
+except that mip gives only its software-writable bits. ALU 0 writes the old value to ``rd`` and completes the
+access, with an illegal-instruction exception when the check failed. The write operand leaves the cluster in WB
+(``csr_write_t``), and the CSR unit holds it until the ROB reports the commit (``o_commit_csr``). CSRRS and CSRRC
+then set or clear the operand's bits in the kept value, and CSRRW writes the operand. A counter that stepped between
+RR and the commit is thus written from the value that ``rd`` received. A flush drops a held operand. A write then
+redirects fetch to the next instruction through the ROB, so no younger instruction has seen the old state.
 
 Traps and xRET leave the ROB registered (C2). In the next cycle the CSR unit updates the trap registers, mstatus
 and the privilege level, and registers the redirect (``o_trap_redirect``, ``REDIRECT_TRAP`` to the vector or

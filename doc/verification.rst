@@ -90,7 +90,9 @@ Unit tests
      - ``fl_csr``
      - every CSR read and its legality against a model of the privileged rules, writes with read-modify-write,
        traps with delegation and vectored interrupts, MRET and SRET, the interrupt choice, privilege outputs,
-       translation context and DTLB flush, counters with mcountinhibit, flushed accesses
+       translation context and DTLB flush, counters with mcountinhibit, flushed accesses, and CSRRS and CSRRC of
+       mcycle and minstret (register and immediate forms) from 1 to 8 below a carry, committed 1 to 6 cycles after
+       the response and read back afterwards
    * - ``test-sched``
      - ``fl_sched``, ``fl_sched_dispatch``, ``fl_sched_state``, ``fl_wakeup``, ``fl_sched_select``,
        ``fl_sched_payload``
@@ -228,10 +230,10 @@ replayed can also redirect fetch on a value that never commits, so a program wit
 between an AMO and a younger load of its address.
 
 The checker compares the value that the block read from mcycle with the cycles that passed since the last read or
-write, with 16 cycles of slack for the distance between the read and the commit. A read while mcountinhibit.CY is
-set must return the previous value. After a set or clear of mcycle with rd = x0 the written value is unknown, so
-the next read is taken as it is. For a read of mip or sip, the checker gives the model the line levels of the
-last eight cycles that explain the value read.
+write, with 16 cycles of slack for the distance between the read and the commit. The difference is taken modulo
+2^64, because the counter wraps. A read while mcountinhibit.CY is set must return the previous value. After a set
+or clear of mcycle with rd = x0 the written value is unknown, so the next read is taken as it is. For a read of mip
+or sip, the checker gives the model the line levels of the last eight cycles that explain the value read.
 
 A program drives the interrupt lines with the hint ``slti x0, x0, COMMAND``, which the interrupt source model sees
 on the commit trace. It is a no-op for the block, QEMU and the reference model.
@@ -314,6 +316,13 @@ a WFI waits there until an interrupt is pending and enabled in mie.
        alone in odd ones, with the checks below. ``lsu_sfence_drain`` stalls the cache 30% of the time and misses
        60% up to 80 cycles, ``lsu_sfence_drain_banks`` has one bank and the common stress, and
        ``lsu_sfence_drain_hit`` an all-hit cache.
+   * - ``top-csr-rmw``
+     - ``csr_counter_rmw.S``: CSRRC, CSRRS, CSRRCI and CSRRSI of mcycle and minstret from 24 start values just
+       below a carry out of the operand's bits (5, 8, 12, 20 and 32 bits wide, the 12-bit one at the wrap to
+       zero), each read back at once. The program requires the readback to be within 128 cycles of the value read
+       with the operand's bits set or cleared (equal to it for minstret), and the checker holds every mcycle read
+       to the cycles since that value. Runs are clean, stressed with 10% mispredicts, and stressed at subset size
+       40.
 
 Translation and SFENCE.VMA
 --------------------------

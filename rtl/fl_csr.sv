@@ -176,7 +176,8 @@ module fl_csr
   csr_write_t                          pending_r;
   csr_write_t                          pending_nxt;
   logic                                write_fire;
-  xlen_t                               write_old;
+  xlen_t                               write_old_nxt;
+  xlen_t                               write_old_r;
   xlen_t                               write_value;
 
   // Views
@@ -322,6 +323,15 @@ module fl_csr
     response_nxt.illegal = !csr_allowed(request.addr, request.writes);
   end
 
+  // Keep the value read for the write. The set or clear starts from it rather than from the value
+  // at commit, because the counters keep stepping in between.
+  always_comb begin
+    write_old_nxt = write_old_r;
+    if (request.valid) begin
+      write_old_nxt = csr_value(request.addr, 1'b1);
+    end
+  end
+
   // Hold the write operand until the access commits
   always_comb begin
     pending_nxt = pending_r;
@@ -335,12 +345,11 @@ module fl_csr
 
   // Compute the written value
   assign write_fire = i_commit_csr && pending_r.valid && pending_r.writes;
-  assign write_old  = csr_value(pending_r.addr, 1'b1);
 
   always_comb begin
     case (pending_r.op)
-      OP_CSRRS, OP_CSRRSI: write_value = write_old | pending_r.operand;
-      OP_CSRRC, OP_CSRRCI: write_value = write_old & ~pending_r.operand;
+      OP_CSRRS, OP_CSRRSI: write_value = write_old_r | pending_r.operand;
+      OP_CSRRC, OP_CSRRCI: write_value = write_old_r & ~pending_r.operand;
       default: write_value = pending_r.operand;
     endcase
   end
@@ -566,17 +575,19 @@ module fl_csr
   // Pipeline registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      irq_r      <= '0;
-      response_r <= '0;
-      pending_r  <= '0;
-      redirect_r <= '0;
-      flush_r    <= '0;
+      irq_r       <= '0;
+      response_r  <= '0;
+      pending_r   <= '0;
+      write_old_r <= '0;
+      redirect_r  <= '0;
+      flush_r     <= '0;
     end else begin
-      irq_r      <= i_irq;
-      response_r <= response_nxt;
-      pending_r  <= pending_nxt;
-      redirect_r <= redirect_nxt;
-      flush_r    <= flush_nxt;
+      irq_r       <= i_irq;
+      response_r  <= response_nxt;
+      pending_r   <= pending_nxt;
+      write_old_r <= write_old_nxt;
+      redirect_r  <= redirect_nxt;
+      flush_r     <= flush_nxt;
     end
   end
 
@@ -608,6 +619,10 @@ module fl_csr
 
   assert property (@(posedge clk) disable iff (!rst_n) !(write_in.valid && pending_r.valid))
   else $error("fl_csr: second CSR write while one waits for commit");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(request.valid && (write_in.valid || pending_r.valid)))
+  else $error("fl_csr: CSR read while a write waits for commit");
 
   assert property (@(posedge clk) disable iff (!rst_n) priv_r != priv_e'(2'b10))
   else $error("fl_csr: reserved privilege level");

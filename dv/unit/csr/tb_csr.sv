@@ -116,7 +116,13 @@ module tb_csr;
   bit                      access_writes;
   bit                      access_legal;
   bit               [63:0] access_operand;
+  bit               [63:0] access_base;
   bit               [63:0] expected_value;
+
+  // Directed accesses: no random events, commit after a set wait
+  bit                      directed;
+  bit                      directed_issue;
+  int                      commit_delay;
 
   // Registered outputs expected after the next edge
   commit_redirect_t        expected_redirect;
@@ -133,6 +139,8 @@ module tb_csr;
   int                      xrets;
   int                      dropped;
   int                      vectored_traps;
+  int                      counter_updates;
+  int                      carries;
 
   // Bits of mstatus that software can write, and the fixed UXL and SXL
   localparam bit [63:0] MSTATUS_WRITE = 64'h0000_0000_007E_19AA;
@@ -359,6 +367,15 @@ module tb_csr;
     return {vector[63:2], 2'b00};
   endfunction
 
+  // Apply CSRRS or CSRRC to a value, or replace it
+  function automatic bit [63:0] modify(op_e op, bit [63:0] old, bit [63:0] operand);
+    case (op)
+      OP_CSRRS, OP_CSRRSI: return old | operand;
+      OP_CSRRC, OP_CSRRCI: return old & ~operand;
+      default: return operand;
+    endcase
+  endfunction
+
   // Inputs idle, with junk on the fields of every port whose valid is low
   task automatic drive_idle();
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -466,8 +483,15 @@ module tb_csr;
       access_writes = 1;
       access_operand = random64();
     end
+    issue_access();
+  endtask
+
+  // Send the chosen access in RR. A read-modify-write starts from the value read here, because
+  // the counters keep stepping until the commit.
+  task automatic issue_access();
     access_legal = allowed(access_addr, access_writes);
     expected_value = read(access_addr, 0);
+    access_base = read(access_addr, 1);
     csr_req[access_cluster] = '{
         valid: 1'b1,
         addr: access_addr,
@@ -533,7 +557,7 @@ module tb_csr;
     inhibit = m_mcountinhibit;
 
     // Pick the one event of the cycle
-    if (commit_ready && chance(40)) begin
+    if (commit_ready && (directed ? commit_delay == 0 : chance(40))) begin
       if (!access_legal) begin
         trap_valid = 1'b1;
         trap_cause = CAUSE_ILLEGAL_INSN;
@@ -544,17 +568,21 @@ module tb_csr;
             kind: REDIRECT_TRAP,
             pc: take_trap(0, int'(CAUSE_ILLEGAL_INSN), trap_pc, trap_tval)
         };
-      end else if (chance(85)) begin
+      end else if (directed || chance(85)) begin
         bit [63:0] old;
         bit [63:0] value;
         commit_csr = 1'b1;
         if (access_writes) begin
-          old = read(access_addr, 1);
-          case (access_op)
-            OP_CSRRS, OP_CSRRSI: value = old | access_operand;
-            OP_CSRRC, OP_CSRRCI: value = old & ~access_operand;
-            default: value = access_operand;
-          endcase
+          old   = access_base;
+          value = modify(access_op, old, access_operand);
+
+          // Count counter writes that the value at commit would change
+          if (access_addr inside {12'hB00, 12'hB02} && !(access_op inside {OP_CSRRW, OP_CSRRWI}))
+          begin
+            counter_updates++;
+            if (modify(access_op, read(access_addr, 1), access_operand) != value) carries++;
+          end
+
           expected_flush = write(access_addr, value);
           if ($test$plusargs("trace"))
             $display(
@@ -572,6 +600,12 @@ module tb_csr;
         dropped++;
       end
       access_state = ACCESS_IDLE;
+    end else if (directed) begin
+      if (commit_ready) commit_delay--;
+      if (directed_issue) begin
+        issue_access();
+        directed_issue = 0;
+      end
     end else if (access_state == ACCESS_IDLE && irq_now >= 0 && chance(30)) begin
       trap_valid = 1'b1;
       trap_irq = 1'b1;
@@ -639,6 +673,62 @@ module tb_csr;
     cycle++;
   endtask
 
+  // Run one access from RR to its commit, held the given number of cycles past the earliest
+  task automatic directed_access(bit [11:0] addr, op_e op, bit [63:0] operand, int delay);
+    access_cluster = $urandom_range(NUM_CLUSTERS - 1, 0);
+    access_addr = addr;
+    access_op = op;
+    access_writes = (op inside {OP_CSRRW, OP_CSRRWI}) || operand != 0;
+    access_operand = operand;
+    commit_delay = delay;
+    directed_issue = 1;
+    step();
+    if (!access_legal) fail($sformatf("directed access to CSR %h is illegal", addr));
+    while (access_state != ACCESS_IDLE) step();
+  endtask
+
+  // Clear or set bits of mcycle and minstret while a carry runs into them
+  task automatic counter_sweep();
+    bit [11:0] counters[2] = '{12'hB00, 12'hB02};
+    op_e operations[4] = '{OP_CSRRC, OP_CSRRS, OP_CSRRCI, OP_CSRRSI};
+    bit [63:0] boundaries[2][2] = '{'{64'h80_0000, 64'h1_0000_0000}, '{64'h1000, 64'h20}};
+    bit [63:0] masks[2][2] = '{'{64'hF_FFFF, 64'hFFFF_FFFF_0000_0000}, '{64'h1F, 64'h10}};
+    string name;
+    int form;
+    int updates;
+    int carried;
+
+    $display("csr: mcycle and minstret CSRRS and CSRRC below a carry, 1 to 6 cycles to commit");
+    directed = 1;
+    foreach (counters[c]) begin
+      name = counters[c] == 12'hB00 ? "mcycle" : "minstret";
+      updates = counter_updates;
+      carried = carries;
+      foreach (operations[o]) begin
+        form = operations[o] inside {OP_CSRRCI, OP_CSRRSI};
+        for (int pair = 0; pair < 2; pair++) begin
+          for (int offset = 1; offset <= 8; offset++) begin
+            for (int delay = 0; delay < 6; delay++) begin
+              directed_access(counters[c], OP_CSRRW, boundaries[form][pair] - 64'(offset), 0);
+              directed_access(counters[c], operations[o], masks[form][pair], delay);
+
+              // Read the counter back once the write is in
+              directed_access(counters[c], OP_CSRRS, 0, 0);
+            end
+          end
+        end
+      end
+
+      // Fail a sweep in which no carry met the commit
+      updates = counter_updates - updates;
+      carried = carries - carried;
+      $display("csr:   %s: %0d read-modify-writes, %0d with a carry before the commit", name,
+               updates, carried);
+      if (carried == 0) fail($sformatf("%s never carried between its read and its commit", name));
+    end
+    directed = 0;
+  endtask
+
   initial begin
     rst_n = 1'b0;
     irq   = '0;
@@ -648,6 +738,10 @@ module tb_csr;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
+    directed = 0;
+    directed_issue = 0;
+    counter_sweep();
+
     $display("csr: %0d cycles of random CSR accesses, traps, interrupts and returns", CYCLES);
     for (int i = 0; i < CYCLES; i++) begin
       step();
@@ -664,7 +758,7 @@ module tb_csr;
         traps_to_s == 0 || interrupts == 0 || vectored_traps == 0 || xrets == 0) begin
       fail("a required event never happened");
     end
-    $display("csr: 1 passed, 0 failed");
+    $display("csr: 2 passed, 0 failed");
     $finish;
   end
 
