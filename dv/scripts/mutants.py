@@ -205,7 +205,12 @@ def run_one(row, build):
     """Apply one row to a copy of the tree and run its checks: caught, proved, survived, broken or unrunnable."""
     work = os.path.join(build, "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    # Leave out every build folder, also one given by --build under another name, which would
+    # otherwise copy the earlier copies into each new one
+    build_path = os.path.realpath(build)
+    shutil.copytree(".", work, ignore=lambda folder, names: [
+        name for name in names
+        if name in ("build", ".git") or os.path.realpath(os.path.join(folder, name)) == build_path])
     path = os.path.join(work, row["file"])
     lines = open(path).read().split("\n")
     index = int(row["line"]) - 1
