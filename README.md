@@ -254,7 +254,7 @@ All figures are at the default sizes with random initial state.
 | Same, ROB payload banks alone (20,081 cells, 32 of them RAM macros) | +1144 ps | no negative slack | `make synth-unit UNIT=fl_rob_payload` |
 | Same, whole load-store unit (591,539 cells: LQ 284,027, SQ 226,433, write-back with its result buffers 23,415, cache tags 28,240), worst path from the cache response to the LQ's response record | +57.4 ps | no negative slack | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Run time of that target on the 8-core machine at a load average of 4.5 to 8.0, beside two layout runs | 12.7 min | under 30 min | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Same, CSR and trap unit (8,436 cells) | +1448 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
+| Same, CSR and trap unit (7,729 cells) | +1432 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (3,769 cells) | +1074.8 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
 | Same, LSU cache tag pool (20,740 cells) | +1054.5 ps | no negative slack | `make synth-unit UNIT=fl_lsu_tags` |
 | Same, LSU write-back with its four result buffers and completion registers (23,506 cells, at most 4,534 per buffer) | +885.4 ps | no negative slack | `make synth-unit UNIT=fl_lsu_writeback` |
@@ -373,7 +373,7 @@ every one known in the 64 cycles after it. The times are those of the loaded 8-c
 |---|---|---|---|---|
 | Program `mem_ldst` on the whole back end in Verilator | PASS | 21 min 45 s | 4.4 GB | `make -j 2 gate-sim JOBS=2` |
 | Reset from X of the whole back end in Icarus | PASS | 2 min 16 s | 4.9 GB | `make gate-reset` |
-| CSR unit test on the `fl_csr` netlist, three seeds | PASS | 85 s | 0.4 GB | `make gate-csr JOBS=2` |
+| CSR unit test on the `fl_csr` netlist, three seeds | PASS | 55 s | 0.3 GB | `make gate-csr JOBS=2` |
 | Reset from X of the `fl_csr` netlist | PASS | 3 s | 0.2 GB | `make gate-reset-csr` |
 
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
