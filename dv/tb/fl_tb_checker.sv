@@ -493,6 +493,8 @@ module fl_tb_checker
     bit   writes;
     u64_t seen;
     u64_t limit;
+    u64_t allowed;
+    u64_t advance;
     bit   inhibited;
     number = csr_number(commit.word, writes);
     if (number < 0 || commit.trap || !commit.rd_valid) return;
@@ -506,14 +508,18 @@ module fl_tb_checker
     end else if (number == int'(CSR_MCYCLE) || number == int'(CSR_CYCLE)) begin
       if (cycle_known) begin
         inhibited = model.csr_peek(CSR_MCOUNTINHIBIT) & 64'h1 && !cycle_inhibit_changed;
-        limit = cycle_value + u64_t'(cycle - cycle_time) + u64_t'(COUNTER_SLACK);
+        allowed = u64_t'(cycle - cycle_time) + u64_t'(COUNTER_SLACK);
+        limit = cycle_value + allowed;
+
+        // Measure the step modulo 2^64, because the counter wraps to zero
+        advance = seen - cycle_value;
         checks++;
         if (inhibited && seen != cycle_value) begin
           fail($sformatf(
                "mcycle at pc %h moved from %0d to %0d while inhibited", commit.pc, cycle_value, seen
                ));
-        end else if (!inhibited && (seen < cycle_value || seen > limit ||
-                                    (seen == cycle_value && !cycle_inhibit_changed))) begin
+        end else if (!inhibited && (advance > allowed ||
+                                    (advance == 0 && !cycle_inhibit_changed))) begin
           fail($sformatf(
                "mcycle at pc %h read %0d, expected above %0d and at most %0d",
                commit.pc,

@@ -9,7 +9,7 @@ priv_needs = $(foreach config,$(1),$(call priv_bin,$(config))) \
 
 # Programs that start from reset in M mode and check themselves
 PRIV_MACHINE_PROGS := priv_exc priv_csr priv_mem_exc irq_timer irq_nested irq_deleg corner_irq_fault \
-	corner_irq_wfi corner_irq_atomic sfence_remap sfence_drain
+	corner_irq_wfi corner_irq_atomic sfence_remap sfence_drain csr_counter_rmw
 PRIV_RAND_SEEDS := 1 2 3 4 5 6
 PRIV_RAND_PROGS := $(addprefix priv_rand_,$(PRIV_RAND_SEEDS))
 MACHINE_PROGS += $(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS)
@@ -237,9 +237,23 @@ top-sfence-drain: $(call priv_needs,default,sfence_drain)
 	@YOUNGER_PAGE=$(call tb_fault_page,sfence_drain,younger); export YOUNGER_PAGE; \
 	$(call tb_execute,top-sfence-drain,$(SFENCE_DRAIN_JOBS),$(SFENCE_DRAIN_RUNS))
 
+# Counter set and clear across carries, clean, stressed and at the smallest sizes.
+# The program branches on mcycle, so the front end's path model may part from it.
+TB_CASE_ARGS_csr_counter_rmw := +fe_diverge_ok=1
+CSR_RMW_RUNS := csr_rmw_clean csr_rmw_stress csr_rmw_s40d8
+CSR_RMW_JOBS = \
+	$(call tb_job,top-csr-rmw,default,csr_rmw_clean,csr_counter_rmw,$(TB_CLEAN) +fe_diverge_ok=1 +seed=1) \
+	$(call tb_job,top-csr-rmw,default,csr_rmw_stress,csr_counter_rmw,$(TB_STRESS) +mispredict=10 \
+	  +fe_diverge_ok=1 +seed=2) \
+	$(call tb_job,top-csr-rmw,s40d8,csr_rmw_s40d8,csr_counter_rmw,$(TB_STRESS) +fe_diverge_ok=1 +seed=3)
+.PHONY: top-csr-rmw
+top-csr-rmw: $(call priv_needs,default s40d8,csr_counter_rmw)
+	@$(call tb_execute,top-csr-rmw,$(CSR_RMW_JOBS),$(CSR_RMW_RUNS))
+
 # Targets in make test
 TOP_TESTS += top-br-rand top-br-nested top-br-kill-write top-br-jalr top-br-ckpt top-corner-pick top-priv top-priv-rand \
-	top-irq top-corner-irq top-priv-mem top-corner-sc top-corner-irq-atomic top-sfence-remap top-sfence-drain
+	top-irq top-corner-irq top-priv-mem top-corner-sc top-corner-irq-atomic top-sfence-remap top-sfence-drain \
+	top-csr-rmw
 
 # Expected failures, reported by test-known through tb.mk
 PRIV_CASE_KNOWN_FAIL :=
