@@ -267,6 +267,12 @@ Weaknesses found by review
        11 to 13 of the small build and saw none. The directed case
        ``lsu_wait_atomic_data`` now holds the AMO in the cache while an older store drains, so the load waits through
        a store event, and the fault leaves the load uncompleted at the ROB head in that case.
+   * - mcycle reads at the top level
+     - The top-level checker accepts a read of mcycle up to 16 cycles past the last known value plus the cycles
+       since, and counts from the commit of that read, not from its RR stage. A fault that shifts mcycle by only the
+       few cycles between a CSR access's read and its commit (a set or clear applied to the count at commit, with no
+       carry across the operand's bits) therefore passes at the top level. The CSR unit test
+       (``make test-csr``) checks every value read exactly and catches it.
    * - Planted faults 31 and 33
      - Waived, the two waivers that the fault rules allow. Fault 31 selects a bit past the width of the steering bias's
        rank counter as part of the rank index, and fault 33 widens a generate bound so that one lane of each stage of

@@ -380,6 +380,8 @@ every one known in the 64 cycles after it. The times are those of the loaded 8-c
 85%. `make -j 3 synth SYNTH_THREADS=2`, run with `build/synth/units` deleted first so that every one of the 21
 units was synthesized again, finished in 34 minutes (2,052 s) on the 8-core machine at a load average of 6.9 to
 16.7, beside two layout runs and test builds. Rename took the longest of the units at 9.0 minutes, and joining the
-netlists, splitting the area and timing the whole took about 3 minutes. Since that run, the RTL has changed only in
-the layout of ten files that Verible formatted and in one type moved into the package. Most units have not been
+netlists, splitting the area and timing the whole took about 3 minutes. Since that run, the RTL has changed in the
+layout of ten files that Verible formatted, in one type moved into the package, and in the CSR unit, which now keeps
+the value that a CSR access read for its set or clear. The CSR unit's own synthesis and gate-level figures above are
+from its current RTL, and the whole back end's joined netlist, timing and gate-level runs are not. Most units have not been
 laid out yet (see the known issues).
