@@ -78,6 +78,9 @@ export PLACE_DENSITY = 0.55
 # Steering keeps 23%, because at half its global routing in a 25% core still overflowed beside the pins
 # of one edge, and 23% is the reserve at which the router found that this congestion would clear.
 FL_ROUTING_LAYER_ADJUSTMENT_fl_steer = 0.23
+# The register-file copy's global routing after timing repair overflowed at half, and 44% is the reserve at
+# which the router found that it would clear.
+FL_ROUTING_LAYER_ADJUSTMENT_fl_regfile_copy = 0.44
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export FASTROUTE_TCL =
