@@ -200,6 +200,13 @@ Targets and measurements
        them most LQ, LSU and SQ leaves, the decode queue, the scheduler's payload, dispatch and entry state and the
        ROB's status and payload. The finished runs took 2 to 91 minutes each on the loaded 8-core machine with two or
        three threads.
+
+       The joined timing after placement (``make pnr-timing``) times the paths between units with a model of each
+       finished run and names every unit instance without one, so it fails until every unit has a finished run. The
+       decode queue's 81-bit slice, the LQ's byte, forwarded-lane and access-offset slices, the SQ's low address
+       slice and first address page, the SQ's 48-entry ring and the small wakeup arrays are instantiated with other
+       parameters than their units' runs, so they need runs of their own before it can pass. Its wires between units
+       are an assumed length, not a placement.
    * - Gate-level run of the whole back end
      - Both runs of the joined netlist pass within the 8 GB limit (verification chapter, Gate-level runs), but
        they stay outside CI, because ``make gate-sim`` takes 22 to 36 minutes, most of it to build the 18 unit
@@ -212,8 +219,9 @@ Targets and measurements
        cluster crosses three units, so no unit run times it whole. In the joined netlist that ``make synth`` writes,
        its worst case runs from cluster 3's issue grant through the payload read and the table's 16-to-1
        multiplexer into ``ex_pc_r`` of the cluster with a setup slack of +1792.3 ps. The report of ``make synth``
-       does not list it, because every endpoint outside its 20,000 worst has at least +398.2 ps. The path has not
-       been timed after placement, because each layout run holds one unit.
+       does not list it, because every endpoint outside its 20,000 worst has at least +398.2 ps. ``make pnr-timing``
+       times it after placement once the scheduler's payload, the PC table and the cluster have finished layout
+       runs with models.
    * - AUIPC checkpoints
      - AUIPC takes a checkpoint to own a PC table entry, so it ends its rename group, waits in R while every
        checkpoint is live and runs only on ALU 0. ``make top-ipc-auipc`` measures the cost on the independent

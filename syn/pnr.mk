@@ -12,7 +12,7 @@ PNR_UNITS ?= fl_decoder fl_muldiv_route fl_sq_retry fl_lq_side fl_lq_resend fl_l
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 2
 
-.PHONY: pnr pnr-unit pnr-report
+.PHONY: pnr pnr-unit pnr-report pnr-models pnr-timing
 
 # Lay out every unit, then report them all even when one run fails
 pnr:
@@ -22,7 +22,8 @@ pnr:
 			$(MAKE) --no-print-directory pnr-unit UNIT=$$unit PNR_REPORT=0 || status=1; \
 		done; \
 		python3 syn/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS) || status=1; \
-		if [ $$status -eq 0 ]; then echo "pnr: PASS: $(words $(PNR_UNITS)) units routed and timed at both corners"; \
+		$(MAKE) --no-print-directory pnr-timing || status=1; \
+		if [ $$status -eq 0 ]; then echo "pnr: PASS: $(words $(PNR_UNITS)) units routed and timed at both corners, alone and joined"; \
 		else echo "pnr: FAIL: see the runs above"; exit 1; fi
 
 # Lay out one unit, for example make pnr-unit UNIT=fl_csr
@@ -45,3 +46,72 @@ pnr-unit:
 # Report the finished runs again
 pnr-report:
 	@python3 syn/pnr_report.py --work $(PNR_WORK) $(PNR_UNITS)
+
+# Joined timing of the laid-out units
+PNR_JOINED_WORK = $(abspath $(BUILD))/pnr-joined
+PNR_MODELS = $(PNR_JOINED_WORK)/models
+PNR_JOINED_RESULTS = $(PNR_JOINED_WORK)/orfs/results/asap7/fl_backend/base
+PNR_JOINED_REPORT = $(PNR_JOINED_WORK)/timing.txt
+PNR_FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk FL_ROOT=$(CURDIR)
+pnr_flow_libs = $$($(MAKE) -s --no-print-directory -C $(FLOW_HOME) $(PNR_FLOW_ARGS) print-$(1)_LIB_FILES | sed 's/^[A-Z_]*: //')
+
+# Assume one length for every net that reaches a unit, of the platform's average signal wire
+PNR_WIRE_UM ?= 100
+PNR_WIRE_RC = $(FLOW_HOME)/platforms/asap7/setRC.tcl
+
+# Parameters that only number an instance, so its unit's model stands in for it
+PNR_INDEX_PARAMS = CLUSTER_ID LANE1_NEIGHBOR LANE2_NEIGHBOR CLUSTER PAIR SUBSET_ID FIRST_FREE RESET_COUNT
+
+# Write a model of each finished unit at both corners
+pnr-models:
+	@test -n "$(FLOW_HOME)" || { echo "pnr-models: FAIL: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_MODELS)
+	@wc_libs="$(call pnr_flow_libs,WC)"; bc_libs="$(call pnr_flow_libs,BC)"; count=0; \
+		for unit in $(PNR_UNITS); do \
+			run=$(PNR_WORK)/$$unit/results/asap7/$$unit/base; \
+			test -f $$run/6_final.spef || continue; \
+			count=$$((count + 1)); \
+			test $(PNR_MODELS)/$${unit}_BC_shortest.lib -nt $$run/6_final.spef && continue; \
+			for corner in WC BC; do \
+				FL_UNIT=$$unit FL_RUN=$$run FL_MODEL_DIR=$(PNR_MODELS) FL_CORNER=$$corner FL_LIBS_WC="$$wc_libs" FL_LIBS_BC="$$bc_libs" \
+					sta -no_splash -exit syn/pnr_model.tcl > $(PNR_MODELS)/$${unit}_$$corner.log 2>&1 \
+					|| { tail -20 $(PNR_MODELS)/$${unit}_$$corner.log; echo "pnr-models: FAIL: $$corner model of $$unit"; exit 1; }; \
+				python3 syn/pnr_joined.py --units $$unit shortest --model $(PNR_MODELS)/$${unit}_$$corner.lib \
+					--shortest $(PNR_MODELS)/$${unit}_$${corner}_shortest.txt --out $(PNR_MODELS)/$${unit}_$${corner}_shortest.lib \
+					|| exit 1; \
+			done; \
+			echo "pnr-models: $$unit written"; \
+		done; \
+		echo "pnr-models: $$count of $(words $(PNR_UNITS)) units have a finished layout in $(PNR_WORK)"
+
+# Join the back end with the units as black boxes and their instances pointed at the models
+$(PNR_JOINED_WORK)/layout_params.v: syn/config.mk syn/pnr.mk syn/pnr_joined.py $(RTL_FILES)
+	@mkdir -p $(PNR_JOINED_WORK)
+	@python3 syn/pnr_joined.py --units "$(PNR_UNITS)" wrapper --config syn/config.mk --out $(PNR_JOINED_WORK)/layout_params.sv
+	@yosys -q -l $(PNR_JOINED_WORK)/layout_params.txt -p "read_liberty -lib \
+		$(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(SYNTH_MACRO_LIBS); \
+		read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top fl_layout_params -Irtl \
+		$(addprefix --blackboxed-module ,$(PNR_UNITS)) $(filter-out rtl/fl_clock_gate.sv $(MACRO_MODEL_FILES),$(RTL_FILES)) \
+		syn/clock_gate_asap7.v $(PNR_JOINED_WORK)/layout_params.sv; write_verilog -noattr $@" > /dev/null 2>&1 \
+		|| { tail -20 $(PNR_JOINED_WORK)/layout_params.txt; echo "pnr-timing: FAIL: elaboration of the layout parameters"; exit 1; }
+
+pnr-timing: pnr-models $(PNR_JOINED_WORK)/layout_params.v
+	@echo "pnr-timing: synthesis of the parents' own logic, log in $(PNR_JOINED_WORK)/synth.txt"
+	@YOSYS_MAX_THREADS=1 $(MAKE) -C $(FLOW_HOME) $(PNR_FLOW_ARGS) FL_TOP=fl_backend FL_BLACKBOXES="$(PNR_UNITS)" \
+		WORK_HOME=$(PNR_JOINED_WORK)/orfs $(PNR_JOINED_RESULTS)/1_2_yosys.v > $(PNR_JOINED_WORK)/synth.txt 2>&1 \
+		|| { tail -20 $(PNR_JOINED_WORK)/synth.txt; echo "pnr-timing: FAIL: synthesis of the parents"; exit 1; }
+	@python3 syn/pnr_joined.py --units "$(PNR_UNITS)" netlist --netlist $(PNR_JOINED_RESULTS)/1_2_yosys.v \
+		--reference $(PNR_JOINED_WORK)/layout_params.v --models $(PNR_MODELS) --index-params "$(PNR_INDEX_PARAMS)" \
+		--out $(PNR_JOINED_WORK)/fl_backend.v --list $(PNR_JOINED_WORK)/instances.txt
+	@echo "pnr-timing: OpenSTA of the joined back end at WC and BC, report in $(PNR_JOINED_REPORT)"
+	@rc="$$(sed -n 's/^set_wire_rc -signal -resistance \([^ ]*\) -capacitance \([^ ]*\)$$/\1 \2/p' $(PNR_WIRE_RC))"; \
+		test -n "$$rc" || { echo "pnr-timing: FAIL: no signal wire RC in $(PNR_WIRE_RC)"; exit 1; }; \
+		FL_LIBS_WC="$(call pnr_flow_libs,WC)" FL_LIBS_BC="$(call pnr_flow_libs,BC)" FL_MODEL_DIR=$(PNR_MODELS) \
+		FL_UNITS="$(PNR_UNITS)" FL_NETLIST=$(PNR_JOINED_WORK)/fl_backend.v FL_SDC=$(CURDIR)/syn/constraint.sdc FL_LAYOUT=1 \
+		FL_WIRE_UM=$(PNR_WIRE_UM) FL_WIRE_RES_PER_UM=$${rc% *} FL_WIRE_CAP_PER_UM=$${rc#* } FL_PATH_COUNT=20000 \
+		sta -no_splash -exit syn/pnr_timing.tcl > $(PNR_JOINED_REPORT) 2>&1 \
+		|| { tail -20 $(PNR_JOINED_REPORT); echo "pnr-timing: FAIL: timing run of the joined back end"; exit 1; }
+	@grep '^joined: \(wire\|[a-z]* [A-Z]* worst\|no model\)' $(PNR_JOINED_REPORT) || true
+	@grep -q '^joined: \(PASS\|FAIL\)' $(PNR_JOINED_REPORT) || { echo "pnr-timing: FAIL: no verdict in the timing report"; exit 1; }
+	@grep '^joined: \(PASS\|FAIL\)' $(PNR_JOINED_REPORT) | sed 's/^joined/pnr-timing/'
+	@grep -q '^joined: PASS' $(PNR_JOINED_REPORT)

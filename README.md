@@ -197,6 +197,35 @@ are false until clock tree synthesis and timed from there on, because until plac
 every register on one net. `syn/pnr_report.py` fails a unit whose figures or router log are missing or cannot be
 read.
 
+A unit run times each path only up to the unit's ports, against the SDC's budgets. `make pnr-timing`, which
+`make pnr` runs after the unit runs, times the paths between units on the finished runs in `PNR_WORK`. For each
+run it writes a timing model of the unit at each corner with OpenSTA's `write_timing_model`, from the final netlist
+and its extracted parasitics, with the clock propagated through the unit's own tree. The tree's insertion delay is
+therefore part of every setup, hold and clock-to-output arc, the delay of an output is a table over its load, and no
+input or output delay of the SDC is in the model. A model keeps the longest delay of each arc, which would make hold
+optimistic, so a second model of each corner gives every arc into an output the shortest delay of any path to that
+output, from the inputs or from the clock, and hold is timed with it. Both are conservative: an arc can be slower in
+the first and faster in the second than any real path between its two pins.
+
+The parents' own logic is synthesized again with every layout unit as a black box (the flow's `SYNTH_BLACKBOXES`),
+each unit instance is pointed at its models, and OpenSTA times the joined netlist at WC and BC with
+`syn/constraint.sdc` as a layout run reads it. No clock tree is built above the units, so one ideal 2600 ps clock is
+assumed to reach every unit's clock pin at the same time. No run places the units either. Every net that reaches a
+unit pin is given one assumed wire of `PNR_WIRE_UM` (100 µm by default, about the side of the cluster's core) with the
+platform's average signal RC from its `setRC.tcl` (32.3 Ω and 0.173 fF per µm), as a pi model at the driver and an
+Elmore delay of 28 ps to each load. Nets among the parents' own cells get no wire.
+
+The report in `build/pnr-joined/timing.txt` gives the worst setup and hold slack at each corner, the worst path
+between every pair of owners (a unit instance, the own cells of a parent or the top's ports) among the 20,000 worst
+endpoints of each check, and every unit instance without a model. An instance has no model when its unit has no
+finished run, or when its parameters differ from those of the run. Parameters that only number an instance
+(`PNR_INDEX_PARAMS`, such as `CLUSTER_ID` and `SUBSET_ID`) are the exception: the unit's model stands in, and the
+target names each such instance. The decode queue's 81-bit slice, the LQ's eight virtual-address byte slices and its
+forwarded-lane and access-offset slices, the SQ's low address slice and its first address page with one read, the SQ's 48-entry ring
+and the eight small wakeup arrays have no run of their own, so they have no model. The target passes when every unit
+instance has a model and no slack is negative at either corner. To time the runs of another work folder, pass it as
+`PNR_WORK`.
+
 `make gate` runs the netlist of the whole back end from `make synth`. `make gate-sim` runs the top-level testbench
 with `mem_ldst` against its golden log under Verilator, and `make gate-reset` starts the netlist from X in Icarus,
 holds the reset for 4 cycles and requires every control output (ready, valid and kind bits) to be known in each of
