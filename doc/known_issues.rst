@@ -173,8 +173,9 @@ Targets and measurements
        minutes, −86.5 ps in 33.6 minutes once the LQ recorded responses a cycle late, and −147.1 ps in 23.6 minutes on
        the SQ drain's path before its offers were packed from the slot registers. The README gives the current run.
    * - Layouts not finished
-     - ``make pnr`` lists 52 units, and 19 of them have passed (figures in the README). Eight of those ran on the
-       current RTL: rename's group control and the multiplier on the current config and SDC, and the cluster, the
+     - ``make pnr`` lists 60 units, eight of them further parameter sets of a module, and 19 have passed (figures in
+       the README). Eight of those ran on the current RTL: rename's group control and the multiplier on the current
+       config and SDC, and the cluster, the
        decoder, the multiply and divide routing, the LQ side records, the SQ retry pick and the ring pointers with an
        insertion delay of 42 ps or 35 ps, which the SDC has since lowered to 31 ps, all but the cluster with the moved
        clock pin. The other eleven ran before the input delays included the insertion delay and before the clock pin was
@@ -202,11 +203,16 @@ Targets and measurements
        three threads.
 
        The joined timing after placement (``make pnr-timing``) times the paths between units with a model of each
-       finished run and names every unit instance without one, so it fails until every unit has a finished run. The
-       decode queue's 81-bit slice, the LQ's byte, forwarded-lane and access-offset slices, the SQ's low address
-       slice and first address page, the SQ's 48-entry ring and the small wakeup arrays are instantiated with other
-       parameters than their units' runs, so they need runs of their own before it can pass. Its wires between units
-       are an assumed length, not a placement.
+       finished run and names every unit instance without one, so it fails until every unit has a finished run. It
+       also fails while any connection has to be fitted to a model's ports. The parents' synthesis gives every black
+       box of a module the ports of one of its parameter sets, so the instances of the decode queue, the LQ's
+       address slices, the SQ's address slices and rings and the small wakeup arrays are connected at other widths
+       than their own, and the second read of the SQ's second address page and of its low slice is missing from the
+       parents' netlist. The parents must be synthesized with a black box for each parameter set before the target
+       can pass. Its wires between units are an assumed length, not a placement. How closely the models bound the
+       real paths was compared on three small units only (fl_decoder, fl_lq_side and fl_lsu_ring, in pairs,
+       against a flat OpenSTA run of their netlists and parasitics): setup was pessimistic by up to 973 ps and
+       optimistic by up to 2.5 ps, and hold differed by −130 to +17.4 ps.
    * - Gate-level run of the whole back end
      - Both runs of the joined netlist pass within the 8 GB limit (verification chapter, Gate-level runs), but
        they stay outside CI, because ``make gate-sim`` takes 22 to 36 minutes, most of it to build the 18 unit

@@ -5,21 +5,30 @@ FL_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))..)
 FL_TOP ?= fl_backend
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(FL_TOP)
-export DESIGN_NICKNAME = $(FL_TOP)
 
-# Size the slices that their parents instantiate at other than the default width
-# The largest slice of each is laid out: the decode queue holds 247 bits in slices of at most
-# 83, the SQ address in two pages of 44 bits with two reads by index and a 20-bit low slice, the
-# SQ data in two halves of 32 bits, and the LQ footprint in six slices of 21 bits with two reads.
-# The ring of the LQ, with 64 entries, is laid out rather than the SQ's.
-# A unit run of make synth passes its own FL_PARAMS.
+# Name a run of other parameters after its module and variant, for example fl_lq_address-byte
+FL_VARIANT ?=
+FL_RUN_NAME = $(FL_TOP)$(if $(FL_VARIANT),-$(FL_VARIANT))
+export DESIGN_NAME = $(FL_TOP)
+export DESIGN_NICKNAME = $(FL_RUN_NAME)
+
+# Size the slices that their parents instantiate at other than the default parameters
+# The plain run of a module takes its largest slice and each variant one other parameter set. The LQ's
+# ring, with 64 entries, is the plain ring. A unit run of make synth passes its own FL_PARAMS.
 FL_PARAMS_fl_decode_queue = DATA_W 83
+FL_PARAMS_fl_decode_queue-last = DATA_W 81
 FL_PARAMS_fl_sq_address = WIDTH 44 READS 2
+FL_PARAMS_fl_sq_address-page = WIDTH 44 READS 1
+FL_PARAMS_fl_sq_address-low = WIDTH 20 READS 2 SHARED_W 12
 FL_PARAMS_fl_sq_data = WIDTH 32
 FL_PARAMS_fl_lq_address = WIDTH 21 READS 2
+FL_PARAMS_fl_lq_address-byte = WIDTH 8 READS 2
+FL_PARAMS_fl_lq_address-forward = WIDTH 8 READS 1
+FL_PARAMS_fl_lq_address-offset = WIDTH 3 READS 1
 FL_PARAMS_fl_lsu_ring = DEPTH 64
-FL_PARAMS ?= $(FL_PARAMS_$(FL_TOP))
+FL_PARAMS_fl_lsu_ring-store = DEPTH 48
+FL_PARAMS_fl_wakeup-small = ENTRIES 4
+FL_PARAMS ?= $(FL_PARAMS_$(FL_RUN_NAME))
 
 # Read the shipped build, or the sources of one unit, with the clock-gate wrapper replaced by
 # the ASAP7 cell

@@ -1,14 +1,16 @@
 # Layout runs with the OpenROAD flow
 
-# Units laid out one per run, smallest first
-PNR_UNITS ?= fl_decoder fl_muldiv_route fl_sq_retry fl_lq_side fl_lq_resend fl_lsu_ring fl_lq_order_mark fl_lq_order_slice \
+# Units laid out one per run, smallest first, each named as its module or as module-variant
+PNR_UNITS ?= fl_wakeup-small fl_lq_address-offset fl_decoder fl_muldiv_route fl_sq_retry fl_lq_side fl_lq_resend fl_lsu_ring-store \
+	fl_lsu_ring fl_lq_address-forward fl_lq_address-byte fl_lq_order_mark fl_lq_order_slice fl_sq_address-low fl_sq_address-page \
 	fl_lq_pick fl_lsu_feed fl_lsu_atomic fl_lsu_result fl_lsu_pipe fl_lsu_lanes fl_lq_keys fl_lsu_complete fl_lq_arrival \
 	fl_rob_exception fl_wakeup fl_sched_select fl_freelist fl_sq_footprint fl_csr fl_sched_dispatch fl_sched_state \
 	fl_div fl_mul fl_rob_commit \
 	fl_rob_dispatch fl_rename_group fl_lq_address fl_pc_table fl_busy_table fl_sq_search fl_sq_control fl_lq_status \
 	fl_rob_payload \
 	fl_sq_address fl_lsu_tags fl_rob_status fl_sq_fields fl_map_table fl_cluster fl_lq_fields fl_decode_crack \
-	fl_recover fl_steer fl_sq_data fl_sq_drain fl_decode_queue fl_regfile_copy fl_sched_payload
+	fl_recover fl_steer fl_sq_data fl_sq_drain fl_decode_queue-last fl_decode_queue fl_regfile_copy fl_sched_payload
+PNR_MODULES = $(sort $(foreach unit,$(PNR_UNITS),$(call unit_module,$(unit))))
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 2
 
@@ -35,7 +37,8 @@ pnr-unit:
 	@echo "pnr: layout of $(UNIT) started at $$(date -u +%H:%M:%S), log in $(PNR_WORK)/$(UNIT)/flow.txt"
 	@start=$$(date +%s); \
 		TMPDIR=/tmp YOSYS_MAX_THREADS=$(PNR_CORES) $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-			FL_ROOT=$(CURDIR) FL_TOP=$(UNIT) FL_LAYOUT=1 WORK_HOME=$(PNR_WORK)/$(UNIT) NUM_CORES=$(PNR_CORES) \
+			FL_ROOT=$(CURDIR) FL_TOP=$(call unit_module,$(UNIT)) FL_VARIANT=$(call unit_variant,$(UNIT)) FL_LAYOUT=1 \
+			WORK_HOME=$(PNR_WORK)/$(UNIT) NUM_CORES=$(PNR_CORES) \
 			> $(PNR_WORK)/$(UNIT)/flow.txt 2>&1; \
 		status=$$?; \
 		echo $$(( $$(date +%s) - start )) > $(PNR_WORK)/$(UNIT)/wall_seconds.txt; \
@@ -62,23 +65,25 @@ PNR_WIRE_RC = $(FLOW_HOME)/platforms/asap7/setRC.tcl
 # Parameters that only number an instance, so its unit's model stands in for it
 PNR_INDEX_PARAMS = CLUSTER_ID LANE1_NEIGHBOR LANE2_NEIGHBOR CLUSTER PAIR SUBSET_ID FIRST_FREE RESET_COUNT
 
-# Write a model of each finished unit at both corners
+# Write a model of each finished unit at both corners, its cell named as the unit with __ for -
 pnr-models:
 	@test -n "$(FLOW_HOME)" || { echo "pnr-models: FAIL: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_MODELS)
 	@wc_libs="$(call pnr_flow_libs,WC)"; bc_libs="$(call pnr_flow_libs,BC)"; count=0; \
 		for unit in $(PNR_UNITS); do \
+			module=$${unit%%-*}; \
 			run=$(PNR_WORK)/$$unit/results/asap7/$$unit/base; \
 			test -f $$run/6_final.spef || continue; \
 			count=$$((count + 1)); \
 			test $(PNR_MODELS)/$${unit}_BC_shortest.lib -nt $$run/6_final.spef && continue; \
+			mkdir -p $(PNR_MODELS)/$$unit; \
 			for corner in WC BC; do \
-				FL_UNIT=$$unit FL_RUN=$$run FL_MODEL_DIR=$(PNR_MODELS) FL_CORNER=$$corner FL_LIBS_WC="$$wc_libs" FL_LIBS_BC="$$bc_libs" \
-					sta -no_splash -exit syn/pnr_model.tcl > $(PNR_MODELS)/$${unit}_$$corner.log 2>&1 \
-					|| { tail -20 $(PNR_MODELS)/$${unit}_$$corner.log; echo "pnr-models: FAIL: $$corner model of $$unit"; exit 1; }; \
-				python3 syn/pnr_joined.py --units $$unit shortest --model $(PNR_MODELS)/$${unit}_$$corner.lib \
-					--shortest $(PNR_MODELS)/$${unit}_$${corner}_shortest.txt --out $(PNR_MODELS)/$${unit}_$${corner}_shortest.lib \
-					|| exit 1; \
+				FL_UNIT=$$module FL_RUN=$$run FL_MODEL_DIR=$(PNR_MODELS)/$$unit FL_CORNER=$$corner FL_LIBS_WC="$$wc_libs" \
+					FL_LIBS_BC="$$bc_libs" sta -no_splash -exit syn/pnr_model.tcl > $(PNR_MODELS)/$$unit/$$corner.log 2>&1 \
+					|| { tail -20 $(PNR_MODELS)/$$unit/$$corner.log; echo "pnr-models: FAIL: $$corner model of $$unit"; exit 1; }; \
+				python3 syn/pnr_joined.py --units $$unit models --model $(PNR_MODELS)/$$unit/$${module}_$$corner.lib \
+					--shortest $(PNR_MODELS)/$$unit/$${module}_$${corner}_shortest.txt --out $(PNR_MODELS)/$${unit}_$$corner.lib \
+					--out-shortest $(PNR_MODELS)/$${unit}_$${corner}_shortest.lib || exit 1; \
 			done; \
 			echo "pnr-models: $$unit written"; \
 		done; \
@@ -91,13 +96,13 @@ $(PNR_JOINED_WORK)/layout_params.v: syn/config.mk syn/pnr.mk syn/pnr_joined.py $
 	@yosys -q -l $(PNR_JOINED_WORK)/layout_params.txt -p "read_liberty -lib \
 		$(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib $(SYNTH_MACRO_LIBS); \
 		read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions --top fl_layout_params -Irtl \
-		$(addprefix --blackboxed-module ,$(PNR_UNITS)) $(filter-out rtl/fl_clock_gate.sv $(MACRO_MODEL_FILES),$(RTL_FILES)) \
+		$(addprefix --blackboxed-module ,$(PNR_MODULES)) $(filter-out rtl/fl_clock_gate.sv $(MACRO_MODEL_FILES),$(RTL_FILES)) \
 		syn/clock_gate_asap7.v $(PNR_JOINED_WORK)/layout_params.sv; write_verilog -noattr $@" > /dev/null 2>&1 \
 		|| { tail -20 $(PNR_JOINED_WORK)/layout_params.txt; echo "pnr-timing: FAIL: elaboration of the layout parameters"; exit 1; }
 
 pnr-timing: pnr-models $(PNR_JOINED_WORK)/layout_params.v
 	@echo "pnr-timing: synthesis of the parents' own logic, log in $(PNR_JOINED_WORK)/synth.txt"
-	@YOSYS_MAX_THREADS=1 $(MAKE) -C $(FLOW_HOME) $(PNR_FLOW_ARGS) FL_TOP=fl_backend FL_BLACKBOXES="$(PNR_UNITS)" \
+	@YOSYS_MAX_THREADS=1 $(MAKE) -C $(FLOW_HOME) $(PNR_FLOW_ARGS) FL_TOP=fl_backend FL_BLACKBOXES="$(PNR_MODULES)" \
 		WORK_HOME=$(PNR_JOINED_WORK)/orfs $(PNR_JOINED_RESULTS)/1_2_yosys.v > $(PNR_JOINED_WORK)/synth.txt 2>&1 \
 		|| { tail -20 $(PNR_JOINED_WORK)/synth.txt; echo "pnr-timing: FAIL: synthesis of the parents"; exit 1; }
 	@python3 syn/pnr_joined.py --units "$(PNR_UNITS)" netlist --netlist $(PNR_JOINED_RESULTS)/1_2_yosys.v \
@@ -107,11 +112,14 @@ pnr-timing: pnr-models $(PNR_JOINED_WORK)/layout_params.v
 	@rc="$$(sed -n 's/^set_wire_rc -signal -resistance \([^ ]*\) -capacitance \([^ ]*\)$$/\1 \2/p' $(PNR_WIRE_RC))"; \
 		test -n "$$rc" || { echo "pnr-timing: FAIL: no signal wire RC in $(PNR_WIRE_RC)"; exit 1; }; \
 		FL_LIBS_WC="$(call pnr_flow_libs,WC)" FL_LIBS_BC="$(call pnr_flow_libs,BC)" FL_MODEL_DIR=$(PNR_MODELS) \
-		FL_UNITS="$(PNR_UNITS)" FL_NETLIST=$(PNR_JOINED_WORK)/fl_backend.v FL_SDC=$(CURDIR)/syn/constraint.sdc FL_LAYOUT=1 \
+		FL_UNITS="$(sort $(PNR_UNITS) $(PNR_MODULES))" FL_NETLIST=$(PNR_JOINED_WORK)/fl_backend.v \
+		FL_SDC=$(CURDIR)/syn/constraint.sdc FL_LAYOUT=1 \
 		FL_WIRE_UM=$(PNR_WIRE_UM) FL_WIRE_RES_PER_UM=$${rc% *} FL_WIRE_CAP_PER_UM=$${rc#* } FL_PATH_COUNT=20000 \
 		sta -no_splash -exit syn/pnr_timing.tcl > $(PNR_JOINED_REPORT) 2>&1 \
 		|| { tail -20 $(PNR_JOINED_REPORT); echo "pnr-timing: FAIL: timing run of the joined back end"; exit 1; }
 	@grep '^joined: \(wire\|[a-z]* [A-Z]* worst\|no model\)' $(PNR_JOINED_REPORT) || true
 	@grep -q '^joined: \(PASS\|FAIL\)' $(PNR_JOINED_REPORT) || { echo "pnr-timing: FAIL: no verdict in the timing report"; exit 1; }
 	@grep '^joined: \(PASS\|FAIL\)' $(PNR_JOINED_REPORT) | sed 's/^joined/pnr-timing/'
+	@fitted=$$(grep -c 'connections fitted' $(PNR_JOINED_WORK)/instances.txt); \
+		test $$fitted -eq 0 || { echo "pnr-timing: FAIL: $$fitted unit instances connected at other widths than their models"; exit 1; }
 	@grep -q '^joined: PASS' $(PNR_JOINED_REPORT)

@@ -11,13 +11,25 @@ PARAM_START_RE = re.compile(r"^  (\S+)\s+#\($")
 PARAM_RE = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
 PARAM_END_RE = re.compile(r"^  \)\s+(\S+)\s*\($")
 MODULE_RE = re.compile(r"^module (\S+)\s*\(")
-CONFIG_PARAMS_RE = re.compile(r"^FL_PARAMS_(\w+)\s*=\s*(.*)$")
+CONFIG_PARAMS_RE = re.compile(r"^FL_PARAMS_([\w-]+)\s*=\s*(.*)$")
 NUMBER_RE = re.compile(r"^(\d+)?'s?([bdh])([0-9a-fA-F_]+)$")
+DECLARATION_RE = re.compile(r"^\s*(?:wire|input|output|inout|reg)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;")
+CONNECTION_RE = re.compile(r"^(\s*)\.(\w+)\((.+)\)(,?)$")
+CONSTANT_RE = re.compile(r"^(\d+)'([bh])([0-9a-fA-FxXzZ_]+)$")
+SELECT_RE = re.compile(r"^(\\\S+ |\w+)\s*\[(\d+)(?::(\d+))?\]$")
 
 
 def fail(message):
     print(f"pnr-timing: FAIL: {message}")
     sys.exit(2)
+
+
+def module_name(unit):
+    return unit.split("-")[0]
+
+
+def cell_name(unit):
+    return unit.replace("-", "__")
 
 
 def parameter_value(text):
@@ -39,14 +51,16 @@ def write_wrapper(config, units, out):
             params[match.group(1)] = list(zip(words[0::2], words[1::2]))
     lines = ["module fl_layout_params;"]
     for unit in units:
+        if unit != module_name(unit) and unit not in params:
+            fail(f"no FL_PARAMS_{unit} in {config}")
         overrides = ", ".join(f".{name}({value})" for name, value in params.get(unit, []))
-        lines.append(f"  {unit} {'#(' + overrides + ') ' if overrides else ''}u_{unit} ();")
+        lines.append(f"  {module_name(unit)} {'#(' + overrides + ') ' if overrides else ''}u_{cell_name(unit)} ();")
     lines.append("endmodule")
     out.write_text("\n".join(lines) + "\n")
 
 
 def read_instances(lines, units):
-    # Find the unit instances, as (first line, last line, unit, parent module, name, parameters)
+    # Find the unit instances, as (first line, last line, module, parent module, name, parameters)
     found = []
     module = None
     index = 0
@@ -75,41 +89,167 @@ def read_instances(lines, units):
     return found
 
 
+def read_widths(lines):
+    # Find the declared range of every vector, per module
+    ranges = {}
+    module = None
+    for line in lines:
+        match = MODULE_RE.match(line)
+        if match:
+            module = ranges.setdefault(match.group(1), {})
+        match = DECLARATION_RE.match(line)
+        if match and module is not None and match.group(1) is not None:
+            name = match.group(3) + (" " if match.group(3).startswith("\\") else "")
+            module[name] = (int(match.group(1)), int(match.group(2)))
+    return ranges
+
+
+def expression_bits(text, ranges):
+    # Split a connection into single bits, most significant first, an escaped name keeping its closing space
+    text = text.strip()
+    items = [item.strip() for item in text[1:-1].split(", ")] if text.startswith("{") else [text]
+    bits = []
+    for item in items:
+        name = item + " " if item.startswith("\\") else item
+        constant = CONSTANT_RE.match(item)
+        select = SELECT_RE.match(item)
+        if constant:
+            size = int(constant.group(1))
+            digits = constant.group(3).replace("_", "")
+            if constant.group(2) == "h":
+                digits = "".join(digit * 4 if digit in "xXzZ" else f"{int(digit, 16):04b}" for digit in digits)
+            bits.extend(f"1'b{value}" for value in digits.rjust(size, "0")[-size:])
+            continue
+        if select:
+            base, high = select.group(1), int(select.group(2))
+            low = high if select.group(3) is None else int(select.group(3))
+        elif name in ranges:
+            base = name
+            high, low = ranges[name]
+        else:
+            bits.append(name)
+            continue
+        step = -1 if high >= low else 1
+        bits.extend(f"{base}[{index}]" for index in range(high, low + step, step))
+    return bits
+
+
+def read_port_widths(model):
+    # Take the width of every port of a model, one bit unless it is a bus
+    text = model.read_text()
+    types = dict(re.findall(r'type \("?(\w+)"?\) \{\s*base_type : array;\s*data_type : bit;\s*bit_width : (\d+);', text))
+    widths = {}
+    for name, bus_type in re.findall(r'bus\("?(\w+)"?\) \{\s*bus_type : "?(\w+)"?;', text):
+        if bus_type not in types:
+            fail(f"no width of bus {name} in {model}")
+        widths[name] = int(types[bus_type])
+    for name in re.findall(r'^    pin\("?(\w+)"?\) \{', text, re.MULTILINE):
+        widths[name] = 1
+    return widths
+
+
+def fit_connections(lines, first, ranges, widths, pad_name):
+    # Cut or pad each connection to the model's port, keeping its least significant bits
+    # A black box takes one set of port widths for every instance of its module in the parents' synthesis,
+    # so the connection of an instance with other parameters is padded or cut at its most significant end.
+    output = []
+    changes = []
+    pads = []
+    index = first
+    while lines[index].strip() != ");":
+        match = CONNECTION_RE.match(lines[index])
+        if match and match.group(2) in widths:
+            bits = expression_bits(match.group(3), ranges)
+            width = widths[match.group(2)]
+            if len(bits) != width:
+                changes.append(f"{match.group(2)} {len(bits)}->{width}")
+                if len(bits) < width:
+                    pads.append(f"  wire [{width - len(bits) - 1}:0] {pad_name}_{match.group(2)};")
+                    bits = [f"{pad_name}_{match.group(2)}[{bit}]" for bit in range(width - len(bits) - 1, -1, -1)] + bits
+                bits = bits[len(bits) - width:]
+                output.append(f"{match.group(1)}.{match.group(2)}({{ {', '.join(bits)} }}){match.group(4)}")
+                index += 1
+                continue
+        output.append(lines[index])
+        index += 1
+
+    # Give every port left open a wire of its own, because OpenSTA needs a net on each model pin
+    seen = {match.group(2) for match in map(CONNECTION_RE.match, lines[first:index]) if match}
+    open_ports = [port for port in sorted(widths) if port not in seen]
+    for port in open_ports:
+        pads.append(f"  wire [{widths[port] - 1}:0] {pad_name}_{port};")
+    if open_ports and output and not output[-1].endswith(","):
+        output[-1] += ","
+    output.extend(f"    .{port}({pad_name}_{port}){',' if port != open_ports[-1] else ''}" for port in open_ports)
+    return pads, output, index, changes
+
+
 def write_netlist(netlist, reference, models, units, index_params, out, listing):
     # Take the parameters of each layout run from the elaborated wrapper
+    modules = {module_name(unit) for unit in units}
+    runs = {f"u_{cell_name(unit)}": unit for unit in units}
     layout_params = {}
-    for _, _, unit, _, _, params in read_instances(reference.read_text().splitlines(), units):
-        layout_params[unit] = params
+    for _, _, _, _, name, params in read_instances(reference.read_text().splitlines(), modules):
+        if name in runs:
+            layout_params[runs[name]] = params
     missing = [unit for unit in units if unit not in layout_params]
     if missing:
         fail(f"no layout parameters for {' '.join(missing)}")
 
-    # Point each instance at its unit's model, or at a cell of another name that stays a black box
+    # Point each instance at the model of its run, or at a cell of another name that stays a black box
     lines = netlist.read_text().splitlines()
-    instances = read_instances(lines, units)
+    instances = read_instances(lines, modules)
     if not instances:
         fail(f"no unit instances in {netlist}")
+    ranges = read_widths(lines)
+    port_widths = {}
     output = []
     rows = []
     last = 0
-    for first, end, unit, module, name, params in instances:
-        output.extend(lines[last:first])
-        # Time an instance that differs in index parameters only with the model of its unit
-        differ = [key for key in sorted(set(params) | set(layout_params[unit])) if params.get(key) != layout_params[unit].get(key)]
-        settings = " ".join(f"{key}={params.get(key)}" for key in differ)
-        if any(key not in index_params for key in differ):
-            cell, status = f"{unit}__other_parameters", f"no_model, parameters differ from the layout run: {settings}"
+    for first, end, module, parent, name, params in instances:
+        attributes = first
+        while lines[attributes - 1].lstrip().startswith("(*"):
+            attributes -= 1
+        output.extend(lines[last:attributes])
+
+        # Pick the run that differs from the instance in the fewest parameters, index parameters only
+        differ = {}
+        for unit in sorted(unit for unit in units if module_name(unit) == module):
+            keys = set(params) | set(layout_params[unit])
+            differ[unit] = [key for key in sorted(keys) if params.get(key) != layout_params[unit].get(key)]
+        matching = [unit for unit in differ if all(key in index_params for key in differ[unit])]
+        unit = min(matching or differ, key=lambda candidate: len(differ[candidate]))
+        settings = " ".join(f"{key}={params.get(key)}" for key in differ[unit])
+        if not matching:
+            cell = f"{module}__other_parameters"
+            status = f"no_model, parameters differ from every layout run, from {unit} in {settings}"
         elif not all((models / f"{unit}_{corner}{kind}.lib").is_file() for corner in ("WC", "BC") for kind in ("", "_shortest")):
-            cell, status = f"{unit}__not_placed", "no_model, no finished layout run"
-        elif differ:
-            cell, status = unit, f"model of the layout run, other index parameters: {settings}"
-            print(f"pnr-timing: {module} {name} timed with the model of {unit}, whose layout run has other {settings}")
+            cell, status = f"{cell_name(unit)}__not_placed", "no_model, no finished layout run"
+        elif differ[unit]:
+            cell, status = cell_name(unit), f"model of the layout run, other index parameters: {settings}"
+            print(f"pnr-timing: {parent} {name} timed with the model of {unit}, whose layout run has other {settings}")
         else:
-            cell, status = unit, "model"
+            cell, status = cell_name(unit), "model"
+
+        # Fit the connections of a modelled instance to its model's ports
+        pads, connections, last, changes = [], [], end + 1, []
+        if not status.startswith("no_model"):
+            if unit not in port_widths:
+                port_widths[unit] = read_port_widths(models / f"{unit}_WC.lib")
+            pads, connections, last, changes = fit_connections(
+                lines, end + 1, ranges[parent], port_widths[unit], f"fl_pad_{len(rows)}"
+            )
+        if changes:
+            status += f", connections fitted: {' '.join(changes)}"
+        padded = [change for change in changes if int(change.split()[1].split("->")[0]) < int(change.split("->")[1])]
+        if padded:
+            print(f"pnr-timing: {parent} {name} has fewer connected bits than its model's ports: {' '.join(padded)}")
+        output.extend(pads)
+        output.extend(lines[attributes:first])
         suffix = " " if name.startswith("\\") else ""
         output.append(f"  {cell} {name}{suffix} (")
-        rows.append(f"{module} {name} {unit} {status}")
-        last = end + 1
+        output.extend(connections)
+        rows.append(f"{parent} {name} {unit} {status}")
     output.extend(lines[last:])
     out.write_text("\n".join(output) + "\n")
     listing.write_text("\n".join(rows) + "\n")
@@ -117,7 +257,15 @@ def write_netlist(netlist, reference, models, units, index_params, out, listing)
     print(f"pnr-timing: {len(rows)} unit instances in the netlist's modules, {modelled} with a model")
 
 
-def write_shortest_model(model, shortest, out):
+def write_models(unit, model, shortest, out, out_shortest):
+    # Name the cell after the run, so that the runs of one module stay apart
+    module, cell = module_name(unit), cell_name(unit)
+    text, libraries = re.subn(rf"^library \({module}_", f"library ({cell}_", model.read_text(), count=1)
+    text, cells = re.subn(rf'^(\s*)cell \("{module}"\)', rf'\1cell ("{cell}")', text, count=1, flags=re.MULTILINE)
+    if libraries != 1 or cells != 1:
+        fail(f"no library or cell {module} in {model}")
+    out.write_text(text)
+
     # Give every arc to an output the shortest delay to that output, from the inputs or the clock
     delays = {}
     for line in shortest.read_text().splitlines():
@@ -125,7 +273,6 @@ def write_shortest_model(model, shortest, out):
         if len(fields) != 3 or fields[1] not in ("input", "register"):
             fail(f"unparsed line in {shortest}: {line}")
         delays[(fields[0], fields[1])] = max(0.0, float(fields[2]))
-    text = model.read_text()
     pin_re = re.compile(r'^    pin\("([^"]+)"\) \{$')
     type_re = re.compile(r"^\s*timing_type : (\w+);$")
     table_re = re.compile(r"^(\s*)(cell_rise|cell_fall)\((\w+)\) \{$")
@@ -161,7 +308,7 @@ def write_shortest_model(model, shortest, out):
     if changed == 0 and ("combinational" in text or "rising_edge" in text):
         fail(f"no delay table rewritten in {model}")
     output[0] = re.sub(r"^library \((\w+)\)", r"library (\1_shortest)", output[0])
-    out.write_text("\n".join(output))
+    out_shortest.write_text("\n".join(output))
 
 
 def main():
@@ -178,17 +325,18 @@ def main():
     netlist.add_argument("--index-params", default="", help="parameters that only number an instance")
     netlist.add_argument("--out", required=True, type=Path)
     netlist.add_argument("--list", required=True, type=Path)
-    shortest = sub.add_parser("shortest", help="write a model with the shortest delay of each output")
-    shortest.add_argument("--model", required=True, type=Path)
-    shortest.add_argument("--shortest", required=True, type=Path)
-    shortest.add_argument("--out", required=True, type=Path)
+    model = sub.add_parser("models", help="write the models of one run, the second with the shortest delay of each output")
+    model.add_argument("--model", required=True, type=Path)
+    model.add_argument("--shortest", required=True, type=Path)
+    model.add_argument("--out", required=True, type=Path)
+    model.add_argument("--out-shortest", required=True, type=Path)
     args = parser.parse_args()
 
     units = set(args.units.split())
     if args.step == "wrapper":
         write_wrapper(args.config, args.units.split(), args.out)
-    elif args.step == "shortest":
-        write_shortest_model(args.model, args.shortest, args.out)
+    elif args.step == "models":
+        write_models(args.units, args.model, args.shortest, args.out, args.out_shortest)
     else:
         write_netlist(args.netlist, args.reference, args.models, units, set(args.index_params.split()), args.out, args.list)
     return 0

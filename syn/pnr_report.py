@@ -68,7 +68,7 @@ def main():
     header = ["unit", "cells", "area_um2", "util_%"]
     header += [f"{check}_{corner}" for corner in CORNERS for check in ("wns", "whs")]
     header += ["drc", "unrouted", "wall_s", "verdict"]
-    print("pnr: " + " ".join(f"{name:>10}" if i else f"{name:<16}" for i, name in enumerate(header)))
+    print("pnr: " + " ".join(f"{name:>10}" if i else f"{name:<22}" for i, name in enumerate(header)))
 
     failures = 0
     for unit in args.units:
@@ -78,7 +78,7 @@ def main():
             drc = read_drc_count(run / "logs/asap7" / unit / "base/5_2_route.log")
             wall = read_wall_time(run / "wall_seconds.txt")
         except ReportError as error:
-            print(f"pnr: {unit:<16} FAIL: {error}")
+            print(f"pnr: {unit:<22} FAIL: {error}")
             failures += 1
             continue
 
@@ -89,7 +89,7 @@ def main():
         row = [unit, str(figures["cells"]), f"{figures['area_um2']:.1f}", f"{figures['utilization_percent']:.1f}"]
         row += [slack_text(s) for s in slacks]
         row += [str(drc), str(figures["unrouted_nets"]), str(wall), "PASS" if passed else "FAIL"]
-        print("pnr: " + " ".join(f"{cell:>10}" if i else f"{cell:<16}" for i, cell in enumerate(row)))
+        print("pnr: " + " ".join(f"{cell:>10}" if i else f"{cell:<22}" for i, cell in enumerate(row)))
 
     if failures:
         print(f"pnr: FAIL: {failures} of {len(args.units)} units missed or could not be read")

@@ -126,8 +126,8 @@ of the three limited structures, because the empty unit's area is missing from t
 ## Layout
 
 `make pnr` lays out each unit of `PNR_UNITS` in its own run of the stock OpenROAD flow on ASAP7 and then prints one
-line of figures per unit. `make pnr-unit UNIT=fl_csr` lays out one unit, and `make pnr-report` prints the table of the
-finished runs again. Every run reads the same `syn/config.mk` and `syn/constraint.sdc`, needs `FLOW_HOME` and uses
+line of figures per unit. `make pnr-unit UNIT=fl_csr` lays out one unit (`UNIT=fl_lq_address-byte` one variant), and
+`make pnr-report` prints the table of the finished runs again. Every run reads the same `syn/config.mk` and `syn/constraint.sdc`, needs `FLOW_HOME` and uses
 `PNR_CORES` threads (default 2). None of these targets is part of CI, and a release must pass them.
 
 The whole back end is far past the 40,000 cells that one layout run takes, so it is laid out unit by unit at the
@@ -136,23 +136,38 @@ nothing but its own logic and RAM macros:
 
 | Block | Units laid out |
 |---|---|
-| Decode | `fl_decoder`, `fl_decode_crack`, `fl_decode_queue` |
+| Decode | `fl_decoder`, `fl_decode_crack`, `fl_decode_queue`, `fl_decode_queue-last` |
 | Steering | `fl_steer` |
 | Rename | `fl_map_table`, `fl_busy_table`, `fl_rename_group`, `fl_freelist` |
 | Recovery | `fl_recover`, `fl_pc_table` |
 | Reorder buffer | `fl_rob_payload` (with its 32 RAM macros), `fl_rob_status`, `fl_rob_dispatch`, `fl_rob_commit`, `fl_rob_exception` |
-| Scheduler | `fl_sched_payload`, `fl_sched_state`, `fl_sched_select`, `fl_sched_dispatch`, `fl_wakeup` |
+| Scheduler | `fl_sched_payload`, `fl_sched_state`, `fl_sched_select`, `fl_sched_dispatch`, `fl_wakeup`, `fl_wakeup-small` |
 | Execute | `fl_cluster`, `fl_regfile_copy`, `fl_mul`, `fl_div`, `fl_muldiv_route` |
-| Load-store unit | `fl_lsu_pipe`, `fl_lsu_tags`, `fl_lsu_result`, `fl_lsu_complete`, `fl_lsu_feed`, `fl_lsu_atomic`, `fl_lsu_lanes`, `fl_lsu_ring`, `fl_lq_fields`, `fl_lq_address`, `fl_lq_order_slice`, `fl_lq_order_mark`, `fl_lq_status`, `fl_lq_pick`, `fl_lq_keys`, `fl_lq_arrival`, `fl_lq_resend`, `fl_lq_side`, `fl_sq_search`, `fl_sq_address`, `fl_sq_data`, `fl_sq_fields`, `fl_sq_drain`, `fl_sq_retry`, `fl_sq_control`, `fl_sq_footprint` |
+| Load-store unit | `fl_lsu_pipe`, `fl_lsu_tags`, `fl_lsu_result`, `fl_lsu_complete`, `fl_lsu_feed`, `fl_lsu_atomic`, `fl_lsu_lanes`, `fl_lsu_ring`, `fl_lsu_ring-store`, `fl_lq_fields`, `fl_lq_address`, `fl_lq_address-byte`, `fl_lq_address-forward`, `fl_lq_address-offset`, `fl_lq_order_slice`, `fl_lq_order_mark`, `fl_lq_status`, `fl_lq_pick`, `fl_lq_keys`, `fl_lq_arrival`, `fl_lq_resend`, `fl_lq_side`, `fl_sq_search`, `fl_sq_address`, `fl_sq_address-page`, `fl_sq_address-low`, `fl_sq_data`, `fl_sq_fields`, `fl_sq_drain`, `fl_sq_retry`, `fl_sq_control`, `fl_sq_footprint` |
 | CSR and traps | `fl_csr` |
 
 A unit that is instantiated several times (the eight decoders, four free lists, eight register-file copies, four
-memory pipes, four result buffers, eight LQ order marks and four SQ searches) is laid out once. The two small wakeup arrays of the
-dispatched micro-ops in each scheduler are not laid out, because they are the 28-entry array's logic with fewer
-entries. The decode queue, the LQ's footprint and the SQ's address and data are split into slices whose parameters
-differ from their modules' defaults, so the run lays out the largest slice with the parameters that its parent gives
-it (`VERILOG_TOP_PARAMS` in `syn/config.mk`). The same goes for the ring of entries, which is laid out at the LQ's 64
-entries.
+memory pipes, four result buffers, eight LQ order marks and four SQ searches) is laid out once. A module whose
+instances differ in their parameters has one run for each parameter set (`VERILOG_TOP_PARAMS` in `syn/config.mk`).
+The module's name stands for the largest set, and a name of the form `module-variant` for each other one, with its
+parameters in `FL_PARAMS_module-variant` and its run folders and timing models named after it:
+
+| Unit | Parameters | Instances |
+|---|---|---|
+| `fl_decode_queue` | `DATA_W` 83 | the first two slices of the decode queue |
+| `fl_decode_queue-last` | `DATA_W` 81 | the last slice of the decode queue |
+| `fl_wakeup` | default, 28 entries | the main array of each scheduler |
+| `fl_wakeup-small` | `ENTRIES` 4 | the two small arrays of the dispatched micro-ops in each scheduler |
+| `fl_lsu_ring` | `DEPTH` 64 | the LQ's ring of entries |
+| `fl_lsu_ring-store` | `DEPTH` 48 | the SQ's ring of entries |
+| `fl_lq_address` | `WIDTH` 21, `READS` 2 | the six slices of the LQ footprint |
+| `fl_lq_address-byte` | `WIDTH` 8, `READS` 2 | the eight byte slices of the LQ's virtual address |
+| `fl_lq_address-forward` | `WIDTH` 8, `READS` 1 | the LQ's forwarded lanes |
+| `fl_lq_address-offset` | `WIDTH` 3, `READS` 1 | the LQ's access offsets |
+| `fl_sq_address` | `WIDTH` 44, `READS` 2 | the SQ's second address page |
+| `fl_sq_address-page` | `WIDTH` 44, `READS` 1 | the SQ's first address page |
+| `fl_sq_address-low` | `WIDTH` 20, `READS` 2, `SHARED_W` 12 | the SQ's low address slice |
+| `fl_sq_data` | `WIDTH` 32 | both halves of the SQ data |
 
 The parents above these units are not laid out, because the stock flow would lay out their children with them. None
 of them holds logic beyond connections and pointers. Their own cells, from `make synth` (`synth-area`, the units'
@@ -217,13 +232,16 @@ Elmore delay of 28 ps to each load. Nets among the parents' own cells get no wir
 
 The report in `build/pnr-joined/timing.txt` gives the worst setup and hold slack at each corner, the worst path
 between every pair of owners (a unit instance, the own cells of a parent or the top's ports) among the 20,000 worst
-endpoints of each check, and every unit instance without a model. An instance has no model when its unit has no
-finished run, or when its parameters differ from those of the run. Parameters that only number an instance
-(`PNR_INDEX_PARAMS`, such as `CLUSTER_ID` and `SUBSET_ID`) are the exception: the unit's model stands in, and the
-target names each such instance. The decode queue's 81-bit slice, the LQ's eight virtual-address byte slices and its
-forwarded-lane and access-offset slices, the SQ's low address slice and its first address page with one read, the SQ's 48-entry ring
-and the eight small wakeup arrays have no run of their own, so they have no model. The target passes when every unit
-instance has a model and no slack is negative at either corner. To time the runs of another work folder, pass it as
+endpoints of each check, and every unit instance without a model. Each instance is timed with the model of the run of
+its module whose parameters it has. Parameters that only number an instance (`PNR_INDEX_PARAMS`, such as `CLUSTER_ID`
+and `SUBSET_ID`) may differ, and the target names each such instance. An instance has no model when that run has not
+finished, or when no run of its module has its parameters. The parents' synthesis gives every black box of one
+module the ports of one of its parameter sets, so the connections of an instance of another set are cut to its
+model's ports at their most significant end, or padded there with unconnected bits where the model's ports are wider.
+The padded bits are missing from the parents' netlist and are not timed: the second read of the SQ's second address
+page and the second read index of its low slice, whose black box has the first page's single read. The list of
+instances beside the report, `instances.txt`, names every fitted connection. The target passes when every unit
+instance has a model, no connection had to be fitted, and no slack is negative at either corner. To time the runs of another work folder, pass it as
 `PNR_WORK`.
 
 `make gate` runs the netlist of the whole back end from `make synth`. `make gate-sim` runs the top-level testbench
