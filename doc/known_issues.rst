@@ -173,20 +173,25 @@ Targets and measurements
        minutes, −86.5 ps in 33.6 minutes once the LQ recorded responses a cycle late, and −147.1 ps in 23.6 minutes on
        the SQ drain's path before its offers were packed from the slot registers. The README gives the current run.
    * - Layouts not finished
-     - ``make pnr`` lists 60 units, eight of them further parameter sets of a module, and 19 have passed (figures in
-       the README). Eight of those ran on the current RTL: rename's group control and the multiplier on the current
-       config and SDC, and the cluster, the
-       decoder, the multiply and divide routing, the LQ side records, the SQ retry pick and the ring pointers with an
-       insertion delay of 42 ps or 35 ps, which the SDC has since lowered to 31 ps, all but the cluster with the moved
-       clock pin. The other eleven ran before the input delays included the insertion delay and before the clock pin was
-       moved, and the memory pipe among them on its RTL before its cache request, store check and LQ update changed.
+     - ``make pnr`` lists 60 units, eight of them further parameter sets of a module, and 21 have passed (figures in
+       the README). Ten of those ran on the current RTL: the decoder, the LQ side records, the SQ retry pick, the LQ
+       ring pointers, the small wakeup arrays, the LQ access-offset slice, rename's group control and the multiplier on
+       the current config and SDC, and the cluster and the multiply and divide routing with an insertion delay of 42 ps
+       or 35 ps, which the SDC has since lowered to 31 ps, the cluster's pins placed before the clock pin was moved. The
+       other eleven ran before the input delays included the insertion delay and before the clock pin was moved, the
+       memory pipe among them on its RTL before its cache request, store check and LQ update changed, and the CSR unit
+       on its RTL before it kept the value that an access read for its set or clear.
 
        The register-file copy (``make pnr-unit UNIT=fl_regfile_copy``), with its rows opened in the high phase, met
        setup and hold after clock tree synthesis with no repair and finished global routing, but its first
        detailed-route pass grew past 14.1 GB of memory at half its area on the 24 GB machine beside the cluster's run,
        and it was stopped there so that the cluster's run could finish. Its earlier run on the low-phase rows stopped in
        clock tree repair with −358 ps of setup slack on the read outputs and −360 ps of hold slack on the latch inputs,
-       which led to the change. It needs a run of its own on the machine.
+       which led to the change. A later run on the same rows stopped in global routing after the repair of timing,
+       with congestion at half of each layer held back, and the config now holds back 44%, as the router proposed.
+       The run after that change passed global routing, and its first detailed-route pass had reached 30% of the area
+       at 12 GB after 35 minutes when the work stopped, so no result is known. It needs a run of its own on the
+       machine.
 
        Rename's group control (``UNIT=fl_rename_group``) failed four times, the last with 2 M5 spacing violations at the
        die edge between the clock pin's wire and the input pins one track on either side. The config now moves the clock
@@ -197,7 +202,9 @@ Targets and measurements
        after 76 minutes with 3,513 violations left from the second, when the work stopped, so no result is known.
 
        An earlier run of recovery was stopped for memory while other runs shared the machine, and those of the map table
-       and of decode's crack logic were stopped early to keep memory for CI. The other units have not been run, among
+       and of decode's crack logic were stopped early to keep memory for CI. The latest run of the map table was stopped
+       in its detailed routing, with 1,262 violations left after three passes in 1 hour 53 minutes, to give its memory
+       to the register-file copy's run. The other units have not been run, among
        them most LQ, LSU and SQ leaves, the decode queue, the scheduler's payload, dispatch and entry state and the
        ROB's status and payload. The finished runs took 2 to 91 minutes each on the loaded 8-core machine with two or
        three threads.

@@ -378,12 +378,13 @@ before and after that change are these:
 | Committed loads per cycle, groups of eight loads of consecutive doublewords, each through its own base register, whole back end | 3.11 | 3.11 | `make top-load-rate` |
 | Committed IPC, unrolled kernel of independent one-source and no-source ALU operations | 7.73 | 7.73 | `make top-ipc` |
 
-These layout runs have finished on the loaded 8-core machine with two or three threads each, and every net is routed
+These layout runs have finished on the loaded 8-core machine with one to three threads each, and every net is routed
 in each. Cells and area count every placed cell except tap, filler and decap cells. Slacks are the worst over all
 paths at each corner, and the run time is the wall time of the whole flow. The runs whose insertion delay is "none"
 were made before the input delays included it and before the clock pin was moved clear of its neighbours. The free
 list's pins were then two tracks apart, and the memory pipe ran on its RTL before its cache request, store check and
-LQ update changed with the kill paths. Every other run used the current RTL and config with the insertion delay
+LQ update changed with the kill paths, and the CSR unit on its RTL before it kept the value that an access read for
+its set or clear. Every other run used the current RTL and config with the insertion delay
 given, except that the cluster's pins were placed before the clock pin was moved. A run made with a larger insertion delay than the SDC's 31 ps overstates its input paths' hold slack by the
 difference (at most 11 ps) and understates their setup slack by as much, and one made with none understates hold and
 overstates setup by 31 ps. Every run in the table has more than that margin on both, which is reasoning from its
@@ -391,7 +392,7 @@ figures, not a new run.
 
 | Unit | Cells | Area (µm²) | Utilization | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | Router DRC | Input insertion delay | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| Word decoder | 867 | 76.8 | 32.1% | +614 ps | +165 ps | +1101 ps | +165 ps | 0 | 35 ps | 3 min | `make pnr-unit UNIT=fl_decoder` |
+| Word decoder | 867 | 76.8 | 32.1% | +629 ps | +161 ps | +1112 ps | +161 ps | 0 | 31 ps | 10 min | `make pnr-unit UNIT=fl_decoder` |
 | Wakeup array | 4,039 | 533.0 | 33.7% | +1020 ps | +219 ps | +1323 ps | +174 ps | 0 | none | 18 min | `make pnr-unit UNIT=fl_wakeup` |
 | Free list | 5,300 | 704.9 | 34.5% | +811 ps | +102 ps | +1488 ps | +53 ps | 0 | none | 91 min | `make pnr-unit UNIT=fl_freelist` |
 | Divider | 3,676 | 454.7 | 37.1% | +826 ps | +30 ps | +1472 ps | +48 ps | 0 | none | 25 min | `make pnr-unit UNIT=fl_div` |
@@ -403,9 +404,11 @@ figures, not a new run.
 | ROB commit selection | 13,243 | 1674.2 | 41.5% | +575 ps | +35 ps | +1125 ps | +44 ps | 0 | none | 49 min | `make pnr-unit UNIT=fl_rob_commit` |
 | ROB dispatch routing (22% core) | 12,437 | 1024.4 | 24.3% | +457 ps | +204 ps | +1030 ps | +164 ps | 0 | none | 22 min | `make pnr-unit UNIT=fl_rob_dispatch` |
 | PC table of the checkpoints | 17,583 | 2433.8 | 36.7% | +591 ps | +95 ps | +1076 ps | +53 ps | 0 | none | 76 min | `make pnr-unit UNIT=fl_pc_table` |
-| LQ retry and side-port records | 620 | 53.3 | 33.7% | +769 ps | +172 ps | +1189 ps | +172 ps | 0 | 42 ps | 2 min | `make pnr-unit UNIT=fl_lq_side` |
-| SQ retry pick | 1,266 | 142.1 | 36.1% | +1240 ps | +98 ps | +1670 ps | +64 ps | 0 | 42 ps | 5 min | `make pnr-unit UNIT=fl_sq_retry` |
-| Ring pointers of the LQ and SQ, at 64 entries | 1,640 | 148.5 | 35.6% | +913 ps | +130 ps | +1235 ps | +73 ps | 0 | 42 ps | 4 min | `make pnr-unit UNIT=fl_lsu_ring` |
+| LQ retry and side-port records | 620 | 53.3 | 33.7% | +785 ps | +161 ps | +1201 ps | +161 ps | 0 | 31 ps | 6 min | `make pnr-unit UNIT=fl_lq_side` |
+| SQ retry pick | 1,266 | 142.1 | 36.1% | +1245 ps | +88 ps | +1678 ps | +67 ps | 0 | 31 ps | 19 min | `make pnr-unit UNIT=fl_sq_retry` |
+| Ring pointers of the LQ, 64 entries | 1,640 | 148.5 | 35.6% | +928 ps | +119 ps | +1248 ps | +72 ps | 0 | 31 ps | 15 min | `make pnr-unit UNIT=fl_lsu_ring` |
+| Small wakeup arrays of the dispatched micro-ops, 4 entries | 624 | 79.2 | 35.7% | +1266 ps | +248 ps | +1407 ps | +204 ps | 0 | 31 ps | 4 min | `make pnr-unit UNIT=fl_wakeup-small` |
+| LQ access-offset slice | 2,140 | 262.8 | 37.2% | +972 ps | +109 ps | +1269 ps | +54 ps | 0 | 31 ps | 26 min | `make pnr-unit UNIT=fl_lq_address-offset` |
 | Multiply and divide turns and routing | 1,738 | 142.1 | 53.8% | +1017 ps | +100 ps | +1272 ps | +50 ps | 0 | 35 ps | 5 min | `make pnr-unit UNIT=fl_muldiv_route` |
 | Cluster execute and bypass (30% core) | 29,029 | 3280.1 | 34.8% | +186 ps | +40 ps | +1075 ps | +22 ps | 0 | 42 ps | 90 min | `make pnr-unit UNIT=fl_cluster` |
 | Rename's group control (25% core) | 21,832 | 2677.2 | 32.6% | +96 ps | +41 ps | +890 ps | +50 ps | 0 | 31 ps | 45 min | `make pnr-unit UNIT=fl_rename_group` |
