@@ -241,8 +241,14 @@ model's ports at their most significant end, or padded there with unconnected bi
 The padded bits are missing from the parents' netlist and are not timed: the second read of the SQ's second address
 page and the second read index of its low slice, whose black box has the first page's single read. The list of
 instances beside the report, `instances.txt`, names every fitted connection. The target passes when every unit
-instance has a model, no connection had to be fitted, and no slack is negative at either corner. To time the runs of another work folder, pass it as
-`PNR_WORK`.
+instance has a model, no connection had to be fitted, and no slack is negative at either corner. To time the runs
+of another work folder, pass it as `PNR_WORK`.
+
+On the runs of the decoder, the LQ side records, the SQ retry pick, the LQ ring pointers, the small wakeup arrays
+and the LQ access-offset slice in the layout table below, `make pnr-timing` fails, because 146 unit instances
+have no model and 9 are connected at other widths than their models. The paths that it times run between the top's
+ports and the parents' own cells, with a worst setup slack of +1469.4 ps at WC and +1487.9 ps at BC and a worst hold
+slack of +168.7 ps at WC and +95.8 ps at BC. The paths between units named in the known issues are not timed yet.
 
 `make gate` runs the netlist of the whole back end from `make synth`. `make gate-sim` runs the top-level testbench
 with `mem_ldst` against its golden log under Verilator, and `make gate-reset` starts the netlist from X in Icarus,
