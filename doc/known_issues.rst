@@ -174,13 +174,12 @@ Targets and measurements
        the SQ drain's path before its offers were packed from the slot registers. The README gives the current run.
    * - Layouts not finished
      - ``make pnr`` lists 60 units, eight of them further parameter sets of a module, and 21 have passed (figures in
-       the README). Ten of those ran on the current RTL: the decoder, the LQ side records, the SQ retry pick, the LQ
-       ring pointers, the small wakeup arrays, the LQ access-offset slice, rename's group control and the multiplier on
-       the current config and SDC, and the cluster and the multiply and divide routing with an insertion delay of 42 ps
+       the README). Eleven of those ran on the current RTL: the decoder, the LQ side records, the SQ retry pick, the
+       LQ ring pointers, the small wakeup arrays, the LQ access-offset slice, the CSR unit, rename's group control and
+       the multiplier on the current config and SDC, and the cluster and the multiply and divide routing with an insertion delay of 42 ps
        or 35 ps, which the SDC has since lowered to 31 ps, the cluster's pins placed before the clock pin was moved. The
-       other eleven ran before the input delays included the insertion delay and before the clock pin was moved, the
-       memory pipe among them on its RTL before its cache request, store check and LQ update changed, and the CSR unit
-       on its RTL before it kept the value that an access read for its set or clear.
+       other ten ran before the input delays included the insertion delay and before the clock pin was moved, the
+       memory pipe among them on its RTL before its cache request, store check and LQ update changed.
 
        The register-file copy (``make pnr-unit UNIT=fl_regfile_copy``), with its rows opened in the high phase, met
        setup and hold after clock tree synthesis with no repair and finished global routing, but its first

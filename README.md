@@ -244,11 +244,12 @@ instances beside the report, `instances.txt`, names every fitted connection. The
 instance has a model, no connection had to be fitted, and no slack is negative at either corner. To time the runs
 of another work folder, pass it as `PNR_WORK`.
 
-On the runs of the decoder, the LQ side records, the SQ retry pick, the LQ ring pointers, the small wakeup arrays
-and the LQ access-offset slice in the layout table below, `make pnr-timing` fails, because 146 unit instances
-have no model and 9 are connected at other widths than their models. The paths that it times run between the top's
-ports and the parents' own cells, with a worst setup slack of +1469.4 ps at WC and +1487.9 ps at BC and a worst hold
-slack of +168.7 ps at WC and +95.8 ps at BC. The paths between units named in the known issues are not timed yet.
+On the runs of the decoder, the LQ side records, the SQ retry pick, the LQ ring pointers, the small wakeup arrays,
+the LQ access-offset slice and the CSR unit in the layout table below, `make pnr-timing` fails, because 145 unit
+instances have no model and 9 are connected at other widths than their models. The paths that it times run between
+the top's ports, the parents' own cells and these units, with a worst setup slack of +1290.0 ps at WC (the reset
+into the CSR unit) and +1487.9 ps at BC and a worst hold slack of +157.8 ps at WC and +41.5 ps at BC (the CSR
+unit's DTLB flush to its output port). The paths between units named in the known issues are not timed yet.
 
 `make gate` runs the netlist of the whole back end from `make synth`. `make gate-sim` runs the top-level testbench
 with `mem_ldst` against its golden log under Verilator, and `make gate-reset` starts the netlist from X in Icarus,
@@ -389,8 +390,7 @@ in each. Cells and area count every placed cell except tap, filler and decap cel
 paths at each corner, and the run time is the wall time of the whole flow. The runs whose insertion delay is "none"
 were made before the input delays included it and before the clock pin was moved clear of its neighbours. The free
 list's pins were then two tracks apart, and the memory pipe ran on its RTL before its cache request, store check and
-LQ update changed with the kill paths, and the CSR unit on its RTL before it kept the value that an access read for
-its set or clear. Every other run used the current RTL and config with the insertion delay
+LQ update changed with the kill paths. Every other run used the current RTL and config with the insertion delay
 given, except that the cluster's pins were placed before the clock pin was moved. A run made with a larger insertion delay than the SDC's 31 ps overstates its input paths' hold slack by the
 difference (at most 11 ps) and understates their setup slack by as much, and one made with none understates hold and
 overstates setup by 31 ps. Every run in the table has more than that margin on both, which is reasoning from its
@@ -403,7 +403,7 @@ figures, not a new run.
 | Free list | 5,300 | 704.9 | 34.5% | +811 ps | +102 ps | +1488 ps | +53 ps | 0 | none | 91 min | `make pnr-unit UNIT=fl_freelist` |
 | Divider | 3,676 | 454.7 | 37.1% | +826 ps | +30 ps | +1472 ps | +48 ps | 0 | none | 25 min | `make pnr-unit UNIT=fl_div` |
 | ROB exception record | 4,552 | 521.9 | 39.6% | +977 ps | +108 ps | +1588 ps | +89 ps | 0 | none | 53 min | `make pnr-unit UNIT=fl_rob_exception` |
-| CSR and trap unit | 8,198 | 1173.1 | 35.7% | +1250 ps | +38 ps | +1718 ps | +49 ps | 0 | none | 64 min | `make pnr-unit UNIT=fl_csr` |
+| CSR and trap unit | 7,512 | 1095.3 | 35.9% | +1199 ps | +44 ps | +1666 ps | +49 ps | 0 | 31 ps | 34 min | `make pnr-unit UNIT=fl_csr` |
 | Memory pipe | 5,016 | 595.9 | 42.5% | +969 ps | +31 ps | +1286 ps | +32 ps | 0 | none | 25 min | `make pnr-unit UNIT=fl_lsu_pipe` |
 | Scheduler select | 5,956 | 646.8 | 40.3% | +304 ps | +255 ps | +992 ps | +191 ps | 0 | none | 32 min | `make pnr-unit UNIT=fl_sched_select` |
 | Rename's busy table | 17,464 | 1840.0 | 33.8% | +618 ps | +37 ps | +1115 ps | +65 ps | 0 | none | 66 min | `make pnr-unit UNIT=fl_busy_table` |
