@@ -173,10 +173,11 @@ Targets and measurements
        minutes, −86.5 ps in 33.6 minutes once the LQ recorded responses a cycle late, and −147.1 ps in 23.6 minutes on
        the SQ drain's path before its offers were packed from the slot registers. The README gives the current run.
    * - Layouts not finished
-     - ``make pnr`` lists 60 units, eight of them further parameter sets of a module, and 21 have passed (figures in
-       the README). Eleven of those ran on the current RTL: the decoder, the LQ side records, the SQ retry pick, the
-       LQ ring pointers, the small wakeup arrays, the LQ access-offset slice, the CSR unit, rename's group control and
-       the multiplier on the current config and SDC, and the cluster and the multiply and divide routing with an insertion delay of 42 ps
+     - ``make pnr`` lists 60 units, eight of them further parameter sets of a module, and 25 have passed (figures in
+       the README). Fifteen of those ran on the current RTL: the decoder, the LQ side records, the SQ retry pick, the
+       LQ ring pointers, the small wakeup arrays, the LQ access-offset slice, the LQ resend candidate, the LQ order
+       check's mark and compare slice, the LQ resend and fault picks, the CSR unit, rename's group control and the
+       multiplier on the current config and SDC, and the cluster and the multiply and divide routing with an insertion delay of 42 ps
        or 35 ps, which the SDC has since lowered to 31 ps, the cluster's pins placed before the clock pin was moved. The
        other ten ran before the input delays included the insertion delay and before the clock pin was moved, the
        memory pipe among them on its RTL before its cache request, store check and LQ update changed.
@@ -204,9 +205,9 @@ Targets and measurements
        and of decode's crack logic were stopped early to keep memory for CI. The latest run of the map table was stopped
        in its detailed routing, with 1,262 violations left after three passes in 1 hour 53 minutes, to give its memory
        to the register-file copy's run. The other units have not been run, among
-       them most LQ, LSU and SQ leaves, the decode queue, the scheduler's payload, dispatch and entry state and the
-       ROB's status and payload. The finished runs took 2 to 91 minutes each on the loaded 8-core machine with two or
-       three threads.
+       them most LSU and SQ leaves, the decode queue, the scheduler's payload, dispatch and entry state and the ROB's
+       status and payload. The finished runs took 2 to 91 minutes each on the loaded 8-core machine with one to three
+       threads.
 
        The joined timing after placement (``make pnr-timing``) times the paths between units with a model of each
        finished run and names every unit instance without one, so it fails until every unit has a finished run. It

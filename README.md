@@ -415,6 +415,10 @@ figures, not a new run.
 | Ring pointers of the LQ, 64 entries | 1,640 | 148.5 | 35.6% | +928 ps | +119 ps | +1248 ps | +72 ps | 0 | 31 ps | 15 min | `make pnr-unit UNIT=fl_lsu_ring` |
 | Small wakeup arrays of the dispatched micro-ops, 4 entries | 624 | 79.2 | 35.7% | +1266 ps | +248 ps | +1407 ps | +204 ps | 0 | 31 ps | 4 min | `make pnr-unit UNIT=fl_wakeup-small` |
 | LQ access-offset slice | 2,140 | 262.8 | 37.2% | +972 ps | +109 ps | +1269 ps | +54 ps | 0 | 31 ps | 26 min | `make pnr-unit UNIT=fl_lq_address-offset` |
+| LQ resend candidate | 1,225 | 132.1 | 46.7% | +1184 ps | +53 ps | +1371 ps | +105 ps | 0 | 31 ps | 7 min | `make pnr-unit UNIT=fl_lq_resend` |
+| Mark of one LQ order check | 2,400 | 240.5 | 41.5% | +303 ps | +222 ps | +961 ps | +190 ps | 0 | 31 ps | 7 min | `make pnr-unit UNIT=fl_lq_order_mark` |
+| One compare slice of an LQ order check | 3,653 | 411.1 | 44.8% | +1000 ps | +228 ps | +1283 ps | +193 ps | 0 | 31 ps | 7 min | `make pnr-unit UNIT=fl_lq_order_slice` |
+| LQ resend and fault picks | 3,986 | 346.1 | 49.9% | +331 ps | +319 ps | +977 ps | +236 ps | 0 | 31 ps | 9 min | `make pnr-unit UNIT=fl_lq_pick` |
 | Multiply and divide turns and routing | 1,738 | 142.1 | 53.8% | +1017 ps | +100 ps | +1272 ps | +50 ps | 0 | 35 ps | 5 min | `make pnr-unit UNIT=fl_muldiv_route` |
 | Cluster execute and bypass (30% core) | 29,029 | 3280.1 | 34.8% | +186 ps | +40 ps | +1075 ps | +22 ps | 0 | 42 ps | 90 min | `make pnr-unit UNIT=fl_cluster` |
 | Rename's group control (25% core) | 21,832 | 2677.2 | 32.6% | +96 ps | +41 ps | +890 ps | +50 ps | 0 | 31 ps | 45 min | `make pnr-unit UNIT=fl_rename_group` |
