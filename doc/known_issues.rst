@@ -189,8 +189,8 @@ Targets and measurements
        clock tree repair with −358 ps of setup slack on the read outputs and −360 ps of hold slack on the latch inputs,
        which led to the change. A later run on the same rows stopped in global routing after the repair of timing,
        with congestion at half of each layer held back, and the config now holds back 44%, as the router proposed.
-       The run after that change passed global routing, and its first detailed-route pass had reached 30% of the area
-       at 12 GB after 35 minutes when the work stopped, so no result is known. It needs a run of its own on the
+       The run after that change passed global routing, and its first detailed-route pass had reached 60% of the area
+       with 11,218 violations and 13.3 GB after 87 minutes when the work stopped, so no result is known. It needs a run of its own on the
        machine.
 
        Rename's group control (``UNIT=fl_rename_group``) failed four times, the last with 2 M5 spacing violations at the
