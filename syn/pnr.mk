@@ -113,6 +113,7 @@ pnr-timing: pnr-models $(PNR_JOINED_WORK)/layout_params.v
 		test -n "$$rc" || { echo "pnr-timing: FAIL: no signal wire RC in $(PNR_WIRE_RC)"; exit 1; }; \
 		FL_LIBS_WC="$(call pnr_flow_libs,WC)" FL_LIBS_BC="$(call pnr_flow_libs,BC)" FL_MODEL_DIR=$(PNR_MODELS) \
 		FL_UNITS="$(sort $(PNR_UNITS) $(PNR_MODULES))" FL_NETLIST=$(PNR_JOINED_WORK)/fl_backend.v \
+		FL_INSTANCE_LIST=$(PNR_JOINED_WORK)/instances.txt \
 		FL_SDC=$(CURDIR)/syn/constraint.sdc FL_LAYOUT=1 \
 		FL_WIRE_UM=$(PNR_WIRE_UM) FL_WIRE_RES_PER_UM=$${rc% *} FL_WIRE_CAP_PER_UM=$${rc#* } FL_PATH_COUNT=20000 \
 		sta -no_splash -exit syn/pnr_timing.tcl > $(PNR_JOINED_REPORT) 2>&1 \
@@ -120,6 +121,4 @@ pnr-timing: pnr-models $(PNR_JOINED_WORK)/layout_params.v
 	@grep '^joined: \(wire\|[a-z]* [A-Z]* worst\|no model\)' $(PNR_JOINED_REPORT) || true
 	@grep -q '^joined: \(PASS\|FAIL\)' $(PNR_JOINED_REPORT) || { echo "pnr-timing: FAIL: no verdict in the timing report"; exit 1; }
 	@grep '^joined: \(PASS\|FAIL\)' $(PNR_JOINED_REPORT) | sed 's/^joined/pnr-timing/'
-	@fitted=$$(grep -c 'connections fitted' $(PNR_JOINED_WORK)/instances.txt); \
-		test $$fitted -eq 0 || { echo "pnr-timing: FAIL: $$fitted unit instances connected at other widths than their models"; exit 1; }
 	@grep -q '^joined: PASS' $(PNR_JOINED_REPORT)

@@ -153,9 +153,17 @@ if {[llength $missing] > 0} {
   lappend failures "[llength $missing] unit instances without a model"
 }
 
+# Count the instances whose connections were fitted to their models' ports
+set listing [open $::env(FL_INSTANCE_LIST)]
+set fitted [llength [lsearch -all [split [read $listing] "\n"] "*connections fitted*"]]
+close $listing
+if {$fitted > 0} {
+  lappend failures "$fitted unit instances connected at other widths than their models"
+}
+
 # Judge the joined back end
 if {[llength $failures] == 0} {
-  puts "joined: PASS: every unit instance has a model and no slack is negative at WC or BC"
+  puts "joined: PASS: every unit instance has a model at its own widths and no slack is negative at WC or BC"
 } else {
   puts "joined: FAIL: [join $failures {, }]"
 }
