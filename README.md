@@ -244,12 +244,11 @@ instances beside the report, `instances.txt`, names every fitted connection. The
 instance has a model, no connection had to be fitted, and no slack is negative at either corner. To time the runs
 of another work folder, pass it as `PNR_WORK`.
 
-On the runs of the decoder, the LQ side records, the SQ retry pick, the LQ ring pointers, the small wakeup arrays,
-the LQ access-offset slice and the CSR unit in the layout table below, `make pnr-timing` fails, because 145 unit
-instances have no model and 9 are connected at other widths than their models. The paths that it times run between
-the top's ports, the parents' own cells and these units, with a worst setup slack of +1290.0 ps at WC (the reset
-into the CSR unit) and +1487.9 ps at BC and a worst hold slack of +157.8 ps at WC and +41.5 ps at BC (the CSR
-unit's DTLB flush to its output port). The paths between units named in the known issues are not timed yet.
+On the eleven runs of the layout table below that used 31 ps on this RTL (all but rename's group control and the
+multiplier), `make pnr-timing` fails, because 103 unit instances have no model and 9 are connected at other widths
+than their models. Among the paths that it times, the worst setup slack is +459.3 ps at WC (the LQ ring pointers
+into the LQ resend candidate) and +1487.9 ps at BC, and the worst hold slack is +157.8 ps at WC and +41.5 ps at BC
+(the CSR unit's DTLB flush to its output port). The paths between units named in the known issues are not timed yet.
 
 `make gate` runs the netlist of the whole back end from `make synth`. `make gate-sim` runs the top-level testbench
 with `mem_ldst` against its golden log under Verilator, and `make gate-reset` starts the netlist from X in Icarus,
