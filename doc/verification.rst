@@ -2221,8 +2221,8 @@ limit fails with an allocation error, which is reported as a failed build.
      - 4.9 GB
    * - ``make gate-reset-csr``
      - ``fl_csr``
-     - pass, 16 control bits unknown before reset and known in each of the 16 cycles after it
-     - 3 s
+     - pass, 16 control bits unknown before reset and known in each of the 64 cycles after it
+     - under 1 s of compile and simulation
      - 0.2 GB
    * - ``make gate-csr JOBS=2``
      - ``fl_csr``

@@ -140,6 +140,7 @@ gate-reset: $(GATE_CELLS)
 	$(call gate_reset_run,gate-reset,fl_backend,dv/gate/tb_gate_reset_backend.sv)
 
 # The CSR unit alone: its own test and the reset from X on its netlist
+gate-csr: VERILATOR := $(GATE_LIMIT) $(VERILATOR)
 gate-csr: $(GATE_CELLS)
 	$(call gate_need_netlist,gate-csr,fl_csr)
 	$(call gate_inline,gate-csr,fl_csr,$(GATE_WORK)/fl_csr-assign.v)
@@ -148,7 +149,7 @@ gate-csr: $(GATE_CELLS)
 		dv/unit/csr/tb_csr.sv)
 	@for seed in $(CSR_SEEDS); do \
 		echo "gate-csr: seed $$seed"; \
-		$(BUILD)/gate_csr/Vgate_csr $(SIM_RUN_FLAGS) +verilator+seed+$$seed || exit 1; \
+		$(GATE_LIMIT) $(BUILD)/gate_csr/Vgate_csr $(SIM_RUN_FLAGS) +verilator+seed+$$seed || exit 1; \
 	done
 	@echo "gate-csr: PASS: the fl_csr netlist passes its unit test on $(words $(CSR_SEEDS)) seeds"
 

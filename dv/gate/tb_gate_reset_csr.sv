@@ -8,7 +8,7 @@ module tb_gate_reset_csr;
   import fl_pkg::*;
 
   localparam int RESET_CYCLES = 4;
-  localparam int IDLE_CYCLES = 16;
+  localparam int IDLE_CYCLES = 64;
 
   logic                                clk;
   logic                                rst_n;
