@@ -70,8 +70,8 @@ column names the test or run that covers it. A row whose test does not exist yet
      - Area split by module of the whole back end in ``make synth`` (``synth-area``).
    * - The register-file subset, ROB and LSU exceed what one layout run routes at default sizes.
      - major
-     - The register-file copy, the ROB status and payload, the LQ and the SQ are separate modules, laid out one by
-       one.
+     - The register-file copy's bit slices, the ROB status and payload, the LQ and the SQ are separate modules, laid
+       out one by one.
      - ``make pnr`` per unit, outside CI. Most units have not been laid out yet (known issues).
    * - A kernel of 3/4 ``addi`` from one loop-invariant register and 1/4 ``lui`` starves cluster 3 under a bias
        that looks only at scheduler occupancy.

@@ -173,7 +173,7 @@ Targets and measurements
        minutes, −86.5 ps in 33.6 minutes once the LQ recorded responses a cycle late, and −147.1 ps in 23.6 minutes on
        the SQ drain's path before its offers were packed from the slot registers. The README gives the current run.
    * - Layouts not finished
-     - ``make pnr`` lists 60 units, eight of them further parameter sets of a module, and 25 have passed (figures in
+     - ``make pnr`` lists 61 units, eight of them further parameter sets of a module, and 25 have passed (figures in
        the README). Fifteen of those ran on the current RTL: the decoder, the LQ side records, the SQ retry pick, the
        LQ ring pointers, the small wakeup arrays, the LQ access-offset slice, the LQ resend candidate, the LQ order
        check's mark and compare slice, the LQ resend and fault picks, the CSR unit, rename's group control and the

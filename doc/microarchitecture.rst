@@ -32,8 +32,8 @@ Units
      - exact-count pick, expand and merge, map table, busy table, retirement map, branch masks, LQ and SQ
        allocation
    * - Reorder buffer
-     - ``fl_rob``, ``fl_rob_dispatch``, ``fl_rob_status``, ``fl_rob_payload``, ``fl_rob_exception``,
-       ``fl_rob_commit``
+     - ``fl_rob``, ``fl_rob_pointers``, ``fl_rob_dispatch``, ``fl_rob_status``, ``fl_rob_payload``,
+       ``fl_rob_exception``, ``fl_rob_commit``
      - 224 entries, 8-wide allocation and commit, trace
    * - Scheduler
      - ``fl_sched`` (four), ``fl_sched_dispatch``, ``fl_sched_state``, ``fl_wakeup`` (three), ``fl_sched_select``,
@@ -43,7 +43,7 @@ Units
      - ``fl_pc_table``
      - PC and predicted next PC of every branch, jump and AUIPC, by checkpoint
    * - Register file
-     - ``fl_regfile_subset`` (four), ``fl_regfile_copy``
+     - ``fl_regfile_subset`` (four), ``fl_regfile_copy`` (two), ``fl_regfile_slice`` (four)
      - two copies of 88 by 64 bits per subset, four reads and three writes each
    * - Execute
      - ``fl_cluster`` (four), ``fl_alu``, ``fl_bru``, ``fl_bypass``
@@ -249,14 +249,17 @@ The ROB has 224 entries in eight banks, entry i in bank i mod 8. Status bits (va
 flags) sit in flops, and the payload (PC, word, destinations and cause) sits in RAM behind the RAM wrapper, written
 once at allocation. Rename moves the tail in R, and the entries are written in DS.
 
-``fl_rob`` keeps the head, tail and counts and connects the units below, so that each one can be synthesized and laid
-out alone.
+``fl_rob`` holds no logic of its own. It connects the units below, so that each one can be synthesized and laid out
+alone.
 
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Contents
+   * - ``fl_rob_pointers``
+     - head, tail, count and free pointers with their moves on allocation, commit, kill and flush, and the register
+       of the group allocated in R and written in DS
    * - ``fl_rob_dispatch``
      - routing of the eight DS slots to their banks, trap marks for decode exceptions, ECALL and EBREAK, and only the
        micro-op fields that the status and payload banks store
@@ -457,9 +460,9 @@ copy is a latch array. Each row is written through a gated clock from the clock-
 taken from the result flops, so no bit cell carries a hold mux.
 
 A row is written in the high phase. In the cycle before the write, the cluster sends the destination of each write
-port (``o_write_dest``), and the copy decodes the destinations into row enables, which each row's gate samples in the
-low phase. At the next rising edge the row opens, the result flops (``o_write``) launch the data, and the row closes
-at mid-cycle with the data settled. A read path therefore starts at a rising edge and has the whole cycle, and a row
+port (``o_write_dest``), and every slice of the copy decodes the destinations into row enables, which each row's
+gate samples in the low phase. At the next rising edge the row opens, the result flops (``o_write``) launch the data,
+and the row closes at mid-cycle with the data settled. A read path therefore starts at a rising edge and has the whole cycle, and a row
 closes half a cycle before the next data can change.
 
 .. list-table:: Destinations sent a cycle ahead
@@ -482,6 +485,13 @@ names the register as a source is younger than its producer and is removed by th
 register goes back to its free list, so its next producer writes it before anyone reads it. The row changes only
 in the cycle in which the killed result would have been written. The copy checks that every write had its
 destination in the cycle before, and that no two destinations of one cycle name the same row.
+
+A copy is built from four bit slices of 16 bits each (``fl_regfile_slice``, with the width ``REGFILE_SLICE_W`` in
+``fl_pkg``). A slice contains the row latches, row clock gates and read multiplexers of its bits, and it decodes the
+destinations and write indexes into rows itself. The decode is therefore repeated in every slice, which costs little
+next to the latches and leaves the copy with nothing but connections. The slice is laid out as a unit of its own, a
+quarter of the size of the whole copy. ``XLEN`` must be a multiple of the slice width, which the copy checks at
+elaboration.
 
 A producer that executes in cycle p writes the register file in p+1. Its value reaches an own-cluster dependent in
 p+1 through the first bypass stage and in p+2 through the second, and reaches the neighbor in p+2 through the

@@ -2042,7 +2042,7 @@ ABC's ``dsec``, which started both copies with every register at 0.
      - Fault
      - Outcome
    * - 15
-     - ``fl_rob``
+     - ``fl_rob_pointers``
      - sets, whenever no allocation fires, the register that lets the dispatch assertion accept a dispatch after
        a dropped allocation
      - caught by ``test-rob``, whose directed case dispatches with no allocation and passes only if the dispatch
@@ -2082,7 +2082,7 @@ ABC's ``dsec``, which started both copies with every register at 0.
      - widens the slice of the loop index that names a drain offer's slot, which the slot's width cuts back
      - proved, the same netlist
    * - 75
-     - ``fl_regfile_copy``
+     - ``fl_regfile_slice``
      - lets a read index one past the last row read past the array
      - caught by ``test-cluster`` once the subset test read indexes past the last row, which must read zero
    * - 78

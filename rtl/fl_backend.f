@@ -21,6 +21,7 @@ rtl/fl_rob_payload.sv
 rtl/fl_rob_dispatch.sv
 rtl/fl_rob_exception.sv
 rtl/fl_rob_commit.sv
+rtl/fl_rob_pointers.sv
 rtl/fl_rob.sv
 rtl/fl_csr.sv
 rtl/fl_wakeup.sv
@@ -29,6 +30,7 @@ rtl/fl_sched_payload.sv
 rtl/fl_sched_dispatch.sv
 rtl/fl_sched_state.sv
 rtl/fl_sched.sv
+rtl/fl_regfile_slice.sv
 rtl/fl_regfile_copy.sv
 rtl/fl_regfile_subset.sv
 rtl/fl_alu.sv

@@ -24,6 +24,7 @@ package fl_pkg;
   localparam int CAUSE_W = 6;
   localparam int CSR_ADDR_W = 12;
   localparam int MUL_STAGES = 3;
+  localparam int REGFILE_SLICE_W = 16;
 
   // Sizes with their defaults and tested ranges
   localparam int SUBSET_SIZE_DEFAULT = 88;

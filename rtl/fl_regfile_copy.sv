@@ -18,54 +18,45 @@ module fl_regfile_copy
     output xlen_t [ READ_PORTS-1:0]                 o_read_data
 );
 
-  xlen_t row_value[SUBSET_SIZE];
+  localparam int SLICES = XLEN / REGFILE_SLICE_W;
 
-  // Write rows in the high phase
-  // The destinations arrive a cycle ahead of the data, so each row's gate samples its
-  // enable in the low phase before the write cycle and opens the row at that cycle's
-  // rising edge. The data from the result flops settle while the row is open, and the
-  // row closes at mid-cycle, far from the next data.
-  for (genvar r = 0; r < SUBSET_SIZE; r++) begin : g_row
-    logic  [WRITE_PORTS-1:0] dest_hit;
-    logic  [WRITE_PORTS-1:0] port_hit;
-    logic                    row_clk;
-    xlen_t                   row_data;
-    xlen_t                   value;
+  // Build the copy from bit slices
+  // Every slice decodes its own rows, so that the copy holds only connections and each
+  // slice is laid out alone.
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    localparam int LOW = s * REGFILE_SLICE_W;
 
-    // Decode the row
-    always_comb begin
-      row_data = '0;
-      for (int k = 0; k < WRITE_PORTS; k++) begin
-        dest_hit[k] = i_write_dest_valid[k] && (i_write_dest_index[k] == PREG_IDX_W'(r));
-        port_hit[k] = i_write_valid[k] && (i_write_index[k] == PREG_IDX_W'(r));
-        row_data |= {XLEN{port_hit[k]}} & i_write_data[k];
-      end
+    logic [WRITE_PORTS-1:0][REGFILE_SLICE_W-1:0] write_data;
+    logic [ READ_PORTS-1:0][REGFILE_SLICE_W-1:0] read_data;
+
+    for (genvar k = 0; k < WRITE_PORTS; k++) begin : g_write
+      assign write_data[k] = i_write_data[k][LOW+:REGFILE_SLICE_W];
     end
 
-    fl_clock_gate u_gate (
-        .clk     (clk),
-        .i_enable(|dest_hit),
-        .o_clk   (row_clk)
+    for (genvar p = 0; p < READ_PORTS; p++) begin : g_read
+      assign o_read_data[p][LOW+:REGFILE_SLICE_W] = read_data[p];
+    end
+
+    fl_regfile_slice #(
+        .SUBSET_SIZE(SUBSET_SIZE),
+        .WRITE_PORTS(WRITE_PORTS),
+        .READ_PORTS (READ_PORTS),
+        .WIDTH      (REGFILE_SLICE_W)
+    ) u_slice (
+        .clk               (clk),
+        .i_write_dest_valid(i_write_dest_valid),
+        .i_write_dest_index(i_write_dest_index),
+        .i_write_valid     (i_write_valid),
+        .i_write_index     (i_write_index),
+        .i_write_data      (write_data),
+        .i_read_index      (i_read_index),
+        .o_read_data       (read_data)
     );
-
-    // Hold the row
-    always_latch begin
-      if (row_clk) begin
-        value = row_data;
-      end
-    end
-
-    assign row_value[r] = value;
   end
 
-  // Read by index
-  always_comb begin
-    for (int p = 0; p < READ_PORTS; p++) begin
-      o_read_data[p] = '0;
-      if (int'(i_read_index[p]) < SUBSET_SIZE) begin
-        o_read_data[p] = row_value[i_read_index[p]];
-      end
-    end
+  // Check the slice width
+  if (XLEN % REGFILE_SLICE_W != 0) begin : g_width_check
+    $error("fl_regfile_copy: XLEN is not a multiple of REGFILE_SLICE_W");
   end
 
   // Check destination indexes and collisions

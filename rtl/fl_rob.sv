@@ -51,20 +51,15 @@ module fl_rob
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [ROB_COUNT_W-1:0] rob_count_t;
 
-  // Pointers
-  rob_id_t                         head_r;
-  rob_id_t                         head_nxt;
-  rob_id_t                         tail_r;
-  rob_id_t                         tail_nxt;
-  rob_count_t                      count_r;
-  rob_count_t                      count_nxt;
-  rob_count_t                      free_r;
-  rob_count_t                      free_nxt;
-
-  // Group allocated last cycle, written this cycle
-  logic                            dispatch_pending_r;
-  rob_id_t                         dispatch_base_r;
-  count_t                          dispatch_count_r;
+  // Pointers and the group in DS
+  rob_id_t                         head;
+  rob_id_t                         tail;
+  rob_count_t                      count;
+  rob_count_t                      free;
+  logic                            alloc_fire;
+  logic                            dispatch_fire;
+  logic       [     ROB_IDX_W-1:0] dispatch_base;
+  count_t                          dispatch_count;
 
   // Oldest exception reported by a completion
   logic                            record_valid;
@@ -73,8 +68,6 @@ module fl_rob
   xlen_t                           record_tval;
 
   logic                            kill;
-  logic                            alloc_fire;
-  logic                            dispatch_fire;
   complete_t  [COMPLETE_PORTS-1:0] complete_all;
 
   // Dispatch per bank
@@ -117,14 +110,8 @@ module fl_rob
   // Commit
   logic       [     ROB_BANKS-1:0] retire;
   count_t                          commit_count;
-  rob_count_t                      branch_offset;
 
   assign kill = i_branch.kill;
-  assign alloc_fire = i_alloc_valid && !kill && !i_flush;
-
-  // Drop the group in DS on a kill or flush. The killing branch has already executed, so
-  // every micro-op of that group is younger than it.
-  assign dispatch_fire = dispatch_pending_r && i_dispatch_valid && !kill && !i_flush;
 
   // Gather the completion ports
   always_comb begin
@@ -136,11 +123,31 @@ module fl_rob
     end
   end
 
+  fl_rob_pointers u_pointers (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .i_alloc_valid   (i_alloc_valid),
+      .i_alloc_count   (i_alloc_count),
+      .i_dispatch_valid(i_dispatch_valid),
+      .i_commit_count  (commit_count),
+      .i_kill          (kill),
+      .i_kill_rob_id   (i_branch.rob_id),
+      .i_flush         (i_flush),
+      .o_alloc_fire    (alloc_fire),
+      .o_head          (head),
+      .o_tail          (tail),
+      .o_count         (count),
+      .o_free          (free),
+      .o_dispatch_fire (dispatch_fire),
+      .o_dispatch_base (dispatch_base),
+      .o_dispatch_count(dispatch_count)
+  );
+
   // Route each dispatch slot to its bank
   fl_rob_dispatch u_dispatch (
       .i_fire       (dispatch_fire),
-      .i_base       (dispatch_base_r.index),
-      .i_count      (dispatch_count_r),
+      .i_base       (dispatch_base),
+      .i_count      (dispatch_count),
       .i_slot_valid (i_dispatch_slot_valid),
       .i_uop        (i_dispatch_uop),
       .o_write_valid(write_valid),
@@ -154,14 +161,14 @@ module fl_rob
       .clk                  (clk),
       .rst_n                (rst_n),
       .i_alloc_valid        (alloc_fire),
-      .i_alloc_base         (tail_r.index),
+      .i_alloc_base         (tail.index),
       .i_alloc_count        (i_alloc_count),
       .i_write_valid        (write_valid),
       .i_write_row          (write_row),
       .i_write_uop          (write_uop),
       .i_write_trap         (write_trap),
       .i_complete           (complete_all),
-      .i_head               (head_r.index),
+      .i_head               (head.index),
       .i_retire             (retire),
       .o_head_valid         (head_valid),
       .o_head_complete      (head_complete),
@@ -179,7 +186,7 @@ module fl_rob
       .i_write_uop      (write_uop),
       .i_write_trap     (write_trap),
       .i_write_cause    (write_cause),
-      .i_head           (head_r.index),
+      .i_head           (head.index),
       .i_retire         (retire),
       .o_head_pc        (head_pc),
       .o_head_word      (head_word),
@@ -222,8 +229,8 @@ module fl_rob
   fl_rob_commit u_commit (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .i_head               (head_r),
-      .i_count              (count_r),
+      .i_head               (head),
+      .i_count              (count),
       .i_kill               (kill),
       .i_kill_rob_id        (i_branch.rob_id),
       .i_flush              (i_flush),
@@ -287,115 +294,50 @@ module fl_rob
       .i_sfence_illegal     (i_sfence_illegal)
   );
 
-  assign branch_offset = rob_distance(head_r, i_branch.rob_id);
-
-  // Advance the pointers
-  always_comb begin
-    count_t alloc_step;
-    alloc_step = alloc_fire ? i_alloc_count : '0;
-    head_nxt   = rob_advance(head_r, commit_count);
-    if (i_flush) begin
-      head_nxt  = tail_r;
-      tail_nxt  = tail_r;
-      count_nxt = '0;
-      free_nxt  = rob_count_t'(ROB_DEPTH);
-    end else if (kill) begin
-      tail_nxt  = rob_advance(i_branch.rob_id, count_t'(1));
-      count_nxt = branch_offset + 1'b1 - rob_count_t'(commit_count);
-      free_nxt  = rob_count_t'(ROB_DEPTH - 1) - branch_offset + rob_count_t'(commit_count);
-    end else begin
-      tail_nxt  = rob_advance(tail_r, alloc_step);
-      count_nxt = count_r + rob_count_t'(alloc_step) - rob_count_t'(commit_count);
-      free_nxt  = free_r - rob_count_t'(alloc_step) + rob_count_t'(commit_count);
-    end
-  end
-
-  // Pointer registers
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      head_r             <= '0;
-      tail_r             <= '0;
-      count_r            <= '0;
-      free_r             <= rob_count_t'(ROB_DEPTH);
-      dispatch_pending_r <= 1'b0;
-      dispatch_base_r    <= '0;
-      dispatch_count_r   <= '0;
-    end else begin
-      head_r             <= head_nxt;
-      tail_r             <= tail_nxt;
-      count_r            <= count_nxt;
-      free_r             <= free_nxt;
-      dispatch_pending_r <= alloc_fire;
-      dispatch_base_r    <= tail_r;
-      dispatch_count_r   <= i_alloc_count;
-    end
-  end
-
-  assign o_tail = tail_r;
-  assign o_free = free_r;
-  assign o_head = head_r;
+  assign o_tail = tail;
+  assign o_free = free;
+  assign o_head = head;
 
   // Checks
 
-  // Assertion support: an allocation dropped by a kill or flush, whose group can still be
-  // dispatched a cycle later
-  logic dispatch_dropped_r;
+  // Assertion support: the group allocated a cycle earlier, and the live-entry test of each
+  // completion. Synthesis drops these registers with the assertions that read them.
+  logic                         dispatch_pending_r;
+  rob_id_t                      dispatch_base_r;
+  logic    [COMPLETE_PORTS-1:0] complete_outside;
+  logic    [  RENAME_WIDTH-1:0] dispatch_expected;
+  logic    [  RENAME_WIDTH-1:0] dispatch_id_wrong;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dispatch_dropped_r <= 1'b0;
+      dispatch_pending_r <= 1'b0;
+      dispatch_base_r    <= '0;
     end else begin
-      dispatch_dropped_r <= i_alloc_valid && !alloc_fire;
+      dispatch_pending_r <= alloc_fire;
+      dispatch_base_r    <= tail;
     end
   end
-
-  logic [COMPLETE_PORTS-1:0] complete_outside;
-  logic [RENAME_WIDTH-1:0] dispatch_expected;
-  logic [RENAME_WIDTH-1:0] dispatch_id_wrong;
-  rob_count_t pointer_distance;
 
   always_comb begin
     for (int p = 0; p < COMPLETE_PORTS; p++) begin
       complete_outside[p] = complete_all[p].valid &&
-          (rob_distance(head_r, complete_all[p].rob_id) >= count_r);
+          (rob_distance(head, complete_all[p].rob_id) >= count);
     end
     for (int s = 0; s < RENAME_WIDTH; s++) begin
-      dispatch_expected[s] = count_t'(s) < dispatch_count_r;
+      dispatch_expected[s] = count_t'(s) < dispatch_count;
       dispatch_id_wrong[s] = i_dispatch_slot_valid[s] &&
           (i_dispatch_uop[s].rob_id != rob_advance(dispatch_base_r, count_t'(s)));
     end
-    pointer_distance = rob_distance(head_r, tail_r);
   end
-
-  // Allocation within free space
-  assert property (@(posedge clk) disable iff (!rst_n) !i_alloc_valid ||
-      ((i_alloc_count != '0) && (i_alloc_count <= count_t'(RENAME_WIDTH)) &&
-       (rob_count_t'(i_alloc_count) <= free_r)))
-  else $error("fl_rob: allocation of %0d with %0d free", i_alloc_count, free_r);
-
-  // Free count consistent with head and tail
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (free_r + count_r == rob_count_t'(ROB_DEPTH)) && (count_r == pointer_distance))
-  else $error("fl_rob: free %0d and count %0d disagree with the pointers", free_r, count_r);
 
   // Completion only of a live entry
   assert property (@(posedge clk) disable iff (!rst_n) complete_outside == '0)
   else $error("fl_rob: completion outside the live entries (ports %b)", complete_outside);
 
   // Dispatch exactly the group allocated a cycle earlier
-  assert property (@(posedge clk) disable iff (!rst_n) !i_dispatch_valid ||
-      dispatch_pending_r || dispatch_dropped_r)
-  else $error("fl_rob: dispatch without an allocation");
-
   assert property (@(posedge clk) disable iff (!rst_n) !dispatch_pending_r ||
       (i_dispatch_valid && (i_dispatch_slot_valid == dispatch_expected) &&
        (dispatch_id_wrong == '0)))
   else $error("fl_rob: dispatch does not match the allocated group");
-
-  // Head advances by the committed entries
-  assert property (@(posedge clk) disable iff (!rst_n) i_flush || (head_nxt == rob_advance(
-      head_r, commit_count
-  )))
-  else $error("fl_rob: head does not advance by the committed entries");
 
 endmodule

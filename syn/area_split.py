@@ -5,6 +5,7 @@ import argparse
 import re
 import sys
 
+# Each module counts with the modules under it, so the register-file slices count once, within their copies
 SPLIT_MODULES = ("fl_regfile_copy", "fl_wakeup", "fl_bypass")
 AREA_LIMIT = 0.40
 

@@ -87,9 +87,9 @@ export PLACE_DENSITY = 0.55
 # Steering keeps 23%, because at half its global routing in a 25% core still overflowed beside the pins
 # of one edge, and 23% is the reserve at which the router found that this congestion would clear.
 FL_ROUTING_LAYER_ADJUSTMENT_fl_steer = 0.23
-# The register-file copy's global routing after timing repair overflowed at half, and 44% is the reserve at
-# which the router found that it would clear.
-FL_ROUTING_LAYER_ADJUSTMENT_fl_regfile_copy = 0.44
+# The register-file slice keeps 44%. At half, the global routing of the whole copy, which has the same density,
+# overflowed after timing repair, and 44% is the reserve at which the router found that it would clear.
+FL_ROUTING_LAYER_ADJUSTMENT_fl_regfile_slice = 0.44
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
 export FASTROUTE_TCL =
@@ -104,10 +104,10 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PRE_GLOBAL_PLACE_TCL = $(FL_ROOT)/syn/clock_pin.tcl
 
 # Repair every violating endpoint with a margin
-# The register-file copy's row latches are open while their write data settle, so their D pins borrow
+# The register-file slice's row latches are open while their write data settle, so their D pins borrow
 # time and report a slack of exactly zero, which a margin would count as a violation that no repair removes.
 export TNS_END_PERCENT = 100
-FL_SETUP_SLACK_MARGIN_fl_regfile_copy = 0
+FL_SETUP_SLACK_MARGIN_fl_regfile_slice = 0
 export SETUP_SLACK_MARGIN = $(or $(FL_SETUP_SLACK_MARGIN_$(FL_TOP)),20)
 export HOLD_SLACK_MARGIN = 20
 

@@ -17,7 +17,7 @@ yosys proc
 yosys opt_clean
 
 # Allow latches only in the register-file array and the clock-gate wrapper
-yosys select -assert-none t:\$dlatch t:\$adlatch %u t:\$dlatchsr %u *fl_regfile_copy* %d *fl_clock_gate* %d
+yosys select -assert-none t:\$dlatch t:\$adlatch %u t:\$dlatchsr %u *fl_regfile_slice* %d *fl_clock_gate* %d
 
 # Fail on loops, undriven and multiply driven nets
 yosys check -assert

@@ -18,7 +18,7 @@ FORMAL_OWNER_SOURCES := rtl/fl_pkg.sv rtl/fl_freelist.sv rtl/fl_map_table.sv rtl
 	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_rename_env.sv $(FORMAL_DIR)/fv_owner.sv
 FORMAL_FREELIST_SOURCES := rtl/fl_pkg.sv rtl/fl_freelist.sv $(FORMAL_DIR)/fv_freelist.sv
 FORMAL_ROB_SOURCES := rtl/fl_pkg.sv rtl/fl_ram_1r1w.sv $(MACRO_MODEL_FILES) rtl/fl_rob_status.sv rtl/fl_rob_payload.sv \
-	rtl/fl_rob_dispatch.sv rtl/fl_rob_exception.sv rtl/fl_rob_commit.sv rtl/fl_rob.sv \
+	rtl/fl_rob_dispatch.sv rtl/fl_rob_exception.sv rtl/fl_rob_commit.sv rtl/fl_rob_pointers.sv rtl/fl_rob.sv \
 	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_rob.sv
 
 # Proof tasks of each .sby file

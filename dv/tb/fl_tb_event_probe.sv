@@ -166,7 +166,7 @@ bind fl_backend fl_tb_event_probe event_probe (
     .i_resp            (u_lsu.u_lq.u_status.i_resp),
     .i_resp_kept       (u_lsu.u_lq.u_status.i_resp_kept),
     // ROB drains and refills
-    .i_rob_count       (u_rob.count_r),
+    .i_rob_count       (u_rob.count),
     .i_rob_commit_count(u_rob.commit_count),
     .i_rob_write       (u_rob.dispatch_fire),
     // Killed writes in the kill cycle

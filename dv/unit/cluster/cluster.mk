@@ -1,10 +1,10 @@
 # Cluster unit test: four clusters with four register-file subsets, then
 # the register-file subset alone at the ends of the size range
 
-CLUSTER_SOURCES := rtl/fl_pkg.sv dv/unit/fl_unit_pkg.sv rtl/fl_clock_gate.sv rtl/fl_regfile_copy.sv \
-	rtl/fl_regfile_subset.sv rtl/fl_alu.sv rtl/fl_bru.sv rtl/fl_bypass.sv rtl/fl_cluster.sv \
+CLUSTER_SOURCES := rtl/fl_pkg.sv dv/unit/fl_unit_pkg.sv rtl/fl_clock_gate.sv rtl/fl_regfile_slice.sv \
+	rtl/fl_regfile_copy.sv rtl/fl_regfile_subset.sv rtl/fl_alu.sv rtl/fl_bru.sv rtl/fl_bypass.sv rtl/fl_cluster.sv \
 	dv/unit/cluster/tb_cluster.sv
-REGFILE_SOURCES := rtl/fl_pkg.sv rtl/fl_clock_gate.sv rtl/fl_regfile_copy.sv \
+REGFILE_SOURCES := rtl/fl_pkg.sv rtl/fl_clock_gate.sv rtl/fl_regfile_slice.sv rtl/fl_regfile_copy.sv \
 	rtl/fl_regfile_subset.sv dv/unit/cluster/tb_regfile.sv
 CLUSTER_SEEDS := 1 2
 REGFILE_SIZES := 40 41 128

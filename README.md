@@ -140,13 +140,13 @@ nothing but its own logic and RAM macros:
 | Steering | `fl_steer` |
 | Rename | `fl_map_table`, `fl_busy_table`, `fl_rename_group`, `fl_freelist` |
 | Recovery | `fl_recover`, `fl_pc_table` |
-| Reorder buffer | `fl_rob_payload` (with its 32 RAM macros), `fl_rob_status`, `fl_rob_dispatch`, `fl_rob_commit`, `fl_rob_exception` |
+| Reorder buffer | `fl_rob_payload` (with its 32 RAM macros), `fl_rob_status`, `fl_rob_dispatch`, `fl_rob_commit`, `fl_rob_exception`, `fl_rob_pointers` |
 | Scheduler | `fl_sched_payload`, `fl_sched_state`, `fl_sched_select`, `fl_sched_dispatch`, `fl_wakeup`, `fl_wakeup-small` |
-| Execute | `fl_cluster`, `fl_regfile_copy`, `fl_mul`, `fl_div`, `fl_muldiv_route` |
+| Execute | `fl_cluster`, `fl_regfile_slice`, `fl_mul`, `fl_div`, `fl_muldiv_route` |
 | Load-store unit | `fl_lsu_pipe`, `fl_lsu_tags`, `fl_lsu_result`, `fl_lsu_complete`, `fl_lsu_feed`, `fl_lsu_atomic`, `fl_lsu_lanes`, `fl_lsu_ring`, `fl_lsu_ring-store`, `fl_lq_fields`, `fl_lq_address`, `fl_lq_address-byte`, `fl_lq_address-forward`, `fl_lq_address-offset`, `fl_lq_order_slice`, `fl_lq_order_mark`, `fl_lq_status`, `fl_lq_pick`, `fl_lq_keys`, `fl_lq_arrival`, `fl_lq_resend`, `fl_lq_side`, `fl_sq_search`, `fl_sq_address`, `fl_sq_address-page`, `fl_sq_address-low`, `fl_sq_data`, `fl_sq_fields`, `fl_sq_drain`, `fl_sq_retry`, `fl_sq_control`, `fl_sq_footprint` |
 | CSR and traps | `fl_csr` |
 
-A unit that is instantiated several times (the eight decoders, four free lists, eight register-file copies, four
+A unit that is instantiated several times (the eight decoders, four free lists, 32 register-file slices, four
 memory pipes, four result buffers, eight LQ order marks and four SQ searches) is laid out once. A module whose
 instances differ in their parameters has one run for each parameter set (`VERILOG_TOP_PARAMS` in `syn/config.mk`).
 The module's name stands for the largest set, and a name of the form `module-variant` for each other one, with its
@@ -170,20 +170,19 @@ parameters in `FL_PARAMS_module-variant` and its run folders and timing models n
 | `fl_sq_data` | `WIDTH` 32 | both halves of the SQ data |
 
 The parents above these units are not laid out, because the stock flow would lay out their children with them. None
-of them holds logic beyond connections and pointers. Their own cells, from `make synth` (`synth-area`, the units'
+of them holds logic beyond connections, buffers and a few gates. Their own cells, from `make synth` (`synth-area`, the units'
 joined cell counts), are these:
 
 | Parent | Own cells | What they are |
 |---|---|---|
 | `fl_decode` | 682 | 672 buffers on bits that pass from the queue slices to the outputs, and the bundle handshake |
-| `fl_rob` | 610 | head, tail, count and free pointers with their updates on commit, kill and flush, and the dispatch register |
 | `fl_sq` | 72 | 69 buffers on bits that pass through, one gate and two tie cells |
 | `fl_lq` | 38 | connections |
 | `fl_lsu` | 19 | connections |
 | `fl_lsu_writeback` | 4 | the merge of the result buffers' lane accepts |
 | `fl_sched` (each of four) | 1 | a tie cell |
 | `fl_backend` | 1 | one gate |
-| `fl_rename`, `fl_regfile_subset`, `fl_muldiv`, `fl_lq_order` | 0 | |
+| `fl_rename`, `fl_rob`, `fl_regfile_subset`, `fl_regfile_copy`, `fl_muldiv`, `fl_lq_order` | 0 | |
 
 The config places the cells at 35% core utilization and a placement density of 0.55, with one free site on each side
 of every cell, and global routing holds back half of each routing layer where the platform's own script holds back a
@@ -303,7 +302,7 @@ All figures are at the default sizes with random initial state.
 | Same, cluster execute and bypass (23,761 cells) | +308 ps | no negative slack | `make synth-unit UNIT=fl_cluster` |
 | Same, multiply and divide pair (34,067 cells) | +499.9 ps | no negative slack | `make synth-unit UNIT=fl_muldiv` |
 | Same, PC table of the 16 checkpoints with four read ports (17,272 cells) | +1154 ps | no negative slack | `make synth-unit UNIT=fl_pc_table` |
-| Same, reorder buffer (69,442 cells, 32 of them RAM macros of 2,637 µm² in all) | +604.3 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
+| Same, reorder buffer (69,701 cells, 32 of them RAM macros of 2,637 µm² in all) | +585.4 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
 | Same, ROB payload banks alone (20,081 cells, 32 of them RAM macros) | +1144 ps | no negative slack | `make synth-unit UNIT=fl_rob_payload` |
 | Same, whole load-store unit (591,539 cells: LQ 284,027, SQ 226,433, write-back with its result buffers 23,415, cache tags 28,240), worst path from the cache response to the LQ's response record | +57.4 ps | no negative slack | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Run time of that target on the 8-core machine at a load average of 4.5 to 8.0, beside two layout runs | 12.7 min | under 30 min | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
@@ -318,11 +317,12 @@ All figures are at the default sizes with random initial state.
 | Same, group control and dispatch register `fl_rename_group` | 14,424 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Same, one of four free lists `fl_freelist` | 5,688 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
 | Cells of the ROB's layout units: payload banks `fl_rob_payload` with their 32 macros | 22,025 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
-| Same, status flags `fl_rob_status` | 22,167 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
+| Same, status flags `fl_rob_status` | 22,178 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, dispatch routing `fl_rob_dispatch` | 10,643 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
-| Same, commit selection and outputs `fl_rob_commit` | 10,173 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
+| Same, commit selection and outputs `fl_rob_commit` | 10,412 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, exception record `fl_rob_exception` | 3,824 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
-| Same, pointers in `fl_rob` itself | 610 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
+| Same, pointers and the dispatch register `fl_rob_pointers` | 619 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
+| Same, connections in `fl_rob` itself, not laid out | 0 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Cells of the LSU's layout units: cache tag pool `fl_lsu_tags` | 27,963 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, LQ entry status `fl_lq_status` | 19,260 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, LQ dispatch fields `fl_lq_fields` | 17,296 | at most 40,000 per layout run | `make synth` (`synth-area`) |
@@ -367,6 +367,8 @@ All figures are at the default sizes with random initial state.
 | Same, wakeup array of the entries `fl_wakeup` | 4,040 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, each of the two wakeup arrays of the dispatched micro-ops `fl_wakeup` | 557 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, connections in `fl_sched` itself, not laid out | 1 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
+| Cells of the register-file copy's layout unit: one of four 16-bit slices `fl_regfile_slice` | 14,536 | at most 40,000 per layout run | `make synth-unit UNIT=fl_regfile_copy` |
+| Same, connections in `fl_regfile_copy` itself, not laid out | 0 | at most 40,000 per layout run | `make synth-unit UNIT=fl_regfile_copy` |
 | Worst setup slack at 384 MHz, slow corner, before placement: decode with its queue (126,592 cells) | +338 ps | no negative slack | `make synth-unit UNIT=fl_decode` |
 | Cells of decode's layout units: the largest of three queue slices `fl_decode_queue` | 30,274 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
 | Same, crack, compaction and producer distances `fl_decode_crack` | 27,746 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
