@@ -28,23 +28,23 @@ module fl_rob_pointers
 
   typedef logic [ROB_COUNT_W-1:0] rob_count_t;
 
-  rob_id_t    head_r;
-  rob_id_t    head_nxt;
-  rob_id_t    tail_r;
-  rob_id_t    tail_nxt;
-  rob_count_t count_r;
-  rob_count_t count_nxt;
-  rob_count_t free_r;
-  rob_count_t free_nxt;
+  rob_id_t                    head_r;
+  rob_id_t                    head_nxt;
+  rob_id_t                    tail_r;
+  rob_id_t                    tail_nxt;
+  rob_count_t                 count_r;
+  rob_count_t                 count_nxt;
+  rob_count_t                 free_r;
+  rob_count_t                 free_nxt;
 
   // Group allocated last cycle, written this cycle
-  logic       dispatch_pending_r;
-  rob_id_t    dispatch_base_r;
-  count_t     dispatch_count_r;
+  logic                       dispatch_pending_r;
+  logic       [ROB_IDX_W-1:0] dispatch_base_r;
+  count_t                     dispatch_count_r;
 
-  logic       alloc_fire;
-  logic       dispatch_fire;
-  rob_count_t branch_offset;
+  logic                       alloc_fire;
+  logic                       dispatch_fire;
+  rob_count_t                 branch_offset;
 
   assign alloc_fire = i_alloc_valid && !i_kill && !i_flush;
 
@@ -91,7 +91,7 @@ module fl_rob_pointers
       count_r            <= count_nxt;
       free_r             <= free_nxt;
       dispatch_pending_r <= alloc_fire;
-      dispatch_base_r    <= tail_r;
+      dispatch_base_r    <= tail_r.index;
       dispatch_count_r   <= i_alloc_count;
     end
   end
@@ -102,7 +102,7 @@ module fl_rob_pointers
   assign o_count          = count_r;
   assign o_free           = free_r;
   assign o_dispatch_fire  = dispatch_fire;
-  assign o_dispatch_base  = dispatch_base_r.index;
+  assign o_dispatch_base  = dispatch_base_r;
   assign o_dispatch_count = dispatch_count_r;
 
   // Checks
