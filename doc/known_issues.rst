@@ -210,13 +210,8 @@ Targets and measurements
        threads.
 
        The joined timing after placement (``make pnr-timing``) times the paths between units with a model of each
-       finished run and names every unit instance without one, so it fails until every unit has a finished run. It
-       also fails while any connection has to be fitted to a model's ports. The parents' synthesis gives every black
-       box of a module the ports of one of its parameter sets, so the instances of the decode queue, the LQ's
-       address slices, the SQ's address slices and rings and the small wakeup arrays are connected at other widths
-       than their own, and the second read of the SQ's second address page and of its low slice is missing from the
-       parents' netlist. The parents must be synthesized with a black box for each parameter set before the target
-       can pass. Its wires between units are an assumed length, not a placement. How closely the models bound the
+       finished run and names every unit instance without one, so it fails until every unit has a finished run. Its
+       wires between units are an assumed length, not a placement. How closely the models bound the
        real paths was compared on three small units only (fl_decoder, fl_lq_side and fl_lsu_ring, in pairs,
        against a flat OpenSTA run of their netlists and parasitics): setup was pessimistic by up to 973 ps and
        optimistic by up to 2.5 ps, and hold differed by −130 to +17.4 ps.

@@ -15,7 +15,7 @@ PNR_MODULES = $(sort $(foreach unit,$(PNR_UNITS),$(call unit_module,$(unit))))
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 2
 
-.PHONY: pnr pnr-unit pnr-report pnr-models pnr-timing
+.PHONY: pnr pnr-unit pnr-report pnr-libs pnr-models pnr-timing
 
 # Lay out every unit, then report them all even when one run fails
 pnr:
@@ -57,7 +57,9 @@ PNR_MODELS = $(PNR_JOINED_WORK)/models
 PNR_JOINED_RESULTS = $(PNR_JOINED_WORK)/orfs/results/asap7/fl_backend/base
 PNR_JOINED_REPORT = $(PNR_JOINED_WORK)/timing.txt
 PNR_FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/config.mk FL_ROOT=$(CURDIR)
-pnr_flow_libs = $$($(MAKE) -s --no-print-directory -C $(FLOW_HOME) $(PNR_FLOW_ARGS) print-$(1)_LIB_FILES | sed 's/^[A-Z_]*: //')
+PNR_LIBS = $(PNR_JOINED_WORK)/libs
+pnr_flow_libs = $$(cat $(PNR_LIBS)/$(1).txt)
+PNR_PARENTS_FILES = $(SYNTH_FLOW_FILES) syn/pnr.mk syn/pnr_parents.tcl syn/pnr_joined.py syn/yosys_netlist.py
 
 # Assume one length for every net that reaches a unit, of the platform's average signal wire
 PNR_WIRE_UM ?= 100
@@ -66,9 +68,18 @@ PNR_WIRE_RC = $(FLOW_HOME)/platforms/asap7/setRC.tcl
 # Parameters that only number an instance, so its unit's model stands in for it
 PNR_INDEX_PARAMS = CLUSTER_ID LANE1_NEIGHBOR LANE2_NEIGHBOR CLUSTER PAIR SUBSET_ID FIRST_FREE RESET_COUNT
 
-# Write a model of each finished unit at both corners, its cell named as the unit with __ for -
-pnr-models:
+# Ask the flow once for the cell libraries of each corner
+pnr-libs:
 	@test -n "$(FLOW_HOME)" || { echo "pnr-models: FAIL: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_LIBS)
+	@for corner in WC BC; do \
+		$(MAKE) -s --no-print-directory -C $(FLOW_HOME) $(PNR_FLOW_ARGS) print-$${corner}_LIB_FILES \
+			| sed 's/^[A-Z_]*: //' > $(PNR_LIBS)/$$corner.txt || exit 1; \
+		test -s $(PNR_LIBS)/$$corner.txt || { echo "pnr-models: FAIL: no $$corner cell libraries from the flow"; exit 1; }; \
+	done
+
+# Write a model of each finished unit at both corners, its cell named as the unit with __ for -
+pnr-models: pnr-libs
 	@mkdir -p $(PNR_MODELS)
 	@wc_libs="$(call pnr_flow_libs,WC)"; bc_libs="$(call pnr_flow_libs,BC)"; count=0; \
 		for unit in $(PNR_UNITS); do \
@@ -101,11 +112,22 @@ $(PNR_JOINED_WORK)/layout_params.v: syn/config.mk syn/pnr.mk syn/pnr_joined.py $
 		syn/clock_gate_asap7.v $(PNR_JOINED_WORK)/layout_params.sv; write_verilog -noattr $@" > /dev/null 2>&1 \
 		|| { tail -20 $(PNR_JOINED_WORK)/layout_params.txt; echo "pnr-timing: FAIL: elaboration of the layout parameters"; exit 1; }
 
+# Synthesize the parents with a black box for each parameter set of a unit, made by syn/pnr_parents.tcl in
+# the flow's canonicalize step. A change of the scripts sends the parents through the flow again, which the
+# flow's time stamps would miss.
 pnr-timing: pnr-models $(PNR_JOINED_WORK)/layout_params.v
 	@echo "pnr-timing: synthesis of the parents' own logic, log in $(PNR_JOINED_WORK)/synth.txt"
-	@YOSYS_MAX_THREADS=1 $(MAKE) -C $(FLOW_HOME) $(PNR_FLOW_ARGS) FL_TOP=fl_backend FL_BLACKBOXES="$(PNR_MODULES)" \
-		WORK_HOME=$(PNR_JOINED_WORK)/orfs $(PNR_JOINED_RESULTS)/1_2_yosys.v > $(PNR_JOINED_WORK)/synth.txt 2>&1 \
+	@checkpoint=$(PNR_JOINED_RESULTS)/1_1_yosys_canonicalize.rtlil; \
+		for file in $(PNR_PARENTS_FILES); do test $$file -nt $$checkpoint && rm -f $$checkpoint; done; \
+		YOSYS_MAX_THREADS=1 $(MAKE) -C $(FLOW_HOME) $(PNR_FLOW_ARGS) FL_TOP=fl_backend FL_BLACKBOXES="$(PNR_MODULES)" \
+			SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/pnr_parents.tcl WORK_HOME=$(PNR_JOINED_WORK)/orfs \
+			$(PNR_JOINED_RESULTS)/1_2_yosys.v > $(PNR_JOINED_WORK)/synth.txt 2>&1 \
 		|| { tail -20 $(PNR_JOINED_WORK)/synth.txt; echo "pnr-timing: FAIL: synthesis of the parents"; exit 1; }
+	@log=$(PNR_JOINED_WORK)/orfs/logs/asap7/fl_backend/base/1_1_yosys_canonicalize.log; \
+		grep -q '^pnr-parents: [0-9]* black boxes' $$log \
+		|| { echo "pnr-timing: FAIL: the parents were not read with a black box for each parameter set"; exit 1; }; \
+		resized=$$(sed -n '/^pnr-parents: [0-9]* black boxes/,$$p' $$log | grep -c 'Resizing cell port'); \
+		test $$resized -eq 0 || { echo "pnr-timing: FAIL: $$resized unit connections resized in the parents"; exit 1; }
 	@python3 syn/pnr_joined.py --units "$(PNR_UNITS)" netlist --netlist $(PNR_JOINED_RESULTS)/1_2_yosys.v \
 		--reference $(PNR_JOINED_WORK)/layout_params.v --models $(PNR_MODELS) --index-params "$(PNR_INDEX_PARAMS)" \
 		--out $(PNR_JOINED_WORK)/fl_backend.v --list $(PNR_JOINED_WORK)/instances.txt
@@ -114,7 +136,6 @@ pnr-timing: pnr-models $(PNR_JOINED_WORK)/layout_params.v
 		test -n "$$rc" || { echo "pnr-timing: FAIL: no signal wire RC in $(PNR_WIRE_RC)"; exit 1; }; \
 		FL_LIBS_WC="$(call pnr_flow_libs,WC)" FL_LIBS_BC="$(call pnr_flow_libs,BC)" FL_MODEL_DIR=$(PNR_MODELS) \
 		FL_UNITS="$(sort $(PNR_UNITS) $(PNR_MODULES))" FL_NETLIST=$(PNR_JOINED_WORK)/fl_backend.v \
-		FL_INSTANCE_LIST=$(PNR_JOINED_WORK)/instances.txt \
 		FL_SDC=$(CURDIR)/syn/constraint.sdc FL_LAYOUT=1 \
 		FL_WIRE_UM=$(PNR_WIRE_UM) FL_WIRE_RES_PER_UM=$${rc% *} FL_WIRE_CAP_PER_UM=$${rc#* } FL_PATH_COUNT=20000 \
 		sta -no_splash -exit syn/pnr_timing.tcl > $(PNR_JOINED_REPORT) 2>&1 \

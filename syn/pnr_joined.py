@@ -1,22 +1,25 @@
 #!/usr/bin/env python3
-"""Netlist and hold models of the joined back end"""
+"""Black boxes, netlist and hold models of the joined back end"""
 
 import argparse
 import re
 import sys
 from pathlib import Path
 
-INSTANCE_RE = re.compile(r"^  (\S+)\s+(\S+)\s*\($")
-PARAM_START_RE = re.compile(r"^  (\S+)\s+#\($")
-PARAM_RE = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
-PARAM_END_RE = re.compile(r"^  \)\s+(\S+)\s*\($")
-MODULE_RE = re.compile(r"^module (\S+)\s*\(")
+from yosys_netlist import MODULE_RE, parse_number, read_instances, unescape
+
 CONFIG_PARAMS_RE = re.compile(r"^FL_PARAMS_([\w-]+)\s*=\s*(.*)$")
-NUMBER_RE = re.compile(r"^(\d+)?'s?([bdh])([0-9a-fA-F_]+)$")
 DECLARATION_RE = re.compile(r"^\s*(?:wire|input|output|inout|reg)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;")
 CONNECTION_RE = re.compile(r"^(\s*)\.(\w+)\((.+)\)(,?)$")
 CONSTANT_RE = re.compile(r"^(\d+)'([bh])([0-9a-fA-FxXzZ_]+)$")
 SELECT_RE = re.compile(r"^(\\\S+ |\w+)\s*\[(\d+)(?::(\d+))?\]$")
+RTLIL_MODULE_RE = re.compile(r"^module (\S+)$")
+RTLIL_CELL_RE = re.compile(r"^  cell (\S+) (\S+)$")
+RTLIL_PARAM_RE = re.compile(r"^    parameter (\S+) (.+)$")
+RTLIL_CONNECT_RE = re.compile(r"^    connect (\S+) (.+)$")
+RTLIL_CONSTANT_RE = re.compile(r"^(\d+)'([01xzm-]*)$")
+RTLIL_INTEGER_RE = re.compile(r"^-?\d+$")
+RTLIL_SELECT_RE = re.compile(r"^\[(\d+)(?::(\d+))?\]$")
 
 
 def fail(message):
@@ -33,10 +36,14 @@ def cell_name(unit):
 
 
 def parameter_value(text):
-    match = NUMBER_RE.match(text.strip())
-    if not match:
-        return text.strip()
-    return int(match.group(3).replace("_", ""), {"b": 2, "d": 10, "h": 16}[match.group(2)])
+    value = parse_number(text)
+    return text.strip() if value is None else value
+
+
+def black_box_module(cell_type):
+    # Name the module of a black box of one parameter set, $paramod\module\NAME=value...
+    name = unescape(cell_type)
+    return name.split("\\")[1] if name.startswith("$paramod\\") else name
 
 
 def write_wrapper(config, units, out):
@@ -59,34 +66,174 @@ def write_wrapper(config, units, out):
     out.write_text("\n".join(lines) + "\n")
 
 
-def read_instances(lines, units):
-    # Find the unit instances, as (first line, last line, module, parent module, name, parameters)
-    found = []
-    module = None
+def read_unit_instances(lines, modules):
+    # Find the instances of the laid-out modules, with their parameters as values
+    try:
+        found = read_instances(lines, lambda cell_type: black_box_module(cell_type) in modules)
+    except ValueError as error:
+        fail(str(error))
+    return [(first, end, black_box_module(cell_type), parent, name,
+             {key: parameter_value(value) for key, value in params.items()})
+            for first, end, cell_type, parent, name, params in found]
+
+
+def read_rtlil_modules(lines):
+    # Find each module's line span, with the attribute lines above it, and its wire widths and ports
+    modules = {}
+    attributes = None
     index = 0
     while index < len(lines):
         line = lines[index]
-        match = MODULE_RE.match(line)
-        if match:
-            module = match.group(1)
-        start = PARAM_START_RE.match(line)
-        plain = INSTANCE_RE.match(line)
-        if start and start.group(1) in units:
-            params = {}
-            end = index + 1
-            while not PARAM_END_RE.match(lines[end]):
-                param = PARAM_RE.match(lines[end])
-                if not param:
-                    fail(f"unparsed parameter line {end + 1}: {lines[end]}")
-                params[param.group(1)] = parameter_value(param.group(2))
-                end += 1
-            name = PARAM_END_RE.match(lines[end]).group(1)
-            found.append((index, end, start.group(1), module, name, params))
-            index = end
-        elif plain and plain.group(1) in units:
-            found.append((index, index, plain.group(1), module, plain.group(2), {}))
+        if line.startswith("attribute ") and attributes is None:
+            attributes = index
+        match = RTLIL_MODULE_RE.match(line)
+        if not match:
+            if not line.startswith("attribute "):
+                attributes = None
+            index += 1
+            continue
+        first = index if attributes is None else attributes
+        widths, ports, params = {}, [], []
         index += 1
-    return found
+        while lines[index] != "end":
+            words = lines[index].split()
+            if words and words[0] == "wire":
+                widths[words[-1]] = int(words[words.index("width") + 1]) if "width" in words else 1
+                for direction in ("input", "output", "inout"):
+                    if direction in words:
+                        ports.append((words[-1], direction))
+            elif words and words[0] == "parameter":
+                params.append(lines[index])
+            index += 1
+        black_box = any(lines[attribute] == "attribute \\blackbox 1" for attribute in range(first, index))
+        modules[match.group(1)] = {"span": (first, index), "widths": widths, "ports": ports, "params": params,
+                                   "black_box": black_box}
+        attributes = None
+        index += 1
+    return modules
+
+
+def signal_width(signal, widths):
+    # Count the bits of an RTLIL signal: a constant, a wire, a wire with a select, or a concatenation of them
+    words = signal.replace("{", " { ").replace("}", " } ").split()
+    total = 0
+    index = 0
+    while index < len(words):
+        word = words[index]
+        index += 1
+        if word in ("{", "}"):
+            continue
+        constant = RTLIL_CONSTANT_RE.match(word)
+        if constant:
+            total += int(constant.group(1))
+            continue
+        if RTLIL_INTEGER_RE.match(word):
+            total += 32
+            continue
+        if word not in widths:
+            raise ValueError(f"no wire {word}")
+        select = RTLIL_SELECT_RE.match(words[index]) if index < len(words) else None
+        if select:
+            index += 1
+            total += 1 if select.group(2) is None else abs(int(select.group(1)) - int(select.group(2))) + 1
+        else:
+            total += widths[word]
+    return total
+
+
+def rtlil_value(text):
+    # Write a parameter value for a module name, a binary constant as its decimal value
+    constant = RTLIL_CONSTANT_RE.match(text)
+    if constant and constant.group(2) and set(constant.group(2)) <= {"0", "1"}:
+        return str(int(constant.group(2), 2))
+    return text.strip('"')
+
+
+def write_black_boxes(design, modules, out):
+    # Give each parameter set of a laid-out module a black box of its own, with the widths of its connections
+    # The front end gives every black box of one module the ports of one of its instances, and hierarchy would
+    # then cut or pad the connections of the others.
+    lines = design.read_text().splitlines()
+    defined = read_rtlil_modules(lines)
+    boxes = {name for name in defined if unescape(name) in modules and defined[name]["black_box"]}
+    skipped = set()
+    for name in boxes:
+        first, last = defined[name]["span"]
+        skipped.update(range(first, last + 1))
+    output = []
+    cells = []
+    created = {}
+    parent = None
+    index = 0
+    while index < len(lines):
+        line = lines[index]
+        if index in skipped:
+            index += 1
+            continue
+        match = RTLIL_MODULE_RE.match(line)
+        if match:
+            parent = match.group(1)
+        cell = RTLIL_CELL_RE.match(line)
+        if not cell or cell.group(1) not in boxes:
+            output.append(line)
+            index += 1
+            continue
+
+        # Read the cell's parameters and the width of each connection
+        end = index + 1
+        params, widths = {}, {}
+        while lines[end] != "  end":
+            param = RTLIL_PARAM_RE.match(lines[end])
+            connect = RTLIL_CONNECT_RE.match(lines[end])
+            if param:
+                params[param.group(1)] = param.group(2)
+            elif connect:
+                try:
+                    widths[connect.group(1)] = signal_width(connect.group(2), defined[parent]["widths"])
+                except ValueError as error:
+                    fail(f"{parent} {cell.group(2)} port {connect.group(1)}: {error}")
+            end += 1
+
+        output.append(None)
+        cells.append((len(output) - 1, parent, cell.group(1), cell.group(2), params, widths))
+        output.extend(lines[index + 1:end + 1])
+        index = end + 1
+
+    # Name each black box after the parameters that differ among the instances of its module
+    varying = {}
+    for _, _, module, _, params, _ in cells:
+        for key, value in params.items():
+            varying.setdefault((module, key), set()).add(value)
+    for position, parent, module, name, params, widths in cells:
+        keys = sorted(key for key in params if len(varying[(module, key)]) > 1)
+        box = module
+        if keys:
+            settings = "".join(f"\\{unescape(key)}={rtlil_value(params.get(key, ''))}" for key in keys)
+            box = f"$paramod\\{unescape(module)}{settings}"
+        ports = created.setdefault(box, {"module": module, "widths": {}})["widths"]
+        for port, width in widths.items():
+            if ports.setdefault(port, width) != width:
+                fail(f"{name} in {parent} connects {width} bits to {port}, another instance of {box} {ports[port]}")
+        output[position] = f"  cell {box} {name}"
+
+    # Write the black boxes, each port as wide as its connections and left out where no instance connects it
+    for box in sorted(created):
+        original = defined[created[box]["module"]]
+        widths = created[box]["widths"]
+        unknown = sorted(set(widths) - {port for port, _ in original["ports"]})
+        if unknown:
+            fail(f"{box} is connected at ports that {created[box]['module']} does not have: {' '.join(unknown)}")
+        output.append("attribute \\blackbox 1")
+        output.append(f"module {box}")
+        output.extend(original["params"])
+        number = 0
+        for port, direction in original["ports"]:
+            if port in widths:
+                number += 1
+                output.append(f"  wire width {widths[port]} {direction} {number} {port}")
+        output.append("end")
+    out.write_text("\n".join(output) + "\n")
+    print(f"pnr-parents: {len(created)} black boxes for the parameter sets of {len(boxes)} laid-out modules")
 
 
 def read_widths(lines):
@@ -148,28 +295,18 @@ def read_port_widths(model):
     return widths
 
 
-def fit_connections(lines, first, ranges, widths, pad_name):
-    # Cut or pad each connection to the model's port, keeping its least significant bits
-    # A black box takes one set of port widths for every instance of its module in the parents' synthesis,
-    # so the connection of an instance with other parameters is padded or cut at its most significant end.
+def connect_ports(lines, first, ranges, widths, open_name):
+    # Compare each connection with the width of the model's port, and list every port left open
     output = []
-    changes = []
-    pads = []
+    differ = []
+    wires = []
     index = first
     while lines[index].strip() != ");":
         match = CONNECTION_RE.match(lines[index])
-        if match and match.group(2) in widths:
-            bits = expression_bits(match.group(3), ranges)
-            width = widths[match.group(2)]
-            if len(bits) != width:
-                changes.append(f"{match.group(2)} {len(bits)}->{width}")
-                if len(bits) < width:
-                    pads.append(f"  wire [{width - len(bits) - 1}:0] {pad_name}_{match.group(2)};")
-                    bits = [f"{pad_name}_{match.group(2)}[{bit}]" for bit in range(width - len(bits) - 1, -1, -1)] + bits
-                bits = bits[len(bits) - width:]
-                output.append(f"{match.group(1)}.{match.group(2)}({{ {', '.join(bits)} }}){match.group(4)}")
-                index += 1
-                continue
+        if match:
+            width = len(expression_bits(match.group(3), ranges))
+            if widths.get(match.group(2)) != width:
+                differ.append(f"{match.group(2)} {width}/{widths.get(match.group(2), 'none')}")
         output.append(lines[index])
         index += 1
 
@@ -177,11 +314,11 @@ def fit_connections(lines, first, ranges, widths, pad_name):
     seen = {match.group(2) for match in map(CONNECTION_RE.match, lines[first:index]) if match}
     open_ports = [port for port in sorted(widths) if port not in seen]
     for port in open_ports:
-        pads.append(f"  wire [{widths[port] - 1}:0] {pad_name}_{port};")
+        wires.append(f"  wire [{widths[port] - 1}:0] {open_name}_{port};")
     if open_ports and output and not output[-1].endswith(","):
         output[-1] += ","
-    output.extend(f"    .{port}({pad_name}_{port}){',' if port != open_ports[-1] else ''}" for port in open_ports)
-    return pads, output, index, changes
+    output.extend(f"    .{port}({open_name}_{port}){',' if port != open_ports[-1] else ''}" for port in open_ports)
+    return wires, output, index, differ
 
 
 def write_netlist(netlist, reference, models, units, index_params, out, listing):
@@ -189,7 +326,7 @@ def write_netlist(netlist, reference, models, units, index_params, out, listing)
     modules = {module_name(unit) for unit in units}
     runs = {f"u_{cell_name(unit)}": unit for unit in units}
     layout_params = {}
-    for _, _, _, _, name, params in read_instances(reference.read_text().splitlines(), modules):
+    for _, _, _, _, name, params in read_unit_instances(reference.read_text().splitlines(), modules):
         if name in runs:
             layout_params[runs[name]] = params
     missing = [unit for unit in units if unit not in layout_params]
@@ -198,7 +335,7 @@ def write_netlist(netlist, reference, models, units, index_params, out, listing)
 
     # Point each instance at the model of its run, or at a cell of another name that stays a black box
     lines = netlist.read_text().splitlines()
-    instances = read_instances(lines, modules)
+    instances = read_unit_instances(lines, modules)
     if not instances:
         fail(f"no unit instances in {netlist}")
     ranges = read_widths(lines)
@@ -231,20 +368,18 @@ def write_netlist(netlist, reference, models, units, index_params, out, listing)
         else:
             cell, status = cell_name(unit), "model"
 
-        # Fit the connections of a modelled instance to its model's ports
-        pads, connections, last, changes = [], [], end + 1, []
+        # Point an instance at its model only when every connection has the width of the model's port
+        wires, connections, last = [], [], end + 1
         if not status.startswith("no_model"):
             if unit not in port_widths:
                 port_widths[unit] = read_port_widths(models / f"{unit}_WC.lib")
-            pads, connections, last, changes = fit_connections(
-                lines, end + 1, ranges[parent], port_widths[unit], f"fl_pad_{len(rows)}"
-            )
-        if changes:
-            status += f", connections fitted: {' '.join(changes)}"
-        padded = [change for change in changes if int(change.split()[1].split("->")[0]) < int(change.split("->")[1])]
-        if padded:
-            print(f"pnr-timing: {parent} {name} has fewer connected bits than its model's ports: {' '.join(padded)}")
-        output.extend(pads)
+            wires, connections, last, changed = connect_ports(lines, end + 1, ranges[parent], port_widths[unit],
+                                                             f"fl_open_{len(rows)}")
+            if changed:
+                cell = f"{cell_name(unit)}__other_ports"
+                status = f"no_model, ports differ from the model's (connected/model bits): {' '.join(changed)}"
+                wires, connections, last = [], [], end + 1
+        output.extend(wires)
         output.extend(lines[attributes:first])
         suffix = " " if name.startswith("\\") else ""
         output.append(f"  {cell} {name}{suffix} (")
@@ -325,6 +460,9 @@ def main():
     netlist.add_argument("--index-params", default="", help="parameters that only number an instance")
     netlist.add_argument("--out", required=True, type=Path)
     netlist.add_argument("--list", required=True, type=Path)
+    boxes = sub.add_parser("blackboxes", help="give each parameter set of a laid-out module a black box of its own")
+    boxes.add_argument("--design", required=True, type=Path, help="RTLIL of the parents as the front end read them")
+    boxes.add_argument("--out", required=True, type=Path)
     model = sub.add_parser("models", help="write the models of one run, the second with the shortest delay of each output")
     model.add_argument("--model", required=True, type=Path)
     model.add_argument("--shortest", required=True, type=Path)
@@ -335,6 +473,8 @@ def main():
     units = set(args.units.split())
     if args.step == "wrapper":
         write_wrapper(args.config, args.units.split(), args.out)
+    elif args.step == "blackboxes":
+        write_black_boxes(args.design, {module_name(unit) for unit in units}, args.out)
     elif args.step == "models":
         write_models(args.units, args.model, args.shortest, args.out, args.out_shortest)
     else:

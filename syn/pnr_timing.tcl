@@ -51,7 +51,7 @@ proc pin_owner {pin} {
 set missing {}
 foreach instance [get_cells -hierarchical *] {
   set cell [get_property $instance ref_name]
-  if {[string match "*__not_placed" $cell] || [string match "*__other_parameters" $cell]} {
+  if {[regexp {__(not_placed|other_parameters|other_ports)$} $cell]} {
     lappend missing [list [get_full_name $instance] $cell]
   }
 }
@@ -144,6 +144,8 @@ foreach entry $missing {
   lassign $entry name cell
   if {[string match "*__other_parameters" $cell]} {
     set reason "parameters differ from its unit's layout run"
+  } elseif {[string match "*__other_ports" $cell]} {
+    set reason "ports differ from its unit's model"
   } else {
     set reason "its unit has no finished layout run"
   }
@@ -151,14 +153,6 @@ foreach entry $missing {
 }
 if {[llength $missing] > 0} {
   lappend failures "[llength $missing] unit instances without a model"
-}
-
-# Count the instances whose connections were fitted to their models' ports
-set listing [open $::env(FL_INSTANCE_LIST)]
-set fitted [llength [lsearch -all [split [read $listing] "\n"] "*connections fitted*"]]
-close $listing
-if {$fitted > 0} {
-  lappend failures "$fitted unit instances connected at other widths than their models"
 }
 
 # Judge the joined back end

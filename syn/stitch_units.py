@@ -6,12 +6,8 @@ import os
 import re
 import sys
 
-MODULE_RE = re.compile(r"^module (\S+)\s*\(")
-INSTANCE_RE = re.compile(r"^  (\S+)\s+(\S+)\s*\($")
-PARAM_START_RE = re.compile(r"^  (\S+)\s+#\($")
-PARAM_RE = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
-PARAM_END_RE = re.compile(r"^  \)\s+(\S+)\s*\($")
-NUMBER_RE = re.compile(r"^(?:(\d+)?'s?([bdh]))?([0-9a-fA-F_]+)$")
+from yosys_netlist import INSTANCE_RE, MODULE_RE, PARAM_END_RE, PARAM_START_RE, parse_number, read_parameters, unescape
+
 PLAIN_NAME_RE = re.compile(r"^[A-Za-z_][A-Za-z0-9_$]*$")
 STAT_HEADER_RE = re.compile(r"^=== (.+) ===$")
 STAT_BLACK_BOX_RE = re.compile(r"^\s*(\d+)\s+-\s+(\S+)$")
@@ -24,20 +20,8 @@ def fail(message):
     sys.exit(2)
 
 
-def unescape(token):
-    return token[1:] if token.startswith("\\") else token
-
-
 def escape(name):
     return name if PLAIN_NAME_RE.match(name) else f"\\{name} "
-
-
-def parse_number(text):
-    match = NUMBER_RE.match(text.strip())
-    if not match:
-        return None
-    base = {"b": 2, "d": 10, "h": 16, None: 10}[match.group(2)]
-    return int(match.group(3).replace("_", ""), base)
 
 
 def read_table(path):
@@ -108,13 +92,9 @@ def stitch_unit(unit, units, path, defined):
         match = PARAM_START_RE.match(line)
         if match:
             cell_type = unescape(match.group(1))
-            params = {}
-            while index < len(lines) and not PARAM_END_RE.match(lines[index]):
-                param = PARAM_RE.match(lines[index])
-                if not param:
-                    fail(f"unparsed parameter line in {path}: {lines[index]}")
-                params[param.group(1)] = param.group(2)
-                index += 1
+            params, index, bad = read_parameters(lines, index - 1)
+            if bad is not None:
+                fail(f"unparsed parameter line in {path}: {bad}")
             if index == len(lines):
                 fail(f"parameter list of a {cell_type} in {path} does not end")
             instance = unescape(PARAM_END_RE.match(lines[index]).group(1))

@@ -50,7 +50,7 @@ synth: synth-netlist
 synth-netlist: $(SYNTH_NETLIST)
 	@echo "synth: netlist of $(SYNTH_TOP) in $(SYNTH_NETLIST)"
 
-$(SYNTH_NETLIST): $(SYNTH_UNIT_NETLISTS) syn/stitch_units.py
+$(SYNTH_NETLIST): $(SYNTH_UNIT_NETLISTS) syn/stitch_units.py syn/yosys_netlist.py
 	@test -n "$(FLOW_HOME)" || { echo "synth: FAIL: FLOW_HOME is not set"; exit 1; }
 	@python3 syn/stitch_units.py --table $(SYNTH_UNIT_TABLE) --work $(SYNTH_UNIT_WORK) $(addprefix --empty ,$(SYNTH_EMPTY_UNITS)) \
 		--out $@.tmp --stat-out $(SYNTH_STAT)

@@ -223,31 +223,32 @@ the first and faster in the second than any real path between its two pins.
 
 The parents' own logic is synthesized again with every layout unit as a black box (the flow's `SYNTH_BLACKBOXES`),
 each unit instance is pointed at its models, and OpenSTA times the joined netlist at WC and BC with
-`syn/constraint.sdc` as a layout run reads it. No clock tree is built above the units, so one ideal 2600 ps clock is
-assumed to reach every unit's clock pin at the same time. No run places the units either. Every net that reaches a
-unit pin is given one assumed wire of `PNR_WIRE_UM` (100 µm by default, about the side of the cluster's core) with the
-platform's average signal RC from its `setRC.tcl` (32.3 Ω and 0.173 fF per µm), as a pi model at the driver and an
-Elmore delay of 28 ps to each load. Nets among the parents' own cells get no wire.
+`syn/constraint.sdc` as a layout run reads it. The front end gives every black box of one module the ports of one of
+its instances, so in the flow's canonicalize step `syn/pnr_parents.tcl` reads the parents again and, before hierarchy
+is checked, gives each parameter set of a unit a black box of its own whose ports are as wide as its connections.
+Every bit between units is then in the parents' netlist, and the target fails if the log of that step shows a resized
+connection. A port that no instance connects is left out of its black box and given an open wire of the model's width.
+No clock tree is built above the units, so one ideal 2600 ps clock is assumed to reach every unit's clock pin at the
+same time. No run places the units either. Every net that reaches a unit pin is given one assumed wire of
+`PNR_WIRE_UM` (100 µm by default, about the side of the cluster's core) with the platform's average signal RC from its
+`setRC.tcl` (32.3 Ω and 0.173 fF per µm), as a pi model at the driver and an Elmore delay of 28 ps to each load. Nets
+among the parents' own cells get no wire.
 
 The report in `build/pnr-joined/timing.txt` gives the worst setup and hold slack at each corner, the worst path
 between every pair of owners (a unit instance, the own cells of a parent or the top's ports) among the 20,000 worst
 endpoints of each check, and every unit instance without a model. Each instance is timed with the model of the run of
 its module whose parameters it has. Parameters that only number an instance (`PNR_INDEX_PARAMS`, such as `CLUSTER_ID`
 and `SUBSET_ID`) may differ, and the target names each such instance. An instance has no model when that run has not
-finished, or when no run of its module has its parameters. The parents' synthesis gives every black box of one
-module the ports of one of its parameter sets, so the connections of an instance of another set are cut to its
-model's ports at their most significant end, or padded there with unconnected bits where the model's ports are wider.
-The padded bits are missing from the parents' netlist and are not timed: the second read of the SQ's second address
-page and the second read index of its low slice, whose black box has the first page's single read. The list of
-instances beside the report, `instances.txt`, names every fitted connection. The target passes when every unit
-instance has a model, no connection had to be fitted, and no slack is negative at either corner. To time the runs
-of another work folder, pass it as `PNR_WORK`.
+finished, when no run of its module has its parameters, or when one of its connections differs in width from the
+model's port, as it does with a model of older RTL. The list of instances beside the report, `instances.txt`, gives
+the run and the status of each. The target passes when every unit instance has a model and no slack is negative at
+either corner. To time the runs of another work folder, pass it as `PNR_WORK`.
 
-On the eleven runs of the layout table below that used 31 ps on this RTL (all but rename's group control and the
-multiplier), `make pnr-timing` fails, because 103 unit instances have no model and 9 are connected at other widths
-than their models. Among the paths that it times, the worst setup slack is +459.3 ps at WC (the LQ ring pointers
-into the LQ resend candidate) and +1487.9 ps at BC, and the worst hold slack is +157.8 ps at WC and +41.5 ps at BC
-(the CSR unit's DTLB flush to its output port). The paths between units named in the known issues are not timed yet.
+With the map table's layout as the only finished run, `make pnr-timing` fails, because 186 unit instances have no
+model. No connection between units is resized. Every neighbour of the map table is still a black box, so the only
+path that it times is the reset from the top's port into the map table, with a setup slack of +1085.9 ps at WC and
++1493.1 ps at BC and a hold slack of +268.6 ps at WC and +279.4 ps at BC. The paths between units named in the known
+issues are not timed yet.
 
 `make gate` runs the netlist of the whole back end from `make synth`. `make gate-sim` runs the top-level testbench
 with `mem_ldst` against its golden log under Verilator, and `make gate-reset` starts the netlist from X in Icarus,
