@@ -323,6 +323,36 @@ a WFI waits there until an interrupt is pending and enabled in mie.
        with the operand's bits set or cleared (equal to it for minstret), and the checker holds every mcycle read
        to the cycles since that value. Runs are clean, stressed with 10% mispredicts, and stressed at subset size
        40.
+   * - ``top-csr-forms``
+     - ``csr_counter_forms.S``: every form of CSRRW, CSRRS and CSRRC on minstret, with 0 to 11 instructions
+       between the write of a start value and the access, so that the value read crosses a carry, each checked
+       exactly against the value read and the value written, and an AMO among them counted once. The program also
+       runs the read-only forms of minstret and mcycle, which must not write, CSRRW and CSRRWI of mcycle, set and
+       clear of mcycle with rd = x0, set and clear of mcycle behind two divides from 32 start values below a
+       carry, the counting of mcountinhibit.IR's own set and clear, and set and clear of a stopped mcycle. It reads
+       cycle, instret and hpmcounter3 in M, S and U mode in the four forms that only read, which must not trap.
+       Every form that writes cycle or instret, and three that write hpmcounter3, must trap as illegal with rd and
+       the counter unchanged, also with a zero register or rd = x0. With one enable clear even the reading forms
+       must trap. The identification CSRs get the reading forms and four writing forms in M mode. Last, 16
+       branches behind two divides are always mispredicted, with CSR writes on their wrong paths that must change
+       nothing. Runs are clean, stressed with 10% mispredicts, and stressed at subset size 40, each with at least
+       16 chosen mispredicts.
+   * - ``top-csr-mip``
+     - ``csr_mip_rmw.S``: every form of CSRRW, CSRRS and CSRRC on mip, and on sip with all three S interrupts,
+       none or only SSI delegated, in M mode and for sip also in S mode. In 288 rounds a doorbell raises or lowers
+       all four lines 0 to 47 cycles after it commits (0 to 23 for sip) while the accesses run, and further rounds
+       hold the lines high or low. Each value read must hold the written bits from before the access and either
+       every line bit or none, and the line bits of a round may change only once, in the direction of the
+       doorbell. Once the lines are low again, mip must read the written bits alone, so a set or clear that wrote
+       the SEI line into SEIP, or a write through sip to STIP or SEIP, fails. At least half of the moving rounds
+       must see the lines change between their first and last access. Runs are clean, stressed with 10%
+       mispredicts, and stressed at subset size 40.
+   * - ``top-csr-irq-replace``
+     - ``csr_irq_replace.S``: 128 rounds of ten writing accesses to mip, minstret and mcycle back to back, with a
+       machine timer interrupt raised 0 to 63 cycles after a doorbell ahead of the first or the fifth access. The
+       handler reads mip, minstret and mcycle, which must show the state from before the access that the
+       interrupt took the place of, so a replaced access that still wrote fails. Each of the ten accesses must be
+       replaced in some round. Runs are clean, stressed with 10% mispredicts, and stressed at subset size 40.
 
 Translation and SFENCE.VMA
 --------------------------

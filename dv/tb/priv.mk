@@ -9,7 +9,8 @@ priv_needs = $(foreach config,$(1),$(call priv_bin,$(config))) \
 
 # Programs that start from reset in M mode and check themselves
 PRIV_MACHINE_PROGS := priv_exc priv_csr priv_mem_exc irq_timer irq_nested irq_deleg corner_irq_fault \
-	corner_irq_wfi corner_irq_atomic sfence_remap sfence_drain csr_counter_rmw
+	corner_irq_wfi corner_irq_atomic sfence_remap sfence_drain csr_counter_rmw csr_counter_forms csr_mip_rmw \
+	csr_irq_replace
 PRIV_RAND_SEEDS := 1 2 3 4 5 6
 PRIV_RAND_PROGS := $(addprefix priv_rand_,$(PRIV_RAND_SEEDS))
 MACHINE_PROGS += $(PRIV_MACHINE_PROGS) $(PRIV_RAND_PROGS)
@@ -250,10 +251,55 @@ CSR_RMW_JOBS = \
 top-csr-rmw: $(call priv_needs,default s40d8,csr_counter_rmw)
 	@$(call tb_execute,top-csr-rmw,$(CSR_RMW_JOBS),$(CSR_RMW_RUNS))
 
+# Every access form on minstret and mcycle, and on cycle, instret and
+# hpmcounter3 in M, S and U mode, and CSR writes on mispredicted paths,
+# clean, stressed and at the smallest sizes
+TB_CASE_ARGS_csr_counter_forms := +fe_diverge_ok=1
+CSR_FORMS_RUNS := csr_forms_clean csr_forms_stress csr_forms_s40d8
+CSR_FORMS_LIST = $(call priv_list,csr_counter_forms) +mispredict_min=16
+CSR_FORMS_JOBS = \
+	$(call tb_job,top-csr-forms,default,csr_forms_clean,csr_counter_forms,$(TB_CLEAN) $(CSR_FORMS_LIST) \
+	  +fe_diverge_ok=1 +seed=1) \
+	$(call tb_job,top-csr-forms,default,csr_forms_stress,csr_counter_forms,$(TB_STRESS) +mispredict=10 \
+	  $(CSR_FORMS_LIST) +fe_diverge_ok=1 +seed=2) \
+	$(call tb_job,top-csr-forms,s40d8,csr_forms_s40d8,csr_counter_forms,$(TB_STRESS) $(CSR_FORMS_LIST) \
+	  +fe_diverge_ok=1 +seed=3)
+.PHONY: top-csr-forms
+top-csr-forms: $(call priv_needs,default s40d8,csr_counter_forms,csr_counter_forms)
+	@$(call tb_execute,top-csr-forms,$(CSR_FORMS_JOBS),$(CSR_FORMS_RUNS))
+
+# Every access form on mip and sip while the doorbell moves all four lines
+# 0 to 47 cycles after it, clean, stressed and at the smallest sizes
+TB_CASE_ARGS_csr_mip_rmw := +fe_diverge_ok=1
+CSR_MIP_RUNS := csr_mip_clean csr_mip_stress csr_mip_s40d8
+CSR_MIP_JOBS = \
+	$(call tb_job,top-csr-mip,default,csr_mip_clean,csr_mip_rmw,$(TB_CLEAN) +fe_diverge_ok=1 +seed=1) \
+	$(call tb_job,top-csr-mip,default,csr_mip_stress,csr_mip_rmw,$(TB_STRESS) +mispredict=10 \
+	  +fe_diverge_ok=1 +seed=2) \
+	$(call tb_job,top-csr-mip,s40d8,csr_mip_s40d8,csr_mip_rmw,$(TB_STRESS) +fe_diverge_ok=1 +seed=3)
+.PHONY: top-csr-mip
+top-csr-mip: $(call priv_needs,default s40d8,csr_mip_rmw)
+	@$(call tb_execute,top-csr-mip,$(CSR_MIP_JOBS),$(CSR_MIP_RUNS))
+
+# Writing accesses to mip, minstret and mcycle that a timer interrupt takes
+# the place of, clean, stressed and at the smallest sizes
+TB_CASE_ARGS_csr_irq_replace := +fe_diverge_ok=1
+CSR_REPLACE_RUNS := csr_replace_clean csr_replace_stress csr_replace_s40d8
+CSR_REPLACE_JOBS = \
+	$(call tb_job,top-csr-irq-replace,default,csr_replace_clean,csr_irq_replace,$(TB_CLEAN) +fe_diverge_ok=1 \
+	  +seed=1) \
+	$(call tb_job,top-csr-irq-replace,default,csr_replace_stress,csr_irq_replace,$(TB_STRESS) \
+	  +mispredict=10 +fe_diverge_ok=1 +seed=2) \
+	$(call tb_job,top-csr-irq-replace,s40d8,csr_replace_s40d8,csr_irq_replace,$(TB_STRESS) \
+	  +fe_diverge_ok=1 +seed=3)
+.PHONY: top-csr-irq-replace
+top-csr-irq-replace: $(call priv_needs,default s40d8,csr_irq_replace)
+	@$(call tb_execute,top-csr-irq-replace,$(CSR_REPLACE_JOBS),$(CSR_REPLACE_RUNS))
+
 # Targets in make test
 TOP_TESTS += top-br-rand top-br-nested top-br-kill-write top-br-jalr top-br-ckpt top-corner-pick top-priv top-priv-rand \
 	top-irq top-corner-irq top-priv-mem top-corner-sc top-corner-irq-atomic top-sfence-remap top-sfence-drain \
-	top-csr-rmw
+	top-csr-rmw top-csr-forms top-csr-mip top-csr-irq-replace
 
 # Expected failures, reported by test-known through tb.mk
 PRIV_CASE_KNOWN_FAIL :=
