@@ -386,7 +386,9 @@ at a time under the same turns. When it is done, it tells the owning scheduler, 
 broadcasts the divide's tag, and the quotient arrives two cycles later. A multiply killed after its select still
 keeps ALU 1 free three cycles later, and a divide result may take that slot, unless the kill comes in that cycle
 itself. The divider registers the kill and stops a killed divide one cycle after the kill, so it can still announce
-its tag in the cycle of its kill but never writes its quotient after it. A quotient that leaves in the cycle of the
+its tag in the cycle of its kill but never writes its quotient after it. The announcement and the multiplier's hold
+on the slot leave out the flush as well, so the flush does not reach select through the divider. A flush drops every
+pick of its cycle, so a tag announced then is unused. A quotient that leaves in the cycle of the
 kill is dropped by the cluster, which tracks the divide's mask itself. A multiply or divide whose destination is
 x0 has no effect, so decode turns it into a no-op and every divide result has a real tag. The pair's
 ``fl_muldiv`` holds only three instances. ``fl_mul`` and ``fl_div`` are the two units, and ``fl_muldiv_route``
@@ -744,7 +746,7 @@ that must pass again instead, so a retry never holds up a cluster.
        of the second one for an access that crosses a page)
    * - T
      - DTLB answer, fault and miss decision, store address and data written to the SQ, byte overlap of every
-       older store with the load, registered in the SQ
+       older store with the load and the pick of the youngest, registered in the SQ
    * - S
      - youngest overlapping older store and its data from the SQ, store check of the younger loads, cache request on
        the pipe's own lane. The request is offered even when a kill or flush removes the load in that cycle, and
@@ -961,14 +963,15 @@ at the next page offset, in the first page unless the store crosses a page, so t
 every store that does not cross one. The byte lanes, the split flag and the page crossing follow from the low address
 bits and the size, and are not stored.
 
-Every pipe has its own search module. In T it compares the load with every older store whose address is known, and
-it registers the overlapping byte lanes of each entry. Each entry compares its first page and its second page with
-the load's once each, and its page offset with the load's offset and the two offsets next to it. Equal offsets pair
-the first halves and the second halves of the two accesses. Offsets one apart pair the second half of one with the
-first half of the other, and that pair takes the second page compare when the access that owns the second half
-crosses a page, and the first page compare otherwise. A half that the cache has taken is left out. In S the search
-picks the youngest entry with any overlap, by ring position relative to the load's SQ bound, and sends a one-hot
-select to the data slices. The SQ then returns one ``forward_t`` per pipe with the picked store's bytes, their
+Every pipe has its own search module. In T it compares the load with every older store whose address is known and
+picks the youngest entry with any overlap, by ring position relative to the load's SQ bound. Each entry compares its
+first page and its second page with the load's once each, and its page offset with the load's offset and the two
+offsets next to it. Equal offsets pair the first halves and the second halves of the two accesses. Offsets one apart
+pair the second half of one with the first half of the other, and that pair takes the second page compare when the
+access that owns the second half crosses a page, and the first page compare otherwise. A half that the cache has
+taken is left out. The search registers the one-hot select of the pick, its byte lanes and whether another hit
+writes a byte that the pick does not, so in S the pick only reads the data slices and the entry's atomic flag, ahead
+of the pipe's cache request. The SQ then returns one ``forward_t`` per pipe with the picked store's bytes, their
 lanes and a wait flag. The wait flag is set when another older store writes a byte of the load that the picked one
 does not, or when the picked entry is an AMO or SC.
 

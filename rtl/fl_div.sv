@@ -53,6 +53,7 @@ module fl_div
   logic start;
   logic is_div_op;
   logic killed;
+  logic mask_killed;
   logic word_op;
   logic signed_op;
   xlen_t dividend;
@@ -77,8 +78,11 @@ module fl_div
   // Stop a killed division one cycle after its kill
   // The kill is registered as a mask, so it stays off the done announcement and the state.
   // A division killed in the cycle it is announced still broadcasts its tag, which only
-  // micro-ops of the same kill can name, and its result is never written.
-  assign killed = i_flush || ((bmask_r & kill_mask_r) != '0);
+  // micro-ops of the same kill can name, and its result is never written. The announcement
+  // also leaves out the flush, to keep it off the scheduler's select. A flush drops every
+  // scheduler entry and sends the divider idle, so a tag announced in its cycle is unused.
+  assign mask_killed = (bmask_r & kill_mask_r) != '0;
+  assign killed = i_flush || mask_killed;
 
   // Prepare the operands
   always_comb begin
@@ -183,7 +187,7 @@ module fl_div
   end
 
   assign o_busy  = (state_r != DIV_IDLE);
-  assign o_done  = (state_r == DIV_DONE) && !i_owner_mul[owner_r] && !killed;
+  assign o_done  = (state_r == DIV_DONE) && !i_owner_mul[owner_r] && !mask_killed;
   assign o_owner = owner_r;
 
   always_comb begin

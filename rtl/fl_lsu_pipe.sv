@@ -167,8 +167,10 @@ module fl_lsu_pipe
     end
 
     // Search older stores for a load
+    // The search leaves out the kill and flush of this cycle, which would reach its pick. A
+    // removed load never enters S, so its pick is unused.
     o_probe = '0;
-    o_probe.valid = t_live && (t_op_r.cls == UC_LOAD) && (t_pass == PASS_DONE);
+    o_probe.valid = t_op_r.valid && (t_op_r.cls == UC_LOAD) && (t_pass == PASS_DONE);
     o_probe.bound = t_op_r.sq_id;
     o_probe.footprint = t_footprint;
 

@@ -79,10 +79,12 @@ module fl_mul
   // Name the cluster whose multiply broadcasts its tag now
   // That multiply left EX one cycle ago, and its scheduler holds the ALU 1 tag for it unless
   // it was killed. The scheduler ignores a kill in the broadcast cycle itself, and so does
-  // this owner, because the divider must see the slot exactly as the scheduler uses it.
+  // this owner, because outside a flush the divider must see the slot exactly as the
+  // scheduler uses it. The flush is left out to keep it off the divider's announcement and the
+  // scheduler's select, and it drops every pick of its cycle anyway.
   always_comb begin
     o_broadcast_owner = '0;
-    if (operand_r.valid && !i_flush) begin
+    if (operand_r.valid) begin
       o_broadcast_owner[operand_r.owner] = 1'b1;
     end
   end

@@ -97,31 +97,23 @@ module fl_sq_search
     end
   end
 
-  lanes_t [DEPTH-1:0] overlap_r;
-  index_t             bound_r;
-
-  always_ff @(posedge clk) begin
-    overlap_r <= overlap;
-    bound_r   <= i_probe.bound.index;
-    if (!rst_n) begin
-      overlap_r <= '0;
-    end
-  end
-
   // Pick the youngest hit
   // Every hit is older than the load, so the youngest is the highest index below the bound,
-  // or failing that the highest index of the part that wrapped.
+  // or failing that the highest index of the part that wrapped. The pick is made in T and
+  // registered, because in S it would sit ahead of the pipe's cache request, on the path into
+  // the lane choice and the drain window. The S stage only reads the picked entry.
   logic [DEPTH-1:0] hit_low;
   logic [DEPTH-1:0] hit_high;
   logic [DEPTH-1:0] last_low;
   logic [DEPTH-1:0] last_high;
+  logic [DEPTH-1:0] select;
 
   always_comb begin
     logic seen_low;
     logic seen_high;
     for (int e = 0; e < DEPTH; e++) begin
-      hit_low[e]  = (|overlap_r[e]) && (index_t'(e) < bound_r);
-      hit_high[e] = (|overlap_r[e]) && !(index_t'(e) < bound_r);
+      hit_low[e]  = (|overlap[e]) && (index_t'(e) < i_probe.bound.index);
+      hit_high[e] = (|overlap[e]) && !(index_t'(e) < i_probe.bound.index);
     end
     seen_low  = 1'b0;
     seen_high = 1'b0;
@@ -131,23 +123,45 @@ module fl_sq_search
       seen_low     = seen_low || hit_low[e];
       seen_high    = seen_high || hit_high[e];
     end
-    o_select = (|hit_low) ? last_low : last_high;
+    select = (|hit_low) ? last_low : last_high;
   end
 
-  // Read the pick and merge all hits
+  // Merge the lanes of the pick and of all hits
+  lanes_t lanes;
   lanes_t covered;
+  logic   conflict;
 
   always_comb begin
-    o_lanes = '0;
+    lanes   = '0;
     covered = '0;
     for (int e = 0; e < DEPTH; e++) begin
-      if (o_select[e]) begin
-        o_lanes |= overlap_r[e];
+      if (select[e]) begin
+        lanes |= overlap[e];
       end
-      covered |= overlap_r[e];
+      covered |= overlap[e];
     end
-    o_conflict = |(covered & ~o_lanes);
+    conflict = |(covered & ~lanes);
   end
+
+  // Hand the pick to S
+  logic   [DEPTH-1:0] select_r;
+  lanes_t             lanes_r;
+  logic               conflict_r;
+
+  always_ff @(posedge clk) begin
+    select_r   <= select;
+    lanes_r    <= lanes;
+    conflict_r <= conflict;
+    if (!rst_n) begin
+      select_r   <= '0;
+      lanes_r    <= '0;
+      conflict_r <= 1'b0;
+    end
+  end
+
+  assign o_select   = select_r;
+  assign o_lanes    = lanes_r;
+  assign o_conflict = conflict_r;
 
   // Check the pick
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(o_select))
