@@ -110,14 +110,15 @@ its own bank with no per-bank crossbar. A read takes one entry from each bank, f
 column of the 8-wide head window into one, and rotates the window into head order. Empty head slots read as zero.
 
 The queue and the compaction network before it carry only the leading micro-op fields that decode fills, up to
-``exc_cause``, and the steering and rename fields are added back as zero at the queue's output. The queue is built
+``exc_cause``. Steering adds the steering and rename fields back as zero at its input. The queue is built
 as three bit slices (``fl_decode_queue``), each with its own copy of the pointers, so that each slice fits one layout
 run. Every slice sees the same writes and pops, and an assertion checks that their room and head valid bits
 agree.
 
-``fl_decode`` holds only the word decoders, the queue slices and the bundle handshake. The cracking of AMO and SC,
+``fl_decode`` holds only the word decoders and the queue slices. The bundle handshake, the cracking of AMO and SC,
 the compaction network and the producer-distance search, with its history of the last seven destinations, sit in
-``fl_decode_crack``, so that every layout unit of decode is a module of its own.
+``fl_decode_crack``, so that every layout unit of decode is a module of its own. Decode and steering are emptied by
+every redirect, which is a flush or a kill.
 
 Steering
 --------
@@ -450,7 +451,9 @@ the scheduler keeps one age bit per pair of entries.
 The payload is held in ``fl_sched_payload``. The other entry bits, the age bits, the requests, the grants and the
 multiply tag delay are in ``fl_sched_state``. ``fl_sched_dispatch`` compacts the cluster's micro-ops onto the four
 write ports, places them in free entries, decodes the kill and keeps the occupancy count, which must sit beside the
-compaction to meet the clock. ``fl_sched`` itself only connects these units with select and the three wakeup arrays.
+compaction to meet the clock. ``fl_sched`` itself only connects these units with select and two wakeup arrays
+(``fl_wakeup``). The array of the entries compares each operand with six tags. The array of the four micro-ops being
+written also compares their own-cluster operands with the cluster's own tags of the previous cycle.
 
 Register file and bypass
 ------------------------
@@ -801,14 +804,15 @@ held there. A kill or flush in the pick's cycle clears the registered candidate.
 
 The lanes' ready reaches only registers in its cycle: the tag pool, the SQ's drain window and ``accepted`` flags,
 the atomic's state, and the accept record that the lane arbitration keeps for the LQ (``load_accept_r``) together
-with the store event (``store_event_r`` in ``fl_lsu``). The LQ sets ``sent``, runs its load order checks and takes back lost forwards from
+with the store event (``event_r`` in ``fl_sq_control``). The LQ sets ``sent``, runs its load order checks and takes back lost forwards from
 that record in the next cycle, and wakes loads that wait for a store from the registered event. A load that
 starts waiting in the cycle of an event is woken by the event's register a cycle later.
 
-``fl_lsu`` itself holds connections, the store event register and the flag that ignores cache responses in the
-first cycle after reset. The pipe feed, the commit counts and the fence barrier sit in ``fl_lsu_feed``, the atomic
-at the ROB head with its request and result in ``fl_lsu_atomic``, and the lane arbitration with the accept record in
-``fl_lsu_lanes``. Each is a layout unit of its own.
+``fl_lsu`` itself holds connections only. The pipe feed, the commit counts and the fence barrier sit in
+``fl_lsu_feed``, the atomic at the ROB head with its request and result in ``fl_lsu_atomic``, and the lane
+arbitration with the accept record and the hold of pipe loads whose result buffer is full in ``fl_lsu_lanes``. The
+tag pool (``fl_lsu_tags``) ignores cache responses in the first cycle after reset. Each is a layout unit of its
+own.
 
 Queues
 ~~~~~~
@@ -860,7 +864,9 @@ crossing) once with the key of every entry, as the load-store ordering chapter d
 candidate from the LQ head, which is the first one after its own position. The entries are compared in four slices
 of 16 (``fl_lq_order_slice``), which synthesis maps once for all eight checks. The check's compare side, the
 match with loads that the pipes write in the same cycle and the pick of the first candidate sit in
-``fl_lq_order_mark``, so ``fl_lq_order`` holds connections only. A mark reaches the ROB with the
+``fl_lq_order_mark``, so ``fl_lq_order`` holds connections only. The load checks leave out the loads written in
+the same cycle. Their instances clear the parameter ``UPDATES`` of ``fl_lq_order_mark``, which then ignores its
+update ports and is laid out as a variant of its own. A mark reaches the ROB with the
 load's completion, or on its own if the load completed before it. Marks that go on their own leave one per cycle on
 the LQ's side port, oldest load first, ahead of load faults, and take a free port ahead of store completions. A store completes a cycle after its address is
 written. By then the ROB holds a mark on its victim or on an older load, which flushes the victim.
@@ -909,13 +915,14 @@ module reads its own bits at those indices. No entry holds load data.
    * - ``fl_lq_arrival``
      - 1
      - the registered fully forwarded passes, placement of the load bytes on the cache lanes, the join of split
-       responses, the lanes' outcome and the loads taken back, and the hold of pipe loads of a full cluster
+       responses, the merge of the result buffers' lane accepts, the lanes' outcome and the loads taken back, the
+       hold of pipe loads of a full cluster, and the finished passes whose forwarded lanes are kept
    * - ``fl_lq_keys``
      - 1
      - decoded accepts, order-check keys and the merge of the eight checks' marks
    * - ``fl_lq_side``
      - 1
-     - the retry record and the side-port record
+     - the retry record and the side-port record, and whether the side port took a replay mark or a fault
    * - ``fl_lq_order``
      - 8
      - connections of one order check each
@@ -924,8 +931,8 @@ module reads its own bits at those indices. No entry holds load data.
      - the compare of one check with 16 entries
    * - ``fl_lq_order_mark``
      - 8
-     - the compare side of one check, its match with the loads written in the cycle, and the pick of the oldest
-       candidate
+     - the compare side of one check, its match with the loads written in the cycle (store checks only, set by
+       the parameter ``UPDATES``), and the pick of the oldest candidate
 
 No LQ field sits behind the RAM wrapper. Each field is read at several indices in the cycle of its pick (retry,
 resend and side port), and the order checks read the footprint of every entry.
@@ -1041,10 +1048,10 @@ flush.
      - 5
      - the banked drain window read, one in each address and data slice
 
-``make synth-unit UNIT=fl_sq`` at default sizes gives the cells below for one instance of each module, 226,769 cells
-in all, and a worst setup slack of 638.3 ps at the slow corner before placement. The worst path runs from the refill
-pointer through the window reads and the overlap check to the drain offers. The worst output path, at 790.5 ps, runs
-from the ring's tail through the completion pick to ``o_done``. ``make synth-unit UNIT=fl_lsu_pipe`` gives 3,769 cells
+``make synth-unit UNIT=fl_sq`` at default sizes gives the cells below for one instance of each module, 223,433 cells
+in all, and a worst setup slack of 754.2 ps at the slow corner before placement. The worst path runs from the ring's
+tail through the completion pick to ``o_done``. The worst path to a register, at 857.8 ps, runs through the window
+reads and the overlap check to the drain offers. ``make synth-unit UNIT=fl_lsu_pipe`` gives 3,769 cells
 and a worst setup slack of 1,074.8 ps.
 
 .. list-table:: SQ cells from ``make synth-unit UNIT=fl_sq``
@@ -1053,31 +1060,31 @@ and a worst setup slack of 1,074.8 ps.
    * - Module
      - Cells per instance
    * - ``fl_sq`` (without its submodules)
-     - 72
+     - 0
    * - ``fl_lsu_ring`` (48 entries)
-     - 1,229
+     - 1,242
    * - ``fl_sq_control``
-     - 18,321
+     - 18,361
    * - ``fl_sq_drain``
-     - 25,140
+     - 20,539
    * - ``fl_sq_retry``
-     - 1,216
+     - 1,264
    * - ``fl_sq_search``
-     - 14,767
+     - 14,571
    * - ``fl_sq_footprint``
-     - 6,648
+     - 6,640
    * - ``fl_sq_address`` (with its window read)
      - 21,939 (first page), 25,524 (second page), 11,621 (low slice)
    * - ``fl_sq_fields``
      - 15,513
    * - ``fl_sq_data`` (with its window read)
-     - 20,239
+     - 21,253
    * - ``fl_sq_window``
      - 4,454 (page slices), 3,282 (data slices), 1,328 (low slice)
 
 The logic of every module is under the 40,000 cells of one layout run. ``fl_sq`` holds only the connections of its
-units, so every SQ cell except its 72 connection cells is in a layout run. The ring is laid out at the LQ's 64
-entries, and each address and data slice is laid out with its window read.
+units, so every SQ cell is in a layout run. The ring is laid out at each queue's depth, and each address and data
+slice is laid out with its window read.
 
 Each pipe writes at most one data entry per cycle. The data part of an AMO or SC is written into the SQ a cycle after
 it leaves stage A, when the slot behind it in its pipe is empty, and its completion is sent from there. The atomic
@@ -1189,8 +1196,9 @@ W+2 and leaves from a register in W+3, the cycle of the cluster's register write
 faults of atomics, load faults and late replay marks are chosen in the same way, on the ports that no load
 completion uses in that cycle, so every completion reaches the ROB a cycle after the LQ, the SQ or the atomic logic
 gives it up. A completion whose micro-op is killed or flushed in the cycle it is chosen is not registered.
-These stages and the completion registers sit in ``fl_lsu_complete``, and ``fl_lsu_writeback`` holds the four result
-buffers and that unit, with the merge of the buffers' lane accepts.
+These stages and the completion registers sit in ``fl_lsu_complete``, which also keeps cluster 0's buffer waiting
+while the LQ's side port has a replay mark or a fault to send. ``fl_lsu_writeback`` holds only the four result buffers
+and that unit. The LQ merges the buffers' lane accepts in ``fl_lq_arrival``.
 
 .. list-table:: Load-to-use latency, all hits
    :header-rows: 1

@@ -45,7 +45,7 @@ module fl_backend
 
   // Decode to steering
   logic [RENAME_WIDTH-1:0] head_valid;
-  uop_t [RENAME_WIDTH-1:0] head_uop;
+  logic [RENAME_WIDTH-1:0][UOP_DECODED_W-1:0] head_data;
   count_t pop_count;
 
   // Steering to rename
@@ -145,7 +145,6 @@ module fl_backend
   // Recovery
   branch_bcast_t branch;
   logic flush;
-  logic front_flush;
   commit_redirect_t trap_redirect;
   logic ckpt_save_valid;
   ckpt_id_t ckpt_save_id;
@@ -158,10 +157,8 @@ module fl_backend
   logic [NUM_CLUSTERS-1:0][PREG_IDX_W:0] restore_head;
   bmask_t restore_mask;
 
-  // Empty the front of the pipe on every redirect
-  assign front_flush = flush || branch.kill;
-
   // Decode and crack
+  // The front of the pipe empties on every redirect, which is a flush or a kill.
   fl_decode u_decode (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -169,9 +166,9 @@ module fl_backend
       .o_bundle_ready(o_bundle_ready),
       .i_bundle_slot (i_bundle_slot),
       .o_head_valid  (head_valid),
-      .o_head_uop    (head_uop),
+      .o_head_data   (head_data),
       .i_pop_count   (pop_count),
-      .i_flush       (front_flush)
+      .i_flush       (o_redirect_valid)
   );
 
   // Steering
@@ -179,7 +176,7 @@ module fl_backend
       .clk               (clk),
       .rst_n             (rst_n),
       .i_head_valid      (head_valid),
-      .i_head_uop        (head_uop),
+      .i_head_data       (head_data),
       .o_pop_count       (pop_count),
       .o_group_valid     (group_valid),
       .o_group_slot_valid(group_slot_valid),
@@ -188,7 +185,7 @@ module fl_backend
       .i_group_ready     (group_ready),
       .i_group_placed    (group_placed),
       .i_sched_occupancy (sched_occupancy),
-      .i_flush           (front_flush),
+      .i_flush           (o_redirect_valid),
       .i_restore_valid   (restore_valid),
       .i_restore_bit1    (restore_bit1),
       .i_restore_bit0    (restore_bit0)

@@ -3,15 +3,15 @@
 module fl_decode
   import fl_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           i_bundle_valid,
-    output logic                           o_bundle_ready,
-    input  fetch_slot_t [ FETCH_WIDTH-1:0] i_bundle_slot,
-    output logic        [RENAME_WIDTH-1:0] o_head_valid,
-    output uop_t        [RENAME_WIDTH-1:0] o_head_uop,
-    input  count_t                         i_pop_count,
-    input  logic                           i_flush
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              i_bundle_valid,
+    output logic                                              o_bundle_ready,
+    input  fetch_slot_t [ FETCH_WIDTH-1:0]                    i_bundle_slot,
+    output logic        [RENAME_WIDTH-1:0]                    o_head_valid,
+    output logic        [RENAME_WIDTH-1:0][UOP_DECODED_W-1:0] o_head_data,
+    input  count_t                                            i_pop_count,
+    input  logic                                              i_flush
 );
 
   localparam int PARTS = 2 * FETCH_WIDTH;
@@ -29,46 +29,31 @@ module fl_decode
     );
   end
 
-  // Accept a bundle only when sixteen entries are free
-  logic queue_room;
-  logic accept;
+  // Crack, compact, find producer distances and accept the bundle
+  localparam int QUEUE_SLICES = 3;
+  localparam int SLICE_W = (UOP_DECODED_W + QUEUE_SLICES - 1) / QUEUE_SLICES;
+
   logic [PART_COUNT_W-1:0] write_count;
-  logic [PART_COUNT_W-1:0] part_count;
-
-  assign o_bundle_ready = rst_n && !i_flush && queue_room;
-  assign accept = i_bundle_valid && o_bundle_ready;
-  assign write_count = accept ? part_count : '0;
-
-  // Crack, compact and find producer distances
-  uop_t [PARTS-1:0] write_uop;
+  logic [PARTS-1:0][UOP_DECODED_W-1:0] write_data;
+  logic [QUEUE_SLICES-1:0] slice_room;
+  logic [QUEUE_SLICES-1:0][RENAME_WIDTH-1:0] slice_head_valid;
 
   fl_decode_crack u_crack (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .i_part_valid(decoded_part_valid),
-      .i_uop       (decoded_uop),
-      .i_accept    (accept),
-      .o_part_count(part_count),
-      .o_write_uop (write_uop),
-      .i_flush     (i_flush)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_bundle_valid(i_bundle_valid),
+      .o_bundle_ready(o_bundle_ready),
+      .i_part_valid  (decoded_part_valid),
+      .i_uop         (decoded_uop),
+      .i_room        (slice_room[0]),
+      .o_write_count (write_count),
+      .o_write_data  (write_data),
+      .i_flush       (i_flush)
   );
 
   // Decode queue
   // Split the queue into bit slices with their own pointers, so that each slice can be laid out
   // alone. Every slice sees the same writes and pops, so their pointers always agree.
-  localparam int UOP_W = $bits(uop_t);
-  localparam int QUEUE_SLICES = 3;
-  localparam int SLICE_W = (UOP_DECODED_W + QUEUE_SLICES - 1) / QUEUE_SLICES;
-
-  logic [UOP_DECODED_W-1:0] write_data[PARTS];
-  logic [RENAME_WIDTH-1:0][UOP_DECODED_W-1:0] head_data;
-  logic [QUEUE_SLICES-1:0] slice_room;
-  logic [QUEUE_SLICES-1:0][RENAME_WIDTH-1:0] slice_head_valid;
-
-  for (genvar k = 0; k < PARTS; k++) begin : g_write_data
-    assign write_data[k] = write_uop[k][UOP_W-1-:UOP_DECODED_W];
-  end
-
   for (genvar slice = 0; slice < QUEUE_SLICES; slice++) begin : g_queue
     localparam int LOW = slice * SLICE_W;
     localparam int WIDTH = (UOP_DECODED_W - LOW < SLICE_W) ? UOP_DECODED_W - LOW : SLICE_W;
@@ -96,23 +81,13 @@ module fl_decode
     );
 
     for (genvar j = 0; j < RENAME_WIDTH; j++) begin : g_head
-      assign head_data[j][LOW+:WIDTH] = slice_head[j];
+      assign o_head_data[j][LOW+:WIDTH] = slice_head[j];
     end
   end
 
-  assign queue_room   = slice_room[0];
   assign o_head_valid = slice_head_valid[0];
 
-  always_comb begin
-    for (int j = 0; j < RENAME_WIDTH; j++) begin
-      o_head_uop[j] = {head_data[j], (UOP_W - UOP_DECODED_W)'(0)};
-    end
-  end
-
-  // Handshake checks
-  assert property (@(posedge clk) rst_n || !o_bundle_ready);
-  assert property (@(posedge clk) !i_flush || !o_bundle_ready);
-  assert property (@(posedge clk) disable iff (!rst_n) o_bundle_ready || write_count == '0);
+  // Head checks
   assert property (@(posedge clk) disable iff (!rst_n)
                    (o_head_valid & (o_head_valid + 1'b1)) == '0);
 

@@ -6,14 +6,16 @@ module fl_decode_crack
     localparam int PARTS = 2 * FETCH_WIDTH,
     localparam int PART_COUNT_W = $clog2(PARTS + 1)
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic [ FETCH_WIDTH-1:0][1:0] i_part_valid,
-    input  uop_t [ FETCH_WIDTH-1:0]      i_uop,
-    input  logic                         i_accept,
-    output logic [PART_COUNT_W-1:0]      o_part_count,
-    output uop_t [       PARTS-1:0]      o_write_uop,
-    input  logic                         i_flush
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       i_bundle_valid,
+    output logic                                       o_bundle_ready,
+    input  logic [ FETCH_WIDTH-1:0][              1:0] i_part_valid,
+    input  uop_t [ FETCH_WIDTH-1:0]                    i_uop,
+    input  logic                                       i_room,
+    output logic [PART_COUNT_W-1:0]                    o_write_count,
+    output logic [       PARTS-1:0][UOP_DECODED_W-1:0] o_write_data,
+    input  logic                                       i_flush
 );
 
   localparam int HISTORY = (1 << DIST_W) - 1;
@@ -121,14 +123,19 @@ module fl_decode_crack
 
   assign packed_uop = stage_uop[SHIFT_STAGES];
 
-  // Writers of the last micro-ops, history first, then this bundle
+  // Accept a bundle only when sixteen entries are free
+  logic accept;
   logic [PART_COUNT_W-1:0] write_count;
-  logic [HISTORY-1:0] history_valid_r;
-  areg_t [HISTORY-1:0] history_rd_r;
-  logic [CHAIN-1:0] chain_valid;
-  areg_t [CHAIN-1:0] chain_rd;
 
-  assign write_count = i_accept ? part_count : '0;
+  assign o_bundle_ready = rst_n && !i_flush && i_room;
+  assign accept = i_bundle_valid && o_bundle_ready;
+  assign write_count = accept ? part_count : '0;
+
+  // Writers of the last micro-ops, history first, then this bundle
+  logic  [HISTORY-1:0] history_valid_r;
+  areg_t [HISTORY-1:0] history_rd_r;
+  logic  [  CHAIN-1:0] chain_valid;
+  areg_t [  CHAIN-1:0] chain_rd;
 
   always_comb begin
     for (int m = 0; m < HISTORY; m++) begin
@@ -185,8 +192,17 @@ module fl_decode_crack
     history_rd_r <= history_rd_nxt;
   end
 
-  assign o_part_count = part_count;
-  assign o_write_uop  = write_uop;
+  // Send the fields that decode fills to the queue
+  assign o_write_count = write_count;
+
+  for (genvar k = 0; k < PARTS; k++) begin : g_write_data
+    assign o_write_data[k] = write_uop[k][$bits(uop_t)-1-:UOP_DECODED_W];
+  end
+
+  // Handshake checks
+  assert property (@(posedge clk) rst_n || !o_bundle_ready);
+  assert property (@(posedge clk) !i_flush || !o_bundle_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) o_bundle_ready || write_count == '0);
 
   // Compaction and history checks
   assert property (@(posedge clk) disable iff (!rst_n) !$past(i_flush) || history_valid_r == '0);

@@ -26,12 +26,13 @@ module fl_lq
     input probe_t  [PIPES-1:0]    i_store_check,
     input accept_t [DC_LANES-1:0] i_accepted,
 
-    // Cache responses, and the load bytes they carry to the result buffers
-    input  owned_resp_t [    DC_LANES-1:0] i_resp,
-    output arrival_t    [    DC_LANES-1:0] o_arrival,
-    input  logic        [    DC_LANES-1:0] i_kept,
-    input  logic        [NUM_CLUSTERS-1:0] i_result_full,
-    output logic        [       PIPES-1:0] o_update_held,
+    // Cache responses, the load bytes they carry to the result buffers, and the lanes that found
+    // room in each buffer
+    input  owned_resp_t [    DC_LANES-1:0]               i_resp,
+    output arrival_t    [    DC_LANES-1:0]               o_arrival,
+    input  logic        [NUM_CLUSTERS-1:0][DC_LANES-1:0] i_kept,
+    input  logic        [NUM_CLUSTERS-1:0]               i_result_full,
+    output logic        [       PIPES-1:0]               o_update_held,
 
     // Requests sent again after a rejection, and fault flags for the tag pool
     output resend_t                o_resend,
@@ -82,15 +83,15 @@ module fl_lq
   lq_id_t                 head;
   lq_id_t                 tail;
   lsq_count_t             free_count;
-  lq_id_t                 flush_tail;
+  lq_id_t                 head_next;
 
   logic       [DEPTH-1:0] live;
   logic       [DEPTH-1:0] allocate;
   lq_id_t     [DEPTH-1:0] id;
 
-  // Drop every uncommitted load on a flush
-  assign flush_tail = lsq_advance(head, i_commit_count, DEPTH);
-
+  // Keep the ring pointers
+  // A flush drops every uncommitted load, so the tail moves to the head's next value, which already
+  // steps over the loads that commit in that cycle.
   fl_lsu_ring #(
       .DEPTH(DEPTH)
   ) u_ring (
@@ -102,8 +103,9 @@ module fl_lq
       .i_kill       (i_branch.kill),
       .i_kill_tail  (i_branch.lq_tail),
       .i_flush      (i_flush),
-      .i_flush_tail (flush_tail),
+      .i_flush_tail (head_next),
       .o_head       (head),
+      .o_head_next  (head_next),
       .o_tail       (tail),
       .o_free       (free_count),
       .o_id         (id),
@@ -129,7 +131,7 @@ module fl_lq
   // Address fields written by the pipes
   logic [PIPES-1:0] update_valid;
   logic [PIPES-1:0] update_staged;
-  logic [PIPES-1:0] forward_valid;
+  logic [PIPES-1:0] forward_write;
   logic [PIPES-1:0][IDX_W-1:0] update_index;
   footprint_bits_t [PIPES-1:0] update_footprint;
   xlen_t [PIPES-1:0] update_vaddr;
@@ -139,7 +141,6 @@ module fl_lq
     for (int p = 0; p < PIPES; p++) begin
       update_valid[p] = i_update[p].valid;
       update_staged[p] = i_update[p].staged;
-      forward_valid[p] = i_update[p].valid && (i_update[p].pass == PASS_DONE);
       update_index[p] = i_update[p].index;
       update_footprint[p] = footprint_bits_t'(i_update[p].footprint);
       update_vaddr[p] = i_update[p].vaddr;
@@ -298,7 +299,7 @@ module fl_lq
   ) u_forward (
       .clk          (clk),
       .rst_n        (rst_n),
-      .i_write_valid(forward_valid),
+      .i_write_valid(forward_write),
       .i_write_index(update_index),
       .i_write_data (update_forward),
       .o_entry      (forward_entry),
@@ -371,17 +372,19 @@ module fl_lq
     );
   end
 
+  // Leave the loads in the search stage out of the load checks, whose instances ignore them
   for (genvar l = 0; l < DC_LANES; l++) begin : g_load_order
     fl_lq_order #(
-        .DEPTH (DEPTH),
-        .CHECKS(1)
+        .DEPTH  (DEPTH),
+        .CHECKS (1),
+        .UPDATES(1'b0)
     ) u_order (
         .i_head        (head),
         .i_id          (id),
         .i_open        (open),
         .i_ready       (load_ready),
         .i_key         (entry_key),
-        .i_update_valid('0),
+        .i_update_valid(update_staged),
         .i_update_index(update_index),
         .i_update_key  (update_key),
         .i_check       (load_check[l]),
@@ -400,10 +403,9 @@ module fl_lq
   logic [PIPES-1:0] forward_sent;
   logic [DC_LANES-1:0] resp_kept;
   logic fault_taken;
+  logic replay_taken;
   cause_t fault_cause;
   logic fault_replay;
-
-  assign fault_taken = i_replay_taken && !replay_valid;
 
   fl_lq_status #(
       .DEPTH(DEPTH)
@@ -437,7 +439,7 @@ module fl_lq
       .o_sent_replay (o_sent_replay),
       .o_replay_valid(replay_valid),
       .o_replay_index(replay_index),
-      .i_replay_taken(i_replay_taken && replay_valid),
+      .i_replay_taken(replay_taken),
       .o_passed      (passed),
       .o_fault       (fault),
       .o_fault_second(fault_second),
@@ -455,25 +457,26 @@ module fl_lq
   fl_lq_arrival #(
       .DEPTH(DEPTH)
   ) u_arrival (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .i_update      (i_update),
-      .i_accepted    (accepted),
-      .i_head        (head),
-      .i_resp        (i_resp),
-      .o_arrival     (o_arrival),
-      .i_kept        (i_kept),
-      .o_resp_kept   (resp_kept),
-      .i_live        (live),
-      .i_fault       (fault),
-      .i_need        (need),
-      .i_got         (got),
-      .i_subset      (subset),
-      .i_result_full (i_result_full),
-      .o_update_held (o_update_held),
-      .o_late_lost   (late_lost),
-      .o_pass_index  (pass_index),
-      .o_forward_sent(forward_sent)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .i_update       (i_update),
+      .i_accepted     (accepted),
+      .i_head         (head),
+      .i_resp         (i_resp),
+      .o_arrival      (o_arrival),
+      .i_kept         (i_kept),
+      .o_resp_kept    (resp_kept),
+      .i_live         (live),
+      .i_fault        (fault),
+      .i_need         (need),
+      .i_got          (got),
+      .i_subset       (subset),
+      .i_result_full  (i_result_full),
+      .o_update_held  (o_update_held),
+      .o_late_lost    (late_lost),
+      .o_pass_index   (pass_index),
+      .o_forward_sent (forward_sent),
+      .o_forward_write(forward_write)
   );
 
   // Rejected requests sent again
@@ -548,7 +551,10 @@ module fl_lq
       .o_side_index     (side_index),
       .i_side_rob_id    (side_rob_id),
       .i_side_vaddr     (vaddr_read[VADDR_SIDE]),
-      .o_replay         (o_replay)
+      .o_replay         (o_replay),
+      .i_side_taken     (i_replay_taken),
+      .o_replay_taken   (replay_taken),
+      .o_fault_taken    (fault_taken)
   );
 
   // Check that every pick is a live entry

@@ -15,11 +15,12 @@ module fl_lq_arrival
     input logic       [DEPTH-1:0] i_accepted,
     input lq_id_t                 i_head,
 
-    // Cache responses, and the load bytes they carry to the result buffers
-    input  owned_resp_t [DC_LANES-1:0] i_resp,
-    output arrival_t    [DC_LANES-1:0] o_arrival,
-    input  logic        [DC_LANES-1:0] i_kept,
-    output logic        [DC_LANES-1:0] o_resp_kept,
+    // Cache responses, the load bytes they carry to the result buffers, and the lanes that found
+    // room in each buffer
+    input  owned_resp_t [    DC_LANES-1:0]               i_resp,
+    output arrival_t    [    DC_LANES-1:0]               o_arrival,
+    input  logic        [NUM_CLUSTERS-1:0][DC_LANES-1:0] i_kept,
+    output logic        [    DC_LANES-1:0]               o_resp_kept,
 
     // Entry status
     input logic [DEPTH-1:0]             i_live,
@@ -36,7 +37,10 @@ module fl_lq_arrival
     // for their request's accept
     output logic [PIPES-1:0]            o_late_lost,
     output logic [PIPES-1:0][IDX_W-1:0] o_pass_index,
-    output logic [PIPES-1:0]            o_forward_sent
+    output logic [PIPES-1:0]            o_forward_sent,
+
+    // Finished passes, whose forwarded lanes the LQ keeps
+    output logic [PIPES-1:0] o_forward_write
 );
 
   localparam int OFFSET_W = 3;
@@ -201,10 +205,20 @@ module fl_lq_arrival
     end
   end
 
+  // Merge the lanes that the result buffers kept
+  logic [DC_LANES-1:0] kept;
+
+  always_comb begin
+    kept = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      kept |= i_kept[c];
+    end
+  end
+
   // Give a joined lane the outcome of the lane that carried it
   always_comb begin
     for (int l = 0; l < DC_LANES; l++) begin
-      slot_kept[l] = !o_arrival[l].valid || i_kept[l];
+      slot_kept[l] = !o_arrival[l].valid || kept[l];
     end
     for (int l = 0; l < DC_LANES; l++) begin
       o_resp_kept[l] = slot_kept[l];
@@ -213,6 +227,13 @@ module fl_lq_arrival
           o_resp_kept[l] = slot_kept[m];
         end
       end
+    end
+  end
+
+  // Find the finished passes
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      o_forward_write[p] = i_update[p].valid && (i_update[p].pass == PASS_DONE);
     end
   end
 
@@ -243,6 +264,16 @@ module fl_lq_arrival
   for (genvar l = 0; l < DC_LANES; l++) begin : g_arrival_check
     assert property (@(posedge clk) disable iff (!rst_n) o_arrival[l].valid |-> i_live[slot_index[l]])
     else $error("lq: lane %0d carries bytes of entry %0d outside the queue", l, slot_index[l]);
+  end
+  for (genvar l = 0; l < DC_LANES; l++) begin : g_kept_check
+    logic [NUM_CLUSTERS-1:0] taker;
+
+    for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_cluster
+      assign taker[c] = i_kept[c][l];
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(taker))
+    else $error("lq: two result buffers take lane %0d", l);
   end
 
 endmodule

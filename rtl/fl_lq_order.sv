@@ -4,8 +4,9 @@ module fl_lq_order
   import fl_pkg::*;
   import fl_lsu_pkg::*;
 #(
-    parameter int DEPTH  = LQ_DEPTH_DEFAULT,
-    parameter int CHECKS = 1
+    parameter int DEPTH   = LQ_DEPTH_DEFAULT,
+    parameter int CHECKS  = 1,
+    parameter bit UPDATES = 1'b1
 ) (
     // Ring positions
     input lq_id_t             i_head,
@@ -84,8 +85,9 @@ module fl_lq_order
 
   // Mark the oldest younger load of each check
   fl_lq_order_mark #(
-      .DEPTH (DEPTH),
-      .CHECKS(CHECKS)
+      .DEPTH  (DEPTH),
+      .CHECKS (CHECKS),
+      .UPDATES(UPDATES)
   ) u_mark (
       .i_head        (i_head),
       .i_update_valid(i_update_valid),

@@ -4,8 +4,9 @@ module fl_lq_order_mark
   import fl_pkg::*;
   import fl_lsu_pkg::*;
 #(
-    parameter int DEPTH  = LQ_DEPTH_DEFAULT,
-    parameter int CHECKS = 1
+    parameter int DEPTH   = LQ_DEPTH_DEFAULT,
+    parameter int CHECKS  = 1,
+    parameter bit UPDATES = 1'b1
 ) (
     input lq_id_t i_head,
 
@@ -36,6 +37,8 @@ module fl_lq_order_mark
   endfunction
 
   // Prepare the entries and the loads written in this cycle
+  // The loads written in this cycle take part only when UPDATES is set, and the instances of the
+  // load checks leave it clear.
   entry_side_t [PIPES-1:0] update;
   logic [PIPES-1:0][DEPTH-1:0] update_select;
   logic [DEPTH-1:0] from_head;
@@ -47,7 +50,7 @@ module fl_lq_order_mark
     for (int u = 0; u < PIPES; u++) begin
       update[u] = entry_side(i_update_key[u]);
       update_select[u] = '0;
-      update_select[u][i_update_index[u]] = i_update_valid[u];
+      update_select[u][i_update_index[u]] = UPDATES && i_update_valid[u];
     end
   end
 

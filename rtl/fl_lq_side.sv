@@ -28,7 +28,12 @@ module fl_lq_side
     output logic      [IDX_W-1:0] o_side_index,
     input  rob_id_t               i_side_rob_id,
     input  xlen_t                 i_side_vaddr,
-    output complete_t             o_replay
+    output complete_t             o_replay,
+
+    // Side port taken, as a replay mark or as a fault
+    input  logic i_side_taken,
+    output logic o_replay_taken,
+    output logic o_fault_taken
 );
 
   // Search a load again
@@ -65,5 +70,8 @@ module fl_lq_side
       o_replay.tval = {i_side_vaddr[XLEN-1:3] + 1'b1, 3'b000};
     end
   end
+
+  assign o_replay_taken = i_side_taken && i_replay_valid;
+  assign o_fault_taken  = i_side_taken && !i_replay_valid;
 
 endmodule

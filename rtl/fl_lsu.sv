@@ -54,16 +54,6 @@ module fl_lsu
     input logic          i_flush
 );
 
-  // Ignore the neighbors' responses in the first cycle after reset
-  logic started_r;
-
-  always_ff @(posedge clk) begin
-    started_r <= rst_n;
-    if (!rst_n) begin
-      started_r <= 1'b0;
-    end
-  end
-
   // Queues
   pipe_op_t [PIPES-1:0] stdata;
   lq_update_t [PIPES-1:0] lq_update;
@@ -85,17 +75,15 @@ module fl_lsu
   logic atomic_accept;
   logic [LSQ_IDX_W-1:0] atomic_index;
   pipe_op_t lq_retry;
-  pipe_op_t sq_retry;
+  sq_retry_t sq_retry;
   logic lq_retry_taken;
   logic sq_retry_taken;
   complete_t sq_done;
   complete_t lq_replay;
   logic [2:0] side_taken;
   logic store_event;
-  logic store_event_r;
-  logic [NUM_CLUSTERS-1:0] result_hold;
   arrival_t [DC_LANES-1:0] arrival;
-  logic [DC_LANES-1:0] arrival_kept;
+  logic [NUM_CLUSTERS-1:0][DC_LANES-1:0] arrival_kept;
   logic [NUM_CLUSTERS-1:0] result_full;
   logic [PIPES-1:0] pipe_held;
   logic [NUM_CLUSTERS-1:0] sent_valid;
@@ -105,11 +93,6 @@ module fl_lsu
   count_t commit_stores;
   logic barrier_active;
   logic barrier_at_head;
-
-  // Register the store event before it reaches the LQ
-  always_ff @(posedge clk) begin
-    store_event_r <= store_event && rst_n;
-  end
 
   fl_lq #(
       .DEPTH(LQ_DEPTH)
@@ -138,7 +121,7 @@ module fl_lsu
       .o_fault              (load_fault),
       .o_retry              (lq_retry),
       .i_retry_taken        (lq_retry_taken),
-      .i_store_event        (store_event_r),
+      .i_store_event        (store_event),
       .i_hold_active        (barrier_active),
       .i_rob_head           (i_rob_head),
       .i_sent_valid         (sent_valid),
@@ -215,7 +198,6 @@ module fl_lsu
   pipe_op_t [PIPES-1:0] atomic_in;
   complete_t [PIPES-1:0] atomic_fault;
   logic [PIPES-1:0] pipe_req_valid;
-  logic [PIPES-1:0] pipe_offer;
   logic [PIPES-1:0] pipe_req_half;
   lq_id_t [PIPES-1:0] pipe_req_id;
   dc_req_t [PIPES-1:0] pipe_req;
@@ -292,17 +274,6 @@ module fl_lsu
       .i_flush        (i_flush)
   );
 
-  // Keep port 0 free two cycles on while a replay mark or a fault waits for a port
-  always_comb begin
-    result_hold = '0;
-    result_hold[0] = lq_replay.valid;
-  end
-
-  // Hold back a pipe load whose result buffer is full
-  // Its request counts as rejected and is sent again once the buffer has room, so that the
-  // dropped responses of a full cluster do not take cache lanes and banks from the resend.
-  assign pipe_offer = pipe_req_valid & ~pipe_held;
-
   // Cache lanes
   logic [DC_LANES-1:0] lane_free;
   dc_tag_t [DC_LANES-1:0] lane_tag;
@@ -318,13 +289,15 @@ module fl_lsu
       .o_atomic_accept     (atomic_lane_accept),
       .i_drain             (drain),
       .i_drain_force       (drain_force),
-      .i_head_wait         (atomic_wait_stores || barrier_at_head),
+      .i_atomic_wait       (atomic_wait_stores),
+      .i_barrier_wait      (barrier_at_head),
       .o_drain_accept      (drain_accept),
       .i_resend            (resend),
       .i_resend_fill       (resend_fill),
       .i_resend_dest       (resend_dest),
       .i_resend_offset     (resend_offset),
-      .i_pipe_offer        (pipe_offer),
+      .i_pipe_valid        (pipe_req_valid),
+      .i_pipe_held         (pipe_held),
       .i_pipe_half         (pipe_req_half),
       .i_pipe_id           (pipe_req_id),
       .i_pipe_req          (pipe_req),
@@ -351,7 +324,7 @@ module fl_lsu
       .o_lane_tag  (lane_tag),
       .i_take      (lane_take),
       .i_owner     (lane_owner),
-      .i_resp_valid(i_dc_resp_valid & {DC_LANES{started_r}}),
+      .i_resp_valid(i_dc_resp_valid),
       .i_resp      (i_dc_resp),
       .o_resp      (owned_resp),
       .i_load_fault((2 ** LSQ_IDX_W)'(load_fault)),
@@ -367,7 +340,6 @@ module fl_lsu
       .o_kept       (arrival_kept),
       .o_full       (result_full),
       .i_atomic     (atomic_result),
-      .i_hold       (result_hold),
       .o_sent_valid (sent_valid),
       .o_sent_index (sent_index),
       .i_sent_replay(sent_replay),

@@ -11,9 +11,8 @@ module fl_lsu_complete
     input  arrival_t [NUM_CLUSTERS-1:0] i_buffer_pick,
     output logic     [NUM_CLUSTERS-1:0] o_buffer_hold,
 
-    // Atomic result, and the clusters whose buffer waits (W)
-    input atomic_result_t                    i_atomic,
-    input logic           [NUM_CLUSTERS-1:0] i_hold,
+    // Atomic result (W)
+    input atomic_result_t i_atomic,
 
     // Completions sent and their replay marks
     output logic [NUM_CLUSTERS-1:0]                o_sent_valid,
@@ -61,11 +60,18 @@ module fl_lsu_complete
   stage_t [NUM_CLUSTERS-1:0] v_stage_r;
 
   logic   [NUM_CLUSTERS-1:0] atomic_here;
+  logic   [NUM_CLUSTERS-1:0] side_hold;
+
+  // Keep port 0 free two cycles on while the LQ's replay mark or fault (side 0) waits for a port
+  always_comb begin
+    side_hold = '0;
+    side_hold[0] = i_side[0].valid;
+  end
 
   always_comb begin
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       atomic_here[c]   = i_atomic.valid && (i_atomic.prd.subset == cluster_t'(c));
-      o_buffer_hold[c] = atomic_here[c] || i_hold[c];
+      o_buffer_hold[c] = atomic_here[c] || side_hold[c];
     end
   end
 

@@ -21,12 +21,12 @@ module fl_lsu_feed
     output logic o_barrier_at_head,
 
     // Cluster micro-ops and queue retries into the pipes
-    input  agu_t     [NUM_CLUSTERS-1:0] i_agu,
-    input  pipe_op_t                    i_lq_retry,
-    input  pipe_op_t                    i_sq_retry,
-    output logic                        o_lq_retry_taken,
-    output logic                        o_sq_retry_taken,
-    output pipe_op_t [       PIPES-1:0] o_pipe_in,
+    input  agu_t      [NUM_CLUSTERS-1:0] i_agu,
+    input  pipe_op_t                     i_lq_retry,
+    input  sq_retry_t                    i_sq_retry,
+    output logic                         o_lq_retry_taken,
+    output logic                         o_sq_retry_taken,
+    output pipe_op_t  [       PIPES-1:0] o_pipe_in,
 
     input logic    i_kill,
     input rob_id_t i_kill_rob_id,
@@ -103,6 +103,25 @@ module fl_lsu_feed
     return (cls == UC_LOAD) && barrier_active_r && rob_older(barrier_first_r, rob_id);
   endfunction
 
+  // Widen the store to translate again into a pipe micro-op
+  pipe_op_t sq_retry;
+
+  always_comb begin
+    sq_retry = '0;
+    sq_retry.valid = i_sq_retry.valid;
+    sq_retry.from_queue = 1'b1;
+    sq_retry.cls = i_sq_retry.cls;
+    sq_retry.op = i_sq_retry.op;
+    sq_retry.size = i_sq_retry.size;
+    sq_retry.vaddr = i_sq_retry.vaddr;
+    sq_retry.rd_valid = i_sq_retry.rd_valid;
+    sq_retry.prd = i_sq_retry.prd;
+    sq_retry.rob_id = i_sq_retry.rob_id;
+    sq_retry.lq_id = i_sq_retry.lq_id;
+    sq_retry.sq_id = i_sq_retry.sq_id;
+    sq_retry.footprint = i_sq_retry.footprint;
+  end
+
   // Feed the pipes: the cluster's micro-op, else a queue entry to search again
   always_comb begin
     logic lq_placed;
@@ -131,7 +150,7 @@ module fl_lsu_feed
         lq_placed = 1'b1;
         o_lq_retry_taken = 1'b1;
       end else if (i_sq_retry.valid && !sq_placed) begin
-        o_pipe_in[c] = i_sq_retry;
+        o_pipe_in[c] = sq_retry;
         sq_placed = 1'b1;
         o_sq_retry_taken = 1'b1;
       end

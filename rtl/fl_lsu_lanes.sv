@@ -16,7 +16,8 @@ module fl_lsu_lanes
     // Drain offers, and whether the oldest must go out now
     input  resend_t [DRAIN_WIDTH-1:0] i_drain,
     input  logic                      i_drain_force,
-    input  logic                      i_head_wait,
+    input  logic                      i_atomic_wait,
+    input  logic                      i_barrier_wait,
     output logic    [DRAIN_WIDTH-1:0] o_drain_accept,
 
     // Oldest rejected load
@@ -26,7 +27,8 @@ module fl_lsu_lanes
     input logic       [2:0] i_resend_offset,
 
     // Load in S of each pipe, with the bytes it forwarded and its destination
-    input logic       [PIPES-1:0]      i_pipe_offer,
+    input logic       [PIPES-1:0]      i_pipe_valid,
+    input logic       [PIPES-1:0]      i_pipe_held,
     input logic       [PIPES-1:0]      i_pipe_half,
     input lq_id_t     [PIPES-1:0]      i_pipe_id,
     input dc_req_t    [PIPES-1:0]      i_pipe_req,
@@ -58,6 +60,12 @@ module fl_lsu_lanes
   accept_t [DC_LANES-1:0]                          load_accept;
   accept_t [DC_LANES-1:0]                          load_accept_r;
   logic    [DC_LANES-1:0]                          lane_take;
+  logic    [   PIPES-1:0]                          pipe_offer;
+
+  // Hold back a pipe load whose result buffer is full
+  // Its request counts as rejected and is sent again once the buffer has room, so that the
+  // dropped responses of a full cluster do not take cache lanes and banks from the resend.
+  assign pipe_offer = i_pipe_valid & ~i_pipe_held;
 
   // Choose the request of each lane
   always_comb begin
@@ -66,7 +74,7 @@ module fl_lsu_lanes
     logic [DC_LANES-1:0] resend_lane;
     int drain_next;
 
-    store_forced = i_drain[0].valid && (i_drain_force || i_head_wait);
+    store_forced = i_drain[0].valid && (i_drain_force || i_atomic_wait || i_barrier_wait);
     drain_next = 0;
     lane_used = '0;
     lane_store = '0;
@@ -92,8 +100,8 @@ module fl_lsu_lanes
     // A pipe load that loses its lane this way is rejected as if its lane were not ready, and
     // is sent again from its LQ entry.
     for (int l = 0; l < DC_LANES; l++) begin
-      lane_idle[l] = i_lane_free[l] && !lane_used[l] && !i_pipe_offer[l];
-      lane_younger[l] = i_lane_free[l] && !lane_used[l] && i_pipe_offer[l] &&
+      lane_idle[l] = i_lane_free[l] && !lane_used[l] && !pipe_offer[l];
+      lane_younger[l] = i_lane_free[l] && !lane_used[l] && pipe_offer[l] &&
           before_bound(i_resend.id, i_pipe_id[l]);
     end
     resend_lane = (lane_idle != '0) ? (lane_idle & (~lane_idle + 1'b1)) :
@@ -112,7 +120,7 @@ module fl_lsu_lanes
 
     // Give each pipe its own lane for a load
     for (int c = 0; c < PIPES; c++) begin
-      if (i_pipe_offer[c] && !lane_used[c]) begin
+      if (pipe_offer[c] && !lane_used[c]) begin
         lane_used[c] = 1'b1;
         o_dc_req[c] = i_pipe_req[c];
         o_owner[c].half = i_pipe_half[c];

@@ -43,6 +43,22 @@ package fl_lsu_pkg;
     logic hold;
   } pipe_op_t;
 
+  // Store that the SQ sends to be translated again, before the LSU feed widens it into a pipe
+  // micro-op
+  typedef struct packed {
+    logic valid;
+    uop_class_e cls;
+    op_e op;
+    mem_size_e size;
+    xlen_t vaddr;
+    logic rd_valid;
+    preg_t prd;
+    rob_id_t rob_id;
+    lq_id_t lq_id;
+    sq_id_t sq_id;
+    footprint_t footprint;
+  } sq_retry_t;
+
   // Outcome of a pipe pass, written to the queue entry
   typedef enum logic [2:0] {
     PASS_RETRY,

@@ -20,6 +20,7 @@ module fl_lsu_ring
 
     // Pointers and entry classes
     output lsq_id_t                o_head,
+    output lsq_id_t                o_head_next,
     output lsq_id_t                o_tail,
     output lsq_count_t             o_free,
     output lsq_id_t    [DEPTH-1:0] o_id,
@@ -75,6 +76,7 @@ module fl_lsu_ring
   end
 
   assign o_head = head_r;
+  assign o_head_next = head_nxt;
   assign o_tail = tail_r;
   assign o_free = free_r;
 

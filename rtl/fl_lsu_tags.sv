@@ -25,18 +25,32 @@ module fl_lsu_tags
     input logic          i_flush
 );
 
-  logic          [ DC_TAGS-1:0]              busy_r;
-  logic          [ DC_TAGS-1:0]              drop_r;
-  logic          [ DC_TAGS-1:0]              fresh_r;
-  tag_owner_t    [ DC_TAGS-1:0]              owner_r;
-  branch_bcast_t                             branch_r;
-  logic                                      flush_r;
-  logic          [ DC_TAGS-1:0]              arrived;
-  logic          [ DC_TAGS-1:0]              killed;
-  logic          [ DC_TAGS-1:0]              dead;
+  logic          [ DC_TAGS-1:0] busy_r;
+  logic          [ DC_TAGS-1:0] drop_r;
+  logic          [ DC_TAGS-1:0] fresh_r;
+  tag_owner_t    [ DC_TAGS-1:0] owner_r;
+  branch_bcast_t                branch_r;
+  logic                         flush_r;
+  logic          [ DC_TAGS-1:0] arrived;
+  logic          [ DC_TAGS-1:0] killed;
+  logic          [ DC_TAGS-1:0] dead;
+
+  // Ignore the neighbors' responses in the first cycle after reset
+  logic                         started_r;
+  logic          [DC_LANES-1:0] resp_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started_r <= 1'b0;
+    end else begin
+      started_r <= 1'b1;
+    end
+  end
+
+  assign resp_valid = i_resp_valid & {DC_LANES{started_r}};
 
   // Offer the lowest free tags, one per lane in lane order
-  logic          [DC_LANES-1:0][DC_TAGS-1:0] lane_grant;
+  logic [DC_LANES-1:0][DC_TAGS-1:0] lane_grant;
 
   always_comb begin
     int taken;
@@ -97,7 +111,7 @@ module fl_lsu_tags
     arrived = '0;
     for (int l = 0; l < DC_LANES; l++) begin
       o_resp[l] = '0;
-      o_resp[l].valid = i_resp_valid[l] && !dead[i_resp[l].tag];
+      o_resp[l].valid = resp_valid[l] && !dead[i_resp[l].tag];
       o_resp[l].store = owner_r[i_resp[l].tag].store;
       o_resp[l].atomic = owner_r[i_resp[l].tag].atomic;
       o_resp[l].half = owner_r[i_resp[l].tag].half;
@@ -112,7 +126,7 @@ module fl_lsu_tags
         o_resp[l].data[8*b+:8] = owner_r[i_resp[l].tag].forward_lanes[b] ?
             owner_r[i_resp[l].tag].forward_data[b] : i_resp[l].data[8*b+:8];
       end
-      if (i_resp_valid[l]) begin
+      if (resp_valid[l]) begin
         arrived[i_resp[l].tag] = 1'b1;
       end
     end
@@ -164,11 +178,11 @@ module fl_lsu_tags
   for (genvar l = 0; l < DC_LANES; l++) begin : g_check
     assert property (@(posedge clk) disable iff (!rst_n) i_take[l] |-> o_lane_free[l])
     else $error("lsu tags: lane %0d taken without a free tag", l);
-    assert property (@(posedge clk) disable iff (!rst_n) i_resp_valid[l] |-> busy_r[i_resp[l].tag])
+    assert property (@(posedge clk) disable iff (!rst_n) resp_valid[l] |-> busy_r[i_resp[l].tag])
     else $error("lsu tags: response with tag %0d, which is not outstanding", i_resp[l].tag);
     for (genvar m = 0; m < l; m++) begin : g_pair
       assert property (@(posedge clk) disable iff (!rst_n)
-          i_resp_valid[l] && i_resp_valid[m] |-> i_resp[l].tag != i_resp[m].tag)
+          resp_valid[l] && resp_valid[m] |-> i_resp[l].tag != i_resp[m].tag)
       else $error("lsu tags: two responses with tag %0d", i_resp[l].tag);
     end
   end

@@ -7,14 +7,13 @@ module fl_lsu_writeback
     input logic clk,
     input logic rst_n,
 
-    // Load bytes from the response path, and the lanes that found room
-    input  arrival_t [    DC_LANES-1:0] i_arrival,
-    output logic     [    DC_LANES-1:0] o_kept,
-    output logic     [NUM_CLUSTERS-1:0] o_full,
+    // Load bytes from the response path, and the lanes that found room in each buffer
+    input  arrival_t [    DC_LANES-1:0]               i_arrival,
+    output logic     [NUM_CLUSTERS-1:0][DC_LANES-1:0] o_kept,
+    output logic     [NUM_CLUSTERS-1:0]               o_full,
 
-    // Atomic result, and the clusters whose buffer waits (W)
-    input atomic_result_t                    i_atomic,
-    input logic           [NUM_CLUSTERS-1:0] i_hold,
+    // Atomic result (W)
+    input atomic_result_t i_atomic,
 
     // Completions sent and their replay marks
     output logic [NUM_CLUSTERS-1:0]                o_sent_valid,
@@ -36,7 +35,6 @@ module fl_lsu_writeback
 
   // Buffer the results of each cluster
   arrival_t [NUM_CLUSTERS-1:0] buffer_pick;
-  logic [NUM_CLUSTERS-1:0][DC_LANES-1:0] buffer_kept;
   logic [NUM_CLUSTERS-1:0] buffer_hold;
 
   for (genvar c = 0; c < NUM_CLUSTERS; c++) begin : g_buffer
@@ -47,20 +45,13 @@ module fl_lsu_writeback
         .clk      (clk),
         .rst_n    (rst_n),
         .i_arrival(i_arrival),
-        .o_kept   (buffer_kept[c]),
+        .o_kept   (o_kept[c]),
         .o_full   (o_full[c]),
         .i_hold   (buffer_hold[c]),
         .o_pick   (buffer_pick[c]),
         .i_branch (i_branch),
         .i_flush  (i_flush)
     );
-  end
-
-  always_comb begin
-    o_kept = '0;
-    for (int c = 0; c < NUM_CLUSTERS; c++) begin
-      o_kept |= buffer_kept[c];
-    end
   end
 
   // Send the results and completions
@@ -70,7 +61,6 @@ module fl_lsu_writeback
       .i_buffer_pick(buffer_pick),
       .o_buffer_hold(buffer_hold),
       .i_atomic     (i_atomic),
-      .i_hold       (i_hold),
       .o_sent_valid (o_sent_valid),
       .o_sent_index (o_sent_index),
       .i_sent_replay(i_sent_replay),
@@ -82,13 +72,5 @@ module fl_lsu_writeback
       .i_branch     (i_branch),
       .i_flush      (i_flush)
   );
-
-  // Check the buffers
-  for (genvar l = 0; l < DC_LANES; l++) begin : g_kept_check
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-        {buffer_kept[3][l], buffer_kept[2][l], buffer_kept[1][l], buffer_kept[0][l]}
-    ))
-    else $error("lsu writeback: two buffers take lane %0d", l);
-  end
 
 endmodule

@@ -52,8 +52,6 @@ module fl_sched
   logic [WRITE_PORTS-1:0] port_oldest_only;
   logic [WRITE_PORTS-1:0] port_match1;
   logic [WRITE_PORTS-1:0] port_match2;
-  logic [WRITE_PORTS-1:0] port_late_match1;
-  logic [WRITE_PORTS-1:0] port_late_match2;
   entry_vector_t entry_place;
   entry_vector_t entry_write;
   logic [SCHED_DEPTH-1:0][PORT_W-1:0] entry_port;
@@ -125,8 +123,6 @@ module fl_sched
       .i_port_oldest_only(port_oldest_only),
       .i_port_match1     (port_match1),
       .i_port_match2     (port_match2),
-      .i_port_late_match1(port_late_match1),
-      .i_port_late_match2(port_late_match2),
       .i_entry_place     (entry_place),
       .i_entry_port      (entry_port),
       .i_entry_write     (entry_write),
@@ -189,38 +185,23 @@ module fl_sched
       .o_match2(entry_match2)
   );
 
-  // Compare the micro-ops being written
+  // Compare the micro-ops being written with the own tags of this cycle and the last
+  // Rename registers the tags before its busy table, so it misses the tags broadcast while the
+  // group was in R. The neighbors' tags of that cycle are already in neighbor1_r and neighbor2_r.
   fl_wakeup #(
       .CLUSTER_ID(CLUSTER_ID),
-      .ENTRIES   (WRITE_PORTS)
+      .ENTRIES   (WRITE_PORTS),
+      .OWN_SETS  (2)
   ) u_wakeup_dispatch (
       .clk     (clk),
       .rst_n   (rst_n),
       .i_src1  (port_src1),
       .i_src2  (port_src2),
-      .i_own   (own_tag),
+      .i_own   ({own_tag_r, own_tag}),
       .i_lane1 (neighbor1_r),
       .i_lane2 (neighbor2_r),
       .o_match1(port_match1),
       .o_match2(port_match2)
-  );
-
-  // Compare the micro-ops being written with the own tags of the last cycle
-  // Rename registers the tags before its busy table, so it misses the tags broadcast while the
-  // group was in R. The neighbors' tags of that cycle are already in neighbor1_r and neighbor2_r.
-  fl_wakeup #(
-      .CLUSTER_ID(CLUSTER_ID),
-      .ENTRIES   (WRITE_PORTS)
-  ) u_wakeup_late (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .i_src1  (port_src1),
-      .i_src2  (port_src2),
-      .i_own   (own_tag_r),
-      .i_lane1 ('0),
-      .i_lane2 ('0),
-      .o_match1(port_late_match1),
-      .o_match2(port_late_match2)
   );
 
   // Pick the oldest requests

@@ -15,8 +15,6 @@ module fl_sched_state
     input  logic           [        WRITE_PORTS-1:0]                  i_port_oldest_only,
     input  logic           [        WRITE_PORTS-1:0]                  i_port_match1,
     input  logic           [        WRITE_PORTS-1:0]                  i_port_match2,
-    input  logic           [        WRITE_PORTS-1:0]                  i_port_late_match1,
-    input  logic           [        WRITE_PORTS-1:0]                  i_port_late_match2,
     input  logic           [        SCHED_DEPTH-1:0]                  i_entry_place,
     input  logic           [        SCHED_DEPTH-1:0][     PORT_W-1:0] i_entry_port,
     input  logic           [        SCHED_DEPTH-1:0]                  i_entry_write,
@@ -267,11 +265,9 @@ module fl_sched_state
       entry_valid_nxt[i] = (entry_valid_r[i] && !issued[i] && !entry_kill[i]) || i_entry_write[i];
       if (i_entry_place[i]) begin
         src1_ready_nxt[i] = i_port_src1_ready[i_entry_port[i]] ||
-            !i_port_payload[i_entry_port[i]].src1_valid || i_port_match1[i_entry_port[i]] ||
-            i_port_late_match1[i_entry_port[i]];
+            !i_port_payload[i_entry_port[i]].src1_valid || i_port_match1[i_entry_port[i]];
         src2_ready_nxt[i] = i_port_src2_ready[i_entry_port[i]] ||
-            !i_port_payload[i_entry_port[i]].src2_valid || i_port_match2[i_entry_port[i]] ||
-            i_port_late_match2[i_entry_port[i]];
+            !i_port_payload[i_entry_port[i]].src2_valid || i_port_match2[i_entry_port[i]];
         oldest_only_nxt[i] = i_port_oldest_only[i_entry_port[i]];
         class_nxt[i] =
             class_of(i_port_payload[i_entry_port[i]].cls, i_port_payload[i_entry_port[i]].op);

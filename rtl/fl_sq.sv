@@ -40,7 +40,7 @@ module fl_sq
     input owned_resp_t [DC_LANES-1:0] i_resp,
 
     // Retranslation and completion
-    output pipe_op_t  o_retry,
+    output sq_retry_t o_retry,
     input  logic      i_retry_taken,
     output complete_t o_done,
     input  logic      i_done_taken,
@@ -89,8 +89,10 @@ module fl_sq
       .o_head       (head),
       .o_tail       (tail),
       .o_free       (free_count),
-      // Leave the ring's positions open, because the control takes the retry entry's from the head
+      // Leave the ring's positions and next head open. The control takes the retry entry's position
+      // from the head, and a flush keeps the committed stores, so its tail is the control's commit pointer.
       /* verilator lint_off PINCONNECTEMPTY */
+      .o_head_next  (),
       .o_id         (),
       /* verilator lint_on PINCONNECTEMPTY */
       .o_live       (live),
@@ -116,14 +118,14 @@ module fl_sq
   logic [PIPES-1:0] retry_wait_valid;
   index_t [PIPES-1:0] retry_wait_index;
   index_t retry_index;
-  logic retry_found;
-  mem_size_e retry_size;
-  sq_id_t retry_id;
   index_t done_index;
   rob_id_t done_rob_id;
   xlen_t done_vaddr;
   logic [DEPTH-1:0] entry_split;
 
+  // Entry control
+  // Each instance connects its fields of the retry record to the port, because a one-bit net that an
+  // assignment joins to a port bit would leave a buffer in this module.
   fl_sq_control #(
       .DEPTH(DEPTH)
   ) u_control (
@@ -163,8 +165,8 @@ module fl_sq
       .i_resp               (i_resp),
       .o_retry_wait_valid   (retry_wait_valid),
       .i_retry_index        (retry_index),
-      .o_retry_size         (retry_size),
-      .o_retry_id           (retry_id),
+      .o_retry_size         (o_retry.size),
+      .o_retry_id           (o_retry.sq_id),
       .o_done_index         (done_index),
       .i_done_rob_id        (done_rob_id),
       .i_done_vaddr         (done_vaddr),
@@ -261,8 +263,6 @@ module fl_sq
   lanes_t [DEPTH-1:0][HALVES-1:0] entry_lanes;
   footprint_t [DRAIN_WIDTH-1:0] window_footprint;
   logic [DRAIN_WIDTH-1:0][2:0] window_offset;
-  footprint_t retry_footprint;
-  xlen_t retry_vaddr;
 
   fl_sq_footprint #(
       .DEPTH(DEPTH)
@@ -291,21 +291,15 @@ module fl_sq
       .i_retry_page      (retry_page[0]),
       .i_retry_second    (read_second[0]),
       .i_retry_low       (read_low[0]),
-      .i_retry_size      (retry_size),
-      .o_retry_footprint (retry_footprint),
-      .o_retry_vaddr     (retry_vaddr),
+      .i_retry_size      (o_retry.size),
+      .o_retry_footprint (o_retry.footprint),
+      .o_retry_vaddr     (o_retry.vaddr),
       .i_done_second     (read_second[1]),
       .i_done_low        (read_low[1]),
       .o_done_vaddr      (done_vaddr)
   );
 
   // Micro-op fields
-  uop_class_e retry_cls;
-  op_e retry_op;
-  rob_id_t retry_rob_id;
-  logic retry_rd_valid;
-  preg_t retry_prd;
-  lq_id_t retry_bound;
 
   fl_sq_fields #(
       .DEPTH(DEPTH)
@@ -314,12 +308,12 @@ module fl_sq
       .rst_n           (rst_n),
       .i_update        (i_update),
       .i_retry_index   (retry_index),
-      .o_retry_cls     (retry_cls),
-      .o_retry_op      (retry_op),
-      .o_retry_rob_id  (retry_rob_id),
-      .o_retry_rd_valid(retry_rd_valid),
-      .o_retry_prd     (retry_prd),
-      .o_retry_bound   (retry_bound),
+      .o_retry_cls     (o_retry.cls),
+      .o_retry_op      (o_retry.op),
+      .o_retry_rob_id  (o_retry.rob_id),
+      .o_retry_rd_valid(o_retry.rd_valid),
+      .o_retry_prd     (o_retry.prd),
+      .o_retry_bound   (o_retry.lq_id),
       .i_done_index    (done_index),
       .o_done_rob_id   (done_rob_id)
   );
@@ -429,27 +423,12 @@ module fl_sq
       .i_head       (head),
       .i_head_step  (head_step),
       .i_tail       (tail),
-      .i_kill       (i_branch.kill || i_flush),
+      .i_kill       (i_branch.kill),
+      .i_flush      (i_flush),
       .i_retry_taken(i_retry_taken),
       .o_index      (retry_index),
-      .o_valid      (retry_found)
+      .o_valid      (o_retry.valid)
   );
-
-  always_comb begin
-    o_retry = '0;
-    o_retry.valid = retry_found;
-    o_retry.from_queue = 1'b1;
-    o_retry.cls = retry_cls;
-    o_retry.op = retry_op;
-    o_retry.size = retry_size;
-    o_retry.vaddr = retry_vaddr;
-    o_retry.rob_id = retry_rob_id;
-    o_retry.rd_valid = retry_rd_valid;
-    o_retry.prd = retry_prd;
-    o_retry.lq_id = retry_bound;
-    o_retry.sq_id = retry_id;
-    o_retry.footprint = retry_footprint;
-  end
 
   assign o_tail = tail;
   assign o_free = free_count;

@@ -191,10 +191,21 @@ module fl_sq_control
     end
   end
 
+  // Register the store event before it reaches the LQ
+  logic event_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_r <= 1'b0;
+    end else begin
+      event_r <= (|i_drain_accept) || i_atomic_accept;
+    end
+  end
+
   // Count a store in its commit record as not drained, because commit_r takes it only a cycle
   // later and a FENCE, SFENCE.VMA or atomic behind it at the ROB head must wait for it
   assign o_store_drained = (i_head == commit_r) && (i_commit_count == '0);
-  assign o_event = (|i_drain_accept) || i_atomic_accept;
+  assign o_event = event_r;
   assign o_commit = commit_nxt;
   assign o_size = size_r;
   assign o_searchable = i_live & addr_valid_r;

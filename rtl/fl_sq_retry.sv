@@ -21,6 +21,7 @@ module fl_sq_retry
     input count_t i_head_step,
     input sq_id_t i_tail,
     input logic   i_kill,
+    input logic   i_flush,
 
     // First waiting entry
     input  logic             i_retry_taken,
@@ -85,7 +86,7 @@ module fl_sq_retry
   // Register the flags and the pick
   always_ff @(posedge clk) begin
     retry_r <= i_retry_taken ? retry_after_take : retry_stay;
-    kill_r  <= i_kill;
+    kill_r  <= i_kill || i_flush;
     if (!rst_n) begin
       retry_r <= '0;
       index_r <= '0;

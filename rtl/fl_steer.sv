@@ -6,7 +6,7 @@ module fl_steer
     input  logic                                             clk,
     input  logic                                             rst_n,
     input  logic       [RENAME_WIDTH-1:0]                    i_head_valid,
-    input  uop_t       [RENAME_WIDTH-1:0]                    i_head_uop,
+    input  logic       [RENAME_WIDTH-1:0][UOP_DECODED_W-1:0] i_head_data,
     output count_t                                           o_pop_count,
     output logic                                             o_group_valid,
     output logic       [RENAME_WIDTH-1:0]                    o_group_slot_valid,
@@ -36,6 +36,15 @@ module fl_steer
 
   localparam logic [ARCH_REGS-1:1] RESET_BIT1 = reset_bits(1'b1);
   localparam logic [ARCH_REGS-1:1] RESET_BIT0 = reset_bits(1'b0);
+
+  // Add the steering and rename fields back as zero
+  uop_t [RENAME_WIDTH-1:0] head_uop;
+
+  always_comb begin
+    for (int j = 0; j < RENAME_WIDTH; j++) begin
+      head_uop[j] = {i_head_data[j], ($bits(uop_t) - UOP_DECODED_W)'(0)};
+    end
+  end
 
   // Subset-bit vectors, x0 excluded
   logic       [   ARCH_REGS-1:1]                   bit1_r;
@@ -133,9 +142,9 @@ module fl_steer
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
       areg_t source;
       dist_t distance;
-      source = i_head_uop[slot].src1_valid ? i_head_uop[slot].src1 : i_head_uop[slot].src2;
-      distance = i_head_uop[slot].src1_valid ? i_head_uop[slot].src1_dist : i_head_uop[slot].src2_dist;
-      single_outside[slot] = (i_head_uop[slot].form == FORM_ONE) &&
+      source = head_uop[slot].src1_valid ? head_uop[slot].src1 : head_uop[slot].src2;
+      distance = head_uop[slot].src1_valid ? head_uop[slot].src1_dist : head_uop[slot].src2_dist;
+      single_outside[slot] = (head_uop[slot].form == FORM_ONE) &&
           ((distance == '0) || (int'(distance) > slot));
       single_subset[slot] = {bit1_read[source], bit0_read[source]};
     end
@@ -149,7 +158,7 @@ module fl_steer
   // single sources, and one count replaces two counts and an adder on the path to the pop count.
   always_comb begin
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      noadic[slot] = i_head_valid[slot] && (i_head_uop[slot].form == FORM_NONE);
+      noadic[slot] = i_head_valid[slot] && (head_uop[slot].form == FORM_NONE);
       ranked[slot] = noadic[slot] || (i_head_valid[slot] && single_outside[slot]);
     end
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
@@ -163,7 +172,7 @@ module fl_steer
           sourced_position[slot] = sourced_position[slot] + SLOT_W'(noadic[other]);
         end
       end
-      if (i_head_uop[slot].form == FORM_NONE) begin
+      if (head_uop[slot].form == FORM_NONE) begin
         rank_position[slot] = noadic_before[slot];
       end else begin
         rank_position[slot] = sourced_position[slot];
@@ -185,7 +194,7 @@ module fl_steer
       if (pick == home) begin
         single_swap[slot] = draw_swap[slot];
       end else begin
-        single_swap[slot] = (pick == (home ^ 2'b01)) != i_head_uop[slot].src1_valid;
+        single_swap[slot] = (pick == (home ^ 2'b01)) != head_uop[slot].src1_valid;
       end
     end
   end
@@ -195,23 +204,23 @@ module fl_steer
   // chains use the drawn form for every slot to keep the rank logic off them.
   always_comb begin
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      movable[slot] = (i_head_uop[slot].form == FORM_ONE) || (i_head_uop[slot].form == FORM_COMMUTE);
+      movable[slot] = (head_uop[slot].form == FORM_ONE) || (head_uop[slot].form == FORM_COMMUTE);
       drawn_swap[slot] = draw_swap[slot] && movable[slot];
       pick_swap[slot] = single_outside[slot] ? single_swap[slot] : drawn_swap[slot];
       if (drawn_swap[slot]) begin
-        lane1_valid[slot] = i_head_uop[slot].src2_valid;
-        lane1_areg[slot]  = i_head_uop[slot].src2;
-        lane1_dist[slot]  = i_head_uop[slot].src2_dist;
-        lane2_valid[slot] = i_head_uop[slot].src1_valid;
-        lane2_areg[slot]  = i_head_uop[slot].src1;
-        lane2_dist[slot]  = i_head_uop[slot].src1_dist;
+        lane1_valid[slot] = head_uop[slot].src2_valid;
+        lane1_areg[slot]  = head_uop[slot].src2;
+        lane1_dist[slot]  = head_uop[slot].src2_dist;
+        lane2_valid[slot] = head_uop[slot].src1_valid;
+        lane2_areg[slot]  = head_uop[slot].src1;
+        lane2_dist[slot]  = head_uop[slot].src1_dist;
       end else begin
-        lane1_valid[slot] = i_head_uop[slot].src1_valid;
-        lane1_areg[slot]  = i_head_uop[slot].src1;
-        lane1_dist[slot]  = i_head_uop[slot].src1_dist;
-        lane2_valid[slot] = i_head_uop[slot].src2_valid;
-        lane2_areg[slot]  = i_head_uop[slot].src2;
-        lane2_dist[slot]  = i_head_uop[slot].src2_dist;
+        lane1_valid[slot] = head_uop[slot].src1_valid;
+        lane1_areg[slot]  = head_uop[slot].src1;
+        lane1_dist[slot]  = head_uop[slot].src1_dist;
+        lane2_valid[slot] = head_uop[slot].src2_valid;
+        lane2_areg[slot]  = head_uop[slot].src2;
+        lane2_dist[slot]  = head_uop[slot].src2_dist;
       end
     end
   end
@@ -219,7 +228,7 @@ module fl_steer
   // Pick free targets
   always_comb begin
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      if (i_head_uop[slot].form == FORM_NONE) begin
+      if (head_uop[slot].form == FORM_NONE) begin
         free_target[slot] = rank_target[slot];
       end else begin
         free_target[slot] = draw_target[slot];
@@ -338,14 +347,14 @@ module fl_steer
     // three slots is the address part sure to follow, because it cannot be the fifth micro-op of
     // its cluster there. Testing that fifth directly would lengthen the path to the pop count.
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      pair_cut[slot] = (i_head_uop[slot].cls == UC_STDATA) && (slot >= CLUSTER_GROUP_LIMIT - 1);
+      pair_cut[slot] = (head_uop[slot].cls == UC_STDATA) && (slot >= CLUSTER_GROUP_LIMIT - 1);
     end
 
     run = 1'b1;
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
       run = run && i_head_valid[slot] && !fifth[slot] && !pair_cut[slot];
       keep[slot] = run;
-      run = run && !i_head_uop[slot].needs_ckpt;
+      run = run && !head_uop[slot].needs_ckpt;
     end
   end
 
@@ -367,7 +376,7 @@ module fl_steer
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       writers[c] = '0;
       for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-        if (keep[slot] && i_head_uop[slot].rd_valid && slot_cluster[slot] == cluster_t'(c)) begin
+        if (keep[slot] && head_uop[slot].rd_valid && slot_cluster[slot] == cluster_t'(c)) begin
           writers[c] = writers[c] + 1'b1;
         end
       end
@@ -377,14 +386,14 @@ module fl_steer
   // Apply swap and cluster
   always_comb begin
     for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
-      steered_uop[slot] = i_head_uop[slot];
+      steered_uop[slot] = head_uop[slot];
       if (swap_out[slot]) begin
-        steered_uop[slot].src1_valid = i_head_uop[slot].src2_valid;
-        steered_uop[slot].src1       = i_head_uop[slot].src2;
-        steered_uop[slot].src1_dist  = i_head_uop[slot].src2_dist;
-        steered_uop[slot].src2_valid = i_head_uop[slot].src1_valid;
-        steered_uop[slot].src2       = i_head_uop[slot].src1;
-        steered_uop[slot].src2_dist  = i_head_uop[slot].src1_dist;
+        steered_uop[slot].src1_valid = head_uop[slot].src2_valid;
+        steered_uop[slot].src1       = head_uop[slot].src2;
+        steered_uop[slot].src1_dist  = head_uop[slot].src2_dist;
+        steered_uop[slot].src2_valid = head_uop[slot].src1_valid;
+        steered_uop[slot].src2       = head_uop[slot].src1;
+        steered_uop[slot].src2_dist  = head_uop[slot].src1_dist;
       end
       steered_uop[slot].cluster    = slot_cluster[slot];
       steered_uop[slot].swap       = swap_out[slot];
@@ -445,7 +454,7 @@ module fl_steer
     end else if (take) begin
       for (int slot = 0; slot < RENAME_WIDTH; slot++) begin
         for (int r = 1; r < ARCH_REGS; r++) begin
-          if (keep[slot] && i_head_uop[slot].rd_valid && i_head_uop[slot].rd == areg_t'(r)) begin
+          if (keep[slot] && head_uop[slot].rd_valid && head_uop[slot].rd == areg_t'(r)) begin
             bit1_nxt[r] = chosen1[slot];
             bit0_nxt[r] = chosen0[slot];
           end
@@ -593,8 +602,8 @@ module fl_steer
 
       a_head_pair :
       assert property (@(posedge clk) disable iff (!rst_n)
-        (i_head_valid[slot] && (i_head_uop[slot].cls == UC_STDATA)) |->
-          (i_head_valid[slot+1] && (i_head_uop[slot+1].cls inside {UC_AMO, UC_SC})));
+        (i_head_valid[slot] && (head_uop[slot].cls == UC_STDATA)) |->
+          (i_head_valid[slot+1] && (head_uop[slot+1].cls inside {UC_AMO, UC_SC})));
 
       a_group_pair :
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -3,7 +3,7 @@
 # Units laid out one per run, smallest first, each named as its module or as module-variant
 PNR_UNITS ?= fl_rob_pointers fl_wakeup-small fl_lq_address-offset fl_decoder fl_muldiv_route fl_sq_retry fl_lq_side \
 	fl_lq_resend fl_lsu_ring-store \
-	fl_lsu_ring fl_lq_address-forward fl_lq_address-byte fl_lq_order_mark fl_lq_order_slice fl_sq_address-low fl_sq_address-page \
+	fl_lsu_ring fl_lq_address-forward fl_lq_address-byte fl_lq_order_mark-load fl_lq_order_mark fl_lq_order_slice fl_sq_address-low fl_sq_address-page \
 	fl_lq_pick fl_lsu_feed fl_lsu_atomic fl_lsu_result fl_lsu_pipe fl_lsu_lanes fl_lq_keys fl_lsu_complete fl_lq_arrival \
 	fl_rob_exception fl_wakeup fl_sched_select fl_freelist fl_sq_footprint fl_csr fl_sched_dispatch fl_sched_state \
 	fl_div fl_mul fl_rob_commit \

@@ -19,6 +19,7 @@ module tb_decode;
   logic bundle_ready;
   bundle_t bundle_slot;
   logic [RENAME_WIDTH-1:0] head_valid;
+  logic [RENAME_WIDTH-1:0][UOP_DECODED_W-1:0] head_data;
   uop_t [RENAME_WIDTH-1:0] head_uop;
   count_t pop_count;
   logic flush;
@@ -30,10 +31,17 @@ module tb_decode;
       .o_bundle_ready(bundle_ready),
       .i_bundle_slot (bundle_slot),
       .o_head_valid  (head_valid),
-      .o_head_uop    (head_uop),
+      .o_head_data   (head_data),
       .i_pop_count   (pop_count),
       .i_flush       (flush)
   );
+
+  // Compare whole micro-ops, with the steering and rename fields as zero
+  always_comb begin
+    for (int j = 0; j < RENAME_WIDTH; j++) begin
+      head_uop[j] = {head_data[j], ($bits(uop_t) - UOP_DECODED_W)'(0)};
+    end
+  end
 
   initial clk = 1'b0;
   always #(HALF_PERIOD) clk = ~clk;

@@ -24,6 +24,7 @@ module tb_steer;
   logic                                             rst_n;
   logic       [RENAME_WIDTH-1:0]                    head_valid;
   uop_t       [RENAME_WIDTH-1:0]                    head_uop;
+  logic       [RENAME_WIDTH-1:0][UOP_DECODED_W-1:0] head_data;
   count_t                                           pop_count;
   logic                                             group_valid;
   logic       [RENAME_WIDTH-1:0]                    group_slot_valid;
@@ -41,7 +42,7 @@ module tb_steer;
       .clk               (clk),
       .rst_n             (rst_n),
       .i_head_valid      (head_valid),
-      .i_head_uop        (head_uop),
+      .i_head_data       (head_data),
       .o_pop_count       (pop_count),
       .o_group_valid     (group_valid),
       .o_group_slot_valid(group_slot_valid),
@@ -55,6 +56,13 @@ module tb_steer;
       .i_restore_bit1    (restore_bit1),
       .i_restore_bit0    (restore_bit0)
   );
+
+  // Send only the fields that decode fills, as the decode queue does
+  always_comb begin
+    for (int j = 0; j < RENAME_WIDTH; j++) begin
+      head_data[j] = head_uop[j][$bits(uop_t)-1-:UOP_DECODED_W];
+    end
+  end
 
   initial clk = 1'b0;
   always #5 clk = ~clk;

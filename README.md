@@ -143,11 +143,11 @@ nothing but its own logic and RAM macros:
 | Reorder buffer | `fl_rob_payload` (with its 32 RAM macros), `fl_rob_status`, `fl_rob_dispatch`, `fl_rob_commit`, `fl_rob_exception`, `fl_rob_pointers` |
 | Scheduler | `fl_sched_payload`, `fl_sched_state`, `fl_sched_select`, `fl_sched_dispatch`, `fl_wakeup`, `fl_wakeup-small` |
 | Execute | `fl_cluster`, `fl_regfile_slice`, `fl_mul`, `fl_div`, `fl_muldiv_route` |
-| Load-store unit | `fl_lsu_pipe`, `fl_lsu_tags`, `fl_lsu_result`, `fl_lsu_complete`, `fl_lsu_feed`, `fl_lsu_atomic`, `fl_lsu_lanes`, `fl_lsu_ring`, `fl_lsu_ring-store`, `fl_lq_fields`, `fl_lq_address`, `fl_lq_address-byte`, `fl_lq_address-forward`, `fl_lq_address-offset`, `fl_lq_order_slice`, `fl_lq_order_mark`, `fl_lq_status`, `fl_lq_pick`, `fl_lq_keys`, `fl_lq_arrival`, `fl_lq_resend`, `fl_lq_side`, `fl_sq_search`, `fl_sq_address`, `fl_sq_address-page`, `fl_sq_address-low`, `fl_sq_data`, `fl_sq_fields`, `fl_sq_drain`, `fl_sq_retry`, `fl_sq_control`, `fl_sq_footprint` |
+| Load-store unit | `fl_lsu_pipe`, `fl_lsu_tags`, `fl_lsu_result`, `fl_lsu_complete`, `fl_lsu_feed`, `fl_lsu_atomic`, `fl_lsu_lanes`, `fl_lsu_ring`, `fl_lsu_ring-store`, `fl_lq_fields`, `fl_lq_address`, `fl_lq_address-byte`, `fl_lq_address-forward`, `fl_lq_address-offset`, `fl_lq_order_slice`, `fl_lq_order_mark`, `fl_lq_order_mark-load`, `fl_lq_status`, `fl_lq_pick`, `fl_lq_keys`, `fl_lq_arrival`, `fl_lq_resend`, `fl_lq_side`, `fl_sq_search`, `fl_sq_address`, `fl_sq_address-page`, `fl_sq_address-low`, `fl_sq_data`, `fl_sq_fields`, `fl_sq_drain`, `fl_sq_retry`, `fl_sq_control`, `fl_sq_footprint` |
 | CSR and traps | `fl_csr` |
 
 A unit that is instantiated several times (the eight decoders, four free lists, 32 register-file slices, four
-memory pipes, four result buffers, eight LQ order marks and four SQ searches) is laid out once. A module whose
+memory pipes, four result buffers, four LQ order marks of each kind and four SQ searches) is laid out once. A module whose
 instances differ in their parameters has one run for each parameter set (`VERILOG_TOP_PARAMS` in `syn/config.mk`).
 The module's name stands for the largest set, and a name of the form `module-variant` for each other one, with its
 parameters in `FL_PARAMS_module-variant` and its run folders and timing models named after it:
@@ -157,32 +157,39 @@ parameters in `FL_PARAMS_module-variant` and its run folders and timing models n
 | `fl_decode_queue` | `DATA_W` 83 | the first two slices of the decode queue |
 | `fl_decode_queue-last` | `DATA_W` 81 | the last slice of the decode queue |
 | `fl_wakeup` | default, 28 entries | the main array of each scheduler |
-| `fl_wakeup-small` | `ENTRIES` 4 | the two small arrays of the dispatched micro-ops in each scheduler |
+| `fl_wakeup-small` | `ENTRIES` 4, `OWN_SETS` 2 | the array of the dispatched micro-ops in each scheduler |
 | `fl_lsu_ring` | `DEPTH` 64 | the LQ's ring of entries |
 | `fl_lsu_ring-store` | `DEPTH` 48 | the SQ's ring of entries |
 | `fl_lq_address` | `WIDTH` 21, `READS` 2 | the six slices of the LQ footprint |
 | `fl_lq_address-byte` | `WIDTH` 8, `READS` 2 | the eight byte slices of the LQ's virtual address |
 | `fl_lq_address-forward` | `WIDTH` 8, `READS` 1 | the LQ's forwarded lanes |
 | `fl_lq_address-offset` | `WIDTH` 3, `READS` 1 | the LQ's access offsets |
+| `fl_lq_order_mark` | default | the marks of the four store checks |
+| `fl_lq_order_mark-load` | `UPDATES` 0 | the marks of the four load checks |
 | `fl_sq_address` | `WIDTH` 44, `READS` 2 | the SQ's second address page |
 | `fl_sq_address-page` | `WIDTH` 44, `READS` 1 | the SQ's first address page |
 | `fl_sq_address-low` | `WIDTH` 20, `READS` 2, `SHARED_W` 12 | the SQ's low address slice |
 | `fl_sq_data` | `WIDTH` 32 | both halves of the SQ data |
 
-The parents above these units are not laid out, because the stock flow would lay out their children with them. None
-of them holds logic beyond connections, buffers and a few gates. Their own cells, from `make synth` (`synth-area`, the units'
-joined cell counts), are these:
+The parents above these units are not laid out, because the stock flow would lay out their children with them.
+They hold connections only, so none of them has a cell of its own in the units' runs of `make synth`, whose cell
+counts `synth-area` joins:
 
-| Parent | Own cells | What they are |
+| Synthesis unit | Parents in it | Own cells of each parent |
 |---|---|---|
-| `fl_decode` | 682 | 672 buffers on bits that pass from the queue slices to the outputs, and the bundle handshake |
-| `fl_sq` | 72 | 69 buffers on bits that pass through, one gate and two tie cells |
-| `fl_lq` | 38 | connections |
-| `fl_lsu` | 19 | connections |
-| `fl_lsu_writeback` | 4 | the merge of the result buffers' lane accepts |
-| `fl_sched` (each of four) | 1 | a tie cell |
-| `fl_backend` | 1 | one gate |
-| `fl_rename`, `fl_rob`, `fl_regfile_subset`, `fl_regfile_copy`, `fl_muldiv`, `fl_lq_order` | 0 | |
+| `fl_backend` | `fl_backend` | 0 |
+| `fl_decode` | `fl_decode` | 0 |
+| `fl_rename` | `fl_rename` | 0 |
+| `fl_rob` | `fl_rob` | 0 |
+| `fl_sched` (four) | `fl_sched` | 0 |
+| `fl_regfile_subset` | `fl_regfile_subset`, `fl_regfile_copy` | 0 |
+| `fl_muldiv` | `fl_muldiv` | 0 |
+| `fl_lsu` | `fl_lsu`, `fl_lsu_writeback` | 0 |
+| `fl_lq` | `fl_lq`, `fl_lq_order` (eight) | 0 |
+| `fl_sq` | `fl_sq` | 0 |
+
+The flow's synthesis leaves a buffer in a parent for every one-bit child output that an assignment joins to a bit of
+a wider output port, so such an output is connected to its port bit in the instance itself.
 
 The config places the cells at 35% core utilization and a placement density of 0.55, with one free site on each side
 of every cell, and global routing holds back half of each routing layer where the platform's own script holds back a
@@ -299,7 +306,7 @@ All figures are at the default sizes with random initial state.
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (79,740 cells) | +327 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,850 cells) | +755 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
-| Same, scheduler with its wakeup arrays (65,778 cells) | +134.8 ps | no negative slack | `make synth-unit UNIT=fl_sched` |
+| Same, scheduler with its wakeup arrays (65,268 cells) | +243.1 ps | no negative slack | `make synth-unit UNIT=fl_sched` |
 | Same, cluster execute and bypass (23,761 cells) | +308 ps | no negative slack | `make synth-unit UNIT=fl_cluster` |
 | Same, multiply and divide pair (34,067 cells) | +499.9 ps | no negative slack | `make synth-unit UNIT=fl_muldiv` |
 | Same, PC table of the 16 checkpoints with four read ports (17,272 cells) | +1154 ps | no negative slack | `make synth-unit UNIT=fl_pc_table` |
@@ -309,8 +316,8 @@ All figures are at the default sizes with random initial state.
 | Run time of that target on the 8-core machine at a load average of 4.5 to 8.0, beside two layout runs | 12.7 min | under 30 min | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
 | Same, CSR and trap unit (7,729 cells) | +1432 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (3,769 cells) | +1074.8 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
-| Same, LSU cache tag pool (20,740 cells) | +1054.5 ps | no negative slack | `make synth-unit UNIT=fl_lsu_tags` |
-| Same, LSU write-back with its four result buffers and completion registers (23,506 cells, at most 4,534 per buffer) | +885.4 ps | no negative slack | `make synth-unit UNIT=fl_lsu_writeback` |
+| Same, LSU cache tag pool (27,114 cells) | +1049.3 ps | no negative slack | `make synth-unit UNIT=fl_lsu_tags` |
+| Same, LSU write-back with its four result buffers and completion registers (22,861 cells, at most 4,534 per buffer) | +936.0 ps | no negative slack | `make synth-unit UNIT=fl_lsu_writeback` |
 | Same, one LQ order check with its four compare slices (11,465 cells) | +368.3 ps | no negative slack | `make synth-unit UNIT=fl_lq_order` |
 | Same, steering (25,940 cells) | +217.4 ps | no negative slack | `make synth-steer` |
 | Cells of rename's layout units: map table `fl_map_table` | 24,019 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rename` |
@@ -324,57 +331,58 @@ All figures are at the default sizes with random initial state.
 | Same, exception record `fl_rob_exception` | 3,824 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, pointers and the dispatch register `fl_rob_pointers` | 619 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, connections in `fl_rob` itself, not laid out | 0 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
-| Cells of the LSU's layout units: cache tag pool `fl_lsu_tags` | 27,963 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Cells of the LSU's layout units: cache tag pool `fl_lsu_tags` | 27,427 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, LQ entry status `fl_lq_status` | 19,260 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, LQ dispatch fields `fl_lq_fields` | 17,296 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, one of six LQ footprint slices `fl_lq_address` | 13,931 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ arrivals `fl_lq_arrival` | 7,759 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ arrivals `fl_lq_arrival` | 8,208 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, LQ order-check keys `fl_lq_keys` | 6,190 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, one of eight LQ virtual-address byte slices `fl_lq_address` | 5,485 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, cache lane arbitration `fl_lsu_lanes` | 5,487 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, cache lane arbitration `fl_lsu_lanes` | 5,698 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, LQ forwarded-lane slice `fl_lq_address` | 4,525 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, largest of four result buffers `fl_lsu_result` | 4,374 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, memory pipe feed and fence barrier `fl_lsu_feed` | 4,380 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, memory pipe feed and fence barrier `fl_lsu_feed` | 3,804 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, atomic at the ROB head `fl_lsu_atomic` | 4,256 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, one of four memory pipes `fl_lsu_pipe` | 3,819 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, LQ resend and fault picks `fl_lq_pick` | 2,584 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, one of four compare slices of an LQ order check `fl_lq_order_slice` | 2,405 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, LQ access-offset slice `fl_lq_address` | 2,015 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ ring pointers `fl_lsu_ring` | 1,533 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ ring pointers `fl_lsu_ring` | 1,527 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, LQ resend candidate `fl_lq_resend` | 776 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ retry and side-port records `fl_lq_side` | 706 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, write-back stages and completion registers `fl_lsu_complete` | 6,802 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, lane accepts of the result buffers in `fl_lsu_writeback` itself, not laid out | 4 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu_writeback` |
-| Same, mark of one of eight LQ order checks `fl_lq_order_mark` | 1,814 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ retry and side-port records `fl_lq_side` | 651 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, write-back stages and completion registers `fl_lsu_complete` | 6,772 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, connections in `fl_lsu_writeback` itself, not laid out | 0 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu_writeback` |
+| Same, mark of one of four LQ store checks `fl_lq_order_mark` | 1,977 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, mark of one of four LQ load checks `fl_lq_order_mark` | 700 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, connections in `fl_lq_order` itself, not laid out | 0 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq_order` |
-| Same, connections in `fl_lq` itself, not laid out | 38 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, connections in `fl_lsu` itself, not laid out | 19 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, connections in `fl_lq` itself, not laid out | 0 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, connections in `fl_lsu` itself, not laid out | 0 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, SQ second-page address slice `fl_sq_address` with its window read | 25,524 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Same, SQ drain window `fl_sq_drain` | 24,510 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, SQ first-page address slice `fl_sq_address` with its window read | 21,939 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, one of two SQ 32-bit data slices `fl_sq_data` with its window read | 20,239 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, SQ entry control, commit pointer and completion pick `fl_sq_control` | 18,321 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, one of two SQ 32-bit data slices `fl_sq_data` with its window read | 21,253 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, SQ entry control, commit pointer, completion pick and store event `fl_sq_control` | 18,361 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Same, SQ entry fields `fl_sq_fields` | 15,513 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, one of four SQ searches `fl_sq_search` | 14,767 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, one of four SQ searches `fl_sq_search` | 14,571 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Same, SQ low address slice `fl_sq_address` with its window read | 11,621 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, SQ footprint rebuild `fl_sq_footprint` | 6,648 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, SQ ring pointers `fl_lsu_ring` at 48 entries | 1,229 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, SQ retry pick `fl_sq_retry` | 1,216 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Same, SQ connections in `fl_sq` itself, not laid out | 72 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, SQ footprint rebuild `fl_sq_footprint` | 6,640 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, SQ ring pointers `fl_lsu_ring` at 48 entries | 1,242 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, SQ retry pick `fl_sq_retry` | 1,264 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
+| Same, SQ connections in `fl_sq` itself, not laid out | 0 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Cells of the scheduler's layout units: payload `fl_sched_payload` (28 entries of 121 bits) | 38,556 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
-| Same, entry state, age matrix, requests, grants and multiply tag delay `fl_sched_state` | 8,738 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
+| Same, entry state, age matrix, requests, grants and multiply tag delay `fl_sched_state` | 8,781 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, dispatch compaction and placement, kill decode and occupancy count `fl_sched_dispatch` | 8,444 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
-| Same, select `fl_sched_select` | 4,885 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
+| Same, select `fl_sched_select` | 4,661 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, wakeup array of the entries `fl_wakeup` | 4,040 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
-| Same, each of the two wakeup arrays of the dispatched micro-ops `fl_wakeup` | 557 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
-| Same, connections in `fl_sched` itself, not laid out | 1 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
+| Same, wakeup array of the dispatched micro-ops `fl_wakeup` | 786 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
+| Same, connections in `fl_sched` itself, not laid out | 0 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Cells of the register-file copy's layout unit: one of four 16-bit slices `fl_regfile_slice` | 14,536 | at most 40,000 per layout run | `make synth-unit UNIT=fl_regfile_copy` |
 | Same, connections in `fl_regfile_copy` itself, not laid out | 0 | at most 40,000 per layout run | `make synth-unit UNIT=fl_regfile_copy` |
-| Worst setup slack at 384 MHz, slow corner, before placement: decode with its queue (126,592 cells) | +338 ps | no negative slack | `make synth-unit UNIT=fl_decode` |
-| Cells of decode's layout units: the largest of three queue slices `fl_decode_queue` | 30,274 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
-| Same, crack, compaction and producer distances `fl_decode_crack` | 27,746 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
-| Same, one of eight word decoders `fl_decoder` | 956 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
-| Same, bundle handshake in `fl_decode` itself | 682 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
+| Worst setup slack at 384 MHz, slow corner, before placement: decode with its queue (123,272 cells) | +294.5 ps | no negative slack | `make synth-unit UNIT=fl_decode` |
+| Cells of decode's layout units: the largest of three queue slices `fl_decode_queue` | 30,126 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
+| Same, bundle handshake, crack, compaction and producer distances `fl_decode_crack` | 25,590 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
+| Same, one of eight word decoders `fl_decoder` | 946 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
+| Same, connections in `fl_decode` itself, not laid out | 0 | at most 40,000 per layout run | `make synth-unit UNIT=fl_decode` |
 
 The LQ records the outcome of a load response a cycle after the response and gives its picks and order checks the
 entry state with that record applied (Results and latency in the microarchitecture document). The load figures
@@ -393,7 +401,10 @@ paths at each corner, and the run time is the wall time of the whole flow. The r
 were made before the input delays included it and before the clock pin was moved clear of its neighbours. The free
 list's pins were then two tracks apart, and the memory pipe ran on its RTL before its cache request, store check and
 LQ update changed with the kill paths. Every other run used the current RTL and config with the insertion delay
-given, except that the cluster's pins were placed before the clock pin was moved. A run made with a larger insertion delay than the SDC's 31 ps overstates its input paths' hold slack by the
+given, except that the cluster's pins were placed before the clock pin was moved, and that four runs predate the
+current RTL of their units: the small wakeup array, which now also compares the own tags of the previous cycle, the
+LQ ring pointers, which now give the head's next value, the LQ retry and side-port records, which now split the side
+port's take into a replay mark and a fault, and the SQ retry pick, which now takes the flush apart from the kill. A run made with a larger insertion delay than the SDC's 31 ps overstates its input paths' hold slack by the
 difference (at most 11 ps) and understates their setup slack by as much, and one made with none understates hold and
 overstates setup by 31 ps. Every run in the table has more than that margin on both, which is reasoning from its
 figures, not a new run.
@@ -445,5 +456,8 @@ units was synthesized again, finished in 34 minutes (2,052 s) on the 8-core mach
 netlists, splitting the area and timing the whole took about 3 minutes. Since that run, the RTL has changed in the
 layout of ten files that Verible formatted, in one type moved into the package, and in the CSR unit, which now keeps
 the value that a CSR access read for its set or clear. The CSR unit's own synthesis and gate-level figures above are
-from its current RTL, and the whole back end's joined netlist, timing and gate-level runs are not. Most units have not been
+from its current RTL, and the whole back end's joined netlist, timing and gate-level runs are not. The parents'
+remaining gates, tie cells and buffers have since moved into their layout units or gone. The cell counts and slacks
+above of decode, the scheduler, the LSU write-back, the cache tag pool and the SQ, and of every unit that took in a
+parent's logic, are from runs on the current RTL, and the whole load-store unit's `make synth-unit` figure is not. Most units have not been
 laid out yet (see the known issues).
