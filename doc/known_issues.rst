@@ -173,45 +173,31 @@ Targets and measurements
        minutes, −86.5 ps in 33.6 minutes once the LQ recorded responses a cycle late, and −147.1 ps in 23.6 minutes on
        the SQ drain's path before its offers were packed from the slot registers. The README gives the current run.
    * - Layouts not finished
-     - ``make pnr`` lists 61 units, eight of them further parameter sets of a module, and 25 have passed (figures in
-       the README). Fifteen of those ran on the current RTL: the decoder, the LQ side records, the SQ retry pick, the
-       LQ ring pointers, the small wakeup arrays, the LQ access-offset slice, the LQ resend candidate, the LQ order
-       check's mark and compare slice, the LQ resend and fault picks, the CSR unit, rename's group control and the
-       multiplier on the current config and SDC, and the cluster and the multiply and divide routing with an insertion delay of 42 ps
-       or 35 ps, which the SDC has since lowered to 31 ps, the cluster's pins placed before the clock pin was moved. The
-       other ten ran before the input delays included the insertion delay and before the clock pin was moved, the
-       memory pipe among them on its RTL before its cache request, store check and LQ update changed.
+     - ``make pnr`` lists 62 units, nine of them further parameter sets of a module, and 32 have passed (figures in
+       the README). Thirteen of those passed on the current RTL, config and SDC: the word decoder, the CSR unit, the
+       LQ access-offset slice, the LQ resend candidate, the compare slice of an LQ order check, the LQ resend and fault
+       picks, rename's group control, the map table, the register-file slice, the ROB pointers, recovery, the atomic
+       at the ROB head and the LSU result buffer. The other passing runs predate the current RTL of their units or
+       the current SDC and config, as the README's layout section says of each, among them steering and the
+       multiplier, whose RTL changed after their runs passed, and the cluster, whose run used an insertion delay of
+       42 ps.
 
-       The register-file copy (``make pnr-unit UNIT=fl_regfile_copy``), with its rows opened in the high phase, met
-       setup and hold after clock tree synthesis with no repair and finished global routing, but its first
-       detailed-route pass grew past 14.1 GB of memory at half its area on the 24 GB machine beside the cluster's run,
-       and it was stopped there so that the cluster's run could finish. Its earlier run on the low-phase rows stopped in
-       clock tree repair with −358 ps of setup slack on the read outputs and −360 ps of hold slack on the latch inputs,
-       which led to the change. A later run on the same rows stopped in global routing after the repair of timing,
-       with congestion at half of each layer held back, and the config now holds back 44%, as the router proposed.
-       The run after that change passed global routing, and its first detailed-route pass had reached 60% of the area
-       with 11,218 violations and 13.3 GB after 87 minutes when the work stopped, so no result is known. It needs a run of its own on the
-       machine.
+       The scheduler's payload (``make pnr-unit UNIT=fl_sched_payload``) has no result. Twice its detailed routing
+       was stopped by the machine running out of memory, at 9.7 GB in the first pass beside the map table's routing
+       and a whole-design synthesis, and at 10.8 GB at half of the first pass beside recovery's run, with 3,322
+       violations each time. Its memory was still growing when it stopped, so it needs a run with the machine to
+       itself. The register-file copy, none of whose runs finished, is now built from four 16-bit
+       slices, and the slice passed in 75 minutes.
 
-       Rename's group control (``UNIT=fl_rename_group``) failed four times, the last with 2 M5 spacing violations at the
-       die edge between the clock pin's wire and the input pins one track on either side. The config now moves the clock
-       pin to a spot with two free tracks on each side (``syn/clock_pin.tcl``), and the fifth run passed. Steering
-       (``UNIT=fl_steer``) stopped twice in global routing on congestion even in a 25% core. With the insertion delay
-       its hold repair adds 384 buffers instead of 2,632, and with 23% of each layer held back, as the router proposed,
-       global routing finishes without overflow. Its third run, with that reserve, was in its third detailed-route pass
-       after 76 minutes with 3,513 violations left from the second, when the work stopped, so no result is known.
-
-       An earlier run of recovery was stopped for memory while other runs shared the machine, and those of the map table
-       and of decode's crack logic were stopped early to keep memory for CI. The latest run of the map table was stopped
-       in its detailed routing, with 1,262 violations left after three passes in 1 hour 53 minutes, to give its memory
-       to the register-file copy's run. The other units have not been run, among
-       them most LSU and SQ leaves, the decode queue, the scheduler's payload, dispatch and entry state and the ROB's
-       status and payload. The finished runs took 2 to 91 minutes each on the loaded 8-core machine with one to three
-       threads.
+       The units never laid out include most other LSU and SQ leaves, the decode queue and crack logic, the scheduler's
+       dispatch and entry state, the ROB's status and payload, the new load-check variant of the LQ order mark and
+       the changed small wakeup array. The finished runs took 2 to 91 minutes each on the loaded 8-core machine with
+       two or three threads.
 
        The joined timing after placement (``make pnr-timing``) times the paths between units with a model of each
-       finished run and names every unit instance without one, so it fails until every unit has a finished run. Its
-       wires between units are an assumed length, not a placement. How closely the models bound the
+       finished run and names every unit instance without one, so it fails until every unit has a finished run in one
+       work folder. On the runs of the current RTL finished so far it has models for 16 of 159 unit instances and
+       finds no negative slack (README, Layout). Its wires between units are an assumed length, not a placement. How closely the models bound the
        real paths was compared on three small units only (fl_decoder, fl_lq_side and fl_lsu_ring, in pairs,
        against a flat OpenSTA run of their netlists and parasitics): setup was pessimistic by up to 973 ps and
        optimistic by up to 2.5 ps, and hold differed by −130 to +17.4 ps.
@@ -230,6 +216,21 @@ Targets and measurements
        does not list it, because every endpoint outside its 20,000 worst has at least +398.2 ps. ``make pnr-timing``
        times it after placement once the scheduler's payload, the PC table and the cluster have finished layout
        runs with models.
+   * - Paths between units with little margin
+     - ``make synth`` (``synth-timing``) times the joined back end with ideal clocks and no wires, and several of its
+       paths with the least slack cross many layout-unit boundaries, each of which adds wire and pin delay after
+       placement. On the RTL before the parents' logic moved into their units (the SQ search and divider changes
+       included, the other units from the last whole run), these were left: the cache response through the tag
+       pool, the LQ arrivals, a result buffer and the write-back merge into the LQ status flags (``late_lost_r``)
+       at +151.6 ps across six boundaries, and into ``resp_kept_r`` at +225.8 ps; the LQ ring head through the
+       replay pick, the side record, the virtual-address read and the side record's tval into the completion
+       registers at +279.6 ps across five; a cluster's branch resolution through recovery and a memory pipe into
+       the LQ's forward, address and fault field writes at +335.4 ps across four or five; and the bundle port
+       through a decoder and decode's crack into a queue slice at +278.5 ps across three. The merge now in
+       ``fl_lq_arrival`` removes one boundary of the first. Registering each result buffer's kept answer, picking the
+       LQ's fault a cycle ahead like its retry, and writing the LQ's fields without the kill of their cycle would
+       shorten the others. None has been done, and ``make pnr-timing`` has not timed these paths yet, because their
+       units have no finished layout runs together.
    * - AUIPC checkpoints
      - AUIPC takes a checkpoint to own a PC table entry, so it ends its rename group, waits in R while every
        checkpoint is live and runs only on ALU 0. ``make top-ipc-auipc`` measures the cost on the independent

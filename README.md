@@ -251,11 +251,14 @@ model's port, as it does with a model of older RTL. The list of instances beside
 the run and the status of each. The target passes when every unit instance has a model and no slack is negative at
 either corner. To time the runs of another work folder, pass it as `PNR_WORK`.
 
-With the map table's layout as the only finished run, `make pnr-timing` fails, because 186 unit instances have no
-model. No connection between units is resized. Every neighbour of the map table is still a black box, so the only
-path that it times is the reset from the top's port into the map table, with a setup slack of +1085.9 ps at WC and
-+1493.1 ps at BC and a hold slack of +268.6 ps at WC and +279.4 ps at BC. The paths between units named in the known
-issues are not timed yet.
+On the runs of the current RTL that had finished when it was last run (the word decoder, the CSR unit, the map
+table, the register-file slice, the ROB pointers and recovery, 16 instances in all), `make pnr-timing` fails, because
+143 unit instances have no model, steering's among them because its ports changed after its run. No connection between
+units is resized, and no timed path has negative slack. The worst setup slack is +828.4 ps at WC (the reset port to
+the map table's flush input) and +1206.4 ps at BC, and the worst between two units is +1858.0 ps at WC (the map table into
+recovery's checkpoint store). The worst hold slack is +157.8 ps at WC and +41.5 ps at BC (the CSR unit's DTLB flush to
+its output port), and +135.2 ps at BC between two units (recovery's checkpoint into the map table). The paths between
+units named in the known issues are not timed yet.
 
 `make gate` runs the netlist of the whole back end from `make synth`. `make gate-sim` runs the top-level testbench
 with `mem_ldst` against its golden log under Verilator, and `make gate-reset` starts the netlist from X in Icarus,
@@ -300,9 +303,9 @@ All figures are at the default sizes with random initial state.
 | Unbalance degree, 20 random ALU programs | 0% to 16% | report, above 85% listed | `make top-rand-alu` |
 | Unbalance degree, dependent chains across clusters | 100% | report, above 85% listed | `make top-chain_cross` |
 | Unbalance degree, independent loads | 4.9% | report, above 85% listed | `make top-load-rate` |
-| Share of register-file copies, wakeup arrays and bypass networks in the cell area of the whole back end (218,846.5 µm² in 1,808,671 standard cells and 32 RAM macros of 2,637.2 µm²) | 24.5% | under 40% | `make synth` (`synth-area`) |
+| Share of register-file copies, wakeup arrays and bypass networks in the cell area of the whole back end (218,736.5 µm² in 1,807,619 standard cells and 32 RAM macros of 2,637.2 µm²) | 24.5% | under 40% | `make synth` (`synth-area`) |
 | Worst setup slack at 384 MHz, slow corner, before placement: whole back end, every unit synthesized again | 0.0 ps, at the register-file latches, which borrow | no negative slack | `make synth` (`synth-timing`) |
-| Same, worst flop data pin or output (the ROB's redirect register to scheduler 0's occupancy count), cache response to the LQ +151.6 ps, SQ drain +136.1 ps | +83.3 ps | no negative slack | `make synth` (`synth-timing`) |
+| Same, worst flop data pin or output (the SQ search's bound to the SQ drain's offers), the ROB's redirect register to scheduler 0's occupancy count +146.7 ps, cache response to the LQ +151.6 ps | +136.1 ps | no negative slack | `make synth` (`synth-timing`) |
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (79,740 cells) | +327 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,850 cells) | +755 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
@@ -401,10 +404,13 @@ paths at each corner, and the run time is the wall time of the whole flow. The r
 were made before the input delays included it and before the clock pin was moved clear of its neighbours. The free
 list's pins were then two tracks apart, and the memory pipe ran on its RTL before its cache request, store check and
 LQ update changed with the kill paths. Every other run used the current RTL and config with the insertion delay
-given, except that the cluster's pins were placed before the clock pin was moved, and that four runs predate the
+given, except that the cluster's pins were placed before the clock pin was moved, and that seven runs predate the
 current RTL of their units: the small wakeup array, which now also compares the own tags of the previous cycle, the
 LQ ring pointers, which now give the head's next value, the LQ retry and side-port records, which now split the side
-port's take into a replay mark and a fault, and the SQ retry pick, which now takes the flush apart from the kill. A run made with a larger insertion delay than the SDC's 31 ps overstates its input paths' hold slack by the
+port's take into a replay mark and a fault, the SQ retry pick, which now takes the flush apart from the kill, the
+mark of an LQ order check, which now has the parameter `UPDATES`, steering, which now takes only the decoded bits of
+each micro-op, and the multiplier, whose slot owner now leaves out the flush. The register-file slice's setup slack
+is that of its latch data pins, which borrow, as in synthesis. A run made with a larger insertion delay than the SDC's 31 ps overstates its input paths' hold slack by the
 difference (at most 11 ps) and understates their setup slack by as much, and one made with none understates hold and
 overstates setup by 31 ps. Every run in the table has more than that margin on both, which is reasoning from its
 figures, not a new run.
@@ -436,6 +442,13 @@ figures, not a new run.
 | Cluster execute and bypass (30% core) | 29,029 | 3280.1 | 34.8% | +186 ps | +40 ps | +1075 ps | +22 ps | 0 | 42 ps | 90 min | `make pnr-unit UNIT=fl_cluster` |
 | Rename's group control (25% core) | 21,832 | 2677.2 | 32.6% | +96 ps | +41 ps | +890 ps | +50 ps | 0 | 31 ps | 45 min | `make pnr-unit UNIT=fl_rename_group` |
 | Multiplier | 29,357 | 3719.0 | 36.0% | +251 ps | +51 ps | +1200 ps | +32 ps | 0 | 31 ps | 31 min | `make pnr-unit UNIT=fl_mul` |
+| Map table | 22,960 | 2392.1 | 35.2% | +681 ps | +71 ps | +1141 ps | +61 ps | 0 | 31 ps | 48 min | `make pnr-unit UNIT=fl_map_table` |
+| Steering (25% core) | 35,405 | 4035.0 | 31.0% | +54 ps | +67 ps | +835 ps | +47 ps | 0 | 31 ps | 91 min | `make pnr-unit UNIT=fl_steer` |
+| Register-file slice, 16 bits of a copy | 14,168 | 1708.5 | 36.8% | 0 ps | +190 ps | 0 ps | +166 ps | 0 | 31 ps | 75 min | `make pnr-unit UNIT=fl_regfile_slice` |
+| ROB pointers | 617 | 77.5 | 37.1% | +1318 ps | +104 ps | +1433 ps | +52 ps | 0 | 31 ps | 2 min | `make pnr-unit UNIT=fl_rob_pointers` |
+| Recovery with its checkpoint store | 30,285 | 4407.9 | 37.4% | +298 ps | +68 ps | +926 ps | +52 ps | 0 | 31 ps | 35 min | `make pnr-unit UNIT=fl_recover` |
+| Atomic at the ROB head | 5,603 | 629.3 | 42.6% | +1325 ps | +29 ps | +1433 ps | +31 ps | 0 | 31 ps | 18 min | `make pnr-unit UNIT=fl_lsu_atomic` |
+| Largest of the four LSU result buffers | 4,784 | 610.0 | 37.5% | +808 ps | +56 ps | +1199 ps | +47 ps | 0 | 31 ps | 22 min | `make pnr-unit UNIT=fl_lsu_result` |
 
 Every gate-level run passes within the 8 GB limit. On the whole back end's joined netlist from the clean `make synth`
 run above (1,808,671 cells and 32 RAM macros), `mem_ldst` retires its 257 instructions in 1,502 cycles and passes all
@@ -450,14 +463,12 @@ every one known in the 64 cycles after it. The times are those of the loaded 8-c
 | Reset from X of the `fl_csr` netlist | PASS | 3 s | 0.2 GB | `make gate-reset-csr` |
 
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
-85%. `make -j 3 synth SYNTH_THREADS=2`, run with `build/synth/units` deleted first so that every one of the 21
-units was synthesized again, finished in 34 minutes (2,052 s) on the 8-core machine at a load average of 6.9 to
-16.7, beside two layout runs and test builds. Rename took the longest of the units at 9.0 minutes, and joining the
-netlists, splitting the area and timing the whole took about 3 minutes. Since that run, the RTL has changed in the
-layout of ten files that Verible formatted, in one type moved into the package, and in the CSR unit, which now keeps
-the value that a CSR access read for its set or clear. The CSR unit's own synthesis and gate-level figures above are
-from its current RTL, and the whole back end's joined netlist, timing and gate-level runs are not. The parents'
-remaining gates, tie cells and buffers have since moved into their layout units or gone. The cell counts and slacks
-above of decode, the scheduler, the LSU write-back, the cache tag pool and the SQ, and of every unit that took in a
-parent's logic, are from runs on the current RTL, and the whole load-store unit's `make synth-unit` figure is not. Most units have not been
+85%. `make -j 3 synth SYNTH_THREADS=2` on a clean build, so that every one of the 21 units was synthesized, finished
+in 22 minutes (1,335 s) on the 8-core machine beside two layout runs and test builds. It ran on the RTL before the
+register-file copy was built from slices, the ROB's pointers and the parents' remaining logic moved into layout units,
+the divider's announcement left out the flush and the SQ search came to pick in T, so its whole-back-end figures are
+of that RTL. The gate-level runs of the whole back end above used an earlier netlist, from before the CSR unit's
+change. Of the unit figures above that name `make synth-unit`, those of the ROB, decode, the scheduler, the LSU
+write-back, the cache tag pool, the SQ, the register-file copy and the CSR unit were measured on the current RTL, and
+the others may predate later changes of their units. Most units have not been
 laid out yet (see the known issues).
