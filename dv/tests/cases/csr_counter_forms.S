@@ -57,21 +57,6 @@
   .endif
   .endm
 
-  # Load the operand of a register form into t2, unless it is x0
-  .macro load_operand op, operand
-  .ifnc \operand, x0
-  .ifc \op, csrrs
-  li    t2, \operand
-  .endif
-  .ifc \op, csrrc
-  li    t2, \operand
-  .endif
-  .ifc \op, csrrw
-  li    t2, \operand
-  .endif
-  .endif
-  .endm
-
   # One access in any form, the register forms taking t2 or x0
   .macro access op, dest, csr, operand
   .ifc \op, csrrsi

@@ -83,21 +83,6 @@
 2:
   .endm
 
-  # Load the operand of a register form into t2, unless it is x0
-  .macro load_operand op, operand
-  .ifnc \operand, x0
-  .ifc \op, csrrs
-  li    t2, \operand
-  .endif
-  .ifc \op, csrrc
-  li    t2, \operand
-  .endif
-  .ifc \op, csrrw
-  li    t2, \operand
-  .endif
-  .endif
-  .endm
-
   # One access to the CSR under test in any form
   .macro emit op, dest, operand
   .ifc \op, csrrsi
