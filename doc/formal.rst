@@ -357,7 +357,7 @@ Scheduler progress
 ------------------
 
 The wrapper ``fv_sched`` instantiates ``fl_sched`` (``fl_sched_dispatch``, ``fl_sched_state``, ``fl_sched_select``,
-``fl_sched_payload`` and ``fl_wakeup``) with SCHED_DEPTH 8 for cluster 1.
+``fl_sched_payload`` with its ``fl_sched_payload_slice`` slices, and ``fl_wakeup``) with SCHED_DEPTH 8 for cluster 1.
 
 Environment
 ~~~~~~~~~~~

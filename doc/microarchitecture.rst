@@ -37,7 +37,7 @@ Units
      - 224 entries, 8-wide allocation and commit, trace
    * - Scheduler
      - ``fl_sched`` (four), ``fl_sched_dispatch``, ``fl_sched_state``, ``fl_wakeup`` (three), ``fl_sched_select``,
-       ``fl_sched_payload``
+       ``fl_sched_payload``, ``fl_sched_payload_slice`` (four)
      - 28 entries, wakeup, select of two ALU and one memory micro-op, read lanes
    * - PC table
      - ``fl_pc_table``
@@ -448,10 +448,18 @@ immediate.
 Beside the payload, each entry has a valid bit, two ready bits, the must-be-oldest bit and five port-class bits, and
 the scheduler keeps one age bit per pair of entries.
 
-The payload is held in ``fl_sched_payload``. The other entry bits, the age bits, the requests, the grants and the
-multiply tag delay are in ``fl_sched_state``. ``fl_sched_dispatch`` compacts the cluster's micro-ops onto the four
-write ports, places them in free entries, decodes the kill and keeps the occupancy count, which must sit beside the
-compaction to meet the clock. ``fl_sched`` itself only connects these units with select and two wakeup arrays
+The payload is held in ``fl_sched_payload``, which is built from four bit slices (``fl_sched_payload_slice``) and
+contains only their connections. The branch mask has a slice of its own, 16 bits wide, and it is the only slice that
+clears bits as branches resolve. The other 105 bits are split into three equal slices of 35 bits, which ignore the
+clear. Every slice holds its bits of all 28 entries, selects its own write port for each written entry and reads
+its bits for the three granted reads, so the slicing adds no register stage.
+The widths and the place of the mask are named in ``fl_pkg`` (``SCHED_BMASK_LOW`` and ``SCHED_FIELD_SLICES``), and
+the payload checks at elaboration that the mask sits where they place it. Each slice is laid out as a unit of its
+own.
+
+The other entry bits, the age bits, the requests, the grants and the multiply tag delay are in ``fl_sched_state``.
+``fl_sched_dispatch`` compacts the cluster's micro-ops onto the four write ports, places them in free entries,
+decodes the kill and keeps the occupancy count, which must sit beside the compaction to meet the clock. ``fl_sched`` itself only connects these units with select and two wakeup arrays
 (``fl_wakeup``). The array of the entries compares each operand with six tags. The array of the four micro-ops being
 written also compares their own-cluster operands with the cluster's own tags of the previous cycle.
 

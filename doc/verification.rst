@@ -95,7 +95,7 @@ Unit tests
        the response and read back afterwards
    * - ``test-sched``
      - ``fl_sched``, ``fl_sched_dispatch``, ``fl_sched_state``, ``fl_wakeup``, ``fl_sched_select``,
-       ``fl_sched_payload``
+       ``fl_sched_payload``, ``fl_sched_payload_slice``
      - cycle-exact select against a model, readiness timing for own and neighbor tags, lanes, multiplier and divider
        slots, AUIPC on ALU 0 only, must-be-oldest entries, kill, flush, depths 8, 28 and 32
    * - ``test-alu``

@@ -26,6 +26,7 @@ rtl/fl_rob.sv
 rtl/fl_csr.sv
 rtl/fl_wakeup.sv
 rtl/fl_sched_select.sv
+rtl/fl_sched_payload_slice.sv
 rtl/fl_sched_payload.sv
 rtl/fl_sched_dispatch.sv
 rtl/fl_sched_state.sv

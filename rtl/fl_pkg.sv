@@ -483,6 +483,16 @@ package fl_pkg;
     sq_id_t sq_id;
   } sched_payload_t;
 
+  // Payload bit slices
+  // The branch mask has a slice of its own, the only one that clears, and the other fields
+  // share equal slices. The checkpoint and queue positions sit below the mask.
+  localparam int SCHED_PAYLOAD_W = $bits(sched_payload_t);
+  localparam int SCHED_BMASK_W = $bits(bmask_t);
+  localparam int SCHED_BMASK_LOW = $bits(ckpt_id_t) + $bits(lq_id_t) + $bits(sq_id_t);
+  localparam int SCHED_FIELDS_W = SCHED_PAYLOAD_W - SCHED_BMASK_W;
+  localparam int SCHED_FIELD_SLICES = 3;
+  localparam int SCHED_FIELD_SLICE_W = SCHED_FIELDS_W / SCHED_FIELD_SLICES;
+
   // PC of a branch, jump or AUIPC, kept by checkpoint and read by ALU 0 in RR
   typedef struct packed {
     xlen_t pc;

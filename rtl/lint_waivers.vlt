@@ -58,3 +58,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/fl_lsu_pkg.sv" -match "*'b'*"
 
 // The last column of RAM macros is wider than the data it holds, and its spare bits are never read
 lint_off -rule UNUSEDSIGNAL -file "*/fl_ram_1r1w.sv" -match "*'macro_read_data'*"
+
+// Every scheduler payload slice has the clear port, so that all slices share one port list, and only
+// the branch-mask slice reads it
+lint_off -rule UNUSEDSIGNAL -file "*/fl_sched_payload_slice.sv" -match "*'i_clear'*"

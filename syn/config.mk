@@ -29,6 +29,7 @@ FL_PARAMS_fl_lsu_ring = DEPTH 64
 FL_PARAMS_fl_lsu_ring-store = DEPTH 48
 FL_PARAMS_fl_wakeup-small = ENTRIES 4 OWN_SETS 2
 FL_PARAMS_fl_lq_order_mark-load = UPDATES 0
+FL_PARAMS_fl_sched_payload_slice-bmask = WIDTH 16 CLEAR 1
 FL_PARAMS ?= $(FL_PARAMS_$(FL_RUN_NAME))
 
 # Read the shipped build, or the sources of one unit, with the clock-gate wrapper replaced by

@@ -5,12 +5,12 @@ PNR_UNITS ?= fl_rob_pointers fl_wakeup-small fl_lq_address-offset fl_decoder fl_
 	fl_lq_resend fl_lsu_ring-store \
 	fl_lsu_ring fl_lq_address-forward fl_lq_address-byte fl_lq_order_mark-load fl_lq_order_mark fl_lq_order_slice fl_sq_address-low fl_sq_address-page \
 	fl_lq_pick fl_lsu_feed fl_lsu_atomic fl_lsu_result fl_lsu_pipe fl_lsu_lanes fl_lq_keys fl_lsu_complete fl_lq_arrival \
-	fl_rob_exception fl_wakeup fl_sched_select fl_freelist fl_sq_footprint fl_csr fl_sched_dispatch fl_sched_state \
+	fl_rob_exception fl_wakeup fl_sched_select fl_sched_payload_slice-bmask fl_freelist fl_sq_footprint fl_csr fl_sched_dispatch fl_sched_state \
 	fl_div fl_mul fl_rob_commit \
-	fl_rob_dispatch fl_rename_group fl_lq_address fl_regfile_slice fl_pc_table fl_busy_table fl_sq_search fl_sq_control \
+	fl_rob_dispatch fl_sched_payload_slice fl_rename_group fl_lq_address fl_regfile_slice fl_pc_table fl_busy_table fl_sq_search fl_sq_control \
 	fl_lq_status fl_rob_payload \
 	fl_sq_address fl_lsu_tags fl_rob_status fl_sq_fields fl_map_table fl_cluster fl_lq_fields fl_decode_crack \
-	fl_recover fl_steer fl_sq_data fl_sq_drain fl_decode_queue-last fl_decode_queue fl_sched_payload
+	fl_recover fl_steer fl_sq_data fl_sq_drain fl_decode_queue-last fl_decode_queue
 PNR_MODULES = $(sort $(foreach unit,$(PNR_UNITS),$(call unit_module,$(unit))))
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 2

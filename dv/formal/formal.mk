@@ -8,7 +8,7 @@ FORMAL_SEEDS := 1 2
 FORMAL_RENAME_SOURCES := rtl/fl_pkg.sv rtl/fl_freelist.sv rtl/fl_map_table.sv rtl/fl_busy_table.sv \
 	rtl/fl_rename_group.sv rtl/fl_rename.sv \
 	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_rename_env.sv $(FORMAL_DIR)/fv_rename.sv
-FORMAL_SCHED_SOURCES := rtl/fl_pkg.sv rtl/fl_wakeup.sv rtl/fl_sched_select.sv rtl/fl_sched_payload.sv \
+FORMAL_SCHED_SOURCES := rtl/fl_pkg.sv rtl/fl_wakeup.sv rtl/fl_sched_select.sv rtl/fl_sched_payload_slice.sv rtl/fl_sched_payload.sv \
 	rtl/fl_sched_dispatch.sv rtl/fl_sched_state.sv rtl/fl_sched.sv \
 	$(FORMAL_DIR)/fv_pkg.sv $(FORMAL_DIR)/fv_sched.sv
 FORMAL_TAGS_SOURCES := rtl/fl_pkg.sv rtl/fl_lsu_pkg.sv rtl/fl_lsu_tags.sv \

@@ -1,6 +1,6 @@
 # Cluster scheduler unit test
 
-SCHED_SOURCES := rtl/fl_pkg.sv dv/unit/fl_unit_pkg.sv rtl/fl_wakeup.sv rtl/fl_sched_select.sv rtl/fl_sched_payload.sv \
+SCHED_SOURCES := rtl/fl_pkg.sv dv/unit/fl_unit_pkg.sv rtl/fl_wakeup.sv rtl/fl_sched_select.sv rtl/fl_sched_payload_slice.sv rtl/fl_sched_payload.sv \
 	rtl/fl_sched_dispatch.sv rtl/fl_sched_state.sv rtl/fl_sched.sv \
 	dv/unit/sched/tb_sched.sv
 SCHED_SEEDS := 1 2 3

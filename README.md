@@ -141,13 +141,13 @@ nothing but its own logic and RAM macros:
 | Rename | `fl_map_table`, `fl_busy_table`, `fl_rename_group`, `fl_freelist` |
 | Recovery | `fl_recover`, `fl_pc_table` |
 | Reorder buffer | `fl_rob_payload` (with its 32 RAM macros), `fl_rob_status`, `fl_rob_dispatch`, `fl_rob_commit`, `fl_rob_exception`, `fl_rob_pointers` |
-| Scheduler | `fl_sched_payload`, `fl_sched_state`, `fl_sched_select`, `fl_sched_dispatch`, `fl_wakeup`, `fl_wakeup-small` |
+| Scheduler | `fl_sched_payload_slice`, `fl_sched_payload_slice-bmask`, `fl_sched_state`, `fl_sched_select`, `fl_sched_dispatch`, `fl_wakeup`, `fl_wakeup-small` |
 | Execute | `fl_cluster`, `fl_regfile_slice`, `fl_mul`, `fl_div`, `fl_muldiv_route` |
 | Load-store unit | `fl_lsu_pipe`, `fl_lsu_tags`, `fl_lsu_result`, `fl_lsu_complete`, `fl_lsu_feed`, `fl_lsu_atomic`, `fl_lsu_lanes`, `fl_lsu_ring`, `fl_lsu_ring-store`, `fl_lq_fields`, `fl_lq_address`, `fl_lq_address-byte`, `fl_lq_address-forward`, `fl_lq_address-offset`, `fl_lq_order_slice`, `fl_lq_order_mark`, `fl_lq_order_mark-load`, `fl_lq_status`, `fl_lq_pick`, `fl_lq_keys`, `fl_lq_arrival`, `fl_lq_resend`, `fl_lq_side`, `fl_sq_search`, `fl_sq_address`, `fl_sq_address-page`, `fl_sq_address-low`, `fl_sq_data`, `fl_sq_fields`, `fl_sq_drain`, `fl_sq_retry`, `fl_sq_control`, `fl_sq_footprint` |
 | CSR and traps | `fl_csr` |
 
-A unit that is instantiated several times (the eight decoders, four free lists, 32 register-file slices, four
-memory pipes, four result buffers, four LQ order marks of each kind and four SQ searches) is laid out once. A module whose
+A unit that is instantiated several times (the eight decoders, four free lists, 32 register-file slices, 12
+payload field slices and four branch-mask slices of the schedulers, four memory pipes, four result buffers, four LQ order marks of each kind and four SQ searches) is laid out once. A module whose
 instances differ in their parameters has one run for each parameter set (`VERILOG_TOP_PARAMS` in `syn/config.mk`).
 The module's name stands for the largest set, and a name of the form `module-variant` for each other one, with its
 parameters in `FL_PARAMS_module-variant` and its run folders and timing models named after it:
@@ -158,6 +158,8 @@ parameters in `FL_PARAMS_module-variant` and its run folders and timing models n
 | `fl_decode_queue-last` | `DATA_W` 81 | the last slice of the decode queue |
 | `fl_wakeup` | default, 28 entries | the main array of each scheduler |
 | `fl_wakeup-small` | `ENTRIES` 4, `OWN_SETS` 2 | the array of the dispatched micro-ops in each scheduler |
+| `fl_sched_payload_slice` | default, 35 bits | the three field slices of each scheduler's payload |
+| `fl_sched_payload_slice-bmask` | `WIDTH` 16, `CLEAR` 1 | the branch-mask slice of each scheduler's payload |
 | `fl_lsu_ring` | `DEPTH` 64 | the LQ's ring of entries |
 | `fl_lsu_ring-store` | `DEPTH` 48 | the SQ's ring of entries |
 | `fl_lq_address` | `WIDTH` 21, `READS` 2 | the six slices of the LQ footprint |
@@ -181,7 +183,7 @@ counts `synth-area` joins:
 | `fl_decode` | `fl_decode` | 0 |
 | `fl_rename` | `fl_rename` | 0 |
 | `fl_rob` | `fl_rob` | 0 |
-| `fl_sched` (four) | `fl_sched` | 0 |
+| `fl_sched` (four) | `fl_sched`, `fl_sched_payload` | 0 |
 | `fl_regfile_subset` | `fl_regfile_subset`, `fl_regfile_copy` | 0 |
 | `fl_muldiv` | `fl_muldiv` | 0 |
 | `fl_lsu` | `fl_lsu`, `fl_lsu_writeback` | 0 |
@@ -309,7 +311,7 @@ All figures are at the default sizes with random initial state.
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (79,740 cells) | +327 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,850 cells) | +755 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
-| Same, scheduler with its wakeup arrays (65,268 cells) | +243.1 ps | no negative slack | `make synth-unit UNIT=fl_sched` |
+| Same, scheduler with its wakeup arrays (65,024 cells) | +287.0 ps | no negative slack | `make synth-unit UNIT=fl_sched` |
 | Same, cluster execute and bypass (23,761 cells) | +308 ps | no negative slack | `make synth-unit UNIT=fl_cluster` |
 | Same, multiply and divide pair (34,067 cells) | +499.9 ps | no negative slack | `make synth-unit UNIT=fl_muldiv` |
 | Same, PC table of the 16 checkpoints with four read ports (17,272 cells) | +1154 ps | no negative slack | `make synth-unit UNIT=fl_pc_table` |
@@ -372,12 +374,14 @@ All figures are at the default sizes with random initial state.
 | Same, SQ ring pointers `fl_lsu_ring` at 48 entries | 1,242 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Same, SQ retry pick `fl_sq_retry` | 1,264 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
 | Same, SQ connections in `fl_sq` itself, not laid out | 0 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sq` |
-| Cells of the scheduler's layout units: payload `fl_sched_payload` (28 entries of 121 bits) | 38,556 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
-| Same, entry state, age matrix, requests, grants and multiply tag delay `fl_sched_state` | 8,781 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
+| Cells of the scheduler's layout units: one of three payload field slices `fl_sched_payload_slice` (28 entries of 35 bits) | 11,060 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
+| Same, entry state, age matrix, requests, grants and multiply tag delay `fl_sched_state` | 8,845 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, dispatch compaction and placement, kill decode and occupancy count `fl_sched_dispatch` | 8,444 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
+| Same, payload branch-mask slice `fl_sched_payload_slice` with its clear (28 entries of 16 bits) | 5,068 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, select `fl_sched_select` | 4,661 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, wakeup array of the entries `fl_wakeup` | 4,040 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, wakeup array of the dispatched micro-ops `fl_wakeup` | 786 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
+| Same, connections in `fl_sched_payload`, not laid out | 0 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Same, connections in `fl_sched` itself, not laid out | 0 | at most 40,000 per layout run | `make synth-unit UNIT=fl_sched` |
 | Cells of the register-file copy's layout unit: one of four 16-bit slices `fl_regfile_slice` | 14,536 | at most 40,000 per layout run | `make synth-unit UNIT=fl_regfile_copy` |
 | Same, connections in `fl_regfile_copy` itself, not laid out | 0 | at most 40,000 per layout run | `make synth-unit UNIT=fl_regfile_copy` |
