@@ -13,6 +13,7 @@ STAT_HEADER_RE = re.compile(r"^=== (.+) ===$")
 STAT_BLACK_BOX_RE = re.compile(r"^\s*(\d+)\s+-\s+(\S+)$")
 STAT_CHILD_RE = re.compile(r"^(\s*\d+\s+-\s+)(\S+)$")
 STAT_AREA_RE = re.compile(r"^(\s*Chip area for module '\\?)([^']+)('.*)$")
+STAT_UNKNOWN_AREA_RE = re.compile(r"^\s*Area for cell type \\?(\S+) is unknown!$")
 
 
 def fail(message):
@@ -135,13 +136,37 @@ def merge_stat(unit, units, path, lines_out):
     def rename(name):
         return name if unit["variant"] == "base" else f"{name}${unit['variant']}"
 
+    def list_children():
+        lines_out.append(f"        {sum(children.values())}        - submodules")
+        for top, count in children.items():
+            lines_out.append(f"        {count}        -   {top}")
+        lines_out.append("")
+
+    def close_block():
+        # Yosys writes no area line for a module whose every cell is a black box, so give
+        # such a unit top its units and an area of zero
+        if block != unit["module"] or area_seen:
+            return
+        strangers = sorted(set(unknown) - child_modules)
+        if strangers:
+            fail(f"{block} in {path} has cells of unknown area: {', '.join(strangers)}")
+        if children:
+            list_children()
+        lines_out.append(f"   Chip area for module '\\{rename(block)}': 0.000000")
+        lines_out.append("")
+
     with open(path, encoding="utf-8") as report:
         lines = report.read().split("\n")
     block = None
+    area_seen = False
+    unknown = []
     for line in lines:
         header = STAT_HEADER_RE.match(line)
         if header:
+            close_block()
             block = None if header.group(1) == "design hierarchy" else header.group(1)
+            area_seen = False
+            unknown = []
             if block is not None:
                 lines_out.append(f"=== {rename(block)} ===")
             continue
@@ -153,15 +178,17 @@ def merge_stat(unit, units, path, lines_out):
         child = STAT_CHILD_RE.match(line)
         if child and child.group(2) != "submodules":
             line = f"{child.group(1)}{rename(child.group(2))}"
+        unknown_area = STAT_UNKNOWN_AREA_RE.match(line)
+        if unknown_area:
+            unknown.append(unknown_area.group(1))
         area = STAT_AREA_RE.match(line)
         if area:
+            area_seen = True
             if block == unit["module"] and children:
-                lines_out.append(f"        {sum(children.values())}        - submodules")
-                for top, count in children.items():
-                    lines_out.append(f"        {count}        -   {top}")
-                lines_out.append("")
+                list_children()
             line = f"{area.group(1)}{rename(area.group(2))}{area.group(3)}"
         lines_out.append(line)
+    close_block()
 
 
 def main():
