@@ -167,11 +167,6 @@ Targets and measurements
        address of the second store passed the search stage in the same cycle as the load. Issuing the address part
        of an AMO or SC before it reaches the head would let such a load wait for the atomic instead, and has not been
        done. The results are correct.
-   * - Load-store unit synthesis, history
-     - Earlier runs of ``make synth-unit UNIT=fl_lsu SYNTH_THREADS=4`` missed 384 MHz and took longer: −830.4 ps in
-       89 minutes before the LSU was reworked, −1031.0 ps before the kill paths were taken off, −374.9 ps in 49.6
-       minutes, −86.5 ps in 33.6 minutes once the LQ recorded responses a cycle late, and −147.1 ps in 23.6 minutes on
-       the SQ drain's path before its offers were packed from the slot registers. The README gives the current run.
    * - Layouts not finished
      - ``make pnr`` lists 62 units, nine of them further parameter sets of a module, and 32 have passed (figures in
        the README). Thirteen of those passed on the current RTL, config and SDC: the word decoder, the CSR unit, the

@@ -532,22 +532,8 @@ _start:
 
   exit_and_fail
 
-  # Machine handler: record cause, epc and tval in s2, s3 and s4, and resume
-  # after the trapping instruction, or at s9 in M mode when s9 is set
-  .balign 4
-mhandler:
-  csrr  s2, mcause
-  csrr  s3, mepc
-  csrr  s4, mtval
-  beqz  s9, 1f
-  mv    t0, s9
-  li    s9, 0
-  jr    t0
-1:
-  csrr  t0, mepc
-  addi  t0, t0, 4
-  csrw  mepc, t0
-  mret
+  # Machine handler
+  resume_handler
 
   .data
   .balign 8

@@ -228,17 +228,4 @@ c_satp_tvm:
 
   exit_and_fail
 
-  .balign 4
-mhandler:
-  csrr  s2, mcause
-  csrr  s3, mepc
-  csrr  s4, mtval
-  beqz  s9, 1f
-  mv    t0, s9
-  li    s9, 0
-  jr    t0
-1:
-  csrr  t0, mepc
-  addi  t0, t0, 4
-  csrw  mepc, t0
-  mret
+  resume_handler

@@ -158,25 +158,8 @@ t_deleg_s_ecall:
   # Exit from S, where the delegated ECALL ends the run
   exit_and_fail
 
-  # Machine handler
-  .balign 4
-mhandler:
-  csrr  s2, mcause
-  csrr  s3, mepc
-  csrr  s4, mtval
-  csrr  s6, mstatus
-  li    s5, 0
-  beqz  s9, 1f
-  mv    t0, s9
-  li    s9, 0
-  li    t1, 0x1800
-  csrs  mstatus, t1
-  jr    t0
-1:
-  csrr  t0, mepc
-  addi  t0, t0, 4
-  csrw  mepc, t0
-  mret
+  # Machine handler, marking s5 and setting MPP to M before a jump to s9
+  resume_handler status=1, mark=1, set_mpp=1
 
   # Supervisor handler, marking s5 so a check can tell which handler ran
   .balign 4

@@ -112,23 +112,8 @@ done:
   expect s2, 9
   exit_and_fail
 
-  # Machine handler: record the trap, then resume at s9 in M mode or after
-  # the trapping instruction
-  .balign 4
-mhandler:
-  csrr  s2, mcause
-  csrr  s3, mepc
-  csrr  s4, mtval
-  csrr  s6, mstatus
-  beqz  s9, 1f
-  mv    t0, s9
-  li    s9, 0
-  jr    t0
-1:
-  csrr  t0, mepc
-  addi  t0, t0, 4
-  csrw  mepc, t0
-  mret
+  # Machine handler, recording mstatus as well
+  resume_handler status=1
 
   # Supervisor vector table: exceptions at the base, interrupt 1 at +4
   .balign 4
