@@ -70,11 +70,21 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Size the core and spread the cells
-# The ROB's dispatch routing has 5,421 pins, more than the edge of a 35% core holds one track apart,
-# so its core is made larger. Rename's group control and steering get room for the hold buffers of their
-# input-fed registers, which left global routing of the group control too congested at 35%. The cluster's
-# global routing overflowed by 3 of its 866,939 track resources at 35%.
+# A unit with more pins than the edge of a 35% core holds one track apart gets a larger core, with the
+# edge about a fifth longer than its pins need. The LQ's order-check keys have 16,564 pins around 6,190 cells.
+# Rename's group control and steering get room for the hold buffers of their input-fed registers, which left
+# global routing of the group control too congested at 35%. The cluster's global routing overflowed by 3 of
+# its 866,939 track resources at 35%.
+FL_UTILIZATION_fl_lq_keys = 0.8
+FL_UTILIZATION_fl_lsu_feed = 6
+FL_UTILIZATION_fl_sched_dispatch = 10
+FL_UTILIZATION_fl_sched_state = 10
+FL_UTILIZATION_fl_sq_footprint = 12
+FL_UTILIZATION_fl_sq_control = 19
 FL_UTILIZATION_fl_rob_dispatch = 22
+FL_UTILIZATION_fl_sq_search = 26
+FL_UTILIZATION_fl_decode_crack = 27
+FL_UTILIZATION_fl_lsu_lanes = 28
 FL_UTILIZATION_fl_cluster = 30
 FL_UTILIZATION_fl_rename_group = 25
 FL_UTILIZATION_fl_steer = 25
