@@ -4,6 +4,7 @@
 import argparse
 import re
 import sys
+from collections import Counter
 from pathlib import Path
 
 from yosys_netlist import MODULE_RE, parse_number, read_instances, unescape
@@ -20,6 +21,7 @@ RTLIL_CONNECT_RE = re.compile(r"^    connect (\S+) (.+)$")
 RTLIL_CONSTANT_RE = re.compile(r"^(\d+)'([01xzm-]*)$")
 RTLIL_INTEGER_RE = re.compile(r"^-?\d+$")
 RTLIL_SELECT_RE = re.compile(r"^\[(\d+)(?::(\d+))?\]$")
+COMMENT_RE = re.compile(r"\s*/\*.*?\*/")
 
 
 def fail(message):
@@ -392,6 +394,33 @@ def write_netlist(netlist, reference, models, units, index_params, out, listing)
     print(f"pnr-timing: {len(rows)} unit instances in the netlist's modules, {modelled} with a model")
 
 
+def check_own_cells(netlist, modules, stage):
+    # Count the cells of each module that are neither a module of the netlist nor a laid-out unit
+    lines = [COMMENT_RE.sub("", line).rstrip() for line in netlist.read_text().splitlines()]
+    defined = {unescape(match.group(1)) for match in map(MODULE_RE.match, lines) if match}
+    try:
+        instances = read_instances(lines, lambda cell_type: True)
+    except ValueError as error:
+        fail(str(error))
+    own = {}
+    parents = set()
+    for _, _, cell_type, parent, _, _ in instances:
+        module = unescape(parent).split("$")[0]
+        parents.add(module)
+        if unescape(cell_type) in defined or black_box_module(cell_type) in modules:
+            continue
+        own.setdefault(module, Counter())[unescape(cell_type)] += 1
+
+    # Name every module with cells of its own, with its most common cell types
+    for module in sorted(own):
+        kinds = ", ".join(f"{kind} {count}" for kind, count in own[module].most_common(4))
+        print(f"pnr-timing: {module} has {sum(own[module].values())} cells of its own in the {stage} ({kinds}), "
+              f"which no layout run places")
+    if own:
+        fail(f"cells in {len(own)} of the {len(parents)} modules outside the layout units, in the {stage}")
+    print(f"pnr-timing: none of the {len(parents)} modules outside the layout units has a cell in the {stage}")
+
+
 def write_models(unit, model, shortest, out, out_shortest):
     # Name the cell after the run, so that the runs of one module stay apart
     module, cell = module_name(unit), cell_name(unit)
@@ -463,6 +492,9 @@ def main():
     boxes = sub.add_parser("blackboxes", help="give each parameter set of a laid-out module a black box of its own")
     boxes.add_argument("--design", required=True, type=Path, help="RTLIL of the parents as the front end read them")
     boxes.add_argument("--out", required=True, type=Path)
+    own = sub.add_parser("own-cells", help="fail on any cell outside the laid-out units")
+    own.add_argument("--netlist", required=True, type=Path)
+    own.add_argument("--stage", required=True, help="name of the netlist in the messages")
     model = sub.add_parser("models", help="write the models of one run, the second with the shortest delay of each output")
     model.add_argument("--model", required=True, type=Path)
     model.add_argument("--shortest", required=True, type=Path)
@@ -475,6 +507,8 @@ def main():
         write_wrapper(args.config, args.units.split(), args.out)
     elif args.step == "blackboxes":
         write_black_boxes(args.design, {module_name(unit) for unit in units}, args.out)
+    elif args.step == "own-cells":
+        check_own_cells(args.netlist, {module_name(unit) for unit in units}, args.stage)
     elif args.step == "models":
         write_models(args.units, args.model, args.shortest, args.out, args.out_shortest)
     else:

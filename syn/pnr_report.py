@@ -55,6 +55,12 @@ def read_wall_time(path):
     return int(text)
 
 
+def read_peak_memory(folder):
+    # Take the largest peak that the flow's steps logged, in GB
+    peaks = [int(kb) for log in folder.glob("*.log") for kb in re.findall(r"Peak memory: (\d+)KB", log.read_text())]
+    return f"{max(peaks) / 1048576:.1f}" if peaks else "none"
+
+
 def slack_text(value):
     return "none" if value is None else f"{value:.1f}"
 
@@ -67,7 +73,7 @@ def main():
 
     header = ["unit", "cells", "area_um2", "util_%"]
     header += [f"{check}_{corner}" for corner in CORNERS for check in ("wns", "whs")]
-    header += ["drc", "unrouted", "wall_s", "verdict"]
+    header += ["drc", "unrouted", "wall_s", "peak_gb", "verdict"]
     print("pnr: " + " ".join(f"{name:>10}" if i else f"{name:<22}" for i, name in enumerate(header)))
 
     failures = 0
@@ -77,6 +83,7 @@ def main():
             figures = read_figures(run / "reports/asap7" / unit / "base/6_figures.txt")
             drc = read_drc_count(run / "logs/asap7" / unit / "base/5_2_route.log")
             wall = read_wall_time(run / "wall_seconds.txt")
+            peak = read_peak_memory(run / "logs/asap7" / unit / "base")
         except ReportError as error:
             print(f"pnr: {unit:<22} FAIL: {error}")
             failures += 1
@@ -88,7 +95,7 @@ def main():
         failures += 0 if passed else 1
         row = [unit, str(figures["cells"]), f"{figures['area_um2']:.1f}", f"{figures['utilization_percent']:.1f}"]
         row += [slack_text(s) for s in slacks]
-        row += [str(drc), str(figures["unrouted_nets"]), str(wall), "PASS" if passed else "FAIL"]
+        row += [str(drc), str(figures["unrouted_nets"]), str(wall), peak, "PASS" if passed else "FAIL"]
         print("pnr: " + " ".join(f"{cell:>10}" if i else f"{cell:<22}" for i, cell in enumerate(row)))
 
     if failures:

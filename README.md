@@ -125,10 +125,26 @@ of the three limited structures, because the empty unit's area is missing from t
 
 ## Layout
 
-`make pnr` lays out each unit of `PNR_UNITS` in its own run of the stock OpenROAD flow on ASAP7 and then prints one
-line of figures per unit. `make pnr-unit UNIT=fl_csr` lays out one unit (`UNIT=fl_lq_address-byte` one variant), and
-`make pnr-report` prints the table of the finished runs again. Every run reads the same `syn/config.mk` and `syn/constraint.sdc`, needs `FLOW_HOME` and uses
-`PNR_CORES` threads (default 2). None of these targets is part of CI, and a release must pass them.
+Run `make synth` and then `make pnr`. `make pnr` lays out each unit of `PNR_UNITS` in its own run of the stock
+OpenROAD flow on ASAP7 and runs `make gate` on the netlist of `make synth` beside them. It then prints one line of
+figures per unit and runs `make pnr-timing`. A failed run does not stop the others, and `make pnr` fails at the end if
+any run or check failed or the netlist of `make synth` is missing. `make pnr-unit UNIT=fl_csr` lays out one unit
+(`UNIT=fl_lq_address-byte` one variant), and `make pnr-report` prints the table of the finished runs again. Every run
+reads the same `syn/config.mk` and `syn/constraint.sdc` and needs `FLOW_HOME`. None of these targets is part of CI,
+and a release must pass them.
+
+`PNR_JOBS` runs go at once, by default half the cores (four on an 8-core machine), each with `PNR_CORES` threads, by
+default the cores divided by `PNR_JOBS`. A run starts only when its share of memory fits in `PNR_MEMORY_GB` beside the
+shares of the runs already going and is free on the machine. The budget is by default the machine's memory less 2 GB.
+A run holds the share from its start, because detailed routing, near the end, needs the most. The shares are set in
+`syn/pnr.mk` by unit size, from 3 GB under 10,000 cells to 12 GB for steering. `PNR_MEMORY_GB_fl_csr=4`, for example, sets one by hand. The gate-level checks run one step at a time
+and take `GATE_MEMORY_GB`. The `peak_gb` column of the report is the largest peak that a step of the run logged.
+
+A stopped `make pnr` resumes when you run it again. A unit whose run passed is not run again while its inputs are
+unchanged: its sources (the files that slang reads for it), `syn/constraint.sdc`, the flow's scripts in `syn/` and the
+lines of `syn/config.mk` other than the settings of other units. Its stamp, `passed` in its folder in `build/pnr`,
+holds a digest of them. A run that did not finish goes on from the flow's last finished step, and a run whose inputs
+changed after it started begins again. To lay out a unit again, delete its folder.
 
 The whole back end is far past the 40,000 cells that one layout run takes, so it is laid out unit by unit at the
 default sizes. `PNR_UNITS` holds every module that is under that limit and is a leaf of the hierarchy or holds
@@ -189,6 +205,11 @@ counts `synth-area` joins:
 | `fl_lsu` | `fl_lsu`, `fl_lsu_writeback` | 0 |
 | `fl_lq` | `fl_lq`, `fl_lq_order` (eight) | 0 |
 | `fl_sq` | `fl_sq` | 0 |
+
+`make pnr-timing` checks this before it times anything. It reads the back end with every module of `PNR_UNITS` as a
+black box and fails, naming each module and its cell count, if a module outside the units still has cells once Yosys
+has removed the unused logic. It checks the parents' synthesized netlist in the same way. Every module with cells of
+its own is therefore in `PNR_UNITS` or below a unit of it, and a shorter `PNR_UNITS` fails the check.
 
 The flow's synthesis leaves a buffer in a parent for every one-bit child output that an assignment joins to a bit of
 a wider output port, so such an output is connected to its port bit in the instance itself.
@@ -408,16 +429,15 @@ paths at each corner, and the run time is the wall time of the whole flow. The r
 were made before the input delays included it and before the clock pin was moved clear of its neighbours. The free
 list's pins were then two tracks apart, and the memory pipe ran on its RTL before its cache request, store check and
 LQ update changed with the kill paths. Every other run used the current RTL and config with the insertion delay
-given, except that the cluster's pins were placed before the clock pin was moved, and that seven runs predate the
-current RTL of their units: the small wakeup array, which now also compares the own tags of the previous cycle, the
-LQ ring pointers, which now give the head's next value, the LQ retry and side-port records, which now split the side
-port's take into a replay mark and a fault, the SQ retry pick, which now takes the flush apart from the kill, the
-mark of an LQ order check, which now has the parameter `UPDATES`, steering, which now takes only the decoded bits of
-each micro-op, and the multiplier, whose slot owner now leaves out the flush. The register-file slice's setup slack
-is that of its latch data pins, which borrow, as in synthesis. A run made with a larger insertion delay than the SDC's 31 ps overstates its input paths' hold slack by the
-difference (at most 11 ps) and understates their setup slack by as much, and one made with none understates hold and
-overstates setup by 31 ps. Every run in the table has more than that margin on both, which is reasoning from its
-figures, not a new run.
+given, except that the cluster's pins were placed before the clock pin was moved, and that six runs predate the
+current RTL of their units: the LQ ring pointers, which now give the head's next value, the LQ retry and side-port
+records, which now split the side port's take into a replay mark and a fault, the SQ retry pick, which now takes the
+flush apart from the kill, the mark of an LQ order check, which now has the parameter `UPDATES`, steering, which now
+takes only the decoded bits of each micro-op, and the multiplier, whose slot owner now leaves out the flush. The
+register-file slice's setup slack is that of its latch data pins, which borrow, as in synthesis. A run made with a
+larger insertion delay than the SDC's 31 ps overstates its input paths' hold slack by the difference (at most 11 ps)
+and understates their setup slack by as much, and one made with none understates hold and overstates setup by 31 ps.
+Every run in the table has more than that margin on both, which is reasoning from its figures, not a new run.
 
 | Unit | Cells | Area (µm²) | Utilization | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | Router DRC | Input insertion delay | Run time | Measured by |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -436,7 +456,7 @@ figures, not a new run.
 | LQ retry and side-port records | 620 | 53.3 | 33.7% | +785 ps | +161 ps | +1201 ps | +161 ps | 0 | 31 ps | 6 min | `make pnr-unit UNIT=fl_lq_side` |
 | SQ retry pick | 1,266 | 142.1 | 36.1% | +1245 ps | +88 ps | +1678 ps | +67 ps | 0 | 31 ps | 19 min | `make pnr-unit UNIT=fl_sq_retry` |
 | Ring pointers of the LQ, 64 entries | 1,640 | 148.5 | 35.6% | +928 ps | +119 ps | +1248 ps | +72 ps | 0 | 31 ps | 15 min | `make pnr-unit UNIT=fl_lsu_ring` |
-| Small wakeup arrays of the dispatched micro-ops, 4 entries | 624 | 79.2 | 35.7% | +1266 ps | +248 ps | +1407 ps | +204 ps | 0 | 31 ps | 4 min | `make pnr-unit UNIT=fl_wakeup-small` |
+| Small wakeup arrays of the dispatched micro-ops, 4 entries | 856 | 115.4 | 33.9% | +1197 ps | +257 ps | +1374 ps | +208 ps | 0 | 31 ps | 4 min | `make pnr-unit UNIT=fl_wakeup-small` |
 | LQ access-offset slice | 2,140 | 262.8 | 37.2% | +972 ps | +109 ps | +1269 ps | +54 ps | 0 | 31 ps | 26 min | `make pnr-unit UNIT=fl_lq_address-offset` |
 | LQ resend candidate | 1,225 | 132.1 | 46.7% | +1184 ps | +53 ps | +1371 ps | +105 ps | 0 | 31 ps | 7 min | `make pnr-unit UNIT=fl_lq_resend` |
 | Mark of one LQ order check | 2,400 | 240.5 | 41.5% | +303 ps | +222 ps | +961 ps | +190 ps | 0 | 31 ps | 7 min | `make pnr-unit UNIT=fl_lq_order_mark` |
