@@ -71,11 +71,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Size the core and spread the cells
 # A unit with more pins than the edge of a 35% core holds one track apart gets a larger core, with the
-# edge about a fifth longer than its pins need. The LQ's order-check keys have 16,564 pins around 6,190 cells.
+# edge about a fifth longer than its pins need. The LQ's order-check keys have 16,564 pins around 6,190 cells,
+# so their pins also go on M6 and M7, because on M4 and M5 alone the core would be nearly 250 um on a side.
 # Rename's group control and steering get room for the hold buffers of their input-fed registers, which left
 # global routing of the group control too congested at 35%. The cluster's global routing overflowed by 3 of
 # its 866,939 track resources at 35%.
-FL_UTILIZATION_fl_lq_keys = 0.8
+FL_UTILIZATION_fl_lq_keys = 2.5
 FL_UTILIZATION_fl_lsu_feed = 6
 FL_UTILIZATION_fl_sched_dispatch = 10
 FL_UTILIZATION_fl_sched_state = 10
@@ -113,6 +114,10 @@ export ROUTING_LAYER_ADJUSTMENT = $(or $(FL_ROUTING_LAYER_ADJUSTMENT_$(FL_TOP)),
 # group control, so before global placement the clock pin alone moves to the nearest track of the die edge
 # that has no other pin within two tracks.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+FL_PIN_LAYERS_H_fl_lq_keys = M4 M6
+FL_PIN_LAYERS_V_fl_lq_keys = M5 M7
+export IO_PLACER_H = $(or $(FL_PIN_LAYERS_H_$(FL_TOP)),M4)
+export IO_PLACER_V = $(or $(FL_PIN_LAYERS_V_$(FL_TOP)),M5)
 export PRE_GLOBAL_PLACE_TCL = $(FL_ROOT)/syn/clock_pin.tcl
 
 # Repair every violating endpoint with a margin
