@@ -160,9 +160,9 @@ the lane values, and drives nothing.
 
 The programs live in ``dv/tests/cases``, except the access-fault and page-fault programs, which pass only with
 their faults injected and therefore sit in ``dv/tests/cases/fault``. ``dv/tb/tb.mk``, ``dv/tb/priv.mk``,
-``dv/tb/recover.mk``, ``dv/tb/fault.mk``, ``dv/tb/release.mk`` and, for the load-store programs,
-``dv/tests/tests.mk`` and ``dv/tb/lsu.mk`` list the top-level targets, the parameter sweeps and the tests that are
-expected to fail, which ``make test-known`` runs. A run that is given a target (``+ipc_target``,
+``dv/tb/recover.mk``, ``dv/tb/fault.mk``, ``dv/tb/release.mk``, ``dv/tb/resolve.mk`` and, for the load-store
+programs, ``dv/tests/tests.mk`` and ``dv/tb/lsu.mk`` list the top-level targets, the parameter sweeps and the
+tests that are expected to fail, which ``make test-known`` runs. A run that is given a target (``+ipc_target``,
 ``+load_rate_target`` or ``+restart_target``) fails when it misses it. ``top-load-rate`` and ``top-restart`` miss
 theirs and are on the known-fail list. ``make test-known`` counts a listed test as an expected failure only when its
 checker gave the failing verdict, and fails when one stopped before that, in its build for example.
@@ -414,6 +414,11 @@ the block drops the error, as the interface specification requires, and the cach
 bytes, which keeps the final memory comparison valid. Note that a load whose bytes all come from the store queue
 makes no cache access and cannot fault, so the programs never load bytes of the page that they have stored.
 
+The DTLB model answers every lookup of the page named by ``+tlb_access_fault_page`` with ``access_fault`` set, and
+the reference model then takes cause 5 for a load or LR and cause 7 for a store, AMO or SC, with the same tval rule.
+Unlike a cache error, this fault is known before the access is sent, so a store traps at commit and writes nothing,
+and an atomic that faults this way sends no cache request, which the checker requires.
+
 The programs are machine-mode programs with their own trap handlers. Each handler records the cause, xepc and xtval
 and resumes two instructions past the trap, so the instruction after a trap site must never execute. The program
 compares what the handler saw with the trap site and the address it used, and the checker compares every trap,
@@ -653,6 +658,12 @@ runs the long programs, is optimized.
    * - ``+tlb_miss``, ``+tlb_fault_page``
      - 0, none
      - percentage of DTLB misses, and a page number whose accesses fault
+   * - ``+tlb_access_fault_page``
+     - none
+     - a page number whose lookups the DTLB answers with an access fault
+   * - ``+tlb_dead_page``, ``+tlb_dead_pages``
+     - none, 1
+     - pages that only removed loads address. A lookup of one of them fails the run.
    * - ``+tlb_walk``
      - 0
      - translate Sv39 accesses by walking the table at the lookup's ``root_ppn``
@@ -1646,6 +1657,138 @@ at its exit call.
    * - ``+csr_flush_check``, ``+csr_flush_min``
      - check that every retired write of satp, mstatus or sstatus is followed by a DTLB flush of every entry in the
        next cycle, and count those writes
+
+Kills, faults and waiting loads
+-------------------------------
+
+The targets of ``dv/tb/resolve.mk`` aim at the load response path into the LQ and at the scheduler's branch masks.
+A response that the LQ records a cycle late or loses, a wrong fault cause, and a mask bit that is not cleared or
+is cleared for the wrong branch each fail one of them. A lost response stops commit, which the watchdog catches. A
+wrong cause or tval disagrees with the reference model at the trap record, and the fault program also checks its
+own log. A stale mask bit either lets a wrong-path load through or kills a live one, as the third program below
+arranges.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Program
+     - Cases
+   * - ``lsu_resp_kill.S``
+     - 256 rounds of a mispredicted branch behind one or two multiplies and 0 to 7 additions, so that its kill moves
+       across the answers of the 12 wrong-path loads behind it, which issue at once. They read four pages that only
+       wrong paths touch: ``killed`` (plain data), ``err_page`` (cache errors), ``fault_page`` (DTLB page faults)
+       and ``access_page`` (DTLB access faults), four of the loads split. Four loads older than the branch wait for
+       its first multiply, so their answers also reach the kill cycle. The correct path loads other data into the
+       same registers, so it takes the LQ entries that the kill left, four of its loads behind three more
+       multiplies. No two correct-path loads share a byte, so that the load order check replays nothing. User mode,
+       compared with the QEMU log.
+   * - ``fault/fault_causes.S``
+     - On each of the error, page-fault and access-fault pages, every load size, loads inside, into and out of the
+       page, LR.D, LR.W, two AMOs and SC.D, a misaligned LR, AMO and SC, and four stores on the DTLB pages. Then 24
+       groups of a good load followed by one faulting load of each page, each page first in turn, and 7 pairs of
+       split loads into the error page and the page-fault page. Last, 16 rounds of a branch behind two divides whose
+       wrong path makes faulting loads of all three pages, followed on the correct path by good loads and one
+       faulting load of each page. The handler appends cause, epc and tval to a log, and the program checks all 193
+       records and exits with a0 = 0. M mode, compared with the reference model.
+   * - ``br_mask_loads.S``
+     - 128 rounds of two divides whose result is zero, chained through the previous round's sum, and 15 loads and
+       five additions that wait for it. A correct branch (B1) ahead of them resolves after 0 to 7 additions, and
+       twelve independent micro-ops between them put the waiting ones into DS a few cycles after B1 issues. A second
+       correct branch sits among the waiting micro-ops. B2 behind them is always mispredicted, and its wrong path
+       loads ``dead_data`` behind two divides of its own. B3 on the correct path is mispredicted as soon as it
+       issues and takes the lowest free checkpoint, often B1's, while the loads behind B1 still wait. A load that
+       kept B1's bit is killed by B3 and never commits, and a wrong-path load that lost B2's bit looks up
+       ``dead_data``. User mode, compared with the QEMU log.
+
+.. list-table:: Targets (``dv/tb/resolve.mk``)
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Target
+     - Stimulus
+     - Count required
+   * - ``top-lsu-resp-kill``
+     - ``lsu_resp_kill`` with every round mispredicted and the four pages given to the cache and DTLB models: an
+       all-hit cache answering in one cycle, hits up to 6 cycles with 40% misses up to 60, answers held for batches
+       of 4 cycles, and one bank with the ``top-rand-mem`` stimulus
+     - 256 chosen mispredicts in every run. All-hit: 50, 45 and 35 cycles with wrong-path answers in the cycle
+       before a redirect, in it and after it, 110 redirect cycles with answers to other loads, 55 wrong-path errors
+       in or after their redirect. Latency: 6 answers in the redirect cycle, 40 errors, 70 late answers after a new
+       load was taken. Batch: 45 answers in the redirect cycle, 90 late answers after a new load, 900 cycles with
+       four load answers and the LSU cover point ``lsu_result_dropped`` in 100 cycles. One bank: 15, 60 and 90.
+   * - ``top-fault-causes``
+     - ``fault/fault_causes`` with the three pages given to the models: the stressed front end and cache with 10%
+       mispredicts, an all-hit cache answering in one cycle, 60% misses up to 40 cycles, and batches of 4 cycles
+     - 16 chosen mispredicts, and every record of the log as the program expects
+   * - ``top-br-mask-loads``
+     - ``br_mask_loads`` with B2 and B3 always mispredicted and ``dead_data`` given to the DTLB as dead: clean and
+       with the recovery stimulus and 10% mispredicts at 16 checkpoints, and clean at subset size 40 with 8
+       scheduler entries and 2 checkpoints
+     - 256 chosen mispredicts. 50 loads of ``wait_data`` taken after two mispredicts and 70 kills of a checkpoint
+       that a correct branch freed within 32 cycles, 20 and 40 at 2 checkpoints
+
+.. list-table:: Counts of these targets
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Plusarg
+     - Case counted
+   * - ``+kill_before_min``, ``+kill_same_min``, ``+kill_after_min``
+     - cycles in which an answer to a load of the kill pages (``+kill_page``, ``+kill_pages``) arrives in the cycle
+       before a redirect, in the redirect cycle and in the cycle after it
+   * - ``+keep_same_min``
+     - redirect cycles with an answer to a load outside the kill pages
+   * - ``+kill_error_min``
+     - error answers to loads of the kill pages that arrive in the cycle of a redirect or after a redirect that
+       followed their request
+   * - ``+kill_reuse_min``
+     - late answers to loads of the kill pages (taken before the last redirect, arriving after it) once the cache has
+       taken a load of other data after that redirect. The LQ is a ring whose tail a kill moves back, so in
+       ``lsu_resp_kill`` that load holds one of the entries that the killed loads left.
+   * - ``+four_answers_min``
+     - cycles with answers to four loads
+   * - ``+wait_page``, ``+wait_pages``, ``+wait_kills_min``
+     - loads of the wait pages that the cache takes with two or more mispredict redirects since its previous take of
+       a wait-page load
+   * - ``+kill_reused_min``
+     - mispredict kills whose checkpoint a correct branch cleared within the 32 cycles before, counted by the
+       recovery probe from ``branch``
+
+Two of the counts stand in at the ports for internal events. ``+kill_reuse_min`` relies on the LQ's ring order,
+and ``+wait_kills_min`` shows that the loads of a round went to the cache only after both of its kills, not that
+they waited in the scheduler rather than in rename. Rename seldom waits in ``br_mask_loads``, because the waiting
+micro-ops of one round fill only part of the schedulers. In its clean run, 15 of the 256 restarts waited in rename
+for room. The counts show that the cases were reached, and the checker's other checks decide the outcome.
+
+Each target passes on the current RTL. With ``JOBS=2``, ``make top-lsu-resp-kill`` takes 21 s, ``make
+top-fault-causes`` 40 s and ``make top-br-mask-loads`` 72 s, and the case targets ``top-lsu_resp_kill`` and
+``top-br_mask_loads`` 8 s and 24 s. The runs count:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Run
+     - Counted on the current RTL
+   * - ``resp_hit``
+     - 102, 91 and 76 cycles with wrong-path answers before, in and after a redirect, 221 redirect cycles with other
+       answers, 115 wrong-path errors
+   * - ``resp_latency``
+     - 21, 31 and 29, 133, 121 errors and 205 late answers after a new load
+   * - ``resp_batch``
+     - 100, 92 and 89, 126, 329 errors, 196 late answers after a new load, 1,892 cycles with four load answers and
+       2,583 cycles of ``lsu_result_dropped``
+   * - ``resp_banks_1``
+     - 30, 31 and 39, 123, 132 errors and 197 late answers after a new load
+   * - ``mask_clean``, ``mask_stress``, ``mask_s40d8``
+     - 103, 100 and 42 wait-page loads after two mispredicts, 138, 150 and 78 kills of a recently freed checkpoint
+
+The checks can fail. ``br_mask_loads`` with ``wait_data`` named as the dead page failed at the first lookup of it,
+``lsu_resp_kill`` with one load value of its golden log changed failed at that value, and ``fault_causes`` with the
+page-fault and access-fault pages swapped exited with the number of its first failed check. While the program was
+written, the checker's atomic check failed every DTLB access fault of an AMO or SC, because it took every access
+fault of an atomic for a cache error and waited for its request. It now does so only for the error page.
 
 Internal cases
 --------------

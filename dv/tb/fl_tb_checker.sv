@@ -81,6 +81,16 @@ module fl_tb_checker
   int kill_late_min;
   int kill_forward_min;
   int kill_resend_min;
+  int kill_same_min;
+  int kill_before_min;
+  int kill_after_min;
+  int keep_same_min;
+  int kill_error_min;
+  int kill_reuse_min;
+  int four_answers_min;
+  u64_t wait_page;
+  int wait_pages;
+  int wait_kills_min;
   int forwarded_min;
   int forwarded_partial_min;
   int split_loads_min;
@@ -151,6 +161,30 @@ module fl_tb_checker
   longint unsigned kill_late;
   longint unsigned kill_forward;
   longint unsigned kill_resend;
+
+  // Answers by their cycle relative to a redirect: wrong-path answers in the
+  // cycle before, in the cycle itself and in the cycle after, answers to other
+  // loads in the redirect cycle, wrong-path errors in or after it, and late
+  // wrong-path answers after the cache took a load of other data since the
+  // redirect, which holds an entry that a killed load left
+  bit answered_last;
+  bit redirect_last;
+  bit reuse_taken;
+  longint unsigned kill_same;
+  longint unsigned kill_before;
+  longint unsigned kill_after;
+  longint unsigned keep_same;
+  longint unsigned kill_errors;
+  longint unsigned kill_reuse;
+
+  // Cycles with answers to four loads
+  longint unsigned four_answers;
+
+  // Loads of the wait pages that the cache took after two or more mispredict
+  // redirects since the previous one
+  int mispredicts_since_wait;
+  longint unsigned wait_kills;
+
   // Cycle in which each byte was last written by a plain store and last
   // read by a load that the cache took, and the commit of its last store
   longint unsigned byte_stored[u64_t];
@@ -215,6 +249,16 @@ module fl_tb_checker
     kill_late_min = plusarg_int("kill_late_min", 0);
     kill_forward_min = plusarg_int("kill_forward_min", 0);
     kill_resend_min = plusarg_int("kill_resend_min", 0);
+    kill_same_min = plusarg_int("kill_same_min", 0);
+    kill_before_min = plusarg_int("kill_before_min", 0);
+    kill_after_min = plusarg_int("kill_after_min", 0);
+    keep_same_min = plusarg_int("keep_same_min", 0);
+    kill_error_min = plusarg_int("kill_error_min", 0);
+    kill_reuse_min = plusarg_int("kill_reuse_min", 0);
+    four_answers_min = plusarg_int("four_answers_min", 0);
+    wait_page = plusarg_hex("wait_page", '1);
+    wait_pages = plusarg_int("wait_pages", 1);
+    wait_kills_min = plusarg_int("wait_kills_min", 0);
     forwarded_min = plusarg_int("forwarded_min", 0);
     forwarded_partial_min = plusarg_int("forwarded_partial_min", 0);
     split_loads_min = plusarg_int("split_loads_min", 0);
@@ -295,6 +339,18 @@ module fl_tb_checker
     kill_late = 0;
     kill_forward = 0;
     kill_resend = 0;
+    answered_last = 0;
+    redirect_last = 0;
+    reuse_taken = 0;
+    kill_same = 0;
+    kill_before = 0;
+    kill_after = 0;
+    keep_same = 0;
+    kill_errors = 0;
+    kill_reuse = 0;
+    four_answers = 0;
+    mispredicts_since_wait = 0;
+    wait_kills = 0;
     byte_stored.delete();
     byte_loaded.delete();
     store_commit.delete();
@@ -634,26 +690,47 @@ module fl_tb_checker
   // the marker in bits 63:48 belongs to a wrong-path load.
   function automatic void monitor_kills();
     bit answered;
+    bit kept;
+    bit late;
     bit marked;
     u64_t key;
     dc_req_t request;
 
     // Answers, and late answers of requests taken before the last redirect
     answered = 0;
+    kept = 0;
     for (int lane = 0; lane < DC_LANES; lane++) begin
       if (!i_dc_resp_valid[lane]) continue;
       request = tag_request[i_dc_resp[lane].tag];
-      if (request.op != DC_LOAD || !on_kill_page(request.paddr)) continue;
+      if (request.op != DC_LOAD) continue;
+      if (!on_kill_page(request.paddr)) begin
+        kept = 1;
+        continue;
+      end
       answered = 1;
       kill_answered[u64_t'({request.paddr[PADDR_W-1:3], request.mask})] = 1;
-      if (redirect_seen && tag_taken[i_dc_resp[lane].tag] < last_redirect) kill_late++;
+      late = redirect_seen && tag_taken[i_dc_resp[lane].tag] < last_redirect;
+      if (late) kill_late++;
+      if (late && reuse_taken) kill_reuse++;
+      if (i_dc_resp[lane].error && (late || i_redirect_valid)) kill_errors++;
     end
+    if (answered && i_redirect_valid) kill_same++;
+    if (answered_last && i_redirect_valid) kill_before++;
+    if (answered && redirect_last) kill_after++;
+    if (kept && i_redirect_valid) keep_same++;
+    answered_last = answered;
+    redirect_last = i_redirect_valid;
 
-    // Requests for bytes that were answered before, which the block sends again
+    // Requests for bytes that were answered before, which the block sends
+    // again, and loads of other data taken after the last redirect
     for (int lane = 0; lane < DC_LANES; lane++) begin
       if (!(i_dc_req_valid[lane] && i_dc_req_ready[lane])) continue;
       tag_taken[i_dc_req[lane].tag] = cycle;
-      if (i_dc_req[lane].op != DC_LOAD || !on_kill_page(i_dc_req[lane].paddr)) continue;
+      if (i_dc_req[lane].op != DC_LOAD) continue;
+      if (!on_kill_page(i_dc_req[lane].paddr)) begin
+        if (redirect_seen && !i_redirect_valid) reuse_taken = 1;
+        continue;
+      end
       key = u64_t'({i_dc_req[lane].paddr[PADDR_W-1:3], i_dc_req[lane].mask});
       if (kill_answered.exists(key)) kill_resend++;
     end
@@ -677,7 +754,34 @@ module fl_tb_checker
     if (i_redirect_valid) begin
       last_redirect = cycle;
       redirect_seen = 1;
+      reuse_taken = 0;
     end
+  endfunction
+
+  function automatic bit on_wait_page(logic [PADDR_W-1:0] paddr);
+    u64_t page;
+    page = u64_t'(paddr) >> 12;
+    return wait_page != '1 && page >= wait_page && page < wait_page + u64_t'(wait_pages);
+  endfunction
+
+  // Count cycles with four load answers, and loads of the wait pages that
+  // were held through two mispredicts
+  function automatic void monitor_answers();
+    int count;
+    count = 0;
+    for (int lane = 0; lane < DC_LANES; lane++) begin
+      if (i_dc_resp_valid[lane] && tag_request[i_dc_resp[lane].tag].op == DC_LOAD) count++;
+    end
+    if (count == DC_LANES) four_answers++;
+    for (int lane = 0; lane < DC_LANES; lane++) begin
+      if (!(i_dc_req_valid[lane] && i_dc_req_ready[lane]) || i_dc_req[lane].op != DC_LOAD ||
+          !on_wait_page(i_dc_req[lane].paddr)) begin
+        continue;
+      end
+      if (mispredicts_since_wait >= 2) wait_kills++;
+      mispredicts_since_wait = 0;
+    end
+    if (i_redirect_valid && i_redirect_kind == REDIRECT_MISPREDICT) mispredicts_since_wait++;
   endfunction
 
   // A byte of a committed load was forwarded when the cache does not hold
@@ -723,6 +827,9 @@ module fl_tb_checker
     irq_t lines;
     bit fetch_fault;
     bit cache_fault;
+    bit error_access;
+    u64_t error_cause;
+    u64_t error_tval;
     bit exit_call;
     bit remote;
     bit is_store;
@@ -732,6 +839,7 @@ module fl_tb_checker
     u64_t operand;
     u64_t prior;
     prior = '0;
+    error_access = 0;
     last_progress = cycle;
     commits++;
 
@@ -762,6 +870,7 @@ module fl_tb_checker
         for (int i = 0; i < 8; i++) prior[i*8+:8] = model.read_byte(access_addr + u64_t'(i));
       end
       arm_faults(model);
+      error_access = injected_error_page != '1 && cache_error_fault(model, error_cause, error_tval);
       sync_time_csrs(commit);
       expected = model.step();
       note_counter_writes(commit);
@@ -807,9 +916,10 @@ module fl_tb_checker
     end
 
     // Plain stores go to the cache after commit, atomics before it. An
-    // access fault of an atomic comes from the cache's error response, so
-    // its request was sent as well.
-    cache_fault = expected.trap && !commit.irq &&
+    // access fault of an atomic on the error page comes from the cache's
+    // error response, so its request was sent as well. One from the DTLB
+    // sends nothing.
+    cache_fault = expected.trap && !commit.irq && error_access &&
         (expected.cause == EXC_LOAD_ACCESS || expected.cause == EXC_STORE_ACCESS);
     if ((!expected.trap || cache_fault) && expected.expanded[6:0] == OPC_AMO) begin
       check_atomic(expected, access_addr, operand);
@@ -933,9 +1043,21 @@ module fl_tb_checker
       $display("%s: %0d wrong-path answers after their redirect, %0d wrong-path loads sent again",
                test_name, kill_late, kill_resend);
     end
+    if (kill_page != '1) begin
+      $display("%s: cycles with wrong-path answers before a redirect %0d, in it %0d, after it %0d",
+               test_name, kill_before, kill_same, kill_after);
+      $display("%s: %0d redirect cycles with answers to other loads", test_name, keep_same);
+      $display("%s: %0d wrong-path errors in or after their redirect", test_name, kill_errors);
+      $display("%s: %0d late wrong-path answers after a new load was taken", test_name, kill_reuse);
+    end
     if (kill_marker != '1) begin
       $display("%s: %0d cycles with forwarded wrong-path results within a cycle of a redirect",
                test_name, kill_forward);
+    end
+    $display("%s: %0d cycles with four load answers", test_name, four_answers);
+    if (wait_page != '1) begin
+      $display("%s: %0d loads of the wait pages sent after two or more mispredicts", test_name,
+               wait_kills);
     end
     $display("%s: %0d cycles with a store rejected while a younger committed store to its bytes waits",
              test_name, store_rejects_shared);
@@ -947,6 +1069,15 @@ module fl_tb_checker
     expect_reached("forwarded wrong-path result within a cycle of a redirect", kill_forward,
                    kill_forward_min);
     expect_reached("wrong-path load sent again", kill_resend, kill_resend_min);
+    expect_reached("wrong-path answer in the cycle of a redirect", kill_same, kill_same_min);
+    expect_reached("wrong-path answer in the cycle before a redirect", kill_before,
+                   kill_before_min);
+    expect_reached("wrong-path answer in the cycle after a redirect", kill_after, kill_after_min);
+    expect_reached("answer to another load in the cycle of a redirect", keep_same, keep_same_min);
+    expect_reached("wrong-path error in or after its redirect", kill_errors, kill_error_min);
+    expect_reached("late wrong-path answer after a new load was taken", kill_reuse, kill_reuse_min);
+    expect_reached("cycle with four load answers", four_answers, four_answers_min);
+    expect_reached("wait-page load sent after two mispredicts", wait_kills, wait_kills_min);
     expect_reached("two load results of one cluster in one cycle", cluster_bursts,
                    cluster_burst_min);
     expect_reached("split load answered first part first", split_in_order, split_orders_min);
@@ -1189,6 +1320,7 @@ module fl_tb_checker
         end
 
         monitor_kills();
+        monitor_answers();
         monitor_cache();
         if (store_bound > 0) check_store_age();
 

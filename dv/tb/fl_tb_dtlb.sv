@@ -25,7 +25,13 @@ module fl_tb_dtlb
 
   int miss_percent;
   u64_t fault_page;
+  u64_t access_fault_page;
   fl_tb_random random;
+
+  // Pages that only loads removed before their operands are ready address,
+  // so no lookup of them may ever come
+  u64_t dead_page;
+  int dead_pages;
 
   // Pages whose lookups are counted when an address comes again
   u64_t once_page;
@@ -42,6 +48,7 @@ module fl_tb_dtlb
   // Statistics
   longint unsigned lookups;
   longint unsigned faults;
+  longint unsigned access_faults;
   longint unsigned flushes;
   longint unsigned walks;
   longint unsigned walk_faults;
@@ -53,6 +60,9 @@ module fl_tb_dtlb
   initial begin
     miss_percent = plusarg_int("tlb_miss", 0);
     fault_page = plusarg_hex("tlb_fault_page", '1);
+    access_fault_page = plusarg_hex("tlb_access_fault_page", '1);
+    dead_page = plusarg_hex("tlb_dead_page", '1);
+    dead_pages = (dead_page == '1) ? 0 : plusarg_int("tlb_dead_pages", 1);
     walk_enabled = plusarg_int("tlb_walk", 0) != 0;
     random = new(plusarg_int("seed", 1), 3);
     once_page = plusarg_hex("tlb_once_page", '1);
@@ -67,6 +77,7 @@ module fl_tb_dtlb
     again_faults = 0;
     lookups = 0;
     faults = 0;
+    access_faults = 0;
     flushes = 0;
     walks = 0;
     walk_faults = 0;
@@ -118,6 +129,12 @@ module fl_tb_dtlb
     return 1;
   endfunction
 
+  function automatic bit dead_address(u64_t vaddr);
+    u64_t page;
+    page = vaddr >> PAGE_SHIFT;
+    return dead_pages > 0 && page >= dead_page && page < dead_page + u64_t'(dead_pages);
+  endfunction
+
   function automatic bit once_address(u64_t vaddr);
     u64_t page;
     page = vaddr >> PAGE_SHIFT;
@@ -131,6 +148,7 @@ module fl_tb_dtlb
   initial begin
     bit miss;
     bit fault;
+    bit access_fault;
     bit seen;
     logic [PADDR_W-1:0] paddr;
     tlb_resp_t [DC_LANES-1:0] responses;
@@ -145,6 +163,10 @@ module fl_tb_dtlb
       for (int lane = 0; lane < DC_LANES; lane++) begin
         if (rst_n && i_req_valid[lane]) begin
           lookups++;
+          if (dead_address(i_req[lane].vaddr)) begin
+            fail($sformatf("DTLB lookup of %h on lane %0d, a page that no live load addresses",
+                           i_req[lane].vaddr, lane));
+          end
           seen = looked_up.exists(i_req[lane].vaddr);
           miss = random.chance(miss_percent);
           if (once_address(i_req[lane].vaddr)) begin
@@ -152,12 +174,15 @@ module fl_tb_dtlb
             looked_up[i_req[lane].vaddr] = 1;
           end
           fault = 0;
+          access_fault = 0;
           paddr = i_req[lane].vaddr[PADDR_W-1:0];
           if (!miss) begin
             fault = (i_req[lane].vaddr >> PAGE_SHIFT) == fault_page ||
                 !translate(i_req[lane], paddr);
+            access_fault = !fault && (i_req[lane].vaddr >> PAGE_SHIFT) == access_fault_page;
           end
           if (fault) faults++;
+          if (access_fault) access_faults++;
           if (once_address(i_req[lane].vaddr) && seen) begin
             again++;
             if (fault) again_faults++;
@@ -165,7 +190,7 @@ module fl_tb_dtlb
           responses[lane].paddr = paddr;
           responses[lane].miss = miss;
           responses[lane].page_fault = fault;
-          responses[lane].access_fault = 1'b0;
+          responses[lane].access_fault = access_fault;
         end else begin
           // Drive noise in cycles that follow no lookup, which the block ignores
           responses[lane] = tlb_resp_t'({random.next(), random.next()});
@@ -178,6 +203,9 @@ module fl_tb_dtlb
   final begin
     $display("%s: DTLB answered %0d lookups, %0d page faults, %0d flushes", test_name, lookups,
              faults, flushes);
+    if (access_fault_page != '1) begin
+      $display("%s: DTLB answered %0d lookups with an access fault", test_name, access_faults);
+    end
     if (walk_enabled) begin
       $display("%s: DTLB walked %0d times (%0d faults), %0d hits, %0d entries flushed", test_name,
                walks, walk_faults, hits, dropped);

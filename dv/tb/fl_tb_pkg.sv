@@ -144,6 +144,7 @@ package fl_tb_pkg;
   u64_t injected_fetch_fault_pc;
   u64_t injected_fetch_fault_cause;
   u64_t injected_fault_page;
+  u64_t injected_access_page;
   u64_t injected_error_page;
 
   // Access fault of an access that touches the cache's error page. A plain
@@ -190,6 +191,7 @@ package fl_tb_pkg;
       injected_fetch_fault_pc = plusarg_hex("fetch_fault_pc", '1);
       injected_fetch_fault_cause = u64_t'(plusarg_int("fetch_fault_cause", int'(EXC_FETCH_PAGE)));
       injected_fault_page = plusarg_hex("tlb_fault_page", '1);
+      injected_access_page = plusarg_hex("tlb_access_fault_page", '1);
       injected_error_page = plusarg_hex("dc_error_page", '1);
       faults_read = 1;
     end
@@ -201,6 +203,13 @@ package fl_tb_pkg;
       model.inject_fault(is_store ? EXC_STORE_PAGE : EXC_LOAD_PAGE);
     end else if (injected_fault_page != '1 && split_enters_page(model, injected_fault_page)) begin
       model.inject_fault(is_store ? EXC_STORE_PAGE : EXC_LOAD_PAGE, 1, injected_fault_page << 12);
+    end else if (injected_access_page != '1 && data_access(
+            model, addr, is_store
+        ) && (addr >> 12) == injected_access_page) begin
+      model.inject_fault(is_store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS);
+    end else if (injected_access_page != '1 && split_enters_page(model, injected_access_page)) begin
+      model.inject_fault(is_store ? EXC_STORE_ACCESS : EXC_LOAD_ACCESS, 1,
+                         injected_access_page << 12);
     end else if (injected_error_page != '1 && cache_error_fault(model, cause, tval)) begin
       model.inject_fault(cause, 1, tval);
     end

@@ -30,6 +30,7 @@ module fl_tb_recover_probe
   // Figures are counted from the cycle in which the branch executes, one before its kill
   localparam int RESTORE_LIMIT = 2;
   localparam int CLEAR_WINDOW = 4;
+  localparam int REUSE_WINDOW = 32;
 
   // Open measurement
   bit waiting_restore;
@@ -63,6 +64,13 @@ module fl_tb_recover_probe
   int kill_clears_near;
   int killed_faults;
   longint last_clear;
+
+  // Kills of a checkpoint that a correct branch freed shortly before, so the
+  // killing branch took it again while the micro-ops behind the first owner
+  // may still wait
+  int kill_reused_min;
+  int kills_reused;
+  longint cleared_at[MAX_CHECKPOINTS];
   bit fault_since_redirect;
   logic [DC_LANES-1:0] looked_up;
   bit kill_report_done;
@@ -100,6 +108,9 @@ module fl_tb_recover_probe
     kill_clears_near = 0;
     killed_faults = 0;
     last_clear = -1;
+    kill_reused_min = plusarg_int("kill_reused_min", 0);
+    kills_reused = 0;
+    foreach (cleared_at[i]) cleared_at[i] = -1;
     fault_since_redirect = 0;
     looked_up = '0;
     kill_report_done = 0;
@@ -166,6 +177,17 @@ module fl_tb_recover_probe
              ));
       end
     end
+    if (kill_reused_min > 0) begin
+      $display("%s: %0d kills of a checkpoint that a correct branch freed within %0d cycles",
+               test_name, kills_reused, REUSE_WINDOW);
+      if (kills_reused < kill_reused_min) begin
+        fail($sformatf(
+             "only %0d kills reused a checkpoint freed by a correct branch, %0d wanted",
+             kills_reused,
+             kill_reused_min
+             ));
+      end
+    end
     if (kill_clear_min == 0 && kill_clear_near_min == 0 && killed_fault_min == 0) return;
     $display("%s: %0d kills in the cycle of a checkpoint clear, %0d within %0d cycles of one",
              test_name, kill_clears, kill_clears_near, CLEAR_WINDOW);
@@ -206,6 +228,7 @@ module fl_tb_recover_probe
       looked_up       <= '0;
       fault_since_redirect = 0;
       committed = '0;
+      foreach (cleared_at[i]) cleared_at[i] = -1;
     end else begin
       automatic int elapsed = int'(cycle - executed_at);
 
@@ -243,6 +266,15 @@ module fl_tb_recover_probe
         if (fault_since_redirect) killed_faults++;
       end
       if (i_branch.clear != '0) last_clear = longint'(cycle);
+
+      // Count kills of a checkpoint freed by a correct branch, then note the clears
+      if (i_branch.kill && !i_flush && cleared_at[i_branch.kill_id] >= 0 &&
+          longint'(cycle) - cleared_at[i_branch.kill_id] <= REUSE_WINDOW) begin
+        kills_reused++;
+      end
+      for (int id = 0; id < MAX_CHECKPOINTS; id++) begin
+        if (i_branch.clear[id]) cleared_at[id] = longint'(cycle);
+      end
       if (i_redirect_valid) begin
         fault_since_redirect = 0;
       end else begin

@@ -325,7 +325,7 @@ TOP_TESTS += top-lsu-stress top-page-fault top-reset-miss top-rand-mem top-rand-
 TB_KNOWN_FAIL := top-load-rate
 TB_REASON_top-load-rate := the LQ holds each load too long for 4 committed loads per cycle
 KNOWN_FAIL_TESTS := $(TB_KNOWN_FAIL) $(RECOVER_KNOWN_FAIL) $(PRIV_KNOWN_FAIL) $(LSU_TOP_KNOWN_FAIL) \
-	$(RELEASE_KNOWN_FAIL)
+	$(RELEASE_KNOWN_FAIL) $(RESOLVE_KNOWN_FAIL)
 
 .PHONY: test-known
 test-known:
