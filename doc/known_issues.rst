@@ -214,18 +214,36 @@ Targets and measurements
    * - Paths between units with little margin
      - ``make synth`` (``synth-timing``) times the joined back end with ideal clocks and no wires, and several of its
        paths with the least slack cross many layout-unit boundaries, each of which adds wire and pin delay after
-       placement. On the RTL before the parents' logic moved into their units (the SQ search and divider changes
-       included, the other units from the last whole run), these were left: the cache response through the tag
-       pool, the LQ arrivals, a result buffer and the write-back merge into the LQ status flags (``late_lost_r``)
-       at +151.6 ps across six boundaries, and into ``resp_kept_r`` at +225.8 ps; the LQ ring head through the
-       replay pick, the side record, the virtual-address read and the side record's tval into the completion
-       registers at +279.6 ps across five; a cluster's branch resolution through recovery and a memory pipe into
-       the LQ's forward, address and fault field writes at +335.4 ps across four or five; and the bundle port
-       through a decoder and decode's crack into a queue slice at +278.5 ps across three. The merge now in
-       ``fl_lq_arrival`` removes one boundary of the first. Registering each result buffer's kept answer, picking the
-       LQ's fault a cycle ahead like its retry, and writing the LQ's fields without the kill of their cycle would
-       shorten the others. None has been done, and ``make pnr-timing`` has not timed these paths yet, because their
-       units have no finished layout runs together.
+       placement. The last whole run left the cache response through the tag pool, the LQ arrivals, a result
+       buffer and the merge back in the arrivals into the LQ status flags (``late_lost_r``) at +61.1 ps across six
+       boundaries, a cluster's CSR write through the kill or flush and a memory pipe into the LQ's fault causes
+       (``cause_r``) at +307.7 ps, and the ROB head into the SQ drain's refill pointer (``fill_r``) at +331.0 ps.
+       Three changes have been made since. The result buffers register which lanes they kept, and ``fl_lq_arrival``
+       merges those answers in the next cycle, when the LQ applies its records, so the cache response reaches an LQ
+       register through the tag pool alone or the tag pool and the arrivals. The pipes write the LQ's fields and
+       entry status without the kill of their cycle. The drain is forced for a waiting head micro-op from a
+       register, and the atomic's registered request is offered without a second look at the drain. ``make
+       synth-unit UNIT=fl_lsu`` times the unit from its ports with the changes and without them:
+
+       ========================================  ====================================  ===================================
+       Path                                      Before                                After
+       ========================================  ====================================  ===================================
+       cache response to an LQ register          +67.5 ps, five boundaries             +915.8 ps, one boundary
+       kill to an LQ register                    +909.0 ps through a pipe              +1678.0 ps, the ring only
+       commit records to the drain's ``fill_r``  +141.5 ps, four boundaries            +822.4 ps, two boundaries
+       ROB head to the drain's ``fill_r``        +470.2 ps, two boundaries             no path
+       worst path of the unit                    +67.5 ps                              +321.9 ps
+       ========================================  ====================================  ===================================
+
+       The worst path of the unit now carries the cache response's bytes through the tag pool and the LQ arrivals
+       into a result buffer's entry, across two boundaries, and a register on it would add a cycle to the
+       load-to-use latency. Next, at +322.1 ps, comes the LQ's response record through the fault pick, the side
+       record, the virtual-address read and the side record's tval into the completion registers across five
+       boundaries, which picking the LQ's fault a cycle ahead, like its retry, would shorten. Before the parents'
+       logic moved into their units, the bundle port reached a queue slice through a decoder and decode's crack at
+       +278.5 ps across three boundaries, and that path has not changed. ``make synth`` has not been run on these
+       changes, and ``make pnr-timing`` has not timed these paths yet, because their units have no finished layout
+       runs together.
    * - AUIPC checkpoints
      - AUIPC takes a checkpoint to own a PC table entry, so it ends its rename group, waits in R while every
        checkpoint is live and runs only on ALU 0. ``make top-ipc-auipc`` measures the cost on the independent

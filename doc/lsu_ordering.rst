@@ -194,7 +194,7 @@ oldest committed store when any of these holds:
 
 * it has been passed over by loads for 16 cycles,
 * the SQ is at least half full,
-* the micro-op at the ROB head (FENCE, AMO, LR or SC) is waiting for the drain.
+* the micro-op at the ROB head (FENCE, AMO, LR or SC) was waiting for the drain in the previous cycle.
 
 Stores that share a byte are never presented in the same cycle. A younger store
 waits until every older store to an overlapping byte has been accepted, because
@@ -327,6 +327,9 @@ What the models leave out
   other.
 * The one-load-result-per-cluster writeback limit, which holds results but
   does not change their order.
+* The cycle by which the RTL's lane forced for a waiting head micro-op lags
+  the wait. A cache that rejects the forced lane for a cycle has the same
+  effect, and the model lets the cache reject any lane.
 * SFENCE.VMA and the AMO operation itself (the value an AMO computes).
 * Write counts saturate at one, so a fault that only shows after two writes by
   the other hart between two events is not seen.

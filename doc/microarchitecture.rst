@@ -891,6 +891,15 @@ one write port per pipe. The entry state and the picks that start a search again
 ``fl_lq_status``, and the resend and fault picks in ``fl_lq_pick``. The picks give entry indices, and each field
 module reads its own bits at those indices. No entry holds load data.
 
+A pass in S writes these fields and the entry state whatever the kill or flush of its cycle, because the branch
+broadcast reaches the LSU late and would otherwise gate every write enable of the queue. The pipe's ``staged`` bit
+gives these writes. Its ``valid`` bit, which includes the kill, still gates the registered passes in
+``fl_lq_arrival`` (the fully forwarded pass and the forwarding pass that waits for its accept), because their bytes
+go on to a result buffer. A removed load's entry is no longer live, and every reader of an entry either requires it
+to be live or follows a pass of the entry's current load, which writes the field again. Rename allocates nothing in
+a kill or flush cycle, and the allocation clears the entry state, so a write to a removed load's entry reaches no
+later load.
+
 .. list-table:: LQ modules
    :header-rows: 1
 
@@ -923,8 +932,9 @@ module reads its own bits at those indices. No entry holds load data.
    * - ``fl_lq_arrival``
      - 1
      - the registered fully forwarded passes, placement of the load bytes on the cache lanes, the join of split
-       responses, the merge of the result buffers' lane accepts, the lanes' outcome and the loads taken back, the
-       hold of pipe loads of a full cluster, and the finished passes whose forwarded lanes are kept
+       responses, the registered carrier of each lane and the loads taken back, the merge of the result buffers'
+       registered lane accepts into each lane's outcome in the next cycle, the hold of pipe loads of a full
+       cluster, and the finished passes whose forwarded lanes are kept
    * - ``fl_lq_keys``
      - 1
      - decoded accepts, order-check keys and the merge of the eight checks' marks
@@ -967,7 +977,10 @@ setup slack of −89.5 ps at the slow corner, and with the packing after them it
 cycle.
 
 The oldest offer is forced onto lane 3, even over a load, when it has waited 16 cycles, when the SQ is at least half
-full, or when an AMO, LR, SC or FENCE at the ROB head waits for the drain.
+full, or when an AMO, LR, SC or FENCE at the ROB head waits for the drain. The last condition is registered in
+``fl_lsu_lanes``, so it forces the lane from the cycle after the wait begins until the cycle after it ends. It
+follows the ROB head and the commit records, which reach the LSU late, and the forced lane decides the drain
+accepts that refill the SQ's window.
 
 Store queue structure
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1133,7 +1146,8 @@ the lower lane carries them together.
 Each result buffer has one entry per cache lane (four), because up to four results for one cluster can arrive in a
 cycle and the buffer sends one. An arrival whose load already has an entry, the second part of a split load, merges
 its bytes into that entry, and the entry is finished once every part that needs cache bytes has arrived. Any other
-arrival takes a free entry, lowest lane first. Entries freed in a cycle are given out from the next one.
+arrival takes a free entry, lowest lane first. Entries freed in a cycle are given out from the next one. The buffer
+registers which lanes it took, and the LQ reads that answer in the next cycle.
 
 .. list-table:: Result buffer rules
    :header-rows: 1
@@ -1157,11 +1171,26 @@ arrival takes a free entry, lowest lane first. Entries freed in a cycle are give
 
 The LQ records the outcome of a load response in the cycle after the response. Whether a result buffer kept an
 arrival is known only at the end of the response's cycle, after the tag slot read, the join of split parts and the
-buffer's match, and spreading that answer over every LQ entry did not fit in the cycle. ``fl_lq_status`` therefore
-registers, per response lane, the entry, the half, the forwarded, error and fault flags and the kept answer, and per
-pipe the fully forwarded or forwarding pass that was taken back. In the next cycle every reader gets the entry flags
-with these records applied, and the flags take them at the end of that cycle, with that cycle's own updates on top.
-The flags concerned are these:
+buffer's match, and spreading that answer over every LQ entry did not fit in the cycle. The answer is therefore
+registered where it is made, and the cache response reaches an LQ register only through the tag pool, or through the
+tag pool and ``fl_lq_arrival``. Each records this:
+
+.. list-table:: Registers of a response's outcome
+   :header-rows: 1
+
+   * - Unit
+     - Registered per response lane or pipe
+   * - ``fl_lq_status``
+     - the entry, the half, and the forwarded, error and fault flags of each load response
+   * - ``fl_lsu_result``
+     - the lanes that the buffer kept
+   * - ``fl_lq_arrival``
+     - the lane that carried each response, which lanes carried an arrival, and per pipe the forwarding pass whose
+       request was not taken, the fully forwarded pass that found no lane, and the lane of one that found one
+
+In the next cycle ``fl_lq_arrival`` merges the four buffers' answers into the outcome of each response lane and of
+each pass taken back. Every reader then gets the entry flags with these records applied, and the flags take them at
+the end of that cycle, with that cycle's own updates on top. The flags concerned are these:
 
 .. list-table:: Entry flags read with the previous cycle's records
    :header-rows: 1
@@ -1182,13 +1211,14 @@ The flags concerned are these:
      - set by the same two events
      - retry pick
    * - fault, second-part fault, cause
-     - set by a kept response with an error
+     - set by a response with an error, which a buffer always keeps
      - resend and fault picks, the side port, the tag pool's fault read
 
 Every pick, completion and order check thus reads the state that it read when these flags were written at the end
 of the response's own cycle, and the load-to-use latency is unchanged. A kill, flush, drop or second response in the
 next cycle meets the recorded state, as before. A record whose entry is allocated in the response's cycle is
-dropped, because the allocation clears the entry. When the drop of a response and the accept of its request are
+dropped, because the allocation clears the entry. The fault flags are set from the error alone, because an error
+arrival is discarded and so always kept, and the tag pool's read of them then does not wait for the buffers' answer. When the drop of a response and the accept of its request are
 reported in one cycle, which a cache that answers in the cycle after the take can cause, the drop clears the
 ``sent`` flag whatever the lanes of the two, so the half is sent again.
 

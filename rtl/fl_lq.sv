@@ -129,7 +129,8 @@ module fl_lq
   index_t side_index;
 
   // Address fields written by the pipes
-  logic [PIPES-1:0] update_valid;
+  // They are written whatever this cycle's kill, like the entry status. Every read of a field
+  // follows a pass of the entry's current load, which writes the field again.
   logic [PIPES-1:0] update_staged;
   logic [PIPES-1:0] forward_write;
   logic [PIPES-1:0][IDX_W-1:0] update_index;
@@ -139,7 +140,6 @@ module fl_lq
 
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
-      update_valid[p] = i_update[p].valid;
       update_staged[p] = i_update[p].staged;
       update_index[p] = i_update[p].index;
       update_footprint[p] = footprint_bits_t'(i_update[p].footprint);
@@ -202,7 +202,7 @@ module fl_lq
     ) u_footprint (
         .clk          (clk),
         .rst_n        (rst_n),
-        .i_write_valid(update_valid),
+        .i_write_valid(update_staged),
         .i_write_index(update_index),
         .i_write_data (slice_write),
         .o_entry      (slice_entry),
@@ -247,7 +247,7 @@ module fl_lq
     ) u_vaddr (
         .clk          (clk),
         .rst_n        (rst_n),
-        .i_write_valid(update_valid),
+        .i_write_valid(update_staged),
         .i_write_index(update_index),
         .i_write_data (slice_write),
         .o_entry      (),
@@ -280,7 +280,7 @@ module fl_lq
   ) u_offset (
       .clk          (clk),
       .rst_n        (rst_n),
-      .i_write_valid(update_valid),
+      .i_write_valid(update_staged),
       .i_write_index(update_index),
       .i_write_data (update_offset),
       .o_entry      (),
@@ -399,6 +399,7 @@ module fl_lq
   logic [DEPTH-1:0][HALVES-1:0] got;
   logic [DEPTH-1:0] done;
   logic [PIPES-1:0] late_lost;
+  index_t [PIPES-1:0] late_index;
   index_t [PIPES-1:0] pass_index;
   logic [PIPES-1:0] forward_sent;
   logic [DC_LANES-1:0] resp_kept;
@@ -420,7 +421,7 @@ module fl_lq
       .i_head_match  (head_match),
       .i_update      (i_update),
       .i_late_lost   (late_lost),
-      .i_late_index  (pass_index),
+      .i_late_index  (late_index),
       .i_accepted    (i_accepted),
       .i_resp        (i_resp),
       .i_resp_kept   (resp_kept),
@@ -467,15 +468,17 @@ module fl_lq
       .i_kept         (i_kept),
       .o_resp_kept    (resp_kept),
       .i_live         (live),
+      .i_allocate     (allocate),
       .i_fault        (fault),
       .i_need         (need),
       .i_got          (got),
       .i_subset       (subset),
       .i_result_full  (i_result_full),
       .o_update_held  (o_update_held),
-      .o_late_lost    (late_lost),
       .o_pass_index   (pass_index),
       .o_forward_sent (forward_sent),
+      .o_late_lost    (late_lost),
+      .o_late_index   (late_index),
       .o_forward_write(forward_write)
   );
 

@@ -16,14 +16,17 @@ module fl_lq_arrival
     input lq_id_t                 i_head,
 
     // Cache responses, the load bytes they carry to the result buffers, and the lanes that found
-    // room in each buffer
+    // room in each buffer in the previous cycle
     input  owned_resp_t [    DC_LANES-1:0]               i_resp,
     output arrival_t    [    DC_LANES-1:0]               o_arrival,
     input  logic        [NUM_CLUSTERS-1:0][DC_LANES-1:0] i_kept,
-    output logic        [    DC_LANES-1:0]               o_resp_kept,
+
+    // Outcome of the previous cycle's responses
+    output logic [DC_LANES-1:0] o_resp_kept,
 
     // Entry status
     input logic [DEPTH-1:0]             i_live,
+    input logic [DEPTH-1:0]             i_allocate,
     input logic [DEPTH-1:0]             i_fault,
     input logic [DEPTH-1:0][HALVES-1:0] i_need,
     input logic [DEPTH-1:0][HALVES-1:0] i_got,
@@ -33,11 +36,13 @@ module fl_lq_arrival
     input  logic     [NUM_CLUSTERS-1:0] i_result_full,
     output logic     [       PIPES-1:0] o_update_held,
 
-    // Passes of the previous cycle that are taken back, and those whose forwarded bytes wait
-    // for their request's accept
-    output logic [PIPES-1:0]            o_late_lost,
+    // Passes of the previous cycle whose forwarded bytes wait for their request's accept
     output logic [PIPES-1:0][IDX_W-1:0] o_pass_index,
     output logic [PIPES-1:0]            o_forward_sent,
+
+    // Passes taken back, found in the previous cycle
+    output logic [PIPES-1:0]            o_late_lost,
+    output logic [PIPES-1:0][IDX_W-1:0] o_late_index,
 
     // Finished passes, whose forwarded lanes the LQ keeps
     output logic [PIPES-1:0] o_forward_write
@@ -147,7 +152,6 @@ module fl_lq_arrival
   // response from its tag slot.
   logic [DC_LANES-1:0][DC_LANES-1:0] slot_pair;
   logic [DC_LANES-1:0] slot_joined;
-  logic [DC_LANES-1:0] slot_kept;
 
   always_comb begin
     for (int l = 0; l < DC_LANES; l++) begin
@@ -205,35 +209,88 @@ module fl_lq_arrival
     end
   end
 
-  // Merge the lanes that the result buffers kept
+  // Register what each lane's outcome depends on
+  // The result buffers give their answer from a register in the next cycle, when the LQ records
+  // the responses, so no LQ flag waits for the buffers in the response's cycle. A joined lane
+  // takes the answer of the lane that carried it, and a lane without an arrival counts as kept.
+  // A pass taken back is dropped when its entry is allocated in this cycle, because the
+  // allocation clears the entry.
+  logic [DC_LANES-1:0] carried_r;
+  logic [DC_LANES-1:0][DC_LANES-1:0] carrier_r;
+  logic [PIPES-1:0] lost_r;
+  logic [PIPES-1:0][DC_LANES-1:0] placed_lane_r;
+  index_t [PIPES-1:0] late_index_r;
+  logic [DC_LANES-1:0][DC_LANES-1:0] carrier;
+  logic [PIPES-1:0] lost;
+
+  always_comb begin
+    for (int l = 0; l < DC_LANES; l++) begin
+      carrier[l] = '0;
+      carrier[l][l] = 1'b1;
+      for (int m = DC_LANES - 1; m >= 0; m--) begin
+        if ((m < l) && slot_pair[l][m]) begin
+          carrier[l] = '0;
+          carrier[l][m] = 1'b1;
+        end
+      end
+    end
+
+    // Take back a pass whose forwarded bytes did not go out with an accepted request
+    // Only the tag slot of that request holds them. The accept is known a cycle after the pass,
+    // so the load counts as passed for that cycle and is taken back in the next. A fully
+    // forwarded load is taken back the same way when its bytes found no lane or no room.
+    for (int p = 0; p < PIPES; p++) begin
+      lost[p] = (forward_sent_r[p] && !i_accepted[pass_index_r[p]]) ||
+          (full_r[p] && !update_placed[p]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < DC_LANES; l++) begin
+      carried_r[l] <= o_arrival[l].valid;
+    end
+    carrier_r <= carrier;
+    for (int p = 0; p < PIPES; p++) begin
+      lost_r[p] <= lost[p] && !i_allocate[pass_index_r[p]];
+      placed_lane_r[p] <= (full_r[p] && !i_allocate[pass_index_r[p]]) ? update_lane[p] : '0;
+    end
+    late_index_r <= pass_index_r;
+    if (!rst_n) begin
+      carried_r <= '0;
+      carrier_r <= '0;
+      lost_r <= '0;
+      placed_lane_r <= '0;
+    end
+  end
+
+  // Merge the lanes that the result buffers kept, and give each lane its outcome
   logic [DC_LANES-1:0] kept;
+  logic [DC_LANES-1:0] lane_kept;
 
   always_comb begin
     kept = '0;
     for (int c = 0; c < NUM_CLUSTERS; c++) begin
       kept |= i_kept[c];
     end
-  end
-
-  // Give a joined lane the outcome of the lane that carried it
-  always_comb begin
+    lane_kept = ~carried_r | kept;
     for (int l = 0; l < DC_LANES; l++) begin
-      slot_kept[l] = !o_arrival[l].valid || kept[l];
-    end
-    for (int l = 0; l < DC_LANES; l++) begin
-      o_resp_kept[l] = slot_kept[l];
-      for (int m = DC_LANES - 1; m >= 0; m--) begin
-        if ((m < l) && slot_pair[l][m]) begin
-          o_resp_kept[l] = slot_kept[m];
-        end
-      end
+      o_resp_kept[l] = (carrier_r[l] & lane_kept) != '0;
     end
   end
 
-  // Find the finished passes
+  // Take back the fully forwarded passes whose bytes found no room
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
-      o_forward_write[p] = i_update[p].valid && (i_update[p].pass == PASS_DONE);
+      o_late_lost[p] = lost_r[p] || ((placed_lane_r[p] & ~lane_kept) != '0);
+    end
+  end
+
+  assign o_late_index = late_index_r;
+
+  // Find the finished passes, whatever this cycle's kill
+  always_comb begin
+    for (int p = 0; p < PIPES; p++) begin
+      o_forward_write[p] = i_update[p].staged && (i_update[p].pass == PASS_DONE);
     end
   end
 
@@ -241,17 +298,6 @@ module fl_lq_arrival
   always_comb begin
     for (int p = 0; p < PIPES; p++) begin
       o_update_held[p] = i_result_full[i_subset[i_update[p].index]];
-    end
-  end
-
-  // Search again a load whose forwarded bytes did not go out with an accepted request
-  // Only the tag slot of that request holds them. The accept is known a cycle after the
-  // pass, so the load counts as passed for that cycle and is taken back in the next. A fully
-  // forwarded load is taken back the same way when its bytes found no lane or no room.
-  always_comb begin
-    for (int p = 0; p < PIPES; p++) begin
-      o_late_lost[p] = (forward_sent_r[p] && !i_accepted[pass_index_r[p]]) ||
-          (full_r[p] && (!update_placed[p] || ((update_lane[p] & ~slot_kept) != '0)));
     end
   end
 

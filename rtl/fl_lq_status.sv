@@ -18,12 +18,13 @@ module fl_lq_status
     input logic   [DEPTH-1:0] i_lr,
     input logic   [DEPTH-1:0] i_head_match,
 
-    // Pipe passes, and the passes of the previous cycle whose forwarded bytes were lost
+    // Pipe passes, and the earlier passes taken back, to record in this cycle
     input lq_update_t [PIPES-1:0]            i_update,
     input logic       [PIPES-1:0]            i_late_lost,
     input logic       [PIPES-1:0][IDX_W-1:0] i_late_index,
 
-    // Requests taken in the previous cycle, responses, and the load responses that found room
+    // Requests taken in the previous cycle, responses, and which of the previous cycle's load
+    // responses found room
     input accept_t     [DC_LANES-1:0] i_accepted,
     input owned_resp_t [DC_LANES-1:0] i_resp,
     input logic        [DC_LANES-1:0] i_resp_kept,
@@ -84,39 +85,31 @@ module fl_lq_status
 
   assign o_done = done_r;
 
-  // Record the responses and the lost passes a cycle late
-  // Their kept answer comes late from the result buffers, so it is registered here and the entry
-  // flags are read with these records applied. Every reader then sees the state that it saw when
-  // the flags were written in the response's own cycle. A record of an entry allocated in that
-  // cycle is dropped, because the allocation clears the entry.
+  // Record the responses a cycle late
+  // Whether a result buffer kept a response is known only at the end of the response's cycle,
+  // and the buffers give it from a register in the next, together with the passes taken back.
+  // The entry flags are read with these records applied, so every reader sees the state that it
+  // saw when the flags were written in the response's own cycle. A record of an entry allocated
+  // in that cycle is dropped, because the allocation clears the entry.
   logic   [DC_LANES-1:0] resp_load_r;
-  logic   [DC_LANES-1:0] resp_kept_r;
   index_t [DC_LANES-1:0] resp_index_r;
   logic   [DC_LANES-1:0] resp_half_r;
   logic   [DC_LANES-1:0] resp_forwarded_r;
   logic   [DC_LANES-1:0] resp_error_r;
   logic   [DC_LANES-1:0] resp_faulted_r;
-  logic   [   PIPES-1:0] late_lost_r;
-  index_t [   PIPES-1:0] late_index_r;
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < DC_LANES; l++) begin
       resp_load_r[l] <= i_resp[l].valid && !i_resp[l].store && !i_resp[l].atomic &&
           !i_allocate[i_resp[l].index];
-      resp_kept_r[l] <= i_resp_kept[l];
       resp_index_r[l] <= i_resp[l].index;
       resp_half_r[l] <= i_resp[l].half;
       resp_forwarded_r[l] <= i_resp[l].forwarded;
       resp_error_r[l] <= i_resp[l].error;
       resp_faulted_r[l] <= i_resp[l].faulted;
     end
-    for (int p = 0; p < PIPES; p++) begin
-      late_lost_r[p]  <= i_late_lost[p] && !i_allocate[i_late_index[p]];
-      late_index_r[p] <= i_late_index[p];
-    end
     if (!rst_n) begin
       resp_load_r <= '0;
-      late_lost_r <= '0;
     end
   end
 
@@ -143,16 +136,16 @@ module fl_lq_status
 
     // Take back the lost passes
     for (int p = 0; p < PIPES; p++) begin
-      if (late_lost_r[p]) begin
-        retry_now[late_index_r[p]]  = 1'b1;
-        passed_now[late_index_r[p]] = 1'b0;
-        need_now[late_index_r[p]]   = '0;
+      if (i_late_lost[p]) begin
+        retry_now[i_late_index[p]]  = 1'b1;
+        passed_now[i_late_index[p]] = 1'b0;
+        need_now[i_late_index[p]]   = '0;
       end
     end
 
     for (int l = 0; l < DC_LANES; l++) begin
       // Send a dropped response again, or search again if it held forwarded bytes
-      if (resp_load_r[l] && !resp_kept_r[l]) begin
+      if (resp_load_r[l] && !i_resp_kept[l]) begin
         sent_now[resp_index_r[l]][resp_half_r[l]] = 1'b0;
         if (resp_forwarded_r[l]) begin
           passed_now[resp_index_r[l]] = 1'b0;
@@ -160,15 +153,19 @@ module fl_lq_status
         end
       end
 
-      // Mark the kept halves and their errors
-      if (resp_load_r[l] && resp_kept_r[l]) begin
+      // Mark the kept halves
+      if (resp_load_r[l] && i_resp_kept[l]) begin
         got_now[resp_index_r[l]][resp_half_r[l]] = 1'b1;
-        if (resp_error_r[l]) begin
-          fault_now[resp_index_r[l]] = 1'b1;
-          cause_now[resp_index_r[l]] = CAUSE_LOAD_ACCESS;
-          if (resp_half_r[l] && !resp_faulted_r[l]) begin
-            fault_second_now[resp_index_r[l]] = 1'b1;
-          end
+      end
+
+      // Mark the errors
+      // A result buffer always keeps an error, so the fault flags and the tag pool's read of
+      // them do not wait for the buffers' answer.
+      if (resp_load_r[l] && resp_error_r[l]) begin
+        fault_now[resp_index_r[l]] = 1'b1;
+        cause_now[resp_index_r[l]] = CAUSE_LOAD_ACCESS;
+        if (resp_half_r[l] && !resp_faulted_r[l]) begin
+          fault_second_now[resp_index_r[l]] = 1'b1;
         end
       end
     end
@@ -299,8 +296,13 @@ module fl_lq_status
     if (i_retry_taken) begin
       retry_r[retry_index_r] <= 1'b0;
     end
+
+    // Write the passes whatever this cycle's kill
+    // The kill comes late. A removed load's entry is no longer live, and no reader acts on its
+    // flags until rename allocates it again, which clears them. No entry is allocated in a kill
+    // or flush cycle.
     for (int p = 0; p < PIPES; p++) begin
-      if (i_update[p].valid) begin
+      if (i_update[p].staged) begin
         unique case (i_update[p].pass)
           PASS_RETRY: retry_r[i_update[p].index] <= 1'b1;
           PASS_WAIT_STORE: begin
@@ -322,6 +324,7 @@ module fl_lq_status
         endcase
       end
     end
+
     for (int l = 0; l < DC_LANES; l++) begin
       if (i_accepted[l].valid) begin
         sent_r[i_accepted[l].id.index][i_accepted[l].half] <= 1'b1;
@@ -418,7 +421,7 @@ module fl_lq_status
   // Check that every valid index names an entry
   for (genvar p = 0; p < PIPES; p++) begin : g_pass_range_check
     assert property (@(posedge clk) disable iff (!rst_n)
-        (i_update[p].valid -> int'(i_update[p].index) < DEPTH) &&
+        (i_update[p].staged -> int'(i_update[p].index) < DEPTH) &&
         (i_late_lost[p] -> int'(i_late_index[p]) < DEPTH))
     else $error("lq: pipe %0d names an entry past the depth", p);
   end
@@ -443,6 +446,11 @@ module fl_lq_status
     assert property (@(posedge clk) disable iff (!rst_n)
         !i_allocate[e] |-> !((lr_held_r[e] || i_lr_written[e]) && (replay_r[e] || i_mark[e])))
     else $error("lq: entry %0d is both an LR and marked", e);
+  end
+  for (genvar l = 0; l < DC_LANES; l++) begin : g_error_kept_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        resp_load_r[l] && resp_error_r[l] |-> i_resp_kept[l])
+    else $error("lq: error on lane %0d found no room", l);
   end
   for (genvar l = 0; l < DC_LANES; l++) begin : g_resp_check
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -74,9 +74,11 @@ module fl_lsu_atomic
   end
 
   // Offer the request and find its response
+  // The registered request is offered without a second look at the drain. No store commits while
+  // the atomic waits at the ROB head, so the older stores stay written, and the commit records,
+  // which reach the LSU late, stay off the lanes.
   always_comb begin
-    o_req_valid = (atomic_state_r == ATOMIC_WAIT) && atomic_req_valid_r && i_store_drained &&
-        !i_head_closed;
+    o_req_valid = (atomic_state_r == ATOMIC_WAIT) && atomic_req_valid_r && !i_head_closed;
     o_req = atomic_req_r;
     o_owner = '0;
     o_owner.store = atomic_r.cls != UC_LR;
@@ -170,5 +172,7 @@ module fl_lsu_atomic
   else $error("lsu: second atomic while one is in flight");
   assert property (@(posedge clk) disable iff (!rst_n) misc_r.valid && !i_misc_taken |=> misc_r.valid)
   else $error("lsu: head completion lost");
+  assert property (@(posedge clk) disable iff (!rst_n) o_req_valid |-> i_store_drained)
+  else $error("lsu: atomic offered while an older store is not written");
 
 endmodule

@@ -67,6 +67,18 @@ module fl_lsu_lanes
   // dropped responses of a full cluster do not take cache lanes and banks from the resend.
   assign pipe_offer = i_pipe_valid & ~i_pipe_held;
 
+  // Force the drain for a micro-op at the ROB head from the cycle after it starts to wait
+  // Both waits follow the ROB head and the commit records, which arrive late, and the forced
+  // lane decides the drain accepts that refill the SQ's window.
+  logic head_wait_r;
+
+  always_ff @(posedge clk) begin
+    head_wait_r <= i_atomic_wait || i_barrier_wait;
+    if (!rst_n) begin
+      head_wait_r <= 1'b0;
+    end
+  end
+
   // Choose the request of each lane
   always_comb begin
     logic [DC_LANES-1:0] lane_idle;
@@ -74,7 +86,7 @@ module fl_lsu_lanes
     logic [DC_LANES-1:0] resend_lane;
     int drain_next;
 
-    store_forced = i_drain[0].valid && (i_drain_force || i_atomic_wait || i_barrier_wait);
+    store_forced = i_drain[0].valid && (i_drain_force || head_wait_r);
     drain_next = 0;
     lane_used = '0;
     lane_store = '0;

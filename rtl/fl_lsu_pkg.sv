@@ -69,7 +69,8 @@ package fl_lsu_pkg;
   } pass_e;
 
   // Load queue update from the search stage of a pipe
-  // The staged bit leaves out the kill and flush of the cycle, for the order checks only.
+  // The staged bit leaves out the kill and flush of the cycle. It writes the LQ's fields and
+  // entry status and is seen by the order checks. The valid bit gates everything else.
   typedef struct packed {
     logic valid;
     logic staged;

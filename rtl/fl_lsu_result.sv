@@ -10,7 +10,7 @@ module fl_lsu_result
     input logic clk,
     input logic rst_n,
 
-    // Load bytes of every lane, and the lanes this buffer took
+    // Load bytes of every lane, and the lanes this buffer took in the previous cycle
     input  arrival_t [DC_LANES-1:0] i_arrival,
     output logic     [DC_LANES-1:0] o_kept,
     output logic                    o_full,
@@ -33,6 +33,8 @@ module fl_lsu_result
   logic     [ ENTRIES-1:0]              removed;
   logic     [DC_LANES-1:0]              mine;
   logic     [DC_LANES-1:0]              live;
+  logic     [DC_LANES-1:0]              kept;
+  logic     [DC_LANES-1:0]              kept_r;
   logic     [DC_LANES-1:0][ENTRIES-1:0] match;
   logic     [DC_LANES-1:0][ENTRIES-1:0] grant;
   logic     [ ENTRIES-1:0]              picked;
@@ -64,9 +66,21 @@ module fl_lsu_result
         grant[l] = free & (~free + 1'b1);
         free &= ~grant[l];
       end
-      o_kept[l] = mine[l] && (i_arrival[l].discard || (match[l] != '0) || (grant[l] != '0));
+      kept[l] = mine[l] && (i_arrival[l].discard || (match[l] != '0) || (grant[l] != '0));
     end
   end
+
+  // Register the answer for the LQ
+  // The LQ applies a response's outcome in the next cycle, so the match and the grant end here
+  // instead of on the LQ's entry flags.
+  always_ff @(posedge clk) begin
+    kept_r <= kept;
+    if (!rst_n) begin
+      kept_r <= '0;
+    end
+  end
+
+  assign o_kept = kept_r;
 
   // Pick a finished entry, in turn from the one after the last pick
   // The entry number wraps at ENTRY_W bits, so ENTRIES must be a power of two.

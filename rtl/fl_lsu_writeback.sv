@@ -7,7 +7,8 @@ module fl_lsu_writeback
     input logic clk,
     input logic rst_n,
 
-    // Load bytes from the response path, and the lanes that found room in each buffer
+    // Load bytes from the response path, and the lanes that found room in each buffer in the
+    // previous cycle
     input  arrival_t [    DC_LANES-1:0]               i_arrival,
     output logic     [NUM_CLUSTERS-1:0][DC_LANES-1:0] o_kept,
     output logic     [NUM_CLUSTERS-1:0]               o_full,

@@ -19,7 +19,7 @@ module fl_lsu_cover
     input branch_bcast_t                          i_branch,
     input logic                                   i_flush,
     input fl_lsu_pkg::arrival_t [DC_LANES-1:0]    arrival,
-    input logic          [DC_LANES-1:0]           arrival_kept,
+    input logic          [NUM_CLUSTERS-1:0][DC_LANES-1:0] arrival_kept,
     input logic          [NUM_CLUSTERS-1:0]       result_full,
     input complete_t                              lq_replay
 );
@@ -346,13 +346,21 @@ module fl_lsu_cover
   end
 
   // Find a load response that found its result buffer full
+  // The buffers answer in the cycle after the arrival.
+  logic [DC_LANES-1:0] arrival_valid_r;
   logic arrival_dropped;
 
-  always_comb begin
-    arrival_dropped = 1'b0;
+  always_ff @(posedge clk) begin
     for (int l = 0; l < DC_LANES; l++) begin
-      if (arrival[l].valid && !arrival_kept[l]) arrival_dropped = 1'b1;
+      arrival_valid_r[l] <= rst_n && arrival[l].valid;
     end
+  end
+
+  always_comb begin
+    logic [DC_LANES-1:0] kept;
+    kept = '0;
+    for (int c = 0; c < NUM_CLUSTERS; c++) kept |= arrival_kept[c];
+    arrival_dropped = (arrival_valid_r & ~kept) != '0;
   end
 
   lsu_result_full :

@@ -189,7 +189,7 @@ module fv_lq_status_miter
       end
     end
     for (int p = 0; p < PIPES; p++) begin
-      if (i_update[p].valid && !in_range(i_update[p].index)) begin
+      if (i_update[p].staged && !in_range(i_update[p].index)) begin
         o_legal = 1'b0;
       end
       if (i_late_lost[p] && !in_range(i_late_index[p])) begin
@@ -253,12 +253,10 @@ module fv_lq_status_miter
         (u_gold.sent_r == u_gate.sent_r) && (u_gold.got_r == u_gate.got_r) &&
         (u_gold.done_r == u_gate.done_r) && (u_gold.sent_done_r == u_gate.sent_done_r) &&
         (u_gold.replay_r == u_gate.replay_r) && (u_gold.resp_load_r == u_gate.resp_load_r) &&
-        (u_gold.resp_kept_r == u_gate.resp_kept_r) && (u_gold.resp_index_r == u_gate.resp_index_r) &&
-        (u_gold.resp_half_r == u_gate.resp_half_r) &&
+        (u_gold.resp_index_r == u_gate.resp_index_r) && (u_gold.resp_half_r == u_gate.resp_half_r) &&
         (u_gold.resp_forwarded_r == u_gate.resp_forwarded_r) &&
         (u_gold.resp_error_r == u_gate.resp_error_r) &&
         (u_gold.resp_faulted_r == u_gate.resp_faulted_r) &&
-        (u_gold.late_lost_r == u_gate.late_lost_r) && (u_gold.late_index_r == u_gate.late_index_r) &&
         (u_gold.retry_index_r == u_gate.retry_index_r) &&
         (u_gold.retry_valid_r == u_gate.retry_valid_r);
 

@@ -31,6 +31,9 @@ module fl_tb_event_probe
   bit retry_pick_open;
   int since_drain;
 
+  // Load answers of the previous cycle, whose kept answer comes a cycle later
+  owned_resp_t [DC_LANES-1:0] resp_before;
+
   // Branch mask of each register's latest issued writer, and the cycle of a killed write to it
   bmask_t writer_mask[NUM_CLUSTERS][ROWS];
   longint unsigned killed_write_cycle[NUM_CLUSTERS][ROWS];
@@ -40,6 +43,7 @@ module fl_tb_event_probe
     event_probe_bound = 1;
     retry_pick_open = 0;
     since_drain = 0;
+    resp_before = '0;
     now = 0;
     foreach (writer_mask[s, r]) begin
       writer_mask[s][r] = '0;
@@ -62,8 +66,8 @@ module fl_tb_event_probe
     int count;
     count = 0;
     for (int lane = 0; lane < DC_LANES; lane++) begin
-      if (i_resp[lane].valid && !i_resp[lane].store && !i_resp[lane].atomic &&
-          !i_resp_kept[lane] && i_resp[lane].forwarded) begin
+      if (resp_before[lane].valid && !resp_before[lane].store && !resp_before[lane].atomic &&
+          !i_resp_kept[lane] && resp_before[lane].forwarded) begin
         count++;
       end
     end
@@ -111,6 +115,7 @@ module fl_tb_event_probe
     if (!rst_n) begin
       retry_pick_open = 0;
       since_drain = 0;
+      resp_before = '0;
       foreach (killed_write_cycle[s, r]) killed_write_cycle[s][r] = 0;
     end else begin
       automatic bit redirect = i_branch.kill || i_flush;
@@ -125,6 +130,7 @@ module fl_tb_event_probe
 
       // Count forwarded drops
       forwarded_drops += longint'(dropped_with_forwarded());
+      resp_before = i_resp;
 
       // Measure the refill distance after a drain
       if (since_drain > 0) begin

@@ -338,8 +338,9 @@ All figures are at the default sizes with random initial state.
 | Same, PC table of the 16 checkpoints with four read ports (17,272 cells) | +1154 ps | no negative slack | `make synth-unit UNIT=fl_pc_table` |
 | Same, reorder buffer (69,701 cells, 32 of them RAM macros of 2,637 µm² in all) | +585.4 ps | no negative slack | `make synth-unit UNIT=fl_rob` |
 | Same, ROB payload banks alone (20,081 cells, 32 of them RAM macros) | +1144 ps | no negative slack | `make synth-unit UNIT=fl_rob_payload` |
-| Same, whole load-store unit (591,539 cells: LQ 284,027, SQ 226,433, write-back with its result buffers 23,415, cache tags 28,240), worst path from the cache response to the LQ's response record | +57.4 ps | no negative slack | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
-| Run time of that target on the 8-core machine at a load average of 4.5 to 8.0, beside two layout runs | 12.7 min | under 30 min | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=4` |
+| Same, whole load-store unit (591,221 cells: LQ 278,779, SQ 230,866, write-back with its result buffers 24,097, cache tags 28,702), worst path from the cache response through the LQ arrivals into a result buffer's entry | +321.9 ps | no negative slack | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=2` |
+| Same, worst path from the cache response to an LQ register (the arrivals' record of the lane that carried each response) | +915.8 ps | no negative slack | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=2` |
+| Run time of that target on the 8-core machine with two threads, beside three layout runs | 24.6 min | under 30 min | `make synth-unit UNIT=fl_lsu SYNTH_THREADS=2` |
 | Same, CSR and trap unit (7,729 cells) | +1432 ps | no negative slack | `make synth-unit UNIT=fl_csr` |
 | Same, one load-store pipe (3,769 cells) | +1074.8 ps | no negative slack | `make synth-unit UNIT=fl_lsu_pipe` |
 | Same, LSU cache tag pool (27,114 cells) | +1049.3 ps | no negative slack | `make synth-unit UNIT=fl_lsu_tags` |
