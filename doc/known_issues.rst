@@ -136,10 +136,10 @@ Targets and measurements
        bytes sends its second part only after its first has arrived.
        ``lsu_result_full`` in ``make test-lsu`` checks that such loads still return the right values. The cover
        point ``lsu_result_dropped`` counts the cycles with at least one dropped arrival, and an arrival of a load
-       killed in that cycle counts when it finds no room. In the runs of ``make top-lsu-split`` it gave 993, 760
-       and 819 cycles (``split_latency``, ``split_busy``, ``split_hit``), in ``make top-lsu-fwd-halves`` 144, 274
-       and 216, in ``make top-lsu-remote`` 1, 30 and 0, in ``make top-lsu-burst`` 6, 1 and 4, in ``make
-       top-lsu-kill-miss`` 1 and 1, in ``make top-lsu-fault-page`` 0 and 0, and in ``make top-load-rate`` 8. What
+       killed in that cycle counts when it finds no room. In the runs of ``make top-lsu-split`` it gave 919, 771
+       and 842 cycles (``split_latency``, ``split_busy``, ``split_hit``), in ``make top-lsu-fwd-halves`` 128, 226
+       and 172, in ``make top-lsu-remote`` 1, 30 and 0, in ``make top-lsu-burst`` 6, 1 and 4, in ``make
+       top-lsu-kill-miss`` 1 and 0, in ``make top-lsu-fault-page`` 0 and 0, and in ``make top-load-rate`` 8. What
        the drops cost in cycles has not been measured.
    * - Replays behind stores with late data
      - ``make top-lsu-forward`` measures 1,218 replay redirects for the 2,476 instructions of ``mem_sizes`` with an

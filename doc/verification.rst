@@ -994,7 +994,7 @@ within 6 cycles and no dropped answer that held forwarded bytes. In ``make top-l
 of a kill and 141 replays, and hits ``review_kill_with_load_outstanding`` in 74 cycles, and ``retry_reset`` abandons
 three requests at its reset in mid-traffic. In ``make top-lsu-retry-fault`` each run finds 27 page faults on a
 second lookup. In ``make top-lsu-drop-flush`` the runs hit ``lsu_result_dropped`` in 25 and 21 cycles, and in ``make
-top-rand-lsu-drop`` in 7 to 84 cycles, with 80 to 102 replays and 3,823 to 9,948 wrong-path loads per run. The six
+top-rand-lsu-drop`` in 15 to 79 cycles, with 83 to 101 replays and 4,179 to 10,086 wrong-path loads per run. The six
 targets and the two case runs ``top-lsu_drop_burst`` and ``top-lsu_retry_kill`` took 109 seconds with ``make -j 2
 JOBS=2``, at a load average of about 12, after ``lsu_drop_burst`` and ``lsu_retry_kill`` grew to 128 rounds. They
 took 54 seconds before.
@@ -1711,7 +1711,7 @@ arranges.
    * - ``top-lsu-resp-kill``
      - ``lsu_resp_kill`` with every round mispredicted and the four pages given to the cache and DTLB models: an
        all-hit cache answering in one cycle, hits up to 6 cycles with 40% misses up to 60, answers held for batches
-       of 4 cycles, and one bank with the ``top-rand-mem`` stimulus
+       of 8 cycles, and one bank with the ``top-rand-mem`` stimulus
      - 256 chosen mispredicts in every run. All-hit: 50, 45 and 35 cycles with wrong-path answers in the cycle
        before a redirect, in it and after it, 110 redirect cycles with answers to other loads, 55 wrong-path errors
        in or after their redirect. Latency: 6 answers in the redirect cycle, 40 errors, 70 late answers after a new
@@ -1777,8 +1777,8 @@ top-fault-causes`` 40 s and ``make top-br-mask-loads`` 72 s, and the case target
    * - ``resp_latency``
      - 21, 31 and 29, 133, 121 errors and 205 late answers after a new load
    * - ``resp_batch``
-     - 100, 92 and 89, 126, 329 errors, 196 late answers after a new load, 1,892 cycles with four load answers and
-       2,583 cycles of ``lsu_result_dropped``
+     - 108, 100 and 89, 105, 549 errors, 591 late answers after a new load, 2,073 cycles with four load answers
+       and 200 cycles of ``lsu_result_dropped``
    * - ``resp_banks_1``
      - 30, 31 and 39, 123, 132 errors and 197 late answers after a new load
    * - ``mask_clean``, ``mask_stress``, ``mask_s40d8``

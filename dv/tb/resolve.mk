@@ -30,7 +30,7 @@ RESP_KILL_JOBS = \
 	$(call tb_job,top-lsu-resp-kill,default,resp_latency,lsu_resp_kill,+dc_hit_latency=6 +dc_miss=40 \
 	  +dc_miss_latency=60 $(TB_CLEAN) $(RESP_KILL_ARGS) +kill_same_min=6 +kill_error_min=40 +kill_reuse_min=70 \
 	  +seed=202) \
-	$(call lsu_cover_job,top-lsu-resp-kill,default,resp_batch,lsu_resp_kill,+dc_batch=4 +dc_hit_latency=1 \
+	$(call lsu_cover_job,top-lsu-resp-kill,default,resp_batch,lsu_resp_kill,+dc_batch=8 +dc_hit_latency=1 \
 	  $(TB_CLEAN) $(RESP_KILL_ARGS) +kill_same_min=45 +kill_reuse_min=90 +four_answers_min=900 +seed=203) \
 	$(call tb_job,top-lsu-resp-kill,default,resp_banks_1,lsu_resp_kill,+dc_banks=1 $(TB_RAND_MEM_STRESS) \
 	  $(RESP_KILL_ARGS) +kill_same_min=15 +kill_error_min=60 +kill_reuse_min=90 +seed=204)
