@@ -326,9 +326,9 @@ All figures are at the default sizes with random initial state.
 | Unbalance degree, 20 random ALU programs | 0% to 16% | report, above 85% listed | `make top-rand-alu` |
 | Unbalance degree, dependent chains across clusters | 100% | report, above 85% listed | `make top-chain_cross` |
 | Unbalance degree, independent loads | 4.9% | report, above 85% listed | `make top-load-rate` |
-| Share of register-file copies, wakeup arrays and bypass networks in the cell area of the whole back end (218,736.5 µm² in 1,807,619 standard cells and 32 RAM macros of 2,637.2 µm²) | 24.5% | under 40% | `make synth` (`synth-area`) |
+| Share of register-file copies, wakeup arrays and bypass networks in the cell area of the whole back end (220,249.2 µm² in 1,825,740 standard cells and 32 RAM macros of 2,637.2 µm²) | 25.6% | under 40% | `make synth` (`synth-area`) |
 | Worst setup slack at 384 MHz, slow corner, before placement: whole back end, every unit synthesized again | 0.0 ps, at the register-file latches, which borrow | no negative slack | `make synth` (`synth-timing`) |
-| Same, worst flop data pin or output (the SQ search's bound to the SQ drain's offers), the ROB's redirect register to scheduler 0's occupancy count +146.7 ps, cache response to the LQ +151.6 ps | +136.1 ps | no negative slack | `make synth` (`synth-timing`) |
+| Same, worst flop data pin or output (the LQ's response record through the fault pick into the completion registers), bundle port to a decode queue slice +294.5 ps, cache response to a result buffer's entry +301.4 ps | +195.4 ps | no negative slack | `make synth` (`synth-timing`) |
 | Worst setup slack at 384 MHz, slow corner, before placement: rename (79,740 cells) | +327 ps | no negative slack | `make synth-unit UNIT=fl_rename` |
 | Same, recovery with its checkpoint store (28,850 cells) | +755 ps | no negative slack | `make synth-unit UNIT=fl_recover` |
 | Same, wakeup array (4,040 cells) | +1345 ps | no negative slack | `make synth-unit UNIT=fl_wakeup` |
@@ -358,28 +358,28 @@ All figures are at the default sizes with random initial state.
 | Same, exception record `fl_rob_exception` | 3,824 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, pointers and the dispatch register `fl_rob_pointers` | 619 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
 | Same, connections in `fl_rob` itself, not laid out | 0 | at most 40,000 per layout run | `make synth-unit UNIT=fl_rob` |
-| Cells of the LSU's layout units: cache tag pool `fl_lsu_tags` | 27,427 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ entry status `fl_lq_status` | 19,260 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ dispatch fields `fl_lq_fields` | 17,296 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Cells of the LSU's layout units: cache tag pool `fl_lsu_tags` | 27,534 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ entry status `fl_lq_status` | 19,107 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ dispatch fields `fl_lq_fields` | 17,456 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, one of six LQ footprint slices `fl_lq_address` | 13,931 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ arrivals `fl_lq_arrival` | 8,208 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ order-check keys `fl_lq_keys` | 6,190 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ arrivals `fl_lq_arrival` | 8,667 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ order-check keys `fl_lq_keys` | 6,188 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, one of eight LQ virtual-address byte slices `fl_lq_address` | 5,485 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, cache lane arbitration `fl_lsu_lanes` | 5,698 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, cache lane arbitration `fl_lsu_lanes` | 5,471 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, LQ forwarded-lane slice `fl_lq_address` | 4,525 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, largest of four result buffers `fl_lsu_result` | 4,374 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, largest of four result buffers `fl_lsu_result` | 4,536 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, memory pipe feed and fence barrier `fl_lsu_feed` | 3,804 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, atomic at the ROB head `fl_lsu_atomic` | 4,256 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, one of four memory pipes `fl_lsu_pipe` | 3,819 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ resend and fault picks `fl_lq_pick` | 2,584 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, one of four compare slices of an LQ order check `fl_lq_order_slice` | 2,405 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ access-offset slice `fl_lq_address` | 2,015 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ ring pointers `fl_lsu_ring` | 1,527 | at most 40,000 per layout run | `make synth` (`synth-area`) |
-| Same, LQ resend candidate `fl_lq_resend` | 776 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, atomic at the ROB head `fl_lsu_atomic` | 4,375 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, one of four memory pipes `fl_lsu_pipe` | 3,802 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ resend and fault picks `fl_lq_pick` | 2,595 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, one of four compare slices of an LQ order check `fl_lq_order_slice` | 2,407 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ access-offset slice `fl_lq_address` | 2,034 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ ring pointers `fl_lsu_ring` | 1,522 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, LQ resend candidate `fl_lq_resend` | 774 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, LQ retry and side-port records `fl_lq_side` | 651 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, write-back stages and completion registers `fl_lsu_complete` | 6,772 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, connections in `fl_lsu_writeback` itself, not laid out | 0 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lsu_writeback` |
-| Same, mark of one of four LQ store checks `fl_lq_order_mark` | 1,977 | at most 40,000 per layout run | `make synth` (`synth-area`) |
+| Same, mark of one of four LQ store checks `fl_lq_order_mark` | 1,739 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, mark of one of four LQ load checks `fl_lq_order_mark` | 700 | at most 40,000 per layout run | `make synth` (`synth-area`) |
 | Same, connections in `fl_lq_order` itself, not laid out | 0 | at most 40,000 per layout run | `make synth-unit UNIT=fl_lq_order` |
 | Same, connections in `fl_lq` itself, not laid out | 0 | at most 40,000 per layout run | `make synth` (`synth-area`) |
@@ -488,12 +488,10 @@ every one known in the 64 cycles after it. The times are those of the loaded 8-c
 | Reset from X of the `fl_csr` netlist | PASS | 3 s | 0.2 GB | `make gate-reset-csr` |
 
 `make test` prints the IPC and unbalance degree of every program, and `doc/known_issues.rst` lists every run above
-85%. `make -j 3 synth SYNTH_THREADS=2` on a clean build, so that every one of the 21 units was synthesized, finished
-in 22 minutes (1,335 s) on the 8-core machine beside two layout runs and test builds. It ran on the RTL before the
-register-file copy was built from slices, the ROB's pointers and the parents' remaining logic moved into layout units,
-the divider's announcement left out the flush and the SQ search came to pick in T, so its whole-back-end figures are
-of that RTL. The gate-level runs of the whole back end above used an earlier netlist, from before the CSR unit's
-change. Of the unit figures above that name `make synth-unit`, those of the ROB, decode, the scheduler, the LSU
-write-back, the cache tag pool, the SQ, the register-file copy and the CSR unit were measured on the current RTL, and
-the others may predate later changes of their units. Most units have not been
-laid out yet (see the known issues).
+85%. `make -j 2 synth`, with every one of the 21 units synthesized again, finished in 39 minutes on the 8-core machine beside
+two to four layout runs, on the current RTL. The gate-level runs of the whole back end above used an earlier netlist,
+from before the CSR unit's change, and were not run on the current one. Of the unit figures above that name `make
+synth-unit`, those of the ROB, decode, the scheduler, the LSU, the LSU write-back, the cache tag pool, the SQ, the
+register-file copy and the CSR unit were measured on the current RTL or on RTL whose later changes do not reach the
+unit, and the others may predate later changes of their units. Many units have not been laid out on the current RTL
+(see the known issues).
