@@ -168,34 +168,48 @@ Targets and measurements
        of an AMO or SC before it reaches the head would let such a load wait for the atomic instead, and has not been
        done. The results are correct.
    * - Layouts not finished
-     - ``make pnr`` lists 62 units, nine of them further parameter sets of a module, and 32 have passed (figures in
-       the README). Thirteen of those passed on the current RTL, config and SDC: the word decoder, the CSR unit, the
-       LQ access-offset slice, the LQ resend candidate, the compare slice of an LQ order check, the LQ resend and fault
-       picks, rename's group control, the map table, the register-file slice, the ROB pointers, recovery, the atomic
-       at the ROB head and the LSU result buffer. The other passing runs predate the current RTL of their units or
-       the current SDC and config, as the README's layout section says of each, among them steering and the
-       multiplier, whose RTL changed after their runs passed, and the cluster, whose run used an insertion delay of
-       42 ps.
+     - ``make pnr`` lists 63 units, ten of them further parameter sets of a module, and it fails, because not every
+       unit has a passing run in one work folder. Sixteen units passed on the current RTL, config and SDC in one work
+       folder: the cluster, the multiplier, the divider, the multiply and divide routing, the scheduler's entry state,
+       dispatch, select, both wakeup arrays and both payload slices, the free list, the ROB exception record and
+       status, the LQ arrivals and the LSU write-back stages. Eleven more passed in an earlier work folder on RTL whose
+       logic has not changed since: the word decoder, the CSR unit, rename's group control, the map table, the
+       register-file slice, the ROB pointers, recovery, the LQ access-offset slice, the LQ resend candidate, the compare
+       slice of an LQ order check and the LQ resend and fault picks. Their sources have changed only in comments of
+       ``fl_lsu_pkg`` or not at all, and the config only in settings of other units and in lines that leave their pin
+       layers as they were, but ``make pnr`` counts a run only by the digest of its inputs, so it runs them again.
 
-       The scheduler's payload (``make pnr-unit UNIT=fl_sched_payload``) has no result. Twice its detailed routing
-       was stopped by the machine running out of memory, at 9.7 GB in the first pass beside the map table's routing
-       and a whole-design synthesis, and at 10.8 GB at half of the first pass beside recovery's run, with 3,322
-       violations each time. Its memory was still growing when it stopped, so it needs a run with the machine to
-       itself. The register-file copy, none of whose runs finished, is now built from four 16-bit
-       slices, and the slice passed in 75 minutes.
+       Steering was cut off in detailed routing when work stopped, and its last passing run predates its current RTL.
+       The other units that passed before predate the current RTL of their units (the atomic at the ROB head, the LSU
+       result buffer, the LQ ring pointers, the LQ retry and side-port records, the SQ retry pick and the mark of an LQ
+       order check) or the input insertion delay (the memory pipe, rename's busy table, the ROB's commit selection and
+       dispatch routing, and the PC table). The units never laid out are the ROB payload, decode's crack logic and
+       queue slices, the cache tag pool, the LQ's entry status, dispatch fields, footprint, byte and forwarded-lane
+       slices, order-check keys and load-check mark, the cache lane arbitration, the pipe feed, the SQ's ring and
+       every SQ unit but the retry pick. The runs that finished here took 4 to 95 minutes on the 8-core machine with
+       three threads each, and their peak memory, which the report of ``make pnr`` gives, was 1.5 to 9.6 GB.
 
-       The units never laid out include most other LSU and SQ leaves, the decode queue and crack logic, the scheduler's
-       dispatch and entry state, the ROB's status and payload, the new load-check variant of the LQ order mark and
-       the changed small wakeup array. The finished runs took 2 to 91 minutes each on the loaded 8-core machine with
-       two or three threads.
+       The scheduler's entry state and dispatch have about 7,000 pins each and the LQ's order-check keys 16,564, so
+       their cores are larger than the cells need (``FL_UTILIZATION_*`` in ``syn/config.mk``). The entry state passed at
+       11% utilization with 7.1 GB of peak memory. The keys, not laid out yet, also take pins on M6 and M7.
+   * - Timing of the joined layouts
+     - ``make pnr-timing`` on the models of the 14 runs that had finished when it was last run (the cluster, the
+       multiplier, the divider, their routing, the scheduler's entry state, dispatch, select, wakeup arrays and payload
+       slices, the free list, the ROB exception record and the LSU write-back stages) fails with a setup slack of
+       −783.2 ps at WC, besides the 147 unit instances that have no model. The worst path runs from the multiplier's
+       broadcast owner through the divider's done announcement, the multiply and divide routing, the scheduler's
+       ALU 1 request, select, the own tag of the grant and the small wakeup array of the dispatched micro-ops into the
+       entry state. It crosses seven unit boundaries without a register, and each crossing costs 200 to 350 ps in the
+       models against the few gates it holds (the select's arc alone takes 1218 ps). The multiplier's owner also
+       reaches the dispatch's issued count at −417.6 ps and the divider's issue at −410.9 ps. Hold is met (+170.0 ps
+       at WC, +32.3 ps at BC), and setup at BC (+939.0 ps). ``make synth`` times the same logic with no wires at more
+       than +591 ps.
 
-       The joined timing after placement (``make pnr-timing``) times the paths between units with a model of each
-       finished run and names every unit instance without one, so it fails until every unit has a finished run in one
-       work folder. On the runs of the current RTL finished so far it has models for 16 of 159 unit instances and
-       finds no negative slack (README, Layout). Its wires between units are an assumed length, not a placement. How closely the models bound the
-       real paths was compared on three small units only (fl_decoder, fl_lq_side and fl_lsu_ring, in pairs,
-       against a flat OpenSTA run of their netlists and parasitics): setup was pessimistic by up to 973 ps and
-       optimistic by up to 2.5 ps, and hold differed by −130 to +17.4 ps.
+       Two changes would shorten it. The divider could announce its result from a register, deciding a cycle ahead
+       from the multiplier's next broadcast owner, which would take the multiplier and the routing off the path. The
+       scheduler's request, select, own-tag and small-wakeup loop would need to sit in one layout unit, as the
+       whole scheduler did in ``make synth-unit UNIT=fl_sched`` (+287.0 ps), instead of crossing four. Neither has
+       been made, and how much of the failing slack is the models' pessimism was not measured on these units.
    * - Gate-level run of the whole back end
      - Both runs of the joined netlist pass within the 8 GB limit (verification chapter, Gate-level runs), but
        they stay outside CI, because ``make gate-sim`` takes 22 to 36 minutes, most of it to build the 18 unit
@@ -241,9 +255,10 @@ Targets and measurements
        record, the virtual-address read and the side record's tval into the completion registers across five
        boundaries, which picking the LQ's fault a cycle ahead, like its retry, would shorten. Before the parents'
        logic moved into their units, the bundle port reached a queue slice through a decoder and decode's crack at
-       +278.5 ps across three boundaries, and that path has not changed. ``make synth`` has not been run on these
-       changes, and ``make pnr-timing`` has not timed these paths yet, because their units have no finished layout
-       runs together.
+       +278.5 ps across three boundaries, and that path has not changed. The whole ``make synth`` on the changes gives +195.4 ps for the LQ's
+       response record into the completion registers, +294.5 ps for the bundle port and +301.4 ps for the cache response
+       into a result buffer. ``make pnr-timing`` has not timed these paths yet, because their units have no finished
+       layout runs together.
    * - AUIPC checkpoints
      - AUIPC takes a checkpoint to own a PC table entry, so it ends its rename group, waits in R while every
        checkpoint is live and runs only on ALU 0. ``make top-ipc-auipc`` measures the cost on the independent

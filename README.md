@@ -274,14 +274,13 @@ model's port, as it does with a model of older RTL. The list of instances beside
 the run and the status of each. The target passes when every unit instance has a model and no slack is negative at
 either corner. To time the runs of another work folder, pass it as `PNR_WORK`.
 
-On the runs of the current RTL that had finished when it was last run (the word decoder, the CSR unit, the map
-table, the register-file slice, the ROB pointers and recovery, 16 instances in all), `make pnr-timing` fails, because
-143 unit instances have no model, steering's among them because its ports changed after its run. No connection between
-units is resized, and no timed path has negative slack. The worst setup slack is +828.4 ps at WC (the reset port to
-the map table's flush input) and +1206.4 ps at BC, and the worst between two units is +1858.0 ps at WC (the map table into
-recovery's checkpoint store). The worst hold slack is +157.8 ps at WC and +41.5 ps at BC (the CSR unit's DTLB flush to
-its output port), and +135.2 ps at BC between two units (recovery's checkpoint into the map table). The paths between
-units named in the known issues are not timed yet.
+On the 14 runs of the current RTL that had finished in one work folder when it was last run (the cluster, the
+multiplier, the divider and their routing, the scheduler's entry state, dispatch, select, wakeup arrays and payload
+slices, the free list, the ROB exception record and the LSU write-back stages), `make pnr-timing` fails. 147 unit
+instances have no model, and the worst setup slack is −783.2 ps at WC, on a path from the multiplier's broadcast
+owner through seven unit boundaries into the scheduler's entry state (known issues, "Timing of the joined layouts").
+Setup at BC is +939.0 ps. The worst hold slack is +170.0 ps at WC and +32.3 ps at BC, both from a cluster's write
+port to the trace output. No connection between units is resized, and no module outside the layout units has a cell.
 
 `make gate` runs the netlist of the whole back end from `make synth`. `make gate-sim` runs the top-level testbench
 with `mem_ldst` against its golden log under Verilator, and `make gate-reset` starts the netlist from X in Icarus,
@@ -424,56 +423,63 @@ before and after that change are these:
 | Committed loads per cycle, groups of eight loads of consecutive doublewords, each through its own base register, whole back end | 3.11 | 3.11 | `make top-load-rate` |
 | Committed IPC, unrolled kernel of independent one-source and no-source ALU operations | 7.73 | 7.73 | `make top-ipc` |
 
-These layout runs have finished on the loaded 8-core machine with one to three threads each, and every net is routed
-in each. Cells and area count every placed cell except tap, filler and decap cells. Slacks are the worst over all
-paths at each corner, and the run time is the wall time of the whole flow. The runs whose insertion delay is "none"
-were made before the input delays included it and before the clock pin was moved clear of its neighbours. The free
-list's pins were then two tracks apart, and the memory pipe ran on its RTL before its cache request, store check and
-LQ update changed with the kill paths. Every other run used the current RTL and config with the insertion delay
-given, except that the cluster's pins were placed before the clock pin was moved, and that six runs predate the
-current RTL of their units: the LQ ring pointers, which now give the head's next value, the LQ retry and side-port
-records, which now split the side port's take into a replay mark and a fault, the SQ retry pick, which now takes the
-flush apart from the kill, the mark of an LQ order check, which now has the parameter `UPDATES`, steering, which now
-takes only the decoded bits of each micro-op, and the multiplier, whose slot owner now leaves out the flush. The
-register-file slice's setup slack is that of its latch data pins, which borrow, as in synthesis. A run made with a
-larger insertion delay than the SDC's 31 ps overstates its input paths' hold slack by the difference (at most 11 ps)
-and understates their setup slack by as much, and one made with none understates hold and overstates setup by 31 ps.
-Every run in the table has more than that margin on both, which is reasoning from its figures, not a new run.
+These layout runs have finished, and every net is routed in each. Cells and area count every placed cell except tap,
+filler and decap cells. Slacks are the worst over all paths at each corner, and the run time is the wall time of the
+whole flow. The column "Run" tells which runs were made on the current RTL, config and SDC in one work folder with
+three threads each beside two to three others ("current"), which passed earlier on RTL whose logic has not changed
+since and on the same settings ("earlier, same logic"), and which predate a change. The runs whose insertion delay is
+"none" were made before the input delays included it and before the clock pin was moved clear of its neighbours, and
+the memory pipe's run predates later changes of its cache request, store check and LQ update. Seven other runs predate
+the current RTL of their units: the LQ ring pointers, which now give the head's next value, the LQ retry and
+side-port records, which now split the side port's take into a replay mark and a fault, the SQ retry pick, which now
+takes the flush apart from the kill, the mark of an LQ order check, which now has the parameter `UPDATES`, steering,
+which now takes only the decoded bits of each micro-op, the atomic at the ROB head, which now offers its registered
+request without a second look at the drain, and the LSU result buffer, which now registers its kept lanes. The
+register-file slice's setup slack is that of its latch data pins, which borrow, as in synthesis. A run made with no
+insertion delay understates hold and overstates setup by 31 ps. Every run in the table has more than that margin on
+both, which is reasoning from its figures, not a new run.
 
-| Unit | Cells | Area (µm²) | Utilization | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | Router DRC | Input insertion delay | Run time | Measured by |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| Word decoder | 867 | 76.8 | 32.1% | +629 ps | +161 ps | +1112 ps | +161 ps | 0 | 31 ps | 10 min | `make pnr-unit UNIT=fl_decoder` |
-| Wakeup array | 4,039 | 533.0 | 33.7% | +1020 ps | +219 ps | +1323 ps | +174 ps | 0 | none | 18 min | `make pnr-unit UNIT=fl_wakeup` |
-| Free list | 5,300 | 704.9 | 34.5% | +811 ps | +102 ps | +1488 ps | +53 ps | 0 | none | 91 min | `make pnr-unit UNIT=fl_freelist` |
-| Divider | 3,676 | 454.7 | 37.1% | +826 ps | +30 ps | +1472 ps | +48 ps | 0 | none | 25 min | `make pnr-unit UNIT=fl_div` |
-| ROB exception record | 4,552 | 521.9 | 39.6% | +977 ps | +108 ps | +1588 ps | +89 ps | 0 | none | 53 min | `make pnr-unit UNIT=fl_rob_exception` |
-| CSR and trap unit | 7,512 | 1095.3 | 35.9% | +1199 ps | +44 ps | +1666 ps | +49 ps | 0 | 31 ps | 34 min | `make pnr-unit UNIT=fl_csr` |
-| Memory pipe | 5,016 | 595.9 | 42.5% | +969 ps | +31 ps | +1286 ps | +32 ps | 0 | none | 25 min | `make pnr-unit UNIT=fl_lsu_pipe` |
-| Scheduler select | 5,956 | 646.8 | 40.3% | +304 ps | +255 ps | +992 ps | +191 ps | 0 | none | 32 min | `make pnr-unit UNIT=fl_sched_select` |
-| Rename's busy table | 17,464 | 1840.0 | 33.8% | +618 ps | +37 ps | +1115 ps | +65 ps | 0 | none | 66 min | `make pnr-unit UNIT=fl_busy_table` |
-| ROB commit selection | 13,243 | 1674.2 | 41.5% | +575 ps | +35 ps | +1125 ps | +44 ps | 0 | none | 49 min | `make pnr-unit UNIT=fl_rob_commit` |
-| ROB dispatch routing (22% core) | 12,437 | 1024.4 | 24.3% | +457 ps | +204 ps | +1030 ps | +164 ps | 0 | none | 22 min | `make pnr-unit UNIT=fl_rob_dispatch` |
-| PC table of the checkpoints | 17,583 | 2433.8 | 36.7% | +591 ps | +95 ps | +1076 ps | +53 ps | 0 | none | 76 min | `make pnr-unit UNIT=fl_pc_table` |
-| LQ retry and side-port records | 620 | 53.3 | 33.7% | +785 ps | +161 ps | +1201 ps | +161 ps | 0 | 31 ps | 6 min | `make pnr-unit UNIT=fl_lq_side` |
-| SQ retry pick | 1,266 | 142.1 | 36.1% | +1245 ps | +88 ps | +1678 ps | +67 ps | 0 | 31 ps | 19 min | `make pnr-unit UNIT=fl_sq_retry` |
-| Ring pointers of the LQ, 64 entries | 1,640 | 148.5 | 35.6% | +928 ps | +119 ps | +1248 ps | +72 ps | 0 | 31 ps | 15 min | `make pnr-unit UNIT=fl_lsu_ring` |
-| Small wakeup arrays of the dispatched micro-ops, 4 entries | 856 | 115.4 | 33.9% | +1197 ps | +257 ps | +1374 ps | +208 ps | 0 | 31 ps | 4 min | `make pnr-unit UNIT=fl_wakeup-small` |
-| LQ access-offset slice | 2,140 | 262.8 | 37.2% | +972 ps | +109 ps | +1269 ps | +54 ps | 0 | 31 ps | 26 min | `make pnr-unit UNIT=fl_lq_address-offset` |
-| LQ resend candidate | 1,225 | 132.1 | 46.7% | +1184 ps | +53 ps | +1371 ps | +105 ps | 0 | 31 ps | 7 min | `make pnr-unit UNIT=fl_lq_resend` |
-| Mark of one LQ order check | 2,400 | 240.5 | 41.5% | +303 ps | +222 ps | +961 ps | +190 ps | 0 | 31 ps | 7 min | `make pnr-unit UNIT=fl_lq_order_mark` |
-| One compare slice of an LQ order check | 3,653 | 411.1 | 44.8% | +1000 ps | +228 ps | +1283 ps | +193 ps | 0 | 31 ps | 7 min | `make pnr-unit UNIT=fl_lq_order_slice` |
-| LQ resend and fault picks | 3,986 | 346.1 | 49.9% | +331 ps | +319 ps | +977 ps | +236 ps | 0 | 31 ps | 9 min | `make pnr-unit UNIT=fl_lq_pick` |
-| Multiply and divide turns and routing | 1,738 | 142.1 | 53.8% | +1017 ps | +100 ps | +1272 ps | +50 ps | 0 | 35 ps | 5 min | `make pnr-unit UNIT=fl_muldiv_route` |
-| Cluster execute and bypass (30% core) | 29,029 | 3280.1 | 34.8% | +186 ps | +40 ps | +1075 ps | +22 ps | 0 | 42 ps | 90 min | `make pnr-unit UNIT=fl_cluster` |
-| Rename's group control (25% core) | 21,832 | 2677.2 | 32.6% | +96 ps | +41 ps | +890 ps | +50 ps | 0 | 31 ps | 45 min | `make pnr-unit UNIT=fl_rename_group` |
-| Multiplier | 29,357 | 3719.0 | 36.0% | +251 ps | +51 ps | +1200 ps | +32 ps | 0 | 31 ps | 31 min | `make pnr-unit UNIT=fl_mul` |
-| Map table | 22,960 | 2392.1 | 35.2% | +681 ps | +71 ps | +1141 ps | +61 ps | 0 | 31 ps | 48 min | `make pnr-unit UNIT=fl_map_table` |
-| Steering (25% core) | 35,405 | 4035.0 | 31.0% | +54 ps | +67 ps | +835 ps | +47 ps | 0 | 31 ps | 91 min | `make pnr-unit UNIT=fl_steer` |
-| Register-file slice, 16 bits of a copy | 14,168 | 1708.5 | 36.8% | 0 ps | +190 ps | 0 ps | +166 ps | 0 | 31 ps | 75 min | `make pnr-unit UNIT=fl_regfile_slice` |
-| ROB pointers | 617 | 77.5 | 37.1% | +1318 ps | +104 ps | +1433 ps | +52 ps | 0 | 31 ps | 2 min | `make pnr-unit UNIT=fl_rob_pointers` |
-| Recovery with its checkpoint store | 30,285 | 4407.9 | 37.4% | +298 ps | +68 ps | +926 ps | +52 ps | 0 | 31 ps | 35 min | `make pnr-unit UNIT=fl_recover` |
-| Atomic at the ROB head | 5,603 | 629.3 | 42.6% | +1325 ps | +29 ps | +1433 ps | +31 ps | 0 | 31 ps | 18 min | `make pnr-unit UNIT=fl_lsu_atomic` |
-| Largest of the four LSU result buffers | 4,784 | 610.0 | 37.5% | +808 ps | +56 ps | +1199 ps | +47 ps | 0 | 31 ps | 22 min | `make pnr-unit UNIT=fl_lsu_result` |
+| Unit | Cells | Area (µm²) | Utilization | Setup slack WC | Hold slack WC | Setup slack BC | Hold slack BC | Router DRC | Input insertion delay | Run time | Run | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| Word decoder | 867 | 76.8 | 32.1% | +629 ps | +161 ps | +1112 ps | +161 ps | 0 | 31 ps | 10 min | earlier, same logic | `make pnr-unit UNIT=fl_decoder` |
+| Wakeup array | 4,037 | 532.9 | 33.7% | +992 ps | +249 ps | +1290 ps | +204 ps | 0 | 31 ps | 6 min | current | `make pnr-unit UNIT=fl_wakeup` |
+| Free list | 5,301 | 705.4 | 34.6% | +835 ps | +108 ps | +1494 ps | +53 ps | 0 | 31 ps | 16 min | current | `make pnr-unit UNIT=fl_freelist` |
+| Divider | 3,464 | 439.6 | 36.6% | +814 ps | +34 ps | +1440 ps | +48 ps | 0 | 31 ps | 10 min | current | `make pnr-unit UNIT=fl_div` |
+| ROB exception record | 4,556 | 522.2 | 39.7% | +885 ps | +140 ps | +1518 ps | +89 ps | 0 | 31 ps | 17 min | current | `make pnr-unit UNIT=fl_rob_exception` |
+| CSR and trap unit | 7,512 | 1095.3 | 35.9% | +1199 ps | +44 ps | +1666 ps | +49 ps | 0 | 31 ps | 34 min | earlier, same logic | `make pnr-unit UNIT=fl_csr` |
+| Memory pipe | 5,016 | 595.9 | 42.5% | +969 ps | +31 ps | +1286 ps | +32 ps | 0 | none | 25 min | older SDC | `make pnr-unit UNIT=fl_lsu_pipe` |
+| Scheduler select | 5,939 | 646.2 | 40.3% | +334 ps | +276 ps | +972 ps | +215 ps | 0 | 31 ps | 14 min | current | `make pnr-unit UNIT=fl_sched_select` |
+| Rename's busy table | 17,464 | 1840.0 | 33.8% | +618 ps | +37 ps | +1115 ps | +65 ps | 0 | none | 66 min | older SDC | `make pnr-unit UNIT=fl_busy_table` |
+| ROB commit selection | 13,243 | 1674.2 | 41.5% | +575 ps | +35 ps | +1125 ps | +44 ps | 0 | none | 49 min | older SDC | `make pnr-unit UNIT=fl_rob_commit` |
+| ROB dispatch routing (22% core) | 12,437 | 1024.4 | 24.3% | +457 ps | +204 ps | +1030 ps | +164 ps | 0 | none | 22 min | older SDC | `make pnr-unit UNIT=fl_rob_dispatch` |
+| PC table of the checkpoints | 17,583 | 2433.8 | 36.7% | +591 ps | +95 ps | +1076 ps | +53 ps | 0 | none | 76 min | older SDC | `make pnr-unit UNIT=fl_pc_table` |
+| LQ retry and side-port records | 620 | 53.3 | 33.7% | +785 ps | +161 ps | +1201 ps | +161 ps | 0 | 31 ps | 6 min | older RTL | `make pnr-unit UNIT=fl_lq_side` |
+| SQ retry pick | 1,266 | 142.1 | 36.1% | +1245 ps | +88 ps | +1678 ps | +67 ps | 0 | 31 ps | 19 min | older RTL | `make pnr-unit UNIT=fl_sq_retry` |
+| Ring pointers of the LQ, 64 entries | 1,640 | 148.5 | 35.6% | +928 ps | +119 ps | +1248 ps | +72 ps | 0 | 31 ps | 15 min | older RTL | `make pnr-unit UNIT=fl_lsu_ring` |
+| Small wakeup arrays of the dispatched micro-ops, 4 entries | 856 | 115.4 | 33.9% | +1197 ps | +257 ps | +1374 ps | +208 ps | 0 | 31 ps | 4 min | current | `make pnr-unit UNIT=fl_wakeup-small` |
+| LQ access-offset slice | 2,140 | 262.8 | 37.2% | +972 ps | +109 ps | +1269 ps | +54 ps | 0 | 31 ps | 26 min | earlier, same logic | `make pnr-unit UNIT=fl_lq_address-offset` |
+| LQ resend candidate | 1,225 | 132.1 | 46.7% | +1184 ps | +53 ps | +1371 ps | +105 ps | 0 | 31 ps | 7 min | earlier, same logic | `make pnr-unit UNIT=fl_lq_resend` |
+| Mark of one LQ order check | 2,400 | 240.5 | 41.5% | +303 ps | +222 ps | +961 ps | +190 ps | 0 | 31 ps | 7 min | older RTL | `make pnr-unit UNIT=fl_lq_order_mark` |
+| One compare slice of an LQ order check | 3,653 | 411.1 | 44.8% | +1000 ps | +228 ps | +1283 ps | +193 ps | 0 | 31 ps | 7 min | earlier, same logic | `make pnr-unit UNIT=fl_lq_order_slice` |
+| LQ resend and fault picks | 3,986 | 346.1 | 49.9% | +331 ps | +319 ps | +977 ps | +236 ps | 0 | 31 ps | 9 min | earlier, same logic | `make pnr-unit UNIT=fl_lq_pick` |
+| Multiply and divide turns and routing | 1,739 | 142.2 | 53.8% | +1026 ps | +100 ps | +1287 ps | +50 ps | 0 | 31 ps | 8 min | current | `make pnr-unit UNIT=fl_muldiv_route` |
+| Cluster execute and bypass (30% core) | 29,240 | 3291.2 | 35.0% | +193 ps | +41 ps | +1109 ps | +28 ps | 0 | 31 ps | 92 min | current | `make pnr-unit UNIT=fl_cluster` |
+| Rename's group control (25% core) | 21,832 | 2677.2 | 32.6% | +96 ps | +41 ps | +890 ps | +50 ps | 0 | 31 ps | 45 min | earlier, same logic | `make pnr-unit UNIT=fl_rename_group` |
+| Multiplier | 30,140 | 3786.4 | 35.9% | +223 ps | +56 ps | +1194 ps | +30 ps | 0 | 31 ps | 56 min | current | `make pnr-unit UNIT=fl_mul` |
+| Map table | 22,960 | 2392.1 | 35.2% | +681 ps | +71 ps | +1141 ps | +61 ps | 0 | 31 ps | 48 min | earlier, same logic | `make pnr-unit UNIT=fl_map_table` |
+| Steering (25% core) | 35,405 | 4035.0 | 31.0% | +54 ps | +67 ps | +835 ps | +47 ps | 0 | 31 ps | 91 min | older RTL | `make pnr-unit UNIT=fl_steer` |
+| Register-file slice, 16 bits of a copy | 14,168 | 1708.5 | 36.8% | 0 ps | +190 ps | 0 ps | +166 ps | 0 | 31 ps | 75 min | earlier, same logic | `make pnr-unit UNIT=fl_regfile_slice` |
+| ROB pointers | 617 | 77.5 | 37.1% | +1318 ps | +104 ps | +1433 ps | +52 ps | 0 | 31 ps | 2 min | earlier, same logic | `make pnr-unit UNIT=fl_rob_pointers` |
+| Recovery with its checkpoint store | 30,285 | 4407.9 | 37.4% | +298 ps | +68 ps | +926 ps | +52 ps | 0 | 31 ps | 35 min | earlier, same logic | `make pnr-unit UNIT=fl_recover` |
+| Atomic at the ROB head | 5,603 | 629.3 | 42.6% | +1325 ps | +29 ps | +1433 ps | +31 ps | 0 | 31 ps | 18 min | older RTL | `make pnr-unit UNIT=fl_lsu_atomic` |
+| Largest of the four LSU result buffers | 4,784 | 610.0 | 37.5% | +808 ps | +56 ps | +1199 ps | +47 ps | 0 | 31 ps | 22 min | older RTL | `make pnr-unit UNIT=fl_lsu_result` |
+| Scheduler entry state (10% core) | 10,288 | 1220.7 | 11.1% | +701 ps | +47 ps | +1134 ps | +47 ps | 0 | 31 ps | 45 min | current | `make pnr-unit UNIT=fl_sched_state` |
+| Scheduler dispatch (10% core) | 11,064 | 1147.2 | 11.4% | +53 ps | +178 ps | +847 ps | +89 ps | 0 | 31 ps | 48 min | current | `make pnr-unit UNIT=fl_sched_dispatch` |
+| Scheduler payload field slice, 35 bits | 11,589 | 1408.3 | 37.1% | +979 ps | +38 ps | +1268 ps | +52 ps | 0 | 31 ps | 37 min | current | `make pnr-unit UNIT=fl_sched_payload_slice` |
+| Scheduler payload branch-mask slice | 5,410 | 666.4 | 37.3% | +1133 ps | +48 ps | +1346 ps | +56 ps | 0 | 31 ps | 24 min | current | `make pnr-unit UNIT=fl_sched_payload_slice-bmask` |
+| ROB status flags | 20,895 | 2414.6 | 34.8% | +351 ps | +33 ps | +939 ps | +52 ps | 0 | 31 ps | 95 min | current | `make pnr-unit UNIT=fl_rob_status` |
+| LQ arrivals | 10,354 | 1121.1 | 39.9% | +467 ps | +31 ps | +1035 ps | +41 ps | 0 | 31 ps | 37 min | current | `make pnr-unit UNIT=fl_lq_arrival` |
+| LSU write-back stages and completion registers | 7,617 | 1059.5 | 38.8% | +968 ps | +32 ps | +1262 ps | +23 ps | 0 | 31 ps | 27 min | current | `make pnr-unit UNIT=fl_lsu_complete` |
 
 Every gate-level run passes within the 8 GB limit. On the whole back end's joined netlist from the clean `make synth`
 run above (1,808,671 cells and 32 RAM macros), `mem_ldst` retires its 257 instructions in 1,502 cycles and passes all
