@@ -169,8 +169,8 @@ Targets and measurements
        done. The results are correct.
    * - Layouts not finished
      - ``make pnr`` lists 63 units, ten of them further parameter sets of a module, and it fails, because not every
-       unit has a passing run in one work folder. Sixteen units passed on the current RTL, config and SDC in one work
-       folder: the cluster, the multiplier, the divider, the multiply and divide routing, the scheduler's entry state,
+       unit has a passing run in one work folder. Seventeen units passed on the current RTL, config and SDC in one work
+       folder: steering, the cluster, the multiplier, the divider, the multiply and divide routing, the scheduler's entry state,
        dispatch, select, both wakeup arrays and both payload slices, the free list, the ROB exception record and
        status, the LQ arrivals and the LSU write-back stages. Eleven more passed in an earlier work folder on RTL whose
        logic has not changed since: the word decoder, the CSR unit, rename's group control, the map table, the
@@ -179,15 +179,14 @@ Targets and measurements
        ``fl_lsu_pkg`` or not at all, and the config only in settings of other units and in lines that leave their pin
        layers as they were, but ``make pnr`` counts a run only by the digest of its inputs, so it runs them again.
 
-       Steering was cut off in detailed routing when work stopped, and its last passing run predates its current RTL.
        The other units that passed before predate the current RTL of their units (the atomic at the ROB head, the LSU
        result buffer, the LQ ring pointers, the LQ retry and side-port records, the SQ retry pick and the mark of an LQ
        order check) or the input insertion delay (the memory pipe, rename's busy table, the ROB's commit selection and
        dispatch routing, and the PC table). The units never laid out are the ROB payload, decode's crack logic and
        queue slices, the cache tag pool, the LQ's entry status, dispatch fields, footprint, byte and forwarded-lane
        slices, order-check keys and load-check mark, the cache lane arbitration, the pipe feed, the SQ's ring and
-       every SQ unit but the retry pick. The runs that finished here took 4 to 95 minutes on the 8-core machine with
-       three threads each, and their peak memory, which the report of ``make pnr`` gives, was 1.5 to 9.6 GB.
+       every SQ unit but the retry pick. The runs that finished here took 4 to 113 minutes on the 8-core machine with
+       three threads each, and their peak memory, which the report of ``make pnr`` gives, was 1.2 to 12.0 GB.
 
        The scheduler's entry state and dispatch have about 7,000 pins each and the LQ's order-check keys 16,564, so
        their cores are larger than the cells need (``FL_UTILIZATION_*`` in ``syn/config.mk``). The entry state passed at

@@ -429,11 +429,11 @@ whole flow. The column "Run" tells which runs were made on the current RTL, conf
 three threads each beside two to three others ("current"), which passed earlier on RTL whose logic has not changed
 since and on the same settings ("earlier, same logic"), and which predate a change. The runs whose insertion delay is
 "none" were made before the input delays included it and before the clock pin was moved clear of its neighbours, and
-the memory pipe's run predates later changes of its cache request, store check and LQ update. Seven other runs predate
+the memory pipe's run predates later changes of its cache request, store check and LQ update. Six other runs predate
 the current RTL of their units: the LQ ring pointers, which now give the head's next value, the LQ retry and
 side-port records, which now split the side port's take into a replay mark and a fault, the SQ retry pick, which now
-takes the flush apart from the kill, the mark of an LQ order check, which now has the parameter `UPDATES`, steering,
-which now takes only the decoded bits of each micro-op, the atomic at the ROB head, which now offers its registered
+takes the flush apart from the kill, the mark of an LQ order check, which now has the parameter `UPDATES`, the atomic
+at the ROB head, which now offers its registered
 request without a second look at the drain, and the LSU result buffer, which now registers its kept lanes. The
 register-file slice's setup slack is that of its latch data pins, which borrow, as in synthesis. A run made with no
 insertion delay understates hold and overstates setup by 31 ps. Every run in the table has more than that margin on
@@ -467,7 +467,7 @@ both, which is reasoning from its figures, not a new run.
 | Rename's group control (25% core) | 21,832 | 2677.2 | 32.6% | +96 ps | +41 ps | +890 ps | +50 ps | 0 | 31 ps | 45 min | earlier, same logic | `make pnr-unit UNIT=fl_rename_group` |
 | Multiplier | 30,140 | 3786.4 | 35.9% | +223 ps | +56 ps | +1194 ps | +30 ps | 0 | 31 ps | 56 min | current | `make pnr-unit UNIT=fl_mul` |
 | Map table | 22,960 | 2392.1 | 35.2% | +681 ps | +71 ps | +1141 ps | +61 ps | 0 | 31 ps | 48 min | earlier, same logic | `make pnr-unit UNIT=fl_map_table` |
-| Steering (25% core) | 35,405 | 4035.0 | 31.0% | +54 ps | +67 ps | +835 ps | +47 ps | 0 | 31 ps | 91 min | older RTL | `make pnr-unit UNIT=fl_steer` |
+| Steering (25% core) | 36,097 | 4040.0 | 31.0% | +52 ps | +52 ps | +818 ps | +48 ps | 0 | 31 ps | 113 min | current | `make pnr-unit UNIT=fl_steer` |
 | Register-file slice, 16 bits of a copy | 14,168 | 1708.5 | 36.8% | 0 ps | +190 ps | 0 ps | +166 ps | 0 | 31 ps | 75 min | earlier, same logic | `make pnr-unit UNIT=fl_regfile_slice` |
 | ROB pointers | 617 | 77.5 | 37.1% | +1318 ps | +104 ps | +1433 ps | +52 ps | 0 | 31 ps | 2 min | earlier, same logic | `make pnr-unit UNIT=fl_rob_pointers` |
 | Recovery with its checkpoint store | 30,285 | 4407.9 | 37.4% | +298 ps | +68 ps | +926 ps | +52 ps | 0 | 31 ps | 35 min | earlier, same logic | `make pnr-unit UNIT=fl_recover` |
