@@ -679,12 +679,6 @@ module fl_tb_checker
     end
   endfunction
 
-  function automatic bit on_kill_page(logic [PADDR_W-1:0] paddr);
-    u64_t page;
-    page = u64_t'(paddr) >> 12;
-    return kill_page != '1 && page >= kill_page && page < kill_page + u64_t'(kill_pages);
-  endfunction
-
   // Count loads of the wrong-path pages and marked wrong-path results near
   // redirects. Every access to those pages and every load result that carries
   // the marker in bits 63:48 belongs to a wrong-path load.
@@ -703,7 +697,7 @@ module fl_tb_checker
       if (!i_dc_resp_valid[lane]) continue;
       request = tag_request[i_dc_resp[lane].tag];
       if (request.op != DC_LOAD) continue;
-      if (!on_kill_page(request.paddr)) begin
+      if (!in_pages(u64_t'(request.paddr), kill_page, kill_pages)) begin
         kept = 1;
         continue;
       end
@@ -727,7 +721,7 @@ module fl_tb_checker
       if (!(i_dc_req_valid[lane] && i_dc_req_ready[lane])) continue;
       tag_taken[i_dc_req[lane].tag] = cycle;
       if (i_dc_req[lane].op != DC_LOAD) continue;
-      if (!on_kill_page(i_dc_req[lane].paddr)) begin
+      if (!in_pages(u64_t'(i_dc_req[lane].paddr), kill_page, kill_pages)) begin
         if (redirect_seen && !i_redirect_valid) reuse_taken = 1;
         continue;
       end
@@ -758,12 +752,6 @@ module fl_tb_checker
     end
   endfunction
 
-  function automatic bit on_wait_page(logic [PADDR_W-1:0] paddr);
-    u64_t page;
-    page = u64_t'(paddr) >> 12;
-    return wait_page != '1 && page >= wait_page && page < wait_page + u64_t'(wait_pages);
-  endfunction
-
   // Count cycles with four load answers, and loads of the wait pages that
   // were held through two mispredicts
   function automatic void monitor_answers();
@@ -775,7 +763,7 @@ module fl_tb_checker
     if (count == DC_LANES) four_answers++;
     for (int lane = 0; lane < DC_LANES; lane++) begin
       if (!(i_dc_req_valid[lane] && i_dc_req_ready[lane]) || i_dc_req[lane].op != DC_LOAD ||
-          !on_wait_page(i_dc_req[lane].paddr)) begin
+          !in_pages(u64_t'(i_dc_req[lane].paddr), wait_page, wait_pages)) begin
         continue;
       end
       if (mispredicts_since_wait >= 2) wait_kills++;

@@ -129,18 +129,6 @@ module fl_tb_dtlb
     return 1;
   endfunction
 
-  function automatic bit dead_address(u64_t vaddr);
-    u64_t page;
-    page = vaddr >> PAGE_SHIFT;
-    return dead_pages > 0 && page >= dead_page && page < dead_page + u64_t'(dead_pages);
-  endfunction
-
-  function automatic bit once_address(u64_t vaddr);
-    u64_t page;
-    page = vaddr >> PAGE_SHIFT;
-    return once_pages > 0 && page >= once_page && page < once_page + u64_t'(once_pages);
-  endfunction
-
   // Answer every lookup, after a flush of the same cycle. With
   // +tlb_miss_first, the first lookup of each address of the once pages
   // misses, so that its access passes the pipe again, and a fault on that
@@ -163,13 +151,13 @@ module fl_tb_dtlb
       for (int lane = 0; lane < DC_LANES; lane++) begin
         if (rst_n && i_req_valid[lane]) begin
           lookups++;
-          if (dead_address(i_req[lane].vaddr)) begin
+          if (in_pages(i_req[lane].vaddr, dead_page, dead_pages)) begin
             fail($sformatf("DTLB lookup of %h on lane %0d, a page that no live load addresses",
                            i_req[lane].vaddr, lane));
           end
           seen = looked_up.exists(i_req[lane].vaddr);
           miss = random.chance(miss_percent);
-          if (once_address(i_req[lane].vaddr)) begin
+          if (in_pages(i_req[lane].vaddr, once_page, once_pages)) begin
             if (miss_first && !seen) miss = 1;
             looked_up[i_req[lane].vaddr] = 1;
           end
@@ -183,7 +171,7 @@ module fl_tb_dtlb
           end
           if (fault) faults++;
           if (access_fault) access_faults++;
-          if (once_address(i_req[lane].vaddr) && seen) begin
+          if (in_pages(i_req[lane].vaddr, once_page, once_pages) && seen) begin
             again++;
             if (fault) again_faults++;
           end

@@ -166,6 +166,14 @@ package fl_tb_pkg;
     return 1;
   endfunction
 
+  // Tell whether an address lies in count pages from first, a range that a
+  // plusarg leaves unset as all ones
+  function automatic bit in_pages(u64_t addr, u64_t first, int count);
+    u64_t page;
+    page = addr >> PAGE_SHIFT;
+    return first != '1 && count > 0 && page >= first && page < first + u64_t'(count);
+  endfunction
+
   // A plain load or store whose second part alone lies in the page. Its
   // fault reports the page's first byte, which is the second part's first.
   function automatic bit split_enters_page(fl_ref_model model, u64_t page);
